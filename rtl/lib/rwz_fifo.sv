@@ -1,0 +1,59 @@
+// Synchronous flop FIFO with valid/ready on both sides.
+module rwz_fifo #(
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push_valid,
+    output logic             push_ready,
+    input  logic [WIDTH-1:0] push_data,
+    output logic             pop_valid,
+    input  logic             pop_ready,
+    output logic [WIDTH-1:0] pop_data,
+    output logic [CNT_W-1:0] count
+);
+
+  logic [WIDTH-1:0] data_q[DEPTH];
+  logic [PTR_W-1:0] wr_ptr_q;
+  logic [PTR_W-1:0] rd_ptr_q;
+  logic [CNT_W-1:0] count_q;
+  logic push;
+  logic pop;
+
+  assign push_ready = (count_q != CNT_W'(DEPTH));
+  assign pop_valid = (count_q != '0);
+  assign pop_data = data_q[rd_ptr_q];
+  assign count = count_q;
+  assign push = push_valid && push_ready;
+  assign pop = pop_valid && pop_ready;
+
+  // POINTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        rd_ptr_q <= (rd_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push != pop) begin
+        count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk) begin
+    if (push) begin
+      data_q[wr_ptr_q] <= push_data;
+    end
+  end
+
+endmodule

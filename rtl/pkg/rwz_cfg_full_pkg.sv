@@ -1,0 +1,8 @@
+// Build configuration for the full-size node.
+package rwz_cfg_pkg;
+
+  localparam int unsigned NUM_CORES = 16;
+  localparam int unsigned SETS_PER_BANK = 1024;
+  localparam int unsigned TRK_ENTRIES = 64;
+
+endpackage

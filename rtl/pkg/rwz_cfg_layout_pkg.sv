@@ -1,0 +1,8 @@
+// Build configuration for place and route of one bank.
+package rwz_cfg_pkg;
+
+  localparam int unsigned NUM_CORES = 16;
+  localparam int unsigned SETS_PER_BANK = 256;
+  localparam int unsigned TRK_ENTRIES = 64;
+
+endpackage

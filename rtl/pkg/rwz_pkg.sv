@@ -1,0 +1,362 @@
+// Widths, encodings and the structs passed between the units of the node.
+package rwz_pkg;
+
+  // BUILD CONFIGURATION
+  localparam int unsigned NUM_CORES = rwz_cfg_pkg::NUM_CORES;
+  localparam int unsigned SETS_PER_BANK = rwz_cfg_pkg::SETS_PER_BANK;
+  localparam int unsigned TRK_ENTRIES = rwz_cfg_pkg::TRK_ENTRIES;
+
+  // ADDRESS GEOMETRY
+  localparam int unsigned PA_W = 40;
+  localparam int unsigned LINE_OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = PA_W - LINE_OFFSET_W;
+  localparam int unsigned NUM_BANKS = 2;
+  localparam int unsigned BANK_W = 1;
+  localparam int unsigned SET_W = $clog2(SETS_PER_BANK);
+  localparam int unsigned SUBARRAYS = 2;
+  localparam int unsigned ROWS_PER_SUBARRAY = SETS_PER_BANK / SUBARRAYS;
+  localparam int unsigned ROW_W = SET_W - 1;
+  localparam int unsigned TAG_W = LINE_ADDR_W - BANK_W - SET_W;
+
+  // line address bit fields: bank is PA[6], set is PA[6+SET_W:7], tag above
+  localparam int unsigned LINE_BANK_LSB = 0;
+  localparam int unsigned LINE_SET_LSB = BANK_W;
+  localparam int unsigned LINE_TAG_LSB = BANK_W + SET_W;
+
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [SET_W-1:0] set_idx_t;
+  typedef logic [ROW_W-1:0] row_idx_t;
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // CORES AND DOMAINS
+  localparam int unsigned CORE_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
+  localparam int unsigned NUM_DOMAINS = 8;
+  localparam int unsigned DOMAIN_W = 3;
+  localparam int unsigned NUM_WINDOWS = 8;
+
+  typedef logic [NUM_CORES-1:0] core_vec_t;
+  typedef logic [CORE_W-1:0] core_idx_t;
+  typedef logic [DOMAIN_W-1:0] domain_idx_t;
+
+  // SNOOP FILTER ENTRY
+  localparam int unsigned NUM_WAYS = 16;
+  localparam int unsigned WAY_W = 4;
+  localparam int unsigned PLRU_W = NUM_WAYS - 1;
+  localparam int unsigned SF_ENTRY_W = 2 + TAG_W + NUM_CORES;
+  localparam int unsigned SF_ECC_W = 7;  // six Hamming bits and one overall parity bit
+  localparam int unsigned SF_CODEWORD_W = SF_ENTRY_W + SF_ECC_W;
+  localparam int unsigned SHARER_CNT_W = $clog2(NUM_CORES + 1);
+
+  typedef struct packed {
+    logic      valid;
+    logic      owned;
+    tag_t      tag;
+    core_vec_t presence;
+  } sf_entry_t;
+
+  typedef logic [SF_CODEWORD_W-1:0] sf_codeword_t;
+  typedef logic [WAY_W-1:0] way_idx_t;
+  typedef logic [NUM_WAYS-1:0] way_vec_t;
+  typedef logic [PLRU_W-1:0] plru_t;
+
+  // TRACKER
+  localparam int unsigned TRK_W = $clog2(TRK_ENTRIES);
+  localparam int unsigned TRK_BI_RESERVED = 4;
+  localparam int unsigned TRK_GENERAL = TRK_ENTRIES - TRK_BI_RESERVED;
+  localparam int unsigned TRK_SWEEP_BI_MAX = 8;
+
+  typedef logic [TRK_W-1:0] trk_idx_t;
+  typedef logic [TRK_ENTRIES-1:0] trk_vec_t;
+
+  // DATA
+  localparam int unsigned BEAT_W = 256;
+  localparam int unsigned BEATS_PER_LINE = 2;
+  localparam int unsigned LINE_W = BEAT_W * BEATS_PER_LINE;
+
+  typedef logic [BEAT_W-1:0] beat_t;
+
+  // writeback buffer
+  localparam int unsigned WB_SLOTS = 64;
+  localparam int unsigned WB_SLOT_W = $clog2(WB_SLOTS);
+
+  typedef logic [WB_SLOT_W-1:0] wb_slot_t;
+
+  // CORE CHANNELS
+  localparam int unsigned REQ_ID_W = 4;  // sixteen requests outstanding per core
+  localparam int unsigned REL_ID_W = 2;  // four releases outstanding per core
+  localparam int unsigned SNP_TAG_W = BANK_W + TRK_W;
+  localparam int unsigned CORE_MAX_REQS = 16;
+  localparam int unsigned CORE_MAX_RELS = 4;
+
+  typedef logic [REQ_ID_W-1:0] req_id_t;
+  typedef logic [REL_ID_W-1:0] rel_id_t;
+  typedef logic [SNP_TAG_W-1:0] snp_tag_t;
+
+  typedef enum logic [1:0] {
+    REQ_READ_SHARED  = 2'd0,
+    REQ_READ_UNIQUE  = 2'd1,
+    REQ_CLEAN_UNIQUE = 2'd2,
+    REQ_RESERVED     = 2'd3
+  } req_opcode_e;
+
+  typedef enum logic {
+    REL_WRITE_BACK = 1'b0,
+    REL_EVICT      = 1'b1
+  } rel_opcode_e;
+
+  typedef enum logic [2:0] {
+    SRSP_NO_COPY         = 3'd0,
+    SRSP_SHARED          = 3'd1,
+    SRSP_DATA_SHARED     = 3'd2,
+    SRSP_DATA_INVALID    = 3'd3,
+    SRSP_RELEASE_PENDING = 3'd4
+  } srsp_kind_e;
+
+  typedef enum logic {
+    SNP_SHARED  = 1'b0,
+    SNP_INVALID = 1'b1
+  } snp_opcode_e;
+
+  typedef enum logic [1:0] {
+    RSP_DATA_E   = 2'd0,
+    RSP_DATA_S   = 2'd1,
+    RSP_COMP_E   = 2'd2,
+    RSP_REL_COMP = 2'd3
+  } rsp_opcode_e;
+
+  // REQ: one transfer
+  typedef struct packed {
+    req_opcode_e opcode;
+    req_id_t     id;
+    line_addr_t  addr;
+  } core_req_t;
+
+  // REL: WriteBack is two transfers (lower half first, last on the second), Evict is one with last set
+  typedef struct packed {
+    rel_opcode_e opcode;
+    rel_id_t     id;
+    line_addr_t  addr;
+    logic        last;
+    beat_t       data;
+  } core_rel_t;
+
+  // SRSP: data kinds are two transfers, the others one with last set
+  typedef struct packed {
+    srsp_kind_e kind;
+    logic       dirty;
+    snp_tag_t   tag;
+    logic       last;
+    beat_t      data;
+  } core_srsp_t;
+
+  // SNP: one transfer
+  typedef struct packed {
+    snp_opcode_e opcode;
+    snp_tag_t    tag;
+    line_addr_t  addr;
+  } core_snp_t;
+
+  // RSP: DataE and DataS are two transfers, CompE and RelComp one with last set
+  typedef struct packed {
+    rsp_opcode_e opcode;
+    req_id_t     id;
+    logic        err;
+    logic        last;
+    beat_t       data;
+  } core_rsp_t;
+
+  // AXI
+  localparam int unsigned AXI_ADDR_W = PA_W;
+  localparam int unsigned AXI_DATA_W = BEAT_W;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned MEM_ID_W = 6;
+  localparam int unsigned BYP_ID_W = 4;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+
+  // APB
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // INGRESS TO STAGE A
+  typedef struct packed {
+    core_idx_t   core;
+    req_opcode_e opcode;
+    req_id_t     id;
+    line_addr_t  line;
+  } ing_req_t;
+
+  typedef struct packed {
+    core_idx_t   core;
+    rel_opcode_e opcode;
+    rel_id_t     id;
+    line_addr_t  line;
+  } ing_rel_t;
+
+  // SRSP beat routed to its bank
+  typedef struct packed {
+    core_idx_t  core;
+    core_srsp_t srsp;
+  } ing_srsp_t;
+
+  // PIPELINE OP
+  typedef enum logic [1:0] {
+    OP_REQ = 2'd0,
+    OP_REL = 2'd1,
+    OP_BYP = 2'd2
+  } op_kind_e;
+
+  typedef struct packed {
+    op_kind_e    kind;
+    logic        replay;
+    trk_idx_t    entry;
+    core_idx_t   core;
+    req_opcode_e req_opcode;
+    rel_opcode_e rel_opcode;
+    req_id_t     id;           // request id, or release id zero-extended
+    line_addr_t  line;
+    core_vec_t   domain_mask;  // cores in the requester's active domain
+    logic        strict;
+  } sf_op_t;
+
+  // REPLAY AND ADMISSION (tracker to and from stage A)
+  typedef struct packed {
+    trk_idx_t    entry;
+    core_idx_t   core;
+    req_opcode_e opcode;
+    req_id_t     id;
+    line_addr_t  line;
+  } trk_replay_t;
+
+  typedef struct packed {
+    trk_idx_t    entry;
+    core_idx_t   core;
+    req_opcode_e opcode;
+    req_id_t     id;
+    line_addr_t  line;
+  } trk_alloc_t;
+
+  // S1 SEARCH
+  typedef struct packed {
+    op_kind_e   kind;
+    trk_idx_t   entry;
+    line_addr_t line;
+  } trk_search_t;
+
+  // S4 UPDATE, one per lookup
+  typedef struct packed {
+    op_kind_e    kind;
+    trk_idx_t    entry;          // request entry, unused for releases
+    line_addr_t  line;
+    logic        park;           // lookup refused, S4 write suppressed
+    logic        park_for_bi;    // refused only for want of a back-invalidation entry
+    // request outcome
+    core_idx_t   core;
+    rsp_opcode_e rsp_opcode;
+    logic        need_data;      // response carries a line
+    logic        mem_read_s3;    // memory read left in S3
+    logic        owner_snooped;  // the snooped owner may supply the data
+    core_idx_t   owner;
+    snp_opcode_e snp_opcode;
+    core_vec_t   snp_targets;
+    // victim
+    logic        bi_valid;
+    line_addr_t  bi_line;
+    core_vec_t   bi_targets;
+    logic        bi_owned;
+    core_idx_t   bi_owner;
+    // release
+    core_idx_t   rel_core;
+    logic        rel_hit;        // the release found its line in the filter
+  } trk_update_t;
+
+  // TRACKER TO SNOOP ENGINE
+  typedef struct packed {
+    trk_idx_t    entry;
+    logic        is_bi;
+    line_addr_t  line;
+    snp_opcode_e opcode;
+    core_vec_t   targets;
+    logic        owner_snooped;
+    core_idx_t   owner;
+    logic        want_data;      // a data answer goes to the entry's line-data slot
+  } snp_start_t;
+
+  typedef struct packed {
+    trk_idx_t entry;
+    logic     data_in_slot;  // an answer's data was written to the entry's slot
+    logic     dirty;         // that data was dirty and went to the writeback buffer
+  } snp_done_t;
+
+  // MEMORY READ REQUEST
+  typedef struct packed {
+    trk_idx_t   entry;
+    line_addr_t line;
+  } mem_rd_req_t;
+
+  typedef struct packed {
+    trk_idx_t entry;
+    logic     err;
+  } mem_rd_done_t;
+
+  // BEAT INTO THE WRITEBACK BUFFER
+  typedef struct packed {
+    line_addr_t line;
+    logic       last;
+    beat_t      data;
+  } wb_beat_t;
+
+  // BEAT INTO THE LINE-DATA BUFFER
+  typedef struct packed {
+    trk_idx_t entry;
+    logic     beat;
+    beat_t    data;
+  } ldb_wr_t;
+
+  typedef struct packed {
+    trk_idx_t entry;
+    logic     beat;
+  } ldb_rd_t;
+
+  // RESPONSES TOWARD THE CORES
+  typedef struct packed {
+    trk_idx_t    entry;
+    core_idx_t   core;
+    rsp_opcode_e opcode;
+    req_id_t     id;
+    logic        err;
+  } rtr_rsp_req_t;
+
+  typedef struct packed {
+    core_idx_t core;
+    rel_id_t   id;
+  } rtr_relcomp_t;
+
+  // ERROR EVENTS
+  typedef enum logic [2:0] {
+    ERR_ECC_CORRECTED   = 3'd0,
+    ERR_ECC_UNCORRECTED = 3'd1,
+    ERR_DOMAIN          = 3'd2,
+    ERR_PROTOCOL        = 3'd3,
+    ERR_MEM_READ        = 3'd4,
+    ERR_MEM_WRITE       = 3'd5,
+    ERR_BYPASS_DECODE   = 3'd6,
+    ERR_COMMAND         = 3'd7
+  } err_class_e;
+
+  typedef struct packed {
+    err_class_e cls;
+    logic [BANK_W-1:0] bank;
+    line_addr_t line;
+    core_idx_t core;
+    way_idx_t way;
+    logic [SF_ECC_W-1:0] syndrome;
+  } err_event_t;
+
+endpackage

@@ -1,0 +1,1 @@
+models/fakeregfile_128x64.sv

@@ -1,0 +1,297 @@
+// One snoop-filter bank: pipeline, tracker, snoop engine and memory master.
+module rwz_bank
+  import rwz_pkg::*;
+#(
+    parameter logic [BANK_W-1:0] BANK = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // INGRESS
+    input  logic      ing_pipe_req_valid,
+    input  ing_req_t  ing_pipe_req,
+    output logic      pipe_ing_req_ready,
+    input  logic      ing_pipe_rel_valid,
+    input  ing_rel_t  ing_pipe_rel,
+    output logic      pipe_ing_rel_ready,
+    input  logic      ing_mem_wb_valid,
+    input  wb_beat_t  ing_mem_wb,
+    output logic      mem_ing_wb_ready,
+    input  logic      ing_snp_srsp_valid,
+    input  ing_srsp_t ing_snp_srsp,
+    output logic      snp_ing_srsp_ready,
+
+    // DOMAIN POLICY
+    input core_vec_t [NUM_CORES-1:0] dec_pipe_core_dmask,
+    input logic                      dec_pipe_strict,
+
+    // INIT WALK
+    input logic     swp_pipe_init_valid,
+    input row_idx_t swp_pipe_init_row,
+
+    // RESPONSE ROUTER
+    output logic                         trk_rtr_rsp_valid,
+    output rtr_rsp_req_t                 trk_rtr_rsp,
+    input  logic                         rtr_trk_rsp_ready,
+    input  core_vec_t                    rtr_trk_core_ready,
+    input  logic                         rtr_trk_done_valid,
+    input  trk_idx_t                     rtr_trk_done_entry,
+    input  logic                         rtr_mem_ldb_rd_valid,
+    input  ldb_rd_t                      rtr_mem_ldb_rd,
+    output beat_t                        mem_rtr_ldb_rdata,
+    output logic                         pipe_rtr_relcomp_valid_s4,
+    output rtr_relcomp_t                 pipe_rtr_relcomp_s4,
+    output logic         [NUM_CORES-1:0] snp_rtr_snp_valid,
+    output core_snp_t    [NUM_CORES-1:0] snp_rtr_snp,
+    input  logic         [NUM_CORES-1:0] rtr_snp_snp_ready,
+
+    // AXI4 MASTER
+    output logic [  MEM_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [           7:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  MEM_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [  MEM_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  MEM_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // STATUS AND ERRORS
+    output logic             bank_idle,
+    output logic       [4:0] bank_err_valid,
+    output err_event_t [4:0] bank_err
+);
+
+  // PIPELINE AND TRACKER
+  logic         trk_pipe_credit;
+  trk_idx_t     trk_pipe_alloc_entry;
+  logic         pipe_trk_alloc_valid;
+  trk_alloc_t   pipe_trk_alloc;
+  logic         trk_pipe_replay_valid;
+  trk_replay_t  trk_pipe_replay;
+  logic         pipe_trk_replay_ready;
+  logic         pipe_trk_search_valid_s1;
+  trk_search_t  pipe_trk_search_s1;
+  logic         trk_pipe_hazard_s3;
+  logic         trk_pipe_bi_avail_s3;
+  logic         pipe_trk_update_valid_s4;
+  trk_update_t  pipe_trk_update_s4;
+
+  // TRACKER AND SNOOP ENGINE
+  logic         trk_snp_alloc_valid;
+  trk_idx_t     trk_snp_alloc_entry;
+  logic         trk_snp_start_valid;
+  snp_start_t   trk_snp_start;
+  logic         trk_snp_relseen_valid;
+  trk_vec_t     trk_snp_relseen_entries;
+  core_idx_t    trk_snp_relseen_core;
+  logic         snp_trk_done_valid;
+  snp_done_t    snp_trk_done;
+
+  // MEMORY MASTER
+  logic         pipe_mem_rd_valid_s3;
+  mem_rd_req_t  pipe_mem_rd_s3;
+  logic         trk_mem_rd_valid;
+  mem_rd_req_t  trk_mem_rd;
+  logic         mem_trk_rd_ready;
+  logic         mem_trk_rd_done_valid;
+  mem_rd_done_t mem_trk_rd_done;
+  logic         snp_mem_ldb_valid;
+  ldb_wr_t      snp_mem_ldb;
+  logic         snp_mem_wb_valid;
+  wb_beat_t     snp_mem_wb;
+  logic         mem_snp_wb_ready;
+
+  logic         trk_idle;
+  logic         mem_idle;
+
+  rwz_sf_pipe #(
+      .BANK(BANK)
+  ) u_sf_pipe (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ing_pipe_req_valid       (ing_pipe_req_valid),
+      .ing_pipe_req             (ing_pipe_req),
+      .pipe_ing_req_ready       (pipe_ing_req_ready),
+      .ing_pipe_rel_valid       (ing_pipe_rel_valid),
+      .ing_pipe_rel             (ing_pipe_rel),
+      .pipe_ing_rel_ready       (pipe_ing_rel_ready),
+      .trk_pipe_replay_valid    (trk_pipe_replay_valid),
+      .trk_pipe_replay          (trk_pipe_replay),
+      .pipe_trk_replay_ready    (pipe_trk_replay_ready),
+      .trk_pipe_credit          (trk_pipe_credit),
+      .trk_pipe_alloc_entry     (trk_pipe_alloc_entry),
+      .pipe_trk_alloc_valid     (pipe_trk_alloc_valid),
+      .pipe_trk_alloc           (pipe_trk_alloc),
+      .dec_pipe_core_dmask      (dec_pipe_core_dmask),
+      .dec_pipe_strict          (dec_pipe_strict),
+      .pipe_trk_search_valid_s1 (pipe_trk_search_valid_s1),
+      .pipe_trk_search_s1       (pipe_trk_search_s1),
+      .trk_pipe_hazard_s3       (trk_pipe_hazard_s3),
+      .trk_pipe_bi_avail_s3     (trk_pipe_bi_avail_s3),
+      .pipe_trk_update_valid_s4 (pipe_trk_update_valid_s4),
+      .pipe_trk_update_s4       (pipe_trk_update_s4),
+      .pipe_mem_rd_valid_s3     (pipe_mem_rd_valid_s3),
+      .pipe_mem_rd_s3           (pipe_mem_rd_s3),
+      .pipe_rtr_relcomp_valid_s4(pipe_rtr_relcomp_valid_s4),
+      .pipe_rtr_relcomp_s4      (pipe_rtr_relcomp_s4),
+      .swp_pipe_init_valid      (swp_pipe_init_valid),
+      .swp_pipe_init_row        (swp_pipe_init_row),
+      .pipe_ecc_err_valid       (bank_err_valid[0]),
+      .pipe_ecc_err             (bank_err[0]),
+      .pipe_policy_err_valid    (bank_err_valid[1]),
+      .pipe_policy_err          (bank_err[1])
+  );
+
+  rwz_trk #(
+      .BANK(BANK)
+  ) u_trk (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .trk_pipe_credit         (trk_pipe_credit),
+      .trk_pipe_alloc_entry    (trk_pipe_alloc_entry),
+      .pipe_trk_alloc_valid    (pipe_trk_alloc_valid),
+      .pipe_trk_alloc          (pipe_trk_alloc),
+      .trk_pipe_replay_valid   (trk_pipe_replay_valid),
+      .trk_pipe_replay         (trk_pipe_replay),
+      .pipe_trk_replay_ready   (pipe_trk_replay_ready),
+      .pipe_trk_search_valid_s1(pipe_trk_search_valid_s1),
+      .pipe_trk_search_s1      (pipe_trk_search_s1),
+      .trk_pipe_hazard_s3      (trk_pipe_hazard_s3),
+      .trk_pipe_bi_avail_s3    (trk_pipe_bi_avail_s3),
+      .pipe_trk_update_valid_s4(pipe_trk_update_valid_s4),
+      .pipe_trk_update_s4      (pipe_trk_update_s4),
+      .trk_snp_alloc_valid     (trk_snp_alloc_valid),
+      .trk_snp_alloc_entry     (trk_snp_alloc_entry),
+      .trk_snp_start_valid     (trk_snp_start_valid),
+      .trk_snp_start           (trk_snp_start),
+      .trk_snp_relseen_valid   (trk_snp_relseen_valid),
+      .trk_snp_relseen_entries (trk_snp_relseen_entries),
+      .trk_snp_relseen_core    (trk_snp_relseen_core),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done            (snp_trk_done),
+      .trk_mem_rd_valid        (trk_mem_rd_valid),
+      .trk_mem_rd              (trk_mem_rd),
+      .mem_trk_rd_ready        (mem_trk_rd_ready),
+      .mem_trk_rd_done_valid   (mem_trk_rd_done_valid),
+      .mem_trk_rd_done         (mem_trk_rd_done),
+      .trk_rtr_rsp_valid       (trk_rtr_rsp_valid),
+      .trk_rtr_rsp             (trk_rtr_rsp),
+      .rtr_trk_rsp_ready       (rtr_trk_rsp_ready),
+      .rtr_trk_core_ready      (rtr_trk_core_ready),
+      .rtr_trk_done_valid      (rtr_trk_done_valid),
+      .rtr_trk_done_entry      (rtr_trk_done_entry),
+      .trk_idle                (trk_idle),
+      .trk_err_valid           (bank_err_valid[2]),
+      .trk_err                 (bank_err[2])
+  );
+
+  rwz_snp_eng #(
+      .BANK(BANK)
+  ) u_snp_eng (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .trk_snp_alloc_valid    (trk_snp_alloc_valid),
+      .trk_snp_alloc_entry    (trk_snp_alloc_entry),
+      .trk_snp_start_valid    (trk_snp_start_valid),
+      .trk_snp_start          (trk_snp_start),
+      .trk_snp_relseen_valid  (trk_snp_relseen_valid),
+      .trk_snp_relseen_entries(trk_snp_relseen_entries),
+      .trk_snp_relseen_core   (trk_snp_relseen_core),
+      .snp_trk_done_valid     (snp_trk_done_valid),
+      .snp_trk_done           (snp_trk_done),
+      .snp_rtr_snp_valid      (snp_rtr_snp_valid),
+      .snp_rtr_snp            (snp_rtr_snp),
+      .rtr_snp_snp_ready      (rtr_snp_snp_ready),
+      .ing_snp_srsp_valid     (ing_snp_srsp_valid),
+      .ing_snp_srsp           (ing_snp_srsp),
+      .snp_ing_srsp_ready     (snp_ing_srsp_ready),
+      .snp_mem_ldb_valid      (snp_mem_ldb_valid),
+      .snp_mem_ldb            (snp_mem_ldb),
+      .snp_mem_wb_valid       (snp_mem_wb_valid),
+      .snp_mem_wb             (snp_mem_wb),
+      .mem_snp_wb_ready       (mem_snp_wb_ready),
+      .snp_err_valid          (bank_err_valid[3]),
+      .snp_err                (bank_err[3])
+  );
+
+  rwz_mem_master #(
+      .BANK(BANK)
+  ) u_mem_master (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_mem_rd_valid_s3 (pipe_mem_rd_valid_s3),
+      .pipe_mem_rd_s3       (pipe_mem_rd_s3),
+      .trk_mem_rd_valid     (trk_mem_rd_valid),
+      .trk_mem_rd           (trk_mem_rd),
+      .mem_trk_rd_ready     (mem_trk_rd_ready),
+      .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+      .mem_trk_rd_done      (mem_trk_rd_done),
+      .ing_mem_wb_valid     (ing_mem_wb_valid),
+      .ing_mem_wb           (ing_mem_wb),
+      .mem_ing_wb_ready     (mem_ing_wb_ready),
+      .snp_mem_wb_valid     (snp_mem_wb_valid),
+      .snp_mem_wb           (snp_mem_wb),
+      .mem_snp_wb_ready     (mem_snp_wb_ready),
+      .snp_mem_ldb_valid    (snp_mem_ldb_valid),
+      .snp_mem_ldb          (snp_mem_ldb),
+      .rtr_mem_ldb_rd_valid (rtr_mem_ldb_rd_valid),
+      .rtr_mem_ldb_rd       (rtr_mem_ldb_rd),
+      .mem_rtr_ldb_rdata    (mem_rtr_ldb_rdata),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .mem_idle             (mem_idle),
+      .mem_err_valid        (bank_err_valid[4]),
+      .mem_err              (bank_err[4])
+  );
+
+  assign bank_idle = trk_idle && mem_idle;
+
+endmodule
