@@ -131,4 +131,323 @@ module rwz_top
     output logic node_irq
 );
 
+  logic                                           rst_sync_n;
+
+  // RESET AND INIT
+  logic                                           swp_pipe_init_valid;
+  row_idx_t                                       swp_pipe_init_row;
+  logic                                           swp_init_done;
+
+  // DOMAIN POLICY
+  core_vec_t    [NUM_DOMAINS-1:0]                 dec_reg_active_dmask;
+  domain_idx_t  [  NUM_CORES-1:0]                 dec_core_domain;
+  core_vec_t    [  NUM_CORES-1:0]                 dec_pipe_core_dmask;
+  logic                                           dec_pipe_strict;
+
+  // INGRESS TO BANKS
+  logic         [  NUM_BANKS-1:0]                 ing_pipe_req_valid;
+  ing_req_t     [  NUM_BANKS-1:0]                 ing_pipe_req;
+  logic         [  NUM_BANKS-1:0]                 pipe_ing_req_ready;
+  logic         [  NUM_BANKS-1:0]                 ing_pipe_rel_valid;
+  ing_rel_t     [  NUM_BANKS-1:0]                 ing_pipe_rel;
+  logic         [  NUM_BANKS-1:0]                 pipe_ing_rel_ready;
+  logic         [  NUM_BANKS-1:0]                 ing_mem_wb_valid;
+  wb_beat_t     [  NUM_BANKS-1:0]                 ing_mem_wb;
+  logic         [  NUM_BANKS-1:0]                 mem_ing_wb_ready;
+  logic         [  NUM_BANKS-1:0]                 ing_snp_srsp_valid;
+  ing_srsp_t    [  NUM_BANKS-1:0]                 ing_snp_srsp;
+  logic         [  NUM_BANKS-1:0]                 snp_ing_srsp_ready;
+
+  // BANKS TO ROUTER
+  logic         [  NUM_BANKS-1:0]                 trk_rtr_rsp_valid;
+  rtr_rsp_req_t [  NUM_BANKS-1:0]                 trk_rtr_rsp;
+  logic         [  NUM_BANKS-1:0]                 rtr_trk_rsp_ready;
+  core_vec_t    [  NUM_BANKS-1:0]                 rtr_trk_core_ready;
+  logic         [  NUM_BANKS-1:0]                 rtr_trk_done_valid;
+  trk_idx_t     [  NUM_BANKS-1:0]                 rtr_trk_done_entry;
+  logic         [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd_valid;
+  ldb_rd_t      [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd;
+  beat_t        [  NUM_BANKS-1:0]                 mem_rtr_ldb_rdata;
+  logic         [  NUM_BANKS-1:0]                 pipe_rtr_relcomp_valid;
+  rtr_relcomp_t [  NUM_BANKS-1:0]                 pipe_rtr_relcomp;
+  logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp_valid;
+  core_snp_t    [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp;
+  logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] rtr_snp_snp_ready;
+  logic                                           rtr_idle;
+
+  // AXI MASTERS, one per bank
+  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_awid;
+  logic         [  NUM_BANKS-1:0][AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic         [  NUM_BANKS-1:0][           7:0] m_axi_awlen;
+  logic         [  NUM_BANKS-1:0][           2:0] m_axi_awsize;
+  logic         [  NUM_BANKS-1:0][           1:0] m_axi_awburst;
+  logic         [  NUM_BANKS-1:0]                 m_axi_awvalid;
+  logic         [  NUM_BANKS-1:0]                 m_axi_awready;
+  logic         [  NUM_BANKS-1:0][AXI_DATA_W-1:0] m_axi_wdata;
+  logic         [  NUM_BANKS-1:0][AXI_STRB_W-1:0] m_axi_wstrb;
+  logic         [  NUM_BANKS-1:0]                 m_axi_wlast;
+  logic         [  NUM_BANKS-1:0]                 m_axi_wvalid;
+  logic         [  NUM_BANKS-1:0]                 m_axi_wready;
+  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_bid;
+  logic         [  NUM_BANKS-1:0][           1:0] m_axi_bresp;
+  logic         [  NUM_BANKS-1:0]                 m_axi_bvalid;
+  logic         [  NUM_BANKS-1:0]                 m_axi_bready;
+  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_arid;
+  logic         [  NUM_BANKS-1:0][AXI_ADDR_W-1:0] m_axi_araddr;
+  logic         [  NUM_BANKS-1:0][           7:0] m_axi_arlen;
+  logic         [  NUM_BANKS-1:0][           2:0] m_axi_arsize;
+  logic         [  NUM_BANKS-1:0][           1:0] m_axi_arburst;
+  logic         [  NUM_BANKS-1:0]                 m_axi_arvalid;
+  logic         [  NUM_BANKS-1:0]                 m_axi_arready;
+  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_rid;
+  logic         [  NUM_BANKS-1:0][AXI_DATA_W-1:0] m_axi_rdata;
+  logic         [  NUM_BANKS-1:0][           1:0] m_axi_rresp;
+  logic         [  NUM_BANKS-1:0]                 m_axi_rlast;
+  logic         [  NUM_BANKS-1:0]                 m_axi_rvalid;
+  logic         [  NUM_BANKS-1:0]                 m_axi_rready;
+
+  // STATUS AND ERROR EVENTS
+  logic                                           ing_err_valid;
+  err_event_t                                     ing_err;
+  logic         [  NUM_BANKS-1:0]                 bank_idle;
+  logic         [  NUM_BANKS-1:0][           4:0] bank_err_valid;
+  err_event_t   [  NUM_BANKS-1:0][           4:0] bank_err;
+
+  rwz_reset_sync u_reset_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
+  );
+
+  rwz_sweep u_sweep (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .swp_pipe_init_valid(swp_pipe_init_valid),
+      .swp_pipe_init_row  (swp_pipe_init_row),
+      .swp_init_done      (swp_init_done)
+  );
+
+  // The register block and the reconfiguration engine land later, so the shadow set is never swapped.
+  rwz_decode u_decode (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .reg_dec_shadow_dmask('0),
+      .reg_dec_strict      (1'b0),
+      .rcfg_dec_swap       (1'b0),
+      .dec_reg_active_dmask(dec_reg_active_dmask),
+      .dec_core_domain     (dec_core_domain),
+      .dec_pipe_core_dmask (dec_pipe_core_dmask),
+      .dec_pipe_strict     (dec_pipe_strict)
+  );
+
+  rwz_ingress u_ingress (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .swp_ing_init_done   (swp_init_done),
+      .core_node_req_valid (core_node_req_valid),
+      .node_core_req_ready (node_core_req_ready),
+      .core_node_req       (core_node_req),
+      .core_node_rel_valid (core_node_rel_valid),
+      .node_core_rel_ready (node_core_rel_ready),
+      .core_node_rel       (core_node_rel),
+      .core_node_srsp_valid(core_node_srsp_valid),
+      .node_core_srsp_ready(node_core_srsp_ready),
+      .core_node_srsp      (core_node_srsp),
+      .ing_pipe_req_valid  (ing_pipe_req_valid),
+      .ing_pipe_req        (ing_pipe_req),
+      .pipe_ing_req_ready  (pipe_ing_req_ready),
+      .ing_pipe_rel_valid  (ing_pipe_rel_valid),
+      .ing_pipe_rel        (ing_pipe_rel),
+      .pipe_ing_rel_ready  (pipe_ing_rel_ready),
+      .ing_mem_wb_valid    (ing_mem_wb_valid),
+      .ing_mem_wb          (ing_mem_wb),
+      .mem_ing_wb_ready    (mem_ing_wb_ready),
+      .ing_snp_srsp_valid  (ing_snp_srsp_valid),
+      .ing_snp_srsp        (ing_snp_srsp),
+      .snp_ing_srsp_ready  (snp_ing_srsp_ready),
+      .ing_err_valid       (ing_err_valid),
+      .ing_err             (ing_err)
+  );
+
+  // BANKS
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    rwz_bank #(
+        .BANK(BANK_W'(bank))
+    ) u_bank (
+        .clk                      (clk),
+        .rst_n                    (rst_sync_n),
+        .ing_pipe_req_valid       (ing_pipe_req_valid[bank]),
+        .ing_pipe_req             (ing_pipe_req[bank]),
+        .pipe_ing_req_ready       (pipe_ing_req_ready[bank]),
+        .ing_pipe_rel_valid       (ing_pipe_rel_valid[bank]),
+        .ing_pipe_rel             (ing_pipe_rel[bank]),
+        .pipe_ing_rel_ready       (pipe_ing_rel_ready[bank]),
+        .ing_mem_wb_valid         (ing_mem_wb_valid[bank]),
+        .ing_mem_wb               (ing_mem_wb[bank]),
+        .mem_ing_wb_ready         (mem_ing_wb_ready[bank]),
+        .ing_snp_srsp_valid       (ing_snp_srsp_valid[bank]),
+        .ing_snp_srsp             (ing_snp_srsp[bank]),
+        .snp_ing_srsp_ready       (snp_ing_srsp_ready[bank]),
+        .dec_pipe_core_dmask      (dec_pipe_core_dmask),
+        .dec_pipe_strict          (dec_pipe_strict),
+        .swp_pipe_init_valid      (swp_pipe_init_valid),
+        .swp_pipe_init_row        (swp_pipe_init_row),
+        .trk_rtr_rsp_valid        (trk_rtr_rsp_valid[bank]),
+        .trk_rtr_rsp              (trk_rtr_rsp[bank]),
+        .rtr_trk_rsp_ready        (rtr_trk_rsp_ready[bank]),
+        .rtr_trk_core_ready       (rtr_trk_core_ready[bank]),
+        .rtr_trk_done_valid       (rtr_trk_done_valid[bank]),
+        .rtr_trk_done_entry       (rtr_trk_done_entry[bank]),
+        .rtr_mem_ldb_rd_valid     (rtr_mem_ldb_rd_valid[bank]),
+        .rtr_mem_ldb_rd           (rtr_mem_ldb_rd[bank]),
+        .mem_rtr_ldb_rdata        (mem_rtr_ldb_rdata[bank]),
+        .pipe_rtr_relcomp_valid_s4(pipe_rtr_relcomp_valid[bank]),
+        .pipe_rtr_relcomp_s4      (pipe_rtr_relcomp[bank]),
+        .snp_rtr_snp_valid        (snp_rtr_snp_valid[bank]),
+        .snp_rtr_snp              (snp_rtr_snp[bank]),
+        .rtr_snp_snp_ready        (rtr_snp_snp_ready[bank]),
+        .m_axi_awid               (m_axi_awid[bank]),
+        .m_axi_awaddr             (m_axi_awaddr[bank]),
+        .m_axi_awlen              (m_axi_awlen[bank]),
+        .m_axi_awsize             (m_axi_awsize[bank]),
+        .m_axi_awburst            (m_axi_awburst[bank]),
+        .m_axi_awvalid            (m_axi_awvalid[bank]),
+        .m_axi_awready            (m_axi_awready[bank]),
+        .m_axi_wdata              (m_axi_wdata[bank]),
+        .m_axi_wstrb              (m_axi_wstrb[bank]),
+        .m_axi_wlast              (m_axi_wlast[bank]),
+        .m_axi_wvalid             (m_axi_wvalid[bank]),
+        .m_axi_wready             (m_axi_wready[bank]),
+        .m_axi_bid                (m_axi_bid[bank]),
+        .m_axi_bresp              (m_axi_bresp[bank]),
+        .m_axi_bvalid             (m_axi_bvalid[bank]),
+        .m_axi_bready             (m_axi_bready[bank]),
+        .m_axi_arid               (m_axi_arid[bank]),
+        .m_axi_araddr             (m_axi_araddr[bank]),
+        .m_axi_arlen              (m_axi_arlen[bank]),
+        .m_axi_arsize             (m_axi_arsize[bank]),
+        .m_axi_arburst            (m_axi_arburst[bank]),
+        .m_axi_arvalid            (m_axi_arvalid[bank]),
+        .m_axi_arready            (m_axi_arready[bank]),
+        .m_axi_rid                (m_axi_rid[bank]),
+        .m_axi_rdata              (m_axi_rdata[bank]),
+        .m_axi_rresp              (m_axi_rresp[bank]),
+        .m_axi_rlast              (m_axi_rlast[bank]),
+        .m_axi_rvalid             (m_axi_rvalid[bank]),
+        .m_axi_rready             (m_axi_rready[bank]),
+        .bank_idle                (bank_idle[bank]),
+        .bank_err_valid           (bank_err_valid[bank]),
+        .bank_err                 (bank_err[bank])
+    );
+  end
+
+  rwz_rsp_router u_rsp_router (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .trk_rtr_rsp_valid     (trk_rtr_rsp_valid),
+      .trk_rtr_rsp           (trk_rtr_rsp),
+      .rtr_trk_rsp_ready     (rtr_trk_rsp_ready),
+      .rtr_trk_core_ready    (rtr_trk_core_ready),
+      .rtr_trk_done_valid    (rtr_trk_done_valid),
+      .rtr_trk_done_entry    (rtr_trk_done_entry),
+      .rtr_mem_ldb_rd_valid  (rtr_mem_ldb_rd_valid),
+      .rtr_mem_ldb_rd        (rtr_mem_ldb_rd),
+      .mem_rtr_ldb_rdata     (mem_rtr_ldb_rdata),
+      .pipe_rtr_relcomp_valid(pipe_rtr_relcomp_valid),
+      .pipe_rtr_relcomp      (pipe_rtr_relcomp),
+      .snp_rtr_snp_valid     (snp_rtr_snp_valid),
+      .snp_rtr_snp           (snp_rtr_snp),
+      .rtr_snp_snp_ready     (rtr_snp_snp_ready),
+      .node_core_rsp_valid   (node_core_rsp_valid),
+      .core_node_rsp_ready   (core_node_rsp_ready),
+      .node_core_rsp         (node_core_rsp),
+      .node_core_snp_valid   (node_core_snp_valid),
+      .core_node_snp_ready   (core_node_snp_ready),
+      .node_core_snp         (node_core_snp),
+      .rtr_idle              (rtr_idle)
+  );
+
+  // MEMORY PORTS
+  assign mem0_awid = m_axi_awid[0];
+  assign mem0_awaddr = m_axi_awaddr[0];
+  assign mem0_awlen = m_axi_awlen[0];
+  assign mem0_awsize = m_axi_awsize[0];
+  assign mem0_awburst = m_axi_awburst[0];
+  assign mem0_awvalid = m_axi_awvalid[0];
+  assign m_axi_awready[0] = mem0_awready;
+  assign mem0_wdata = m_axi_wdata[0];
+  assign mem0_wstrb = m_axi_wstrb[0];
+  assign mem0_wlast = m_axi_wlast[0];
+  assign mem0_wvalid = m_axi_wvalid[0];
+  assign m_axi_wready[0] = mem0_wready;
+  assign m_axi_bid[0] = mem0_bid;
+  assign m_axi_bresp[0] = mem0_bresp;
+  assign m_axi_bvalid[0] = mem0_bvalid;
+  assign mem0_bready = m_axi_bready[0];
+  assign mem0_arid = m_axi_arid[0];
+  assign mem0_araddr = m_axi_araddr[0];
+  assign mem0_arlen = m_axi_arlen[0];
+  assign mem0_arsize = m_axi_arsize[0];
+  assign mem0_arburst = m_axi_arburst[0];
+  assign mem0_arvalid = m_axi_arvalid[0];
+  assign m_axi_arready[0] = mem0_arready;
+  assign m_axi_rid[0] = mem0_rid;
+  assign m_axi_rdata[0] = mem0_rdata;
+  assign m_axi_rresp[0] = mem0_rresp;
+  assign m_axi_rlast[0] = mem0_rlast;
+  assign m_axi_rvalid[0] = mem0_rvalid;
+  assign mem0_rready = m_axi_rready[0];
+
+  assign mem1_awid = m_axi_awid[1];
+  assign mem1_awaddr = m_axi_awaddr[1];
+  assign mem1_awlen = m_axi_awlen[1];
+  assign mem1_awsize = m_axi_awsize[1];
+  assign mem1_awburst = m_axi_awburst[1];
+  assign mem1_awvalid = m_axi_awvalid[1];
+  assign m_axi_awready[1] = mem1_awready;
+  assign mem1_wdata = m_axi_wdata[1];
+  assign mem1_wstrb = m_axi_wstrb[1];
+  assign mem1_wlast = m_axi_wlast[1];
+  assign mem1_wvalid = m_axi_wvalid[1];
+  assign m_axi_wready[1] = mem1_wready;
+  assign m_axi_bid[1] = mem1_bid;
+  assign m_axi_bresp[1] = mem1_bresp;
+  assign m_axi_bvalid[1] = mem1_bvalid;
+  assign mem1_bready = m_axi_bready[1];
+  assign mem1_arid = m_axi_arid[1];
+  assign mem1_araddr = m_axi_araddr[1];
+  assign mem1_arlen = m_axi_arlen[1];
+  assign mem1_arsize = m_axi_arsize[1];
+  assign mem1_arburst = m_axi_arburst[1];
+  assign mem1_arvalid = m_axi_arvalid[1];
+  assign m_axi_arready[1] = mem1_arready;
+  assign m_axi_rid[1] = mem1_rid;
+  assign m_axi_rdata[1] = mem1_rdata;
+  assign m_axi_rresp[1] = mem1_rresp;
+  assign m_axi_rlast[1] = mem1_rlast;
+  assign m_axi_rvalid[1] = mem1_rvalid;
+  assign mem1_rready = m_axi_rready[1];
+
+  // BYPASS PORT
+  // The bypass unit lands later. Until then the slave never raises ready or valid.
+  assign byp_awready = 1'b0;
+  assign byp_wready = 1'b0;
+  assign byp_bid = '0;
+  assign byp_bresp = AXI_RESP_OKAY;
+  assign byp_bvalid = 1'b0;
+  assign byp_arready = 1'b0;
+  assign byp_rid = '0;
+  assign byp_rdata = '0;
+  assign byp_rresp = AXI_RESP_OKAY;
+  assign byp_rlast = 1'b0;
+  assign byp_rvalid = 1'b0;
+
+  // APB
+  // The register block lands later. Until then every access completes at once with PSLVERR.
+  assign apb_pready = rst_sync_n && apb_psel && apb_penable;
+  assign apb_pslverr = rst_sync_n && apb_psel && apb_penable;
+  assign apb_prdata = '0;
+
+  assign node_irq = 1'b0;
+
 endmodule
