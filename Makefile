@@ -1,0 +1,62 @@
+# Ruwenzori-SF build and test entry points. Tool commands live in tools/tools.mk.
+
+BUILD ?= build
+PYTHON ?= python3
+BUILDS := full layout formal
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
+
+.PHONY: ci lint lint-verilator lint-slang test test-alt elab model tool-versions clean
+
+ci: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "lint (Verilator) $$b"; \
+	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt $(call LINT_LISTS,$$b) \
+	    --top-module rwz_top || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint (slang) $$b"; \
+	  slang --quiet -Werror --top rwz_top $(call LINT_LISTS,$$b) || exit 1; \
+	done
+
+# ELAB
+elab:
+	@for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(call ELAB_CMD,$$b) > $(BUILD)/elab_$$b.log 2>&1; rc=$$?; \
+	  grep -E "ERROR|Warning" $(BUILD)/elab_$$b.log | head -n 40; \
+	  if [ $$rc -ne 0 ] || grep -q "ERROR" $(BUILD)/elab_$$b.log; then \
+	    echo "elab $$b failed"; exit 1; fi; \
+	done
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+elab: | $(BUILD)
+
+# TESTS
+test: | $(BUILD)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/test --jobs $(JOBS)
+
+test-alt: | $(BUILD)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/test_alt --simulator alt --alt-cmd $(ALT_SIM_COCOTB)
+
+# PROTOCOL MODELS, outside CI
+model:
+	$(MAKE) -f model/Makefile.inc BUILD=$(BUILD)
+
+tool-versions:
+	@$(TOOL_VERSIONS_CMD)
+
+clean:
+	rm -rf $(BUILD)
