@@ -30,19 +30,25 @@ module rwz_ram_1r1w #(
     logic [PAD_W-1:0] wr_data_pad;
     logic [PAD_W-1:0] wr_mask_pad;
     logic [ROWS-1:0][PAD_W-1:0] rd_data_row;
-    logic [ROW_SEL_W-1:0] rd_row_q;
     logic [ROW_SEL_W-1:0] rd_row;
     logic [ROW_SEL_W-1:0] wr_row;
+    logic [MACRO_ADDR_W-1:0] rd_addr_macro;
+    logic [MACRO_ADDR_W-1:0] wr_addr_macro;
 
     assign wr_data_pad = PAD_W'(wr_data);
     assign wr_mask_pad = PAD_W'(wr_mask);
 
+    // arrays shallower than a macro use its lower words
     if (ROWS > 1) begin : g_rows
       assign rd_row = rd_addr[ADDR_W-1:MACRO_ADDR_W];
       assign wr_row = wr_addr[ADDR_W-1:MACRO_ADDR_W];
+      assign rd_addr_macro = rd_addr[MACRO_ADDR_W-1:0];
+      assign wr_addr_macro = wr_addr[MACRO_ADDR_W-1:0];
     end else begin : g_one_row
       assign rd_row = '0;
       assign wr_row = '0;
+      assign rd_addr_macro = MACRO_ADDR_W'(rd_addr);
+      assign wr_addr_macro = MACRO_ADDR_W'(wr_addr);
     end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -50,11 +56,11 @@ module rwz_ram_1r1w #(
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .ren_in   (rd_en && (rd_row == ROW_SEL_W'(row))),
-            .raddr_in (rd_addr[MACRO_ADDR_W-1:0]),
+            .raddr_in (rd_addr_macro),
             .rdata_out(rd_data_row[row][col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wclk     (clk),
             .wen_in   (wr_en && (wr_row == ROW_SEL_W'(row))),
-            .waddr_in (wr_addr[MACRO_ADDR_W-1:0]),
+            .waddr_in (wr_addr_macro),
             .wdata_in (wr_data_pad[col*MACRO_WIDTH+:MACRO_WIDTH]),
             .wmask_in (wr_mask_pad[col*MACRO_WIDTH+:MACRO_WIDTH])
         );
@@ -62,13 +68,19 @@ module rwz_ram_1r1w #(
     end
 
     // read row select follows the macro output register
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        rd_row_q <= rd_row;
-      end
-    end
+    if (ROWS > 1) begin : g_row_select
+      logic [ROW_SEL_W-1:0] rd_row_q;
 
-    assign rd_data = rd_data_row[rd_row_q][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rd_data = rd_data_row[rd_row_q][WIDTH-1:0];
+    end else begin : g_row_single
+      assign rd_data = rd_data_row[0][WIDTH-1:0];
+    end
 
   end else begin : g_flops
 
