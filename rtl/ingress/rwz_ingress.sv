@@ -42,4 +42,333 @@ module rwz_ingress
     output err_event_t ing_err
 );
 
+  localparam int unsigned REQ_DEPTH = 4;
+  localparam int unsigned ERR_SOURCES = 2 * NUM_CORES;
+  localparam int unsigned ERR_SRC_W = $clog2(ERR_SOURCES);
+
+  logic ports_open;
+
+  assign ports_open = swp_ing_init_done;
+
+  // REQUEST QUEUES
+  logic      [NUM_CORES-1:0][   BANK_W-1:0] req_bank;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid;
+  core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] req_head;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_req_core
+    assign req_bank[c] = core_node_req[c].addr[LINE_BANK_LSB+:BANK_W];
+    assign node_core_req_ready[c] = ports_open && req_room[c][req_bank[c]];
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      assign req_push[c][b] = core_node_req_valid[c] && node_core_req_ready[c] &&
+          (req_bank[c] == BANK_W'(b));
+
+      rwz_ing_queue #(
+          .WIDTH($bits(core_req_t)),
+          .DEPTH(REQ_DEPTH)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .push      (req_push[c][b]),
+          .push_data (core_node_req[c]),
+          .pop       (req_pop[c][b]),
+          .room      (req_room[c][b]),
+          .head_valid(req_head_valid[c][b]),
+          .head      (req_head[c][b])
+      );
+    end
+  end
+
+  // REQUEST ARBITERS
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] req_bid;
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] req_grant;
+  core_idx_t [NUM_BANKS-1:0]                req_grant_idx;
+  core_req_t [NUM_BANKS-1:0]                req_offer;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_arb
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_bid
+      assign req_bid[b][c] = req_head_valid[c][b];
+      assign req_pop[c][b] = req_grant[b][c] && pipe_ing_req_ready[b];
+    end
+
+    rwz_rr_arb #(
+        .N(NUM_CORES)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (req_bid[b]),
+        .advance    (pipe_ing_req_ready[b]),
+        .grant      (req_grant[b]),
+        .grant_idx  (req_grant_idx[b]),
+        .grant_valid(ing_pipe_req_valid[b])
+    );
+
+    always_comb begin
+      req_offer[b] = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        req_offer[b] |= {$bits(core_req_t) {req_grant[b][c]}} & req_head[c][b];
+      end
+    end
+
+    assign ing_pipe_req[b] = '{
+            core: req_grant_idx[b],
+            opcode: req_offer[b].opcode,
+            id: req_offer[b].id,
+            line: req_offer[b].addr
+        };
+  end
+
+  // RELEASE STAGING
+  logic       [NUM_CORES-1:0]             rel_take;
+  logic       [NUM_CORES-1:0]             rel_room;
+  logic       [NUM_CORES-1:0]             rel_wb_valid;
+  wb_beat_t   [NUM_CORES-1:0]             rel_wb_beat;
+  logic       [NUM_CORES-1:0]             rel_wb_taken;
+  logic       [NUM_CORES-1:0]             rel_offer_valid;
+  ing_rel_t   [NUM_CORES-1:0]             rel_offer;
+  logic       [NUM_CORES-1:0]             rel_taken;
+  logic       [NUM_CORES-1:0][BANK_W-1:0] rel_bank;
+  logic       [NUM_CORES-1:0]             rel_err;
+  line_addr_t [NUM_CORES-1:0]             rel_err_line;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_rel_core
+    assign node_core_rel_ready[c] = ports_open && rel_room[c];
+    assign rel_take[c] = core_node_rel_valid[c] && node_core_rel_ready[c];
+
+    rwz_ing_rel_stage #(
+        .CORE(core_idx_t'(c))
+    ) u_stage (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .core_rel_take(rel_take[c]),
+        .core_rel     (core_node_rel[c]),
+        .rel_room     (rel_room[c]),
+        .wb_valid     (rel_wb_valid[c]),
+        .wb_beat      (rel_wb_beat[c]),
+        .wb_taken     (rel_wb_taken[c]),
+        .rel_valid    (rel_offer_valid[c]),
+        .rel          (rel_offer[c]),
+        .rel_taken    (rel_taken[c]),
+        .bank         (rel_bank[c]),
+        .err_valid    (rel_err[c]),
+        .err_line     (rel_err_line[c])
+    );
+  end
+
+  // WRITEBACK WRITERS AND RELEASE OFFERS
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] wb_bid;
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] wb_grant;
+  logic      [NUM_BANKS-1:0]                wb_taken;
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rel_bid;
+  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rel_grant;
+  // winner indices, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_idx_t [NUM_BANKS-1:0]                wb_core;
+  core_idx_t [NUM_BANKS-1:0]                rel_core;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [NUM_BANKS-1:0]                rel_moved;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rel_bank
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_bid
+      assign wb_bid[b][c]  = rel_wb_valid[c] && (rel_bank[c] == BANK_W'(b));
+      assign rel_bid[b][c] = rel_offer_valid[c] && (rel_bank[c] == BANK_W'(b));
+    end
+
+    assign wb_taken[b]  = ing_mem_wb_valid[b] && mem_ing_wb_ready[b];
+    assign rel_moved[b] = ing_pipe_rel_valid[b] && pipe_ing_rel_ready[b];
+
+    rwz_ing_hold_arb #(
+        .N(NUM_CORES)
+    ) u_wb_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (wb_bid[b]),
+        .taken      (wb_taken[b]),
+        .taken_last (ing_mem_wb[b].last),
+        .grant      (wb_grant[b]),
+        .grant_idx  (wb_core[b]),
+        .grant_valid(ing_mem_wb_valid[b])
+    );
+
+    rwz_ing_hold_arb #(
+        .N(NUM_CORES)
+    ) u_rel_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (rel_bid[b]),
+        .taken      (rel_moved[b]),
+        .taken_last (1'b1),
+        .grant      (rel_grant[b]),
+        .grant_idx  (rel_core[b]),
+        .grant_valid(ing_pipe_rel_valid[b])
+    );
+
+    always_comb begin
+      ing_mem_wb[b]   = '0;
+      ing_pipe_rel[b] = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        ing_mem_wb[b] |= {$bits(wb_beat_t) {wb_grant[b][c]}} & rel_wb_beat[c];
+        ing_pipe_rel[b] |= {$bits(ing_rel_t) {rel_grant[b][c]}} & rel_offer[c];
+      end
+    end
+  end
+
+  always_comb begin
+    rel_wb_taken = '0;
+    rel_taken = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rel_wb_taken |= wb_grant[b] & {NUM_CORES{wb_taken[b]}};
+      rel_taken |= rel_grant[b] & {NUM_CORES{rel_moved[b]}};
+    end
+  end
+
+  // SNOOP-RESPONSE STAGING
+  logic       [NUM_CORES-1:0]             srsp_take;
+  logic       [NUM_CORES-1:0]             srsp_room;
+  logic       [NUM_CORES-1:0]             srsp_head_valid;
+  core_srsp_t [NUM_CORES-1:0]             srsp_head;
+  logic       [NUM_CORES-1:0][BANK_W-1:0] srsp_bank;
+  logic       [NUM_CORES-1:0]             srsp_pop;
+  logic       [NUM_CORES-1:0]             srsp_err;
+  snp_tag_t   [NUM_CORES-1:0]             srsp_err_tag;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_srsp_core
+    assign node_core_srsp_ready[c] = ports_open && srsp_room[c];
+    assign srsp_take[c] = core_node_srsp_valid[c] && node_core_srsp_ready[c];
+    assign srsp_bank[c] = srsp_head[c].tag[SNP_TAG_W-1-:BANK_W];
+
+    rwz_ing_srsp_stage u_stage (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .core_srsp_take(srsp_take[c]),
+        .core_srsp     (core_node_srsp[c]),
+        .srsp_room     (srsp_room[c]),
+        .head_valid    (srsp_head_valid[c]),
+        .head          (srsp_head[c]),
+        .head_taken    (srsp_pop[c]),
+        .err_valid     (srsp_err[c]),
+        .err_tag       (srsp_err_tag[c])
+    );
+  end
+
+  // SNOOP-RESPONSE ROUTING
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] srsp_bid;
+  logic       [NUM_BANKS-1:0][NUM_CORES-1:0] srsp_grant;
+  core_idx_t  [NUM_BANKS-1:0]                srsp_core;
+  logic       [NUM_BANKS-1:0]                srsp_moved;
+  core_srsp_t [NUM_BANKS-1:0]                srsp_offer;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_srsp_bank
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_bid
+      assign srsp_bid[b][c] = srsp_head_valid[c] && (srsp_bank[c] == BANK_W'(b));
+    end
+
+    assign srsp_moved[b] = ing_snp_srsp_valid[b] && snp_ing_srsp_ready[b];
+
+    rwz_ing_hold_arb #(
+        .N(NUM_CORES)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (srsp_bid[b]),
+        .taken      (srsp_moved[b]),
+        .taken_last (srsp_offer[b].last),
+        .grant      (srsp_grant[b]),
+        .grant_idx  (srsp_core[b]),
+        .grant_valid(ing_snp_srsp_valid[b])
+    );
+
+    always_comb begin
+      srsp_offer[b] = '0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        srsp_offer[b] |= {$bits(core_srsp_t) {srsp_grant[b][c]}} & srsp_head[c];
+      end
+    end
+
+    assign ing_snp_srsp[b] = '{core: srsp_core[b], srsp: srsp_offer[b]};
+  end
+
+  always_comb begin
+    srsp_pop = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      srsp_pop |= srsp_grant[b] & {NUM_CORES{srsp_moved[b]}};
+    end
+  end
+
+  // PROTOCOL ERROR LOG
+  // Each core has one pending release error and one pending snoop-response error. A second error
+  // from the same source before the first is reported is dropped, since the log keeps the first.
+  logic       [ERR_SOURCES-1:0]             err_raise;
+  logic       [ERR_SOURCES-1:0]             err_pending_q;
+  logic       [ERR_SOURCES-1:0]             err_pick;
+  logic       [ERR_SOURCES-1:0]             err_capture;
+  logic       [  ERR_SRC_W-1:0]             err_pick_idx;
+  logic                                     err_any;
+  logic       [ERR_SOURCES-1:0][BANK_W-1:0] err_bank_q;
+  line_addr_t [ERR_SOURCES-1:0]             err_line_q;
+  logic       [ERR_SOURCES-1:0][BANK_W-1:0] err_bank_d;
+  line_addr_t [ERR_SOURCES-1:0]             err_line_d;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_err_src
+    assign err_raise[c] = rel_err[c];
+    assign err_bank_d[c] = rel_err_line[c][LINE_BANK_LSB+:BANK_W];
+    assign err_line_d[c] = rel_err_line[c];
+    assign err_raise[NUM_CORES+c] = srsp_err[c];
+    assign err_bank_d[NUM_CORES+c] = srsp_err_tag[c][SNP_TAG_W-1-:BANK_W];
+    assign err_line_d[NUM_CORES+c] = '0;
+  end
+
+  rwz_rr_arb #(
+      .N(ERR_SOURCES)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (err_pending_q),
+      .advance    (1'b1),
+      .grant      (err_pick),
+      .grant_idx  (err_pick_idx),
+      .grant_valid(err_any)
+  );
+
+  assign err_capture = err_raise & (~err_pending_q | err_pick);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_pending_q <= '0;
+    end else begin
+      err_pending_q <= (err_pending_q & ~err_pick) | err_raise;
+    end
+  end
+
+  for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_hold
+    always_ff @(posedge clk) begin
+      if (err_capture[s]) begin
+        err_bank_q[s] <= err_bank_d[s];
+        err_line_q[s] <= err_line_d[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ing_err_valid <= 1'b0;
+      ing_err <= '0;
+    end else begin
+      ing_err_valid <= err_any;
+      if (err_any) begin
+        ing_err <= '{
+            cls: ERR_PROTOCOL,
+            bank: err_bank_q[err_pick_idx],
+            line: err_line_q[err_pick_idx],
+            core: core_idx_t'(err_pick_idx[CORE_W-1:0]),
+            way: '0,
+            syndrome: '0
+        };
+      end
+    end
+  end
+
 endmodule

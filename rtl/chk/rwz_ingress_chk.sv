@@ -1,0 +1,215 @@
+// Assertions on the core ports, the request queues and the release and snoop-response paths of the ingress.
+module rwz_ingress_chk
+  import rwz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic swp_ing_init_done,
+
+    // PORTS
+    input logic      [NUM_CORES-1:0] node_core_req_ready,
+    input core_req_t [NUM_CORES-1:0] core_node_req,
+    input logic      [NUM_CORES-1:0] node_core_rel_ready,
+    input logic      [NUM_CORES-1:0] node_core_srsp_ready,
+
+    input logic      [NUM_BANKS-1:0] ing_pipe_req_valid,
+    input ing_req_t  [NUM_BANKS-1:0] ing_pipe_req,
+    input logic      [NUM_BANKS-1:0] pipe_ing_req_ready,
+    input logic      [NUM_BANKS-1:0] ing_pipe_rel_valid,
+    input ing_rel_t  [NUM_BANKS-1:0] ing_pipe_rel,
+    input logic      [NUM_BANKS-1:0] pipe_ing_rel_ready,
+    input logic      [NUM_BANKS-1:0] ing_mem_wb_valid,
+    input wb_beat_t  [NUM_BANKS-1:0] ing_mem_wb,
+    input logic      [NUM_BANKS-1:0] mem_ing_wb_ready,
+    input logic      [NUM_BANKS-1:0] ing_snp_srsp_valid,
+    input ing_srsp_t [NUM_BANKS-1:0] ing_snp_srsp,
+    input logic      [NUM_BANKS-1:0] snp_ing_srsp_ready,
+
+    // INTERNAL
+    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push,
+    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop,
+    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room,
+    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid,
+    input logic      [NUM_CORES-1:0]                rel_take,
+    input logic      [NUM_CORES-1:0]                rel_room,
+    input logic      [NUM_CORES-1:0]                srsp_take,
+    input logic      [NUM_CORES-1:0]                srsp_pop,
+    input logic      [NUM_CORES-1:0]                srsp_room,
+    input logic      [NUM_CORES-1:0]                srsp_head_valid,
+    input core_idx_t [NUM_BANKS-1:0]                wb_core,
+    input core_idx_t [NUM_BANKS-1:0]                rel_core
+);
+
+  // disable iff samples the reset on the clock, which only the checker does
+  /* verilator lint_off SYNCASYNCNET */
+
+  // INIT GATE
+  a_no_ready_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !swp_ing_init_done |->
+      (node_core_req_ready == '0) && (node_core_rel_ready == '0) && (node_core_srsp_ready == '0));
+
+  // ALWAYS-SUNK CHANNELS
+  // Both readies must equal a function of the init gate and the staging room alone, so no request
+  // term can reach them.
+  a_rel_ready_staging_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_core_rel_ready == ({NUM_CORES{swp_ing_init_done}} & rel_room));
+
+  a_srsp_ready_staging_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      node_core_srsp_ready == ({NUM_CORES{swp_ing_init_done}} & srsp_room));
+
+  // STAGING OVERFLOW AND UNDERFLOW
+  a_rel_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (rel_take & ~rel_room) == '0);
+
+  a_srsp_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (srsp_take & ~srsp_room) == '0);
+
+  a_srsp_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (srsp_pop & ~srsp_head_valid) == '0);
+
+  // REQUEST QUEUES
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    a_req_ready_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_req_ready[c] ==
+        (swp_ing_init_done && req_room[c][core_node_req[c].addr[LINE_BANK_LSB+:BANK_W]]));
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      a_req_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) req_push[c][b] |-> req_room[c][b]);
+
+      a_req_no_underflow :
+      assert property (@(posedge clk) disable iff (!rst_n) req_pop[c][b] |-> req_head_valid[c][b]);
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic [NUM_CORES-1:0] heads;
+    logic [NUM_CORES-1:0] pops;
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+      assign heads[c] = req_head_valid[c][b];
+      assign pops[c]  = req_pop[c][b];
+    end
+
+    a_req_offer_any_head :
+    assert property (@(posedge clk) disable iff (!rst_n) ing_pipe_req_valid[b] == (heads != '0));
+
+    a_req_offer_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_pipe_req_valid[b] |->
+        (ing_pipe_req[b].line[LINE_BANK_LSB+:BANK_W] == BANK_W'(b)) && heads[ing_pipe_req[b].core]);
+
+    a_req_one_pop :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        pops
+    ) && ((pops != '0) == (ing_pipe_req_valid[b] && pipe_ing_req_ready[b])));
+  end
+
+  // HANDSHAKE STABILITY
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_hold
+    a_wb_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_mem_wb_valid[b] && !mem_ing_wb_ready[b] |=>
+        ing_mem_wb_valid[b] && $stable(
+        ing_mem_wb[b]
+    ));
+
+    a_srsp_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_snp_srsp_valid[b] && !snp_ing_srsp_ready[b] |=>
+        ing_snp_srsp_valid[b] && $stable(
+        ing_snp_srsp[b]
+    ));
+
+    a_rel_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_pipe_rel_valid[b] && !pipe_ing_rel_ready[b] |=>
+        ing_pipe_rel_valid[b] && $stable(
+        ing_pipe_rel[b]
+    ));
+  end
+
+  // WRITEBACK DATA AHEAD OF THE RELEASE
+  logic [NUM_CORES-1:0] wb_written_q;
+  logic [NUM_BANKS-1:0] wb_mid_q;
+  core_idx_t [NUM_BANKS-1:0] wb_mid_core_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_written_q <= '0;
+      wb_mid_q <= '0;
+      wb_mid_core_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ing_mem_wb_valid[b] && mem_ing_wb_ready[b]) begin
+          wb_mid_q[b] <= !ing_mem_wb[b].last;
+          wb_mid_core_q[b] <= wb_core[b];
+          if (ing_mem_wb[b].last) begin
+            wb_written_q[wb_core[b]] <= 1'b1;
+          end
+        end
+        if (ing_pipe_rel_valid[b] && pipe_ing_rel_ready[b]) begin
+          wb_written_q[ing_pipe_rel[b].core] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rel
+    a_rel_core :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_pipe_rel_valid[b] |->
+        (ing_pipe_rel[b].core == rel_core[b]) &&
+        (ing_pipe_rel[b].line[LINE_BANK_LSB+:BANK_W] == BANK_W'(b)));
+
+    a_rel_after_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_pipe_rel_valid[b] |->
+        (wb_written_q[ing_pipe_rel[b].core] == (ing_pipe_rel[b].opcode == REL_WRITE_BACK)));
+
+    a_wb_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_mem_wb_valid[b] |-> ing_mem_wb[b].line[LINE_BANK_LSB+:BANK_W] == BANK_W'(b));
+
+    a_wb_beats_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wb_mid_q[b] |-> ing_mem_wb_valid[b] && ing_mem_wb[b].last && (wb_core[b] == wb_mid_core_q[b]));
+  end
+
+  // SNOOP RESPONSES
+  logic [NUM_BANKS-1:0] srsp_mid_q;
+  core_idx_t [NUM_BANKS-1:0] srsp_mid_core_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srsp_mid_q <= '0;
+      srsp_mid_core_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (ing_snp_srsp_valid[b] && snp_ing_srsp_ready[b]) begin
+          srsp_mid_q[b] <= !ing_snp_srsp[b].srsp.last;
+          srsp_mid_core_q[b] <= ing_snp_srsp[b].core;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_srsp
+    a_srsp_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_snp_srsp_valid[b] |-> ing_snp_srsp[b].srsp.tag[SNP_TAG_W-1-:BANK_W] == BANK_W'(b));
+
+    a_srsp_beats_together :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        srsp_mid_q[b] |->
+        ing_snp_srsp_valid[b] && ing_snp_srsp[b].srsp.last &&
+        (ing_snp_srsp[b].core == srsp_mid_core_q[b]));
+  end
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
