@@ -1,0 +1,97 @@
+// Way choice for an allocation: a free way, else the fewest sharers in the pLRU root's older half.
+module rwz_sf_replace
+  import rwz_pkg::*;
+(
+    input  way_vec_t                                  way_valid,
+    input  logic     [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
+    input  plru_t                                     plru,
+    output logic                                      free_found,
+    output way_idx_t                                  way
+);
+
+  // Tree node n has children 2n+1 (lower ways) and 2n+2. A node bit of 1 marks the upper child as older.
+  localparam int unsigned HALF_WAYS = NUM_WAYS / 2;
+  localparam int unsigned HALF_W = WAY_W - 1;
+
+  typedef logic [SHARER_CNT_W-1:0] sharer_cnt_t;
+
+  way_idx_t free_way;
+  logic older_half;
+  sharer_cnt_t [HALF_WAYS-1:0] half_sharers;
+  logic [HALF_WAYS-1:0] fewest;
+  way_vec_t candidate;
+  plru_t node_dir;
+  way_idx_t victim_way;
+
+  // FREE WAY
+  always_comb begin
+    free_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (!way_valid[w]) begin
+        free_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign free_found = !(&way_valid);
+
+  // FEWEST SHARERS IN THE OLDER HALF
+  assign older_half = plru[0];
+
+  always_comb begin
+    for (int k = 0; k < HALF_WAYS; k++) begin
+      half_sharers[k] = sharers[{older_half, HALF_W'(k)}];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < HALF_WAYS; k++) begin
+      fewest[k] = 1'b1;
+      for (int m = 0; m < HALF_WAYS; m++) begin
+        if (half_sharers[m] < half_sharers[k]) begin
+          fewest[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      candidate[w] = (w[WAY_W-1] == older_half) && fewest[w[HALF_W-1:0]];
+    end
+  end
+
+  // RESTRICTED TREE WALK
+  // Every node picks its older child when that child holds a candidate, else the other one.
+  always_comb begin
+    node_dir = plru;
+    for (int level = 1; level < WAY_W; level++) begin
+      for (int position = 0; position < (1 << level); position++) begin
+        logic lower_has;
+        logic upper_has;
+        lower_has = 1'b0;
+        upper_has = 1'b0;
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if ((w >> (WAY_W - 1 - level)) == 2 * position) begin
+            lower_has = lower_has || candidate[w];
+          end
+          if ((w >> (WAY_W - 1 - level)) == 2 * position + 1) begin
+            upper_has = upper_has || candidate[w];
+          end
+        end
+        node_dir[(1<<level)-1+position] = plru[(1<<level)-1+position] ? upper_has : !lower_has;
+      end
+    end
+  end
+
+  always_comb begin
+    victim_way = '0;
+    victim_way[WAY_W-1] = older_half;
+    for (int level = 1; level < WAY_W; level++) begin
+      victim_way[WAY_W-1-level] = node_dir[(1<<level)-1+(int'(victim_way)>>(WAY_W-level))];
+    end
+  end
+
+  assign way = free_found ? free_way : victim_way;
+
+endmodule
