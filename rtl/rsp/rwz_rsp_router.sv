@@ -38,4 +38,259 @@ module rwz_rsp_router
     output logic rtr_idle
 );
 
+  // PER-CORE STATE SEEN BY THE BANKS
+  core_vec_t port_trk_ready;
+  core_vec_t port_idle;
+  core_vec_t done_pending;
+  logic [NUM_CORES-1:0][BANK_W-1:0] done_bank;
+  trk_idx_t [NUM_CORES-1:0] done_entry;
+  core_vec_t [NUM_BANKS-1:0] done_taken;
+  core_vec_t bank_turn_q;  // bank shown the core's free buffer
+
+  // relcomp queue space is watched only by the bound checker, since RelComp is always taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  core_vec_t [NUM_BANKS-1:0] relcomp_space;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ACCEPT
+  // A free buffer is shown to one bank at a time, so the two banks never meet on one core. A
+  // tracker picks its offer from these readies a cycle ahead, so the turn moves in two steps.
+  // After two free cycles without an offer from the holder the ready is withdrawn for one cycle,
+  // and the turn passes only if no offer picked before the withdrawal shows up in that cycle.
+  // An accept passes the turn at once.
+  logic running_q;
+  core_vec_t turn_idle_q;  // free and unused by the turn holder last cycle
+  core_vec_t turn_closing_q;  // ready withdrawn before the turn passes
+  core_vec_t turn_open;  // the holder may load the buffer
+  logic [NUM_BANKS-1:0] bank_accept;
+  logic [NUM_BANKS-1:0] bank_need_data;
+  core_vec_t core_load;
+  core_vec_t turn_used;
+  logic [NUM_BANKS-1:0] second_read_q;
+  trk_idx_t [NUM_BANKS-1:0] second_entry_q;
+  core_idx_t [NUM_BANKS-1:0] second_core_q;
+  logic [NUM_BANKS-1:0] capture_valid_q;
+  core_idx_t [NUM_BANKS-1:0] capture_core_q;
+  logic [NUM_BANKS-1:0] capture_beat_q;
+
+  assign turn_open = running_q ? port_trk_ready : '0;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_ready
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+      assign rtr_trk_core_ready[b][c] = turn_open[c] && (bank_turn_q[c] == 1'(b)) &&
+          !turn_closing_q[c];
+    end
+
+    // an offer picked before the ready was withdrawn is still taken
+    assign bank_accept[b] = trk_rtr_rsp_valid[b] && !second_read_q[b] &&
+        turn_open[trk_rtr_rsp[b].core] && (bank_turn_q[trk_rtr_rsp[b].core] == 1'(b));
+    assign bank_need_data[b] = (trk_rtr_rsp[b].opcode == RSP_DATA_E) ||
+        (trk_rtr_rsp[b].opcode == RSP_DATA_S);
+  end
+
+  assign rtr_trk_rsp_ready = bank_accept;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_turn
+    assign core_load[c] = (bank_accept[0] && (trk_rtr_rsp[0].core == CORE_W'(c))) ||
+        (bank_accept[1] && (trk_rtr_rsp[1].core == CORE_W'(c)));
+    assign turn_used[c] = trk_rtr_rsp_valid[bank_turn_q[c]] &&
+        (trk_rtr_rsp[bank_turn_q[c]].core == CORE_W'(c));
+  end
+
+  // no buffer is offered to a tracker while the router is in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_turn_q    <= '0;
+      turn_idle_q    <= '0;
+      turn_closing_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_load[c]) begin
+          bank_turn_q[c]    <= !bank_turn_q[c];
+          turn_idle_q[c]    <= 1'b0;
+          turn_closing_q[c] <= 1'b0;
+        end else if (turn_used[c] || !turn_open[c]) begin
+          turn_idle_q[c]    <= 1'b0;
+          turn_closing_q[c] <= 1'b0;
+        end else if (turn_closing_q[c]) begin
+          bank_turn_q[c]    <= !bank_turn_q[c];
+          turn_closing_q[c] <= 1'b0;
+        end else if (turn_idle_q[c]) begin
+          turn_idle_q[c]    <= 1'b0;
+          turn_closing_q[c] <= 1'b1;
+        end else begin
+          turn_idle_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // LINE-DATA READS
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_read
+    assign rtr_mem_ldb_rd_valid[b] = second_read_q[b] || (bank_accept[b] && bank_need_data[b]);
+    assign rtr_mem_ldb_rd[b].entry = second_read_q[b] ? second_entry_q[b] : trk_rtr_rsp[b].entry;
+    assign rtr_mem_ldb_rd[b].beat  = second_read_q[b];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_read_q[b]   <= 1'b0;
+        capture_valid_q[b] <= 1'b0;
+      end else begin
+        second_read_q[b]   <= bank_accept[b] && bank_need_data[b];
+        capture_valid_q[b] <= rtr_mem_ldb_rd_valid[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (bank_accept[b]) begin
+        second_entry_q[b] <= trk_rtr_rsp[b].entry;
+        second_core_q[b]  <= trk_rtr_rsp[b].core;
+      end
+      if (rtr_mem_ldb_rd_valid[b]) begin
+        capture_core_q[b] <= second_read_q[b] ? second_core_q[b] : trk_rtr_rsp[b].core;
+        capture_beat_q[b] <= second_read_q[b];
+      end
+    end
+  end
+
+  // CORE PORTS
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    logic                    load;
+    logic    [   BANK_W-1:0] load_bank;
+    logic    [NUM_BANKS-1:0] capture_hit;
+    logic                    beat_write;
+    logic                    beat_write_index;
+    beat_t                   beat_write_data;
+    logic    [NUM_BANKS-1:0] relcomp_push;
+    rel_id_t [NUM_BANKS-1:0] relcomp_push_id;
+    logic    [NUM_BANKS-1:0] taken;
+    logic    [NUM_BANKS-1:0] space;
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      assign capture_hit[b] = capture_valid_q[b] && (capture_core_q[b] == CORE_W'(c));
+      assign relcomp_push[b] = pipe_rtr_relcomp_valid[b] &&
+          (pipe_rtr_relcomp[b].core == CORE_W'(c));
+      assign relcomp_push_id[b] = pipe_rtr_relcomp[b].id;
+      assign relcomp_space[b][c] = space[b];
+      assign taken[b] = done_taken[b][c];
+    end
+
+    assign load = core_load[c];
+    assign load_bank = (bank_accept[1] && (trk_rtr_rsp[1].core == CORE_W'(c))) ? 1'b1 : 1'b0;
+
+    // only the bank that filled this buffer returns data for it
+    assign beat_write = capture_hit != '0;
+    assign beat_write_index = capture_hit[1] ? capture_beat_q[1] : capture_beat_q[0];
+    assign beat_write_data = capture_hit[1] ? mem_rtr_ldb_rdata[1] : mem_rtr_ldb_rdata[0];
+
+    rwz_rsp_core_port u_port (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .trk_ready       (port_trk_ready[c]),
+        .trk_load        (load),
+        .trk_load_bank   (load_bank),
+        .trk_load_entry  (trk_rtr_rsp[load_bank].entry),
+        .trk_load_opcode (trk_rtr_rsp[load_bank].opcode),
+        .trk_load_id     (trk_rtr_rsp[load_bank].id),
+        .trk_load_err    (trk_rtr_rsp[load_bank].err),
+        .beat_write      (beat_write),
+        .beat_write_index(beat_write_index),
+        .beat_write_data (beat_write_data),
+        .relcomp_push    (relcomp_push),
+        .relcomp_push_id (relcomp_push_id),
+        .relcomp_space   (space),
+        .done_pending    (done_pending[c]),
+        .done_bank       (done_bank[c]),
+        .done_entry      (done_entry[c]),
+        .done_taken      (taken != '0),
+        .rsp_valid       (node_core_rsp_valid[c]),
+        .rsp             (node_core_rsp[c]),
+        .rsp_ready       (core_node_rsp_ready[c]),
+        .port_idle       (port_idle[c])
+    );
+  end
+
+  // DONE REPORTS
+  // Several cores can finish responses of one bank in a cycle, so each core keeps its report
+  // until its bank's round robin takes it.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_done
+    core_vec_t done_request;
+    core_idx_t done_core;
+    logic      done_any;
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_request
+      assign done_request[c] = done_pending[c] && (done_bank[c] == BANK_W'(b));
+    end
+
+    rwz_rr_arb #(
+        .N(NUM_CORES)
+    ) u_done_pick (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .req        (done_request),
+        .advance    (done_any),
+        .grant      (done_taken[b]),
+        .grant_idx  (done_core),
+        .grant_valid(done_any)
+    );
+
+    assign rtr_trk_done_valid[b] = done_any;
+    assign rtr_trk_done_entry[b] = done_entry[done_core];
+  end
+
+  // SNP MERGE
+  // Once a bank's offer is shown and not taken, the core stays with that bank until the transfer,
+  // so the port keeps a stable snoop.
+  logic [NUM_CORES-1:0] snp_lock_q;
+  logic [NUM_CORES-1:0] snp_lock_bank_q;
+  logic [NUM_CORES-1:0] snp_prefer_q;
+  logic [NUM_CORES-1:0] snp_sel;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (snp_lock_q[c]) begin
+        snp_sel[c] = snp_lock_bank_q[c];
+      end else if (snp_rtr_snp_valid[0][c] && snp_rtr_snp_valid[1][c]) begin
+        snp_sel[c] = snp_prefer_q[c];
+      end else begin
+        snp_sel[c] = snp_rtr_snp_valid[1][c];
+      end
+      node_core_snp_valid[c] = snp_rtr_snp_valid[snp_sel[c]][c];
+      node_core_snp[c] = snp_rtr_snp[snp_sel[c]][c];
+      rtr_snp_snp_ready[0][c] = core_node_snp_ready[c] && !snp_sel[c];
+      rtr_snp_snp_ready[1][c] = core_node_snp_ready[c] && snp_sel[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_lock_q      <= '0;
+      snp_lock_bank_q <= '0;
+      snp_prefer_q    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (node_core_snp_valid[c] && core_node_snp_ready[c]) begin
+          snp_lock_q[c]   <= 1'b0;
+          snp_prefer_q[c] <= !snp_sel[c];
+        end else if (node_core_snp_valid[c]) begin
+          snp_lock_q[c]      <= 1'b1;
+          snp_lock_bank_q[c] <= snp_sel[c];
+        end
+      end
+    end
+  end
+
+  // STATUS
+  always_comb begin
+    rtr_idle = (port_idle == '1) && (second_read_q == '0) && (capture_valid_q == '0);
+  end
+
 endmodule

@@ -40,4 +40,241 @@ module rwz_snp_eng
     output err_event_t snp_err
 );
 
+  // ENTRY STATE
+  trk_vec_t active_q;  // started, done not yet reported
+  core_vec_t [TRK_ENTRIES-1:0] send_q;  // targets not yet on offer
+  core_vec_t [TRK_ENTRIES-1:0] expect_q;  // responses still to come
+  core_vec_t [TRK_ENTRIES-1:0] answerable_q;  // snoop delivered, answer not yet in
+  core_vec_t [TRK_ENTRIES-1:0] relseen_q;
+  trk_vec_t wait_release_q;  // owner answered release pending before its release was seen
+  trk_vec_t data_in_slot_q;
+  trk_vec_t dirty_q;
+
+  // entry fields, valid while the entry is active
+  line_addr_t [TRK_ENTRIES-1:0] line_q;
+  snp_opcode_e [TRK_ENTRIES-1:0] opcode_q;
+  trk_vec_t owner_snooped_q;
+  core_idx_t [TRK_ENTRIES-1:0] owner_q;
+  trk_vec_t want_data_q;
+
+  // SEND
+  core_vec_t [TRK_ENTRIES-1:0] send_taken;
+  core_vec_t [TRK_ENTRIES-1:0] send_done;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_send
+    trk_vec_t send_pending;
+    trk_vec_t taken;
+    trk_vec_t delivered;
+
+    for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_column
+      assign send_pending[e]  = send_q[e][c];
+      assign send_taken[e][c] = taken[e];
+      assign send_done[e][c]  = delivered[e];
+    end
+
+    rwz_snp_send #(
+        .BANK(BANK)
+    ) u_send (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .send_pending(send_pending),
+        .entry_line  (line_q),
+        .entry_opcode(opcode_q),
+        .send_taken  (taken),
+        .send_done   (delivered),
+        .snp_valid   (snp_rtr_snp_valid[c]),
+        .snp         (snp_rtr_snp[c]),
+        .snp_ready   (rtr_snp_snp_ready[c])
+    );
+  end
+
+  // RESPONSE DECODE
+  trk_idx_t   srsp_entry;
+  core_idx_t  srsp_core;
+  srsp_kind_e srsp_kind;
+  logic       srsp_bank_match;
+  logic       srsp_expected;
+  logic       srsp_data;
+  logic       srsp_to_slot;
+  logic       srsp_to_wb;
+  logic       srsp_take;
+  logic       srsp_end;
+  logic       srsp_owner;
+  logic       srsp_wait;
+  logic       beat_q;  // next beat of the answer in progress
+  logic       beat_expected_q;
+
+  assign srsp_entry = ing_snp_srsp.srsp.tag[TRK_W-1:0];
+  assign srsp_core = ing_snp_srsp.core;
+  assign srsp_kind = ing_snp_srsp.srsp.kind;
+  assign srsp_bank_match = (ing_snp_srsp.srsp.tag[SNP_TAG_W-1-:BANK_W] == BANK);
+  // An answer counts only after its snoop was delivered, so an early one cannot end the entry.
+  // The verdict of beat 0 holds for beat 1, because a delivery in between must not split it.
+  assign srsp_expected = beat_q ? beat_expected_q :
+      (srsp_bank_match && answerable_q[srsp_entry][srsp_core]);
+  assign srsp_data = (srsp_kind == SRSP_DATA_SHARED) || (srsp_kind == SRSP_DATA_INVALID);
+  assign srsp_to_slot = srsp_expected && srsp_data && want_data_q[srsp_entry];
+  assign srsp_to_wb = srsp_expected && srsp_data && ing_snp_srsp.srsp.dirty;
+  assign srsp_owner = owner_snooped_q[srsp_entry] && (owner_q[srsp_entry] == srsp_core);
+  assign srsp_wait = srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING) &&
+      !relseen_q[srsp_entry][srsp_core];
+
+  // a beat moves only when every sink that needs it can take it
+  assign snp_ing_srsp_ready = !srsp_to_wb || mem_snp_wb_ready;
+  assign srsp_take = ing_snp_srsp_valid && snp_ing_srsp_ready;
+  assign srsp_end = srsp_take && ing_snp_srsp.srsp.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q          <= 1'b0;
+      beat_expected_q <= 1'b0;
+    end else if (srsp_take) begin
+      beat_q          <= !ing_snp_srsp.srsp.last;
+      beat_expected_q <= srsp_expected;
+    end
+  end
+
+  // DATA SINKS
+  assign snp_mem_ldb_valid = srsp_take && srsp_to_slot;
+  assign snp_mem_ldb.entry = srsp_entry;
+  assign snp_mem_ldb.beat  = beat_q;
+  assign snp_mem_ldb.data  = ing_snp_srsp.srsp.data;
+
+  assign snp_mem_wb_valid  = ing_snp_srsp_valid && srsp_to_wb;
+  assign snp_mem_wb.line   = line_q[srsp_entry];
+  assign snp_mem_wb.last   = ing_snp_srsp.srsp.last;
+  assign snp_mem_wb.data   = ing_snp_srsp.srsp.data;
+
+  // DONE PICK
+  trk_vec_t done_ready;
+  trk_vec_t done_grant;
+  trk_idx_t done_entry;
+  logic     done_any;
+
+  always_comb begin
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      done_ready[e] = active_q[e] && (expect_q[e] == '0) &&
+          !(wait_release_q[e] && !relseen_q[e][owner_q[e]]);
+    end
+  end
+
+  rwz_rr_arb #(
+      .N(TRK_ENTRIES)
+  ) u_done_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_ready),
+      .advance    (done_any),
+      .grant      (done_grant),
+      .grant_idx  (done_entry),
+      .grant_valid(done_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_trk_done_valid <= 1'b0;
+    end else begin
+      snp_trk_done_valid <= done_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_any) begin
+      snp_trk_done.entry        <= done_entry;
+      snp_trk_done.data_in_slot <= data_in_slot_q[done_entry];
+      snp_trk_done.dirty        <= dirty_q[done_entry];
+    end
+  end
+
+  // ENTRY UPDATE
+  // Start follows alloc in the same cycle, and a release seen in the alloc cycle is kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q       <= '0;
+      send_q         <= '0;
+      expect_q       <= '0;
+      answerable_q   <= '0;
+      relseen_q      <= '0;
+      wait_release_q <= '0;
+      data_in_slot_q <= '0;
+      dirty_q        <= '0;
+    end else begin
+      for (int e = 0; e < TRK_ENTRIES; e++) begin
+        // sends and answers
+        send_q[e] <= send_q[e] & ~send_taken[e];
+        answerable_q[e] <= answerable_q[e] | send_done[e];
+        if (srsp_end && srsp_expected && (srsp_entry == TRK_W'(e))) begin
+          expect_q[e][srsp_core] <= 1'b0;
+          answerable_q[e][srsp_core] <= 1'b0;
+          if (srsp_to_slot) begin
+            data_in_slot_q[e] <= 1'b1;
+          end
+          if (srsp_to_wb) begin
+            dirty_q[e] <= 1'b1;
+          end
+          if (srsp_wait) begin
+            wait_release_q[e] <= 1'b1;
+          end
+        end
+        if (done_grant[e]) begin
+          active_q[e] <= 1'b0;
+        end
+
+        // clear on alloc, load on start
+        if (trk_snp_alloc_valid && (trk_snp_alloc_entry == TRK_W'(e))) begin
+          active_q[e]       <= 1'b0;
+          send_q[e]         <= '0;
+          expect_q[e]       <= '0;
+          answerable_q[e]   <= '0;
+          relseen_q[e]      <= '0;
+          wait_release_q[e] <= 1'b0;
+          data_in_slot_q[e] <= 1'b0;
+          dirty_q[e]        <= 1'b0;
+        end
+        if (trk_snp_start_valid && (trk_snp_start.entry == TRK_W'(e))) begin
+          active_q[e]       <= 1'b1;
+          send_q[e]         <= trk_snp_start.targets;
+          expect_q[e]       <= trk_snp_start.targets;
+          wait_release_q[e] <= 1'b0;
+          data_in_slot_q[e] <= 1'b0;
+          dirty_q[e]        <= 1'b0;
+        end
+        if (trk_snp_relseen_valid && trk_snp_relseen_entries[e]) begin
+          relseen_q[e][trk_snp_relseen_core] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_snp_start_valid) begin
+      line_q[trk_snp_start.entry]          <= trk_snp_start.line;
+      opcode_q[trk_snp_start.entry]        <= trk_snp_start.opcode;
+      owner_snooped_q[trk_snp_start.entry] <= trk_snp_start.owner_snooped;
+      owner_q[trk_snp_start.entry]         <= trk_snp_start.owner;
+      want_data_q[trk_snp_start.entry]     <= trk_snp_start.want_data && !trk_snp_start.is_bi;
+    end
+  end
+
+  // ERRORS
+  // An unexpected answer is logged once, on its first beat, and all its beats are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_err_valid <= 1'b0;
+    end else begin
+      snp_err_valid <= srsp_take && !srsp_expected && !beat_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (srsp_take && !srsp_expected && !beat_q) begin
+      snp_err.cls      <= ERR_PROTOCOL;
+      snp_err.bank     <= BANK;
+      snp_err.line     <= active_q[srsp_entry] ? line_q[srsp_entry] : '0;
+      snp_err.core     <= srsp_core;
+      snp_err.way      <= '0;
+      snp_err.syndrome <= '0;
+    end
+  end
+
 endmodule

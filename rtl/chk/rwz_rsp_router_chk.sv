@@ -1,0 +1,207 @@
+// Assertions on the response router's core ports, bank handshakes and RelComp queues.
+module rwz_rsp_router_chk
+  import rwz_pkg::*;
+(
+    // the checker takes every port of the router and watches only some of their bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk,
+    // disable iff samples the reset that the router's flops use asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic         [NUM_BANKS-1:0] trk_rtr_rsp_valid,
+    input rtr_rsp_req_t [NUM_BANKS-1:0] trk_rtr_rsp,
+    input logic         [NUM_BANKS-1:0] rtr_trk_rsp_ready,
+    input core_vec_t    [NUM_BANKS-1:0] rtr_trk_core_ready,
+    input logic         [NUM_BANKS-1:0] rtr_trk_done_valid,
+    input trk_idx_t     [NUM_BANKS-1:0] rtr_trk_done_entry,
+
+    input logic    [NUM_BANKS-1:0] rtr_mem_ldb_rd_valid,
+    input ldb_rd_t [NUM_BANKS-1:0] rtr_mem_ldb_rd,
+    input beat_t   [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
+
+    input logic         [NUM_BANKS-1:0] pipe_rtr_relcomp_valid,
+    input rtr_relcomp_t [NUM_BANKS-1:0] pipe_rtr_relcomp,
+
+    input logic      [NUM_BANKS-1:0][NUM_CORES-1:0] snp_rtr_snp_valid,
+    input core_snp_t [NUM_BANKS-1:0][NUM_CORES-1:0] snp_rtr_snp,
+    input logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rtr_snp_snp_ready,
+
+    input logic      [NUM_CORES-1:0] node_core_rsp_valid,
+    input logic      [NUM_CORES-1:0] core_node_rsp_ready,
+    input core_rsp_t [NUM_CORES-1:0] node_core_rsp,
+    input logic      [NUM_CORES-1:0] node_core_snp_valid,
+    input logic      [NUM_CORES-1:0] core_node_snp_ready,
+    input core_snp_t [NUM_CORES-1:0] node_core_snp,
+
+    input logic rtr_idle,
+
+    // internal
+    input core_vec_t [NUM_BANKS-1:0] relcomp_space
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // SHADOW STATE
+  // Per core: the tracker response in flight and whether a data response is between its beats.
+  // Per bank and entry: the last beat went out and the done report is owed.
+  logic      [NUM_CORES-1:0]             in_flight_q;
+  logic      [NUM_CORES-1:0][BANK_W-1:0] in_flight_bank_q;
+  trk_idx_t  [NUM_CORES-1:0]             in_flight_entry_q;
+  logic      [NUM_CORES-1:0]             middle_q;
+  core_rsp_t [NUM_CORES-1:0]             first_beat_q;
+  trk_vec_t  [NUM_BANKS-1:0]             done_owed_q;
+
+  core_vec_t                             last_beat;  // a tracker response left the core this cycle
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_shadow
+    logic                  accepted;
+    logic     [BANK_W-1:0] accepted_bank;
+    trk_idx_t              accepted_entry;
+
+    always_comb begin
+      accepted       = 1'b0;
+      accepted_bank  = '0;
+      accepted_entry = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (trk_rtr_rsp_valid[b] && rtr_trk_rsp_ready[b] && (trk_rtr_rsp[b].core == CORE_W'(c)))
+        begin
+          accepted       = 1'b1;
+          accepted_bank  = BANK_W'(b);
+          accepted_entry = trk_rtr_rsp[b].entry;
+        end
+      end
+    end
+
+    assign last_beat[c] = node_core_rsp_valid[c] && core_node_rsp_ready[c] &&
+        node_core_rsp[c].last && (node_core_rsp[c].opcode != RSP_REL_COMP);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        in_flight_q[c]       <= 1'b0;
+        in_flight_bank_q[c]  <= '0;
+        in_flight_entry_q[c] <= '0;
+        middle_q[c]          <= 1'b0;
+        first_beat_q[c]      <= '0;
+      end else begin
+        if (accepted) begin
+          in_flight_q[c]       <= 1'b1;
+          in_flight_bank_q[c]  <= accepted_bank;
+          in_flight_entry_q[c] <= accepted_entry;
+        end else if (last_beat[c]) begin
+          in_flight_q[c] <= 1'b0;
+        end
+        if (node_core_rsp_valid[c] && core_node_rsp_ready[c]) begin
+          middle_q[c]     <= !node_core_rsp[c].last;
+          first_beat_q[c] <= node_core_rsp[c];
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_shadow
+    for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_entry
+      logic finished;
+
+      always_comb begin
+        finished = 1'b0;
+        for (int c = 0; c < NUM_CORES; c++) begin
+          if (last_beat[c] && (in_flight_bank_q[c] == BANK_W'(b)) &&
+              (in_flight_entry_q[c] == TRK_W'(e))) begin
+            finished = 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          done_owed_q[b][e] <= 1'b0;
+        end else if (finished) begin
+          done_owed_q[b][e] <= 1'b1;
+        end else if (rtr_trk_done_valid[b] && (rtr_trk_done_entry[b] == TRK_W'(e))) begin
+          done_owed_q[b][e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // CORE PORTS
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    rsp_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_rsp_valid[c] && !core_node_rsp_ready[c] |=>
+        node_core_rsp_valid[c] && $stable(
+        node_core_rsp[c]
+    ));
+
+    snp_valid_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_snp_valid[c] && !core_node_snp_ready[c] |=>
+        node_core_snp_valid[c] && $stable(
+        node_core_snp[c]
+    ));
+
+    // beat 1 of a data response is the next message on the port
+    rsp_beats_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_rsp_valid[c] && middle_q[c] |->
+        node_core_rsp[c].last && (node_core_rsp[c].opcode == first_beat_q[c].opcode) &&
+        (node_core_rsp[c].id == first_beat_q[c].id));
+
+    rsp_beat_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_rsp_valid[c] && !middle_q[c] |->
+        node_core_rsp[c].last == ((node_core_rsp[c].opcode == RSP_COMP_E) ||
+                                  (node_core_rsp[c].opcode == RSP_REL_COMP)));
+
+    // a tracker response leaves only from a core that held none
+    rsp_last_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_rsp_valid[c] && core_node_rsp_ready[c] && node_core_rsp[c].last &&
+        (node_core_rsp[c].opcode != RSP_REL_COMP) |-> in_flight_q[c]);
+
+    // one SNP port is driven by exactly the bank that it answers
+    snp_ready_one_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(rtr_snp_snp_ready[0][c] && rtr_snp_snp_ready[1][c]));
+
+    snp_from_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        node_core_snp_valid[c] && core_node_snp_ready[c] |->
+        (rtr_snp_snp_ready[0][c] && snp_rtr_snp_valid[0][c] && (node_core_snp[c] == snp_rtr_snp[0][c])) ||
+        (rtr_snp_snp_ready[1][c] && snp_rtr_snp_valid[1][c] && (node_core_snp[c] == snp_rtr_snp[1][c])));
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      relcomp_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pipe_rtr_relcomp_valid[b] && (pipe_rtr_relcomp[b].core == CORE_W'(c)) |->
+          relcomp_space[b][c]);
+    end
+  end
+
+  // BANK HANDSHAKES
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    accept_into_empty_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_rtr_rsp_valid[b] && rtr_trk_rsp_ready[b] |-> !in_flight_q[trk_rtr_rsp[b].core]);
+
+    done_after_last_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rtr_trk_done_valid[b] |-> done_owed_q[b][rtr_trk_done_entry[b]]);
+  end
+
+  // a free buffer is shown to one bank only
+  core_ready_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rtr_trk_core_ready[0] & rtr_trk_core_ready[1]) == '0);
+
+  banks_never_collide :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rtr_rsp_valid[0] && rtr_trk_rsp_ready[0] && trk_rtr_rsp_valid[1] && rtr_trk_rsp_ready[1] |->
+      trk_rtr_rsp[0].core != trk_rtr_rsp[1].core);
+
+  idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rtr_idle |-> (node_core_rsp_valid == '0) && (done_owed_q == '0));
+
+endmodule

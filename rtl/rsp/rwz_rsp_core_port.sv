@@ -1,0 +1,195 @@
+// RSP port of one core: a one-response buffer, RelComp queues of both banks and the done report.
+module rwz_rsp_core_port
+  import rwz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TRACKER RESPONSES
+    output logic                     trk_ready,         // the buffer can take a tracker response
+    input  logic                     trk_load,
+    input  logic        [BANK_W-1:0] trk_load_bank,
+    input  trk_idx_t                 trk_load_entry,
+    input  rsp_opcode_e              trk_load_opcode,
+    input  req_id_t                  trk_load_id,
+    input  logic                     trk_load_err,
+    input  logic                     beat_write,        // line data read for this buffer
+    input  logic                     beat_write_index,
+    input  beat_t                    beat_write_data,
+
+    // RELCOMP
+    input  logic    [NUM_BANKS-1:0] relcomp_push,
+    input  rel_id_t [NUM_BANKS-1:0] relcomp_push_id,
+    output logic    [NUM_BANKS-1:0] relcomp_space,
+
+    // DONE REPORT
+    output logic                  done_pending,
+    output logic     [BANK_W-1:0] done_bank,
+    output trk_idx_t              done_entry,
+    input  logic                  done_taken,
+
+    // CORE PORT
+    output logic      rsp_valid,
+    output core_rsp_t rsp,
+    input  logic      rsp_ready,
+
+    output logic port_idle
+);
+
+  // BUFFER STATE
+  logic                        buffer_valid_q;
+  rsp_opcode_e                 opcode_q;
+  req_id_t                     id_q;
+  logic                        err_q;
+  logic                        two_beats_q;
+  logic                        from_trk_q;
+  logic        [   BANK_W-1:0] bank_q;
+  trk_idx_t                    entry_q;
+  logic                        beat_index_q;
+  logic        [          1:0] beat_valid_q;
+  beat_t       [          1:0] data_q;
+
+  logic                        done_pending_q;
+  logic        [   BANK_W-1:0] done_bank_q;
+  trk_idx_t                    done_entry_q;
+
+  logic                        relcomp_turn_q;  // a RelComp goes before the next tracker response
+  logic        [   BANK_W-1:0] relcomp_bank_q;  // preferred RelComp queue
+
+  logic                        buffer_free;
+  logic                        relcomp_load;
+  logic                        relcomp_sel;
+  logic        [NUM_BANKS-1:0] relcomp_pending;
+  rel_id_t     [NUM_BANKS-1:0] relcomp_id;
+  logic        [NUM_BANKS-1:0] relcomp_pop;
+  logic                        rsp_last;
+  logic                        rsp_fire;
+
+  // RELCOMP QUEUES
+  // A core has at most four releases outstanding, so a queue per bank of that depth never fills.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_relcomp
+    // the port needs only the queue's empty and full flags, not its fill level
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [$clog2(CORE_MAX_RELS+1)-1:0] count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    rwz_fifo #(
+        .WIDTH(REL_ID_W),
+        .DEPTH(CORE_MAX_RELS)
+    ) u_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(relcomp_push[b]),
+        .push_ready(relcomp_space[b]),
+        .push_data (relcomp_push_id[b]),
+        .pop_valid (relcomp_pending[b]),
+        .pop_ready (relcomp_pop[b]),
+        .pop_data  (relcomp_id[b]),
+        .count     (count)
+    );
+
+    assign relcomp_pop[b] = relcomp_load && (relcomp_sel == 1'(b));
+  end
+
+  // BUFFER ARBITRATION
+  // Tracker responses are offered only while no RelComp holds the turn, so the two never meet.
+  assign buffer_free = !buffer_valid_q && !done_pending_q;
+  assign trk_ready = buffer_free && !(relcomp_turn_q && (relcomp_pending != '0));
+  assign relcomp_load = buffer_free && !trk_load && (relcomp_pending != '0);
+  assign relcomp_sel = relcomp_pending[1] && (!relcomp_pending[0] || relcomp_bank_q[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      relcomp_turn_q <= 1'b0;
+      relcomp_bank_q <= '0;
+    end else begin
+      if (trk_load && (relcomp_pending != '0)) begin
+        relcomp_turn_q <= 1'b1;
+      end else if (relcomp_load) begin
+        relcomp_turn_q <= 1'b0;
+      end
+      if (relcomp_load) begin
+        relcomp_bank_q <= !relcomp_sel;
+      end
+    end
+  end
+
+  // BUFFER
+  assign rsp_last  = !two_beats_q || beat_index_q;
+  assign rsp_valid = buffer_valid_q && (!two_beats_q || beat_valid_q[beat_index_q]);
+  assign rsp_fire  = rsp_valid && rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_valid_q <= 1'b0;
+      beat_index_q   <= 1'b0;
+      beat_valid_q   <= '0;
+    end else begin
+      if (trk_load || relcomp_load) begin
+        buffer_valid_q <= 1'b1;
+        beat_index_q   <= 1'b0;
+        beat_valid_q   <= '0;
+      end else if (rsp_fire) begin
+        if (rsp_last) begin
+          buffer_valid_q <= 1'b0;
+        end else begin
+          beat_index_q <= 1'b1;
+        end
+      end
+      if (beat_write) begin
+        beat_valid_q[beat_write_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_load) begin
+      opcode_q    <= trk_load_opcode;
+      id_q        <= trk_load_id;
+      err_q       <= trk_load_err;
+      two_beats_q <= (trk_load_opcode == RSP_DATA_E) || (trk_load_opcode == RSP_DATA_S);
+      from_trk_q  <= 1'b1;
+      bank_q      <= trk_load_bank;
+      entry_q     <= trk_load_entry;
+    end else if (relcomp_load) begin
+      opcode_q    <= RSP_REL_COMP;
+      id_q        <= req_id_t'(relcomp_id[relcomp_sel]);
+      err_q       <= 1'b0;
+      two_beats_q <= 1'b0;
+      from_trk_q  <= 1'b0;
+    end
+    if (beat_write) begin
+      data_q[beat_write_index] <= beat_write_data;
+    end
+  end
+
+  assign rsp.opcode = opcode_q;
+  assign rsp.id = id_q;
+  assign rsp.err = err_q;
+  assign rsp.last = rsp_last;
+  assign rsp.data = two_beats_q ? data_q[beat_index_q] : '0;
+
+  // DONE REPORT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending_q <= 1'b0;
+    end else if (rsp_fire && rsp_last && from_trk_q) begin
+      done_pending_q <= 1'b1;
+    end else if (done_taken) begin
+      done_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_fire && rsp_last && from_trk_q) begin
+      done_bank_q  <= bank_q;
+      done_entry_q <= entry_q;
+    end
+  end
+
+  assign done_pending = done_pending_q;
+  assign done_bank = done_bank_q;
+  assign done_entry = done_entry_q;
+  assign port_idle = !buffer_valid_q && !done_pending_q && (relcomp_pending == '0);
+
+endmodule
