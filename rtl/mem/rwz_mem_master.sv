@@ -68,4 +68,174 @@ module rwz_mem_master
     output err_event_t mem_err
 );
 
+  // OUT OF RESET
+  logic         live_q;
+
+  // READ QUEUE TO WRITEBACK BUFFER
+  line_addr_t   s3_check_line;
+  logic         s3_check_hit;
+  wb_slot_t     s3_check_slot;
+  line_addr_t   trk_check_line;
+  logic         trk_check_hit;
+  wb_slot_t     trk_check_slot;
+  logic         wb_free_valid;
+  wb_slot_t     wb_free_slot;
+  line_addr_t   wb_alloc_line;
+  logic         wb_alloc_rd_hit;
+  trk_idx_t     wb_alloc_rd_entry;
+
+  // COMPLETION AND ERRORS
+  logic         rd_done_valid;
+  mem_rd_done_t rd_done;
+  line_addr_t   rd_done_line;
+  logic         rd_err;
+  logic         wb_err_valid;
+  line_addr_t   wb_err_line;
+  logic         rd_idle;
+  logic         r_idle;
+  logic         wb_idle;
+  logic         err_valid_q;
+  err_event_t   err_q;
+
+  // No ready is raised before the first clock edge after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // READS
+  rwz_mem_rd_queue u_rd_queue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .live                (live_q),
+      .pipe_mem_rd_valid_s3(pipe_mem_rd_valid_s3),
+      .pipe_mem_rd_s3      (pipe_mem_rd_s3),
+      .trk_mem_rd_valid    (trk_mem_rd_valid),
+      .trk_mem_rd          (trk_mem_rd),
+      .mem_trk_rd_ready    (mem_trk_rd_ready),
+      .s3_check_line       (s3_check_line),
+      .s3_check_hit        (s3_check_hit),
+      .s3_check_slot       (s3_check_slot),
+      .trk_check_line      (trk_check_line),
+      .trk_check_hit       (trk_check_hit),
+      .trk_check_slot      (trk_check_slot),
+      .wb_free_valid       (wb_free_valid),
+      .wb_free_slot        (wb_free_slot),
+      .rd_done_valid       (rd_done_valid),
+      .rd_done_entry       (rd_done.entry),
+      .rd_done_line        (rd_done_line),
+      .wb_alloc_line       (wb_alloc_line),
+      .wb_alloc_rd_hit     (wb_alloc_rd_hit),
+      .wb_alloc_rd_entry   (wb_alloc_rd_entry),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .rd_idle             (rd_idle)
+  );
+
+  rwz_mem_line_buf u_line_buf (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .live                (live_q),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .snp_mem_ldb_valid   (snp_mem_ldb_valid),
+      .snp_mem_ldb         (snp_mem_ldb),
+      .rtr_mem_ldb_rd_valid(rtr_mem_ldb_rd_valid),
+      .rtr_mem_ldb_rd      (rtr_mem_ldb_rd),
+      .mem_rtr_ldb_rdata   (mem_rtr_ldb_rdata),
+      .rd_done_valid       (rd_done_valid),
+      .rd_done             (rd_done),
+      .r_idle              (r_idle)
+  );
+
+  assign mem_trk_rd_done_valid = rd_done_valid;
+  assign mem_trk_rd_done = rd_done;
+
+  // WRITES
+  rwz_mem_wb_buf u_wb_buf (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .live             (live_q),
+      .ing_mem_wb_valid (ing_mem_wb_valid),
+      .ing_mem_wb       (ing_mem_wb),
+      .mem_ing_wb_ready (mem_ing_wb_ready),
+      .snp_mem_wb_valid (snp_mem_wb_valid),
+      .snp_mem_wb       (snp_mem_wb),
+      .mem_snp_wb_ready (mem_snp_wb_ready),
+      .s3_check_line    (s3_check_line),
+      .s3_check_hit     (s3_check_hit),
+      .s3_check_slot    (s3_check_slot),
+      .trk_check_line   (trk_check_line),
+      .trk_check_hit    (trk_check_hit),
+      .trk_check_slot   (trk_check_slot),
+      .wb_free_valid    (wb_free_valid),
+      .wb_free_slot     (wb_free_slot),
+      .wb_alloc_line    (wb_alloc_line),
+      .wb_alloc_rd_hit  (wb_alloc_rd_hit),
+      .wb_alloc_rd_entry(wb_alloc_rd_entry),
+      .rd_done_valid    (rd_done_valid),
+      .rd_done_entry    (rd_done.entry),
+      .m_axi_awid       (m_axi_awid),
+      .m_axi_awaddr     (m_axi_awaddr),
+      .m_axi_awlen      (m_axi_awlen),
+      .m_axi_awsize     (m_axi_awsize),
+      .m_axi_awburst    (m_axi_awburst),
+      .m_axi_awvalid    (m_axi_awvalid),
+      .m_axi_awready    (m_axi_awready),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready),
+      .wb_err_valid     (wb_err_valid),
+      .wb_err_line      (wb_err_line),
+      .wb_err_ready     (!rd_err),
+      .wb_idle          (wb_idle)
+  );
+
+  // ERROR EVENTS
+  // A read error takes the event port first, and a write error waits in the writeback buffer.
+  assign rd_err = rd_done_valid && rd_done.err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= rd_err || wb_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_err || wb_err_valid) begin
+      err_q <= '{
+          cls: rd_err ? ERR_MEM_READ : ERR_MEM_WRITE,
+          bank: BANK,
+          line: rd_err ? rd_done_line : wb_err_line,
+          core: '0,
+          way: '0,
+          syndrome: '0
+      };
+    end
+  end
+
+  assign mem_err_valid = err_valid_q;
+  assign mem_err = err_q;
+  assign mem_idle = rd_idle && r_idle && wb_idle && !err_valid_q;
+
 endmodule

@@ -1,0 +1,462 @@
+// Assertions on the memory master's handshakes, read accounting and per-line order.
+module rwz_mem_master_chk
+  import rwz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // READS
+    input logic         pipe_mem_rd_valid_s3,
+    input mem_rd_req_t  pipe_mem_rd_s3,
+    input logic         trk_mem_rd_valid,
+    input mem_rd_req_t  trk_mem_rd,
+    input logic         mem_trk_rd_ready,
+    input logic         mem_trk_rd_done_valid,
+    input mem_rd_done_t mem_trk_rd_done,
+
+    // WRITEBACK BUFFER
+    input logic     ing_mem_wb_valid,
+    input wb_beat_t ing_mem_wb,
+    input logic     mem_ing_wb_ready,
+    input logic     snp_mem_wb_valid,
+    input wb_beat_t snp_mem_wb,
+    input logic     mem_snp_wb_ready,
+
+    // AXI4 MASTER
+    input logic [  MEM_ID_W-1:0] m_axi_awid,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [           7:0] m_axi_awlen,
+    input logic [           2:0] m_axi_awsize,
+    input logic [           1:0] m_axi_awburst,
+    input logic                  m_axi_awvalid,
+    input logic                  m_axi_awready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                  m_axi_wlast,
+    input logic                  m_axi_wvalid,
+    input logic                  m_axi_wready,
+    input logic [  MEM_ID_W-1:0] m_axi_bid,
+    input logic                  m_axi_bvalid,
+    input logic                  m_axi_bready,
+    input logic [  MEM_ID_W-1:0] m_axi_arid,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [           7:0] m_axi_arlen,
+    input logic [           2:0] m_axi_arsize,
+    input logic [           1:0] m_axi_arburst,
+    input logic                  m_axi_arvalid,
+    input logic                  m_axi_arready,
+    input logic [  MEM_ID_W-1:0] m_axi_rid,
+    input logic                  m_axi_rlast,
+    input logic                  m_axi_rvalid,
+    input logic                  m_axi_rready,
+
+    // STATUS
+    input logic mem_idle
+);
+
+  localparam int unsigned RECORDS = 256;
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned AW_W_SKEW_MAX = 8;
+
+  typedef logic [SEQ_W-1:0] seq_t;
+
+  // Data, the read error flag and the upper ID bits of a small build are not checked here.
+  logic unused_data;
+
+  assign unused_data = ^{mem_trk_rd_done.err, ing_mem_wb.data, snp_mem_wb.data, m_axi_rid};
+
+  // HANDSHAKES
+  logic s3_arrive;
+  logic trk_arrive;
+  logic ar_hs;
+  logic r_hs;
+  logic aw_hs;
+  logic w_hs;
+  logic b_hs;
+  logic ing_hs;
+  logic snp_hs;
+
+  assign s3_arrive = pipe_mem_rd_valid_s3;
+  assign trk_arrive = trk_mem_rd_valid && mem_trk_rd_ready;
+  assign ar_hs = m_axi_arvalid && m_axi_arready;
+  assign r_hs = m_axi_rvalid && m_axi_rready;
+  assign aw_hs = m_axi_awvalid && m_axi_awready;
+  assign w_hs = m_axi_wvalid && m_axi_wready;
+  assign b_hs = m_axi_bvalid && m_axi_bready;
+  assign ing_hs = ing_mem_wb_valid && mem_ing_wb_ready;
+  assign snp_hs = snp_mem_wb_valid && mem_snp_wb_ready;
+
+  // Assertions are disabled by the asynchronous reset, which the linter reports as a synchronous use.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // AXI VALID HELD
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
+  ));
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
+  ));
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  // BURST SHAPE
+  ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> (m_axi_arlen == 8'd1) && (m_axi_arsize == 3'd5) &&
+      (m_axi_arburst == AXI_BURST_INCR) && (m_axi_araddr[LINE_OFFSET_W-1:0] == '0));
+  aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> (m_axi_awlen == 8'd1) && (m_axi_awsize == 3'd5) &&
+      (m_axi_awburst == AXI_BURST_INCR) && (m_axi_awaddr[LINE_OFFSET_W-1:0] == '0));
+  w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (m_axi_wstrb == '1));
+
+  // READ ACCOUNTING
+  trk_vec_t rd_pending_q;  // arrived, not yet done
+  trk_vec_t rd_issued_q;  // AR accepted, last R beat not yet seen
+  trk_vec_t rd_sent_q;  // AR accepted since arrival
+
+  // PER-ENTRY FIELDS
+  seq_t rd_seq_q[TRK_ENTRIES];
+  line_addr_t rd_line_q[TRK_ENTRIES];
+
+  trk_idx_t ar_entry;
+  trk_idx_t r_entry;
+
+  assign ar_entry = m_axi_arid[TRK_W-1:0];
+  assign r_entry  = m_axi_rid[TRK_W-1:0];
+
+  s3_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_mem_rd_valid_s3 |-> !mem_trk_rd_ready);
+  read_queue_no_overflow_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s3_arrive |-> !rd_pending_q[pipe_mem_rd_s3.entry]);
+  read_queue_no_overflow_trk :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_arrive |-> !rd_pending_q[trk_mem_rd.entry]);
+  ar_for_queued_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_hs |-> rd_pending_q[ar_entry] && !rd_issued_q[ar_entry] &&
+      (m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W] == rd_line_q[ar_entry]));
+  one_read_per_id :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !rd_issued_q[ar_entry]);
+  done_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_trk_rd_done_valid |-> rd_pending_q[mem_trk_rd_done.entry] &&
+      !rd_issued_q[mem_trk_rd_done.entry]);
+  r_for_issued_read :
+  assert property (@(posedge clk) disable iff (!rst_n) r_hs |-> rd_issued_q[r_entry]);
+  no_read_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_idle |-> (rd_pending_q == '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_pending_q <= '0;
+      rd_issued_q  <= '0;
+      rd_sent_q    <= '0;
+    end else begin
+      if (mem_trk_rd_done_valid) begin
+        rd_pending_q[mem_trk_rd_done.entry] <= 1'b0;
+      end
+      if (s3_arrive) begin
+        rd_pending_q[pipe_mem_rd_s3.entry] <= 1'b1;
+      end
+      if (trk_arrive) begin
+        rd_pending_q[trk_mem_rd.entry] <= 1'b1;
+      end
+      if (r_hs && m_axi_rlast) begin
+        rd_issued_q[r_entry] <= 1'b0;
+      end
+      if (ar_hs) begin
+        rd_issued_q[ar_entry] <= 1'b1;
+        rd_sent_q[ar_entry]   <= 1'b1;
+      end
+      if (s3_arrive) begin
+        rd_sent_q[pipe_mem_rd_s3.entry] <= 1'b0;
+      end
+      if (trk_arrive) begin
+        rd_sent_q[trk_mem_rd.entry] <= 1'b0;
+      end
+    end
+  end
+
+  // WRITE RECORDS
+  // Writes are numbered in arrival order, and a read arriving in the same cycle as a write counts as older.
+  logic                             wr_arrive;
+  line_addr_t                       wr_arrive_line;
+  seq_t                             wr_seq_q;
+  logic                             rec_valid_q    [RECORDS];
+  logic                             rec_issued_q   [RECORDS];
+  line_addr_t                       rec_line_q     [RECORDS];
+  seq_t                             rec_seq_q      [RECORDS];
+  wb_slot_t                         rec_slot_q     [RECORDS];
+  logic                             aw_rec_found;
+  logic       [$clog2(RECORDS)-1:0] aw_rec;
+  logic                             aw_rec_blocked;
+  logic                             ar_blocked;
+  logic                             b_rec_found;
+  logic       [$clog2(RECORDS)-1:0] b_rec;
+  line_addr_t                       aw_line;
+  line_addr_t                       ar_line;
+  logic                             ing_open_q;
+  logic                             snp_open_q;
+
+  assign wr_arrive = (ing_hs && !ing_open_q) || (snp_hs && !snp_open_q);
+  assign wr_arrive_line = (ing_hs && !ing_open_q) ? ing_mem_wb.line : snp_mem_wb.line;
+  assign aw_line = m_axi_awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
+  assign ar_line = m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
+
+  always_comb begin
+    aw_rec_found = 1'b0;
+    aw_rec = '0;
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      if (rec_valid_q[i] && !rec_issued_q[i] && (rec_line_q[i] == aw_line) &&
+          (!aw_rec_found || (rec_seq_q[i] < rec_seq_q[aw_rec]))) begin
+        aw_rec_found = 1'b1;
+        aw_rec = $clog2(RECORDS)'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    aw_rec_blocked = 1'b0;
+    ar_blocked = 1'b0;
+    b_rec_found = 1'b0;
+    b_rec = '0;
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      if (rec_valid_q[i] && (rec_line_q[i] == aw_line) && (rec_seq_q[i] < rec_seq_q[aw_rec])) begin
+        aw_rec_blocked = 1'b1;
+      end
+      if (rec_valid_q[i] && (rec_line_q[i] == ar_line) && (rec_seq_q[i] < rd_seq_q[ar_entry])) begin
+        ar_blocked = 1'b1;
+      end
+      if (rec_valid_q[i] && rec_issued_q[i] && (rec_slot_q[i] == m_axi_bid[WB_SLOT_W-1:0])) begin
+        b_rec_found = 1'b1;
+        b_rec = $clog2(RECORDS)'(i);
+      end
+    end
+  end
+
+  // A read counts as older than a write that arrives in the same cycle.
+  logic aw_behind_read;
+
+  always_comb begin
+    aw_behind_read = 1'b0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      if (rd_pending_q[e] && (rd_line_q[e] == aw_line) && (rd_seq_q[e] <= rec_seq_q[aw_rec])) begin
+        aw_behind_read = 1'b1;
+      end
+    end
+  end
+
+  write_record_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_arrive |-> !rec_valid_q[wr_seq_q[$clog2(
+      RECORDS
+  )-1:0]]);
+  aw_for_buffered_write :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> aw_rec_found);
+  write_after_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !aw_rec_blocked);
+  write_after_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !aw_behind_read);
+  read_after_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !ar_blocked);
+  b_for_issued_write :
+  assert property (@(posedge clk) disable iff (!rst_n) b_hs |-> b_rec_found);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_seq_q   <= '0;
+      ing_open_q <= 1'b0;
+      snp_open_q <= 1'b0;
+      for (int unsigned i = 0; i < RECORDS; i++) begin
+        rec_valid_q[i]  <= 1'b0;
+        rec_issued_q[i] <= 1'b0;
+      end
+    end else begin
+      if (ing_hs) begin
+        ing_open_q <= !ing_open_q;
+      end
+      if (snp_hs) begin
+        snp_open_q <= !snp_open_q;
+      end
+      if (b_hs && b_rec_found) begin
+        rec_valid_q[b_rec] <= 1'b0;
+      end
+      if (aw_hs && aw_rec_found) begin
+        rec_issued_q[aw_rec] <= 1'b1;
+      end
+      if (wr_arrive) begin
+        wr_seq_q <= wr_seq_q + 1'b1;
+        rec_valid_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= 1'b1;
+        rec_issued_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_arrive) begin
+      rec_line_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= wr_arrive_line;
+      rec_seq_q[wr_seq_q[$clog2(RECORDS)-1:0]]  <= wr_seq_q;
+    end
+    if (aw_hs) begin
+      rec_slot_q[aw_rec] <= m_axi_awid[WB_SLOT_W-1:0];
+    end
+    if (s3_arrive) begin
+      rd_seq_q[pipe_mem_rd_s3.entry]  <= wr_seq_q;
+      rd_line_q[pipe_mem_rd_s3.entry] <= pipe_mem_rd_s3.line;
+    end
+    if (trk_arrive) begin
+      rd_seq_q[trk_mem_rd.entry]  <= wr_seq_q;
+      rd_line_q[trk_mem_rd.entry] <= trk_mem_rd.line;
+    end
+  end
+
+  // READ PROGRESS
+  // AR must not stay idle while a read waits with no earlier write to its line outstanding. The limit
+  // allows for a B held back behind an error event, which the ports do not show.
+  localparam int unsigned AR_IDLE_MAX = 8;
+
+  logic read_stranded;
+  trk_vec_t read_blocked;
+  int unsigned ar_idle_q;
+
+  always_comb begin
+    read_stranded = 1'b0;
+    read_blocked  = '0;
+    for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
+      for (int unsigned i = 0; i < RECORDS; i++) begin
+        if (rec_valid_q[i] && (rec_line_q[i] == rd_line_q[e]) && (rec_seq_q[i] < rd_seq_q[e])) begin
+          read_blocked[e] = 1'b1;
+        end
+      end
+      if (rd_pending_q[e] && !rd_sent_q[e] && !read_blocked[e]) begin
+        read_stranded = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_idle_q <= 0;
+    end else if (read_stranded && !m_axi_arvalid) begin
+      ar_idle_q <= ar_idle_q + 1;
+    end else begin
+      ar_idle_q <= 0;
+    end
+  end
+
+  read_not_stranded :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_idle_q < AR_IDLE_MAX);
+
+  // WRITER BEATS
+  ing_last_on_beat_one :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_hs |-> (ing_mem_wb.last == ing_open_q));
+  snp_last_on_beat_one :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_hs |-> (snp_mem_wb.last == snp_open_q));
+  ing_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_hs && !ing_open_q |=> !ing_mem_wb_valid || (ing_mem_wb.line == $past(
+      ing_mem_wb.line
+  )));
+  snp_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_hs && !snp_open_q |=> !snp_mem_wb_valid || (snp_mem_wb.line == $past(
+      snp_mem_wb.line
+  )));
+
+  // W BEATS AGAINST AW
+  logic w_beat_q;
+  int   aw_count_q;
+  int   w_line_count_q;
+
+  w_last_on_beat_one :
+  assert property (@(posedge clk) disable iff (!rst_n) w_hs |-> (m_axi_wlast == w_beat_q));
+  w_not_far_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (w_line_count_q - aw_count_q) <= int'(AW_W_SKEW_MAX));
+  aw_not_far_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (aw_count_q - w_line_count_q) <= int'(AW_W_SKEW_MAX));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_beat_q <= 1'b0;
+      aw_count_q <= 0;
+      w_line_count_q <= 0;
+    end else begin
+      if (w_hs) begin
+        w_beat_q <= !w_beat_q;
+      end
+      if (aw_hs) begin
+        aw_count_q <= aw_count_q + 1;
+      end
+      if (w_hs && m_axi_wlast) begin
+        w_line_count_q <= w_line_count_q + 1;
+      end
+    end
+  end
+
+  // SLOT CONSERVATION
+  logic [WB_SLOTS-1:0] aw_outstanding_q;
+  int                  slots_used_q;
+
+  slots_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slots_used_q >= 0) && (slots_used_q <= int'(WB_SLOTS)));
+  no_alloc_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slots_used_q == int'(WB_SLOTS)) |-> !wr_arrive);
+  slot_not_reissued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_hs |-> !aw_outstanding_q[m_axi_awid[WB_SLOT_W-1:0]]);
+  b_for_outstanding_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_hs |-> aw_outstanding_q[m_axi_bid[WB_SLOT_W-1:0]]);
+  idle_with_no_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_idle |-> (slots_used_q == 0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_outstanding_q <= '0;
+      slots_used_q <= 0;
+    end else begin
+      if (b_hs) begin
+        aw_outstanding_q[m_axi_bid[WB_SLOT_W-1:0]] <= 1'b0;
+      end
+      if (aw_hs) begin
+        aw_outstanding_q[m_axi_awid[WB_SLOT_W-1:0]] <= 1'b1;
+      end
+      slots_used_q <= slots_used_q + (wr_arrive ? 1 : 0) - (b_hs ? 1 : 0);
+    end
+  end
+
+  // COVERAGE
+  cover_direct_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s3_arrive && !m_axi_arvalid ##1 m_axi_arvalid);
+  logic s3_behind_write;
+
+  always_comb begin
+    s3_behind_write = 1'b0;
+    for (int unsigned i = 0; i < RECORDS; i++) begin
+      if (rec_valid_q[i] && (rec_line_q[i] == pipe_mem_rd_s3.line)) begin
+        s3_behind_write = 1'b1;
+      end
+    end
+  end
+
+  cover_s3_read_behind_write :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_arrive && s3_behind_write);
+  cover_w_before_aw :
+  cover property (@(posedge clk) disable iff (!rst_n) w_line_count_q > aw_count_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

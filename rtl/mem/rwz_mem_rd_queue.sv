@@ -1,0 +1,197 @@
+// Read queue of one bank: one slot per tracker entry, write-order waits and the AR register.
+module rwz_mem_rd_queue
+  import rwz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic live,   // out of reset for a clock edge
+
+    // READ REQUESTS
+    input  logic        pipe_mem_rd_valid_s3,
+    input  mem_rd_req_t pipe_mem_rd_s3,
+    input  logic        trk_mem_rd_valid,
+    input  mem_rd_req_t trk_mem_rd,
+    output logic        mem_trk_rd_ready,
+
+    // WRITE ORDERING
+    output line_addr_t s3_check_line,
+    input  logic       s3_check_hit,
+    input  wb_slot_t   s3_check_slot,
+    output line_addr_t trk_check_line,
+    input  logic       trk_check_hit,
+    input  wb_slot_t   trk_check_slot,
+    input  logic       wb_free_valid,
+    input  wb_slot_t   wb_free_slot,
+
+    // COMPLETION
+    input  logic       rd_done_valid,
+    input  trk_idx_t   rd_done_entry,
+    output line_addr_t rd_done_line,
+
+    // READS AHEAD OF A NEW WRITE
+    input  line_addr_t wb_alloc_line,
+    output logic       wb_alloc_rd_hit,   // an earlier read of the line has not completed
+    output trk_idx_t   wb_alloc_rd_entry,
+
+    // AXI4 READ ADDRESS
+    output logic [  MEM_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [           7:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+
+    output logic rd_idle
+);
+
+  // QUEUE STATE
+  // A read is busy from arrival to its last R beat, queued until AR, and blocked while it waits for a B.
+  trk_vec_t    queued_q;
+  trk_vec_t    dep_valid_q;
+  trk_vec_t    busy_q;
+
+  // ARRIVAL AND ISSUE
+  logic        arrive_valid;
+  mem_rd_req_t arrive;
+  logic        arrive_hit;
+  wb_slot_t    arrive_slot;
+  trk_vec_t    eligible;
+  trk_idx_t    pick_idx;
+  logic        pick_any;
+  logic        ar_free;
+  logic        direct;
+  logic        enqueue;
+  logic        ar_load;
+  logic        ar_valid_q;
+  trk_idx_t    ar_entry_q;
+  line_addr_t  ar_line_q;
+
+  // PER-ENTRY FIELDS
+  wb_slot_t    dep_slot_q   [TRK_ENTRIES];
+  line_addr_t  line_q       [TRK_ENTRIES];
+
+  // ARRIVAL
+  // The S3 read cannot wait, so a tracker read is held off in a cycle where S3 delivers one.
+  assign mem_trk_rd_ready = live && !pipe_mem_rd_valid_s3;
+  assign arrive_valid = pipe_mem_rd_valid_s3 || trk_mem_rd_valid;
+  assign arrive = pipe_mem_rd_valid_s3 ? pipe_mem_rd_s3 : trk_mem_rd;
+  assign s3_check_line = pipe_mem_rd_s3.line;
+  assign trk_check_line = trk_mem_rd.line;
+  assign arrive_hit = pipe_mem_rd_valid_s3 ? s3_check_hit : trk_check_hit;
+  assign arrive_slot = pipe_mem_rd_valid_s3 ? s3_check_slot : trk_check_slot;
+
+  // ISSUE
+  // A read with no queued read ready ahead of it and no earlier write to its line goes straight to AR.
+  assign eligible = queued_q & ~dep_valid_q;
+  assign ar_free = !ar_valid_q || m_axi_arready;
+  assign direct = arrive_valid && !arrive_hit && !pick_any && ar_free;
+  assign enqueue = arrive_valid && !direct;
+  assign ar_load = ar_free && (pick_any || direct);
+
+  // Only the index of the grant is used.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rwz_rr_arb #(
+      .N(TRK_ENTRIES)
+  ) u_pick_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (eligible),
+      .advance    (ar_free),
+      .grant      (),
+      .grant_idx  (pick_idx),
+      .grant_valid(pick_any)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // QUEUE STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      dep_valid_q <= '0;
+      busy_q <= '0;
+    end else begin
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        if (wb_free_valid && (dep_slot_q[i] == wb_free_slot)) begin
+          dep_valid_q[i] <= 1'b0;
+        end
+      end
+      if (ar_free && pick_any) begin
+        queued_q[pick_idx] <= 1'b0;
+      end
+      if (rd_done_valid) begin
+        busy_q[rd_done_entry] <= 1'b0;
+      end
+      if (arrive_valid) begin
+        busy_q[arrive.entry] <= 1'b1;
+      end
+      if (enqueue) begin
+        queued_q[arrive.entry] <= 1'b1;
+        dep_valid_q[arrive.entry] <= arrive_hit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arrive_valid) begin
+      line_q[arrive.entry] <= arrive.line;
+    end
+    if (enqueue) begin
+      dep_slot_q[arrive.entry] <= arrive_slot;
+    end
+  end
+
+  assign rd_done_line = line_q[rd_done_entry];
+
+  // WRITE AFTER READ
+  // A read arriving in the same cycle counts as older than the write, and a read completing in this
+  // cycle is left out, because its completion would not be seen by the new write.
+  trk_vec_t alloc_match;
+
+  always_comb begin
+    alloc_match = '0;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      alloc_match[i] = busy_q[i] && !(rd_done_valid && (rd_done_entry == trk_idx_t'(i))) &&
+          (line_q[i] == wb_alloc_line);
+    end
+  end
+
+  always_comb begin
+    wb_alloc_rd_entry = '0;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      if (alloc_match[i]) begin
+        wb_alloc_rd_entry |= trk_idx_t'(i);
+      end
+    end
+    if (arrive_valid && (arrive.line == wb_alloc_line)) begin
+      wb_alloc_rd_entry = arrive.entry;
+    end
+  end
+
+  assign wb_alloc_rd_hit = (alloc_match != '0) || (arrive_valid && (arrive.line == wb_alloc_line));
+
+  // AR REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_q <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_entry_q <= pick_any ? pick_idx : arrive.entry;
+      ar_line_q  <= pick_any ? line_q[pick_idx] : arrive.line;
+    end
+  end
+
+  assign m_axi_arid = MEM_ID_W'(ar_entry_q);
+  assign m_axi_araddr = {ar_line_q, LINE_OFFSET_W'(0)};
+  assign m_axi_arlen = 8'(BEATS_PER_LINE - 1);
+  assign m_axi_arsize = 3'($clog2(AXI_STRB_W));
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arvalid = ar_valid_q;
+  assign rd_idle = (busy_q == '0) && !ar_valid_q;
+
+endmodule
