@@ -78,8 +78,8 @@ module rwz_bank
 
     // STATUS AND ERRORS
     output logic             bank_idle,
-    output logic       [4:0] bank_err_valid,
-    output err_event_t [4:0] bank_err
+    output logic       [3:0] bank_err_valid,
+    output err_event_t [3:0] bank_err
 );
 
   // PIPELINE AND TRACKER
@@ -163,9 +163,7 @@ module rwz_bank
       .pipe_policy_err          (bank_err[1])
   );
 
-  rwz_trk #(
-      .BANK(BANK)
-  ) u_trk (
+  rwz_trk u_trk (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .trk_pipe_credit         (trk_pipe_credit),
@@ -201,9 +199,7 @@ module rwz_bank
       .rtr_trk_core_ready      (rtr_trk_core_ready),
       .rtr_trk_done_valid      (rtr_trk_done_valid),
       .rtr_trk_done_entry      (rtr_trk_done_entry),
-      .trk_idle                (trk_idle),
-      .trk_err_valid           (bank_err_valid[2]),
-      .trk_err                 (bank_err[2])
+      .trk_idle                (trk_idle)
   );
 
   rwz_snp_eng #(
@@ -231,8 +227,8 @@ module rwz_bank
       .snp_mem_wb_valid       (snp_mem_wb_valid),
       .snp_mem_wb             (snp_mem_wb),
       .mem_snp_wb_ready       (mem_snp_wb_ready),
-      .snp_err_valid          (bank_err_valid[3]),
-      .snp_err                (bank_err[3])
+      .snp_err_valid          (bank_err_valid[2]),
+      .snp_err                (bank_err[2])
   );
 
   rwz_mem_master #(
@@ -288,8 +284,8 @@ module rwz_bank
       .m_axi_rvalid         (m_axi_rvalid),
       .m_axi_rready         (m_axi_rready),
       .mem_idle             (mem_idle),
-      .mem_err_valid        (bank_err_valid[4]),
-      .mem_err              (bank_err[4])
+      .mem_err_valid        (bank_err_valid[3]),
+      .mem_err              (bank_err[3])
   );
 
   assign bank_idle = trk_idle && mem_idle;

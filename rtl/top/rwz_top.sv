@@ -210,8 +210,8 @@ module rwz_top
   logic                                           ing_err_valid;
   err_event_t                                     ing_err;
   logic         [  NUM_BANKS-1:0]                 bank_idle;
-  logic         [  NUM_BANKS-1:0][           4:0] bank_err_valid;
-  err_event_t   [  NUM_BANKS-1:0][           4:0] bank_err;
+  logic         [  NUM_BANKS-1:0][           3:0] bank_err_valid;
+  err_event_t   [  NUM_BANKS-1:0][           3:0] bank_err;
 
   rwz_reset_sync u_reset_sync (
       .clk      (clk),
