@@ -1,0 +1,16 @@
+chk/rwz_decode_chk.sv
+chk/rwz_ingress_chk.sv
+chk/rwz_mem_master_chk.sv
+chk/rwz_rsp_router_chk.sv
+chk/rwz_sf_pipe_chk.sv
+chk/rwz_snp_eng_chk.sv
+chk/rwz_sweep_chk.sv
+chk/rwz_trk_chk.sv
+chk/rwz_decode_bind.sv
+chk/rwz_ingress_bind.sv
+chk/rwz_mem_master_bind.sv
+chk/rwz_rsp_router_bind.sv
+chk/rwz_sf_pipe_bind.sv
+chk/rwz_snp_eng_bind.sv
+chk/rwz_sweep_bind.sv
+chk/rwz_trk_bind.sv

@@ -5,11 +5,31 @@ lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
 lib/rwz_ram_1r1w.sv
 ingress/rwz_decode.sv
+ingress/rwz_ing_queue.sv
+ingress/rwz_ing_hold_arb.sv
+ingress/rwz_ing_rel_stage.sv
+ingress/rwz_ing_srsp_stage.sv
 ingress/rwz_ingress.sv
+sf/rwz_sf_secded_enc.sv
+sf/rwz_sf_secded_dec.sv
+sf/rwz_sf_sharer_count.sv
+sf/rwz_sf_replace.sv
+sf/rwz_sf_lookup.sv
+sf/rwz_sf_tag_array.sv
+sf/rwz_sf_plru_array.sv
 sf/rwz_sf_pipe.sv
+trk/rwz_trk_age.sv
+trk/rwz_trk_oldest.sv
+trk/rwz_trk_bi.sv
+trk/rwz_trk_cam.sv
 trk/rwz_trk.sv
+snp/rwz_snp_send.sv
 snp/rwz_snp_eng.sv
+mem/rwz_mem_rd_queue.sv
+mem/rwz_mem_line_buf.sv
+mem/rwz_mem_wb_buf.sv
 mem/rwz_mem_master.sv
+rsp/rwz_rsp_core_port.sv
 rsp/rwz_rsp_router.sv
 sweep/rwz_sweep.sv
 top/rwz_bank.sv
