@@ -1,0 +1,182 @@
+Pipeline model
+==============
+
+The pipeline model (``model/rwz_pipeline.m``) steps one bank's traffic lane
+cycle by cycle. Stage A takes a release, else the oldest replay that is ready,
+else a new request when a general entry is free. S1 reads the tag RAM, which
+returns the data from before a write in the same cycle. S2 applies the write
+of the cycle before (the op three ahead) and then the write in S4 (the op two
+ahead). S3 merges the S4 register of the op directly ahead, checks the hazard
+and the BI entries, chooses a victim and decides. S4 writes the changed ways
+and the pLRU bit and updates the tracker, and S3 sees that update in the same
+cycle. A parked op writes nothing, so nothing of it is forwarded.
+
+The tracker has WAITING, PARKED and ACTIVE request entries with their ages,
+wake notes for ops in flight, replay of PARKED entries only, and BI entries
+born ACTIVE in S4. Cores, snoops and memory are abstract. An ACTIVE request may
+complete in any cycle once its owner has answered, which is at once if the
+owner still holds the line and only after the owner's release op otherwise. A
+BI may complete once no ACTIVE request holds its line, under the same owner
+rule. A completion frees the entry, notes the free in every op in flight that
+it concerns and wakes the oldest PARKED entry of the line.
+
+Checks
+------
+
+* In S3 the merged view of the set equals a golden per-line state, kept from
+  the decisions of earlier ops. A tracked line must be in exactly one way with
+  the same presence and owned bits, and no untracked line may appear. This
+  catches a lost entry, a stale entry and a line in two ways.
+* With the pipeline empty, the RAM holds every tracked line as the golden state
+  says.
+* Inclusion: every line a core holds has its presence bit, or an ACTIVE entry
+  (or the op in S4) that invalidates that core.
+* One ACTIVE request per line. Only PARKED entries are ready for replay, every
+  request op in flight belongs to a WAITING entry, and no entry is in flight
+  twice, so no op is replayed or answered twice.
+* BI entries go out in age order: no lookup takes one while an older entry
+  waits for one.
+* Progress. Every PARKED entry that is not ready has a wake-up coming: an
+  ACTIVE entry of its line, an older pending entry of its line, or, when it
+  waits for a BI entry, a busy BI entry or an older waiter. With the deadlock
+  check this shows that every op completes when the cores answer their snoops.
+  Rumur's own liveness check was tried first, and after three minutes it had
+  proved about one percent of its 3.9 million constraints.
+
+Sizes and results
+-----------------
+
+The set has two ways and three lines, with two cores, two general entries and
+one reserved BI entry. At that size no lookup can park for a BI entry, since
+the only line that misses is the one whose BI is running. A second run uses one
+way and four lines for that case. Cores and lines are scalarsets, so states
+that differ only by a renaming of cores or lines are checked once.
+
+=======================  ======  =====  ==========  ============  ================
+run                      ways    lines  entries     states        time (8 threads)
+=======================  ======  =====  ==========  ============  ================
+``pipeline``             2       3      2 + 1 BI    3,880,430     36 s to 89 s
+``pipeline_one_way``     1       4      2 + 1 BI    293,776       4 s to 10 s
+=======================  ======  =====  ==========  ============  ================
+
+What it leaves out
+------------------
+
+* The sweep lane, because with one set there is no idle sub-array for it.
+* CleanUnique, domain masking, SECDED and bypass pieces. ReadShared and
+  ReadUnique give every filter outcome that the pipeline has to forward.
+* Ingress queues. A core offers a release or a request to stage A in the cycle
+  it decides to, and each core has at most one request and one release
+  outstanding.
+* Fewest-sharers replacement, which means nothing with one way per pLRU half.
+
+Decisions made for the model
+----------------------------
+
+* The hazard and the BI check in S3 read the tracker after the S4 update of
+  the same cycle. This is how the model reads "reflects every activation,
+  creation and free after the CAM search", and the run below without it fails.
+* A free is noted by every request op in S1 to S4 of its line, and a BI free by
+  every request op in flight. A note on an op that proceeds is dropped.
+* An op parks for a BI entry only after its hazard check passes, and records a
+  claim (``wants_bi``) that lasts until its lookup proceeds.
+* Replay picks the oldest ready entry.
+
+Counterexamples
+---------------
+
+All three are about the reserved BI entries and show up in the one-way run.
+The constants named below select the rule as first written, and each trace
+comes back when its constant is set to false.
+
+**A BI free wakes nobody waiting for a BI entry** (``BI_FREE_WAKES_WAITER``).
+The tracker's wake rule makes only the oldest PARKED entry of the freed entry's
+line ready. A request parked for a BI entry is on another line, so it is never
+woken once it has registered PARKED:
+
+1. Line A is evicted and its BI waits for an ACTIVE request of A.
+2. Core 1 requests line C, which needs a victim, finds the BI entry busy, and
+   registers PARKED.
+3. The request of A completes, then the BI of A completes. Nothing wakes C.
+
+Resolution: a BI free also makes the oldest entry parked for a BI entry ready
+to replay, which is what "a freed BI entry is kept for the oldest entry parked
+for one" requires.
+
+**A replaying waiter loses its BI entry to a younger op**
+(``BI_KEPT_WHILE_REPLAYING``). The BI check passes when a free BI entry exists
+and no older entry is PARKED for one. Once the oldest waiter is woken it is
+WAITING, so a younger request already in S1 or S2 reaches S3 first and takes
+the entry:
+
+1. The BI of line A runs, and a request of core 1 for line C waits, PARKED,
+   for the only BI entry.
+2. Core 0 requests line A, and its op is still in flight when the BI of A
+   frees.
+3. Core 1's entry is made ready and is picked for replay in the cycle that
+   core 0's op reaches S3.
+4. Core 0's op needs a victim, sees no PARKED waiter and takes the BI entry.
+   Core 1's request parks again, which can repeat without end (DR8).
+
+Resolution: the check is "a free BI entry exists and no older entry holds a
+claim", where a claim is set when an entry parks for a BI entry and cleared
+when its lookup proceeds, whether it is PARKED or replaying.
+
+**A claim that is not used is not passed on** (``BI_CLAIM_PASSES``). With
+claims, a waiter whose replay no longer needs a victim proceeds without a BI
+entry. A younger waiter stays PARKED with a BI entry free and nothing to wake
+it:
+
+1. Two requests wait, PARKED, for the only BI entry.
+2. A release empties the one way.
+3. The BI frees and the older waiter replays, allocates the empty way and takes
+   no BI entry. The younger one is never woken.
+
+Resolution: when an entry holding a claim proceeds without taking a BI entry,
+the oldest remaining waiter is made ready.
+
+Model checks
+------------
+
+To confirm that the checks can fail, each of these changes was run once on the
+two-way set and was caught:
+
+===================================================  ======================================
+change                                               result
+===================================================  ======================================
+S2 does not apply the write of the cycle before      S3 sees stale presence or owned
+S2 does not apply the write in S4                    S3 lost a tracked line
+S3 does not merge the S4 register                    S3 sees stale presence or owned
+a parked op ignores its wake note (no DR2)           a parked entry has no wake-up coming
+S3 reads the tracker before the S4 update            a BI is promised with no free entry
+===================================================  ======================================
+
+Directed tests
+--------------
+
+These need a build with the reserved BI entries all busy. A BI stays busy while
+an ACTIVE request of its line waits for a snoop response that the core model
+holds back.
+
+``test_model_bi_waiter_wake``
+
+1. Fill every reserved BI entry with BIs whose lines have a held-back request.
+2. Send a request that misses in that full set, so that it parks for a BI entry.
+3. Release the held-back snoop responses one by one.
+4. The parked request must replay and complete, with no other traffic to its
+   line.
+
+``test_model_bi_age_order``
+
+1. Park a request from core 0 for a BI entry as above.
+2. Keep core 1 sending misses to the same set, one per cycle.
+3. Free one BI entry.
+4. Core 0's request must take the next BI entry, and must complete before any
+   of core 1's later misses does.
+
+``test_model_bi_claim_passes``
+
+1. Park two requests, from cores 0 and 1, for BI entries in one full set.
+2. Send a WriteBack that empties a way of that set.
+3. Free one BI entry, so that core 0's request replays into the empty way.
+4. Core 1's request must still replay, take the BI entry and complete.
