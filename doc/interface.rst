@@ -1,0 +1,1450 @@
+Ruwenzori-SF interface specification
+====================================
+
+Ruwenzori-SF is the home node of a 16-core DSP cluster. It keeps an inclusive
+snoop filter of every line held in the cores' L1 caches, orders all traffic to
+each line, and reads and writes memory through one AXI4 master per bank. Cores
+talk to it over our own channel protocol. DMA engines and accelerators reach
+memory through an AXI4 bypass slave, and firmware programs it over APB4.
+
+This document is what the testbench, the transaction-level model and the
+firmware driver are written from. It describes what is seen at the ports and
+registers. The microarchitecture is covered in the architecture notes.
+
+The register block, the reconfiguration engine and the bypass unit are
+specified here and land in later work. Until then every APB transfer answers
+PSLVERR, the bypass port never raises ready, the active domain masks keep their
+reset values and strict mode is clear.
+
+Geometry
+--------
+
+We use 40-bit physical addresses and 64-byte lines. A line address is
+PA[39:6] (34 bits), and the core channels carry line addresses only. The
+filter has two banks selected by PA[6]. Within a bank the set index is
+PA[16:7] in the full build, and the tag is the bits above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cores
+     - Sets per bank
+     - Tracker entries per bank
+     - Use
+   * - full
+     - 16
+     - 1,024
+     - 64
+     - simulation and synthesis
+   * - layout
+     - 16
+     - 256
+     - 64
+     - place and route of one bank
+   * - formal
+     - 4
+     - 4
+     - 16
+     - SymbiYosys proofs
+
+A bank has 16 ways per set, so the full build tracks 32,768 lines. Widths
+in this document are those of the full build unless a table says otherwise.
+The snoop tag is one bank bit and a tracker index, so it is 7 bits wide in the
+full and layout builds and 5 bits in the formal build.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock. 360 MHz in the ASAP7 reference flow.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously. The node releases it
+       internally two rising edges of ``clk`` after ``rst_n`` rises.
+
+Reset rules are given under `Reset`_.
+
+Core ports
+----------
+
+Each of the 16 cores has five valid/ready channels. The ports are packed arrays
+indexed by core number, so ``core_node_req[5]`` is the REQ payload of core 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Channel
+   * - ``core_node_req_valid[15:0]``
+     - in
+     - 1 bit per core
+     - REQ
+   * - ``node_core_req_ready[15:0]``
+     - out
+     - 1 bit per core
+     - REQ
+   * - ``core_node_req[15:0]``
+     - in
+     - ``core_req_t`` (40 bits)
+     - REQ
+   * - ``core_node_rel_valid[15:0]``
+     - in
+     - 1 bit per core
+     - REL
+   * - ``node_core_rel_ready[15:0]``
+     - out
+     - 1 bit per core
+     - REL
+   * - ``core_node_rel[15:0]``
+     - in
+     - ``core_rel_t`` (294 bits)
+     - REL
+   * - ``core_node_srsp_valid[15:0]``
+     - in
+     - 1 bit per core
+     - SRSP
+   * - ``node_core_srsp_ready[15:0]``
+     - out
+     - 1 bit per core
+     - SRSP
+   * - ``core_node_srsp[15:0]``
+     - in
+     - ``core_srsp_t`` (268 bits)
+     - SRSP
+   * - ``node_core_snp_valid[15:0]``
+     - out
+     - 1 bit per core
+     - SNP
+   * - ``core_node_snp_ready[15:0]``
+     - in
+     - 1 bit per core
+     - SNP
+   * - ``node_core_snp[15:0]``
+     - out
+     - ``core_snp_t`` (42 bits)
+     - SNP
+   * - ``node_core_rsp_valid[15:0]``
+     - out
+     - 1 bit per core
+     - RSP
+   * - ``core_node_rsp_ready[15:0]``
+     - in
+     - 1 bit per core
+     - RSP
+   * - ``node_core_rsp[15:0]``
+     - out
+     - ``core_rsp_t`` (264 bits)
+     - RSP
+
+Message layouts
+~~~~~~~~~~~~~~~
+
+The payloads are packed structs with the first field in the most significant
+bits. Data beats are 256 bits. Beat 0 is the lower half of the line (PA[5] = 0)
+and always goes first.
+
+.. list-table:: REQ payload, ``core_req_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 39:38
+     - ``opcode``
+     - Request opcode
+   * - 37:34
+     - ``id``
+     - Request id, chosen by the core and unique among its outstanding
+       requests
+   * - 33:0
+     - ``addr``
+     - Line address PA[39:6]
+
+.. list-table:: REL payload, ``core_rel_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 293
+     - ``opcode``
+     - Release opcode
+   * - 292:291
+     - ``id``
+     - Release id, unique among the core's outstanding releases
+   * - 290:257
+     - ``addr``
+     - Line address
+   * - 256
+     - ``last``
+     - Set on the last transfer of the message
+   * - 255:0
+     - ``data``
+     - Data beat (WriteBack only)
+
+.. list-table:: SRSP payload, ``core_srsp_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 267:265
+     - ``kind``
+     - Snoop answer
+   * - 264
+     - ``dirty``
+     - Data is dirty (the line was in M)
+   * - 263:257
+     - ``tag``
+     - Copied from the snoop
+   * - 256
+     - ``last``
+     - Set on the last transfer of the message
+   * - 255:0
+     - ``data``
+     - Data beat (data kinds only)
+
+.. list-table:: SNP payload, ``core_snp_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 41
+     - ``opcode``
+     - Snoop opcode
+   * - 40:34
+     - ``tag``
+     - Bank in bit 40, tracker entry in bits 39:34. Opaque to the core.
+   * - 33:0
+     - ``addr``
+     - Line address
+
+.. list-table:: RSP payload, ``core_rsp_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 263:262
+     - ``opcode``
+     - Response opcode
+   * - 261:258
+     - ``id``
+     - Request id, or the release id zero-extended for RelComp
+   * - 257
+     - ``err``
+     - Memory read error on the data of this response
+   * - 256
+     - ``last``
+     - Set on the last transfer of the message
+   * - 255:0
+     - ``data``
+     - Data beat (DataE and DataS only)
+
+In the formal build the snoop tag is 5 bits, so ``core_srsp_t`` is 266 bits and
+``core_snp_t`` is 40 bits, and the fields below the tag keep their positions.
+
+Encodings
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Field
+     - Value
+     - Message
+     - Transfers
+   * - REQ
+     - ``opcode``
+     - 0
+     - ReadShared
+     - 1
+   * - REQ
+     - ``opcode``
+     - 1
+     - ReadUnique
+     - 1
+   * - REQ
+     - ``opcode``
+     - 2
+     - CleanUnique
+     - 1
+   * - REQ
+     - ``opcode``
+     - 3
+     - reserved (protocol error, served as ReadShared)
+     - 1
+   * - REL
+     - ``opcode``
+     - 0
+     - WriteBack
+     - 2
+   * - REL
+     - ``opcode``
+     - 1
+     - Evict
+     - 1
+   * - SRSP
+     - ``kind``
+     - 0
+     - NO_COPY, the core holds no copy after the snoop
+     - 1
+   * - SRSP
+     - ``kind``
+     - 1
+     - SHARED, the core keeps the line in S and gives no data
+     - 1
+   * - SRSP
+     - ``kind``
+     - 2
+     - DATA_SHARED, data given and the line kept in S
+     - 2
+   * - SRSP
+     - ``kind``
+     - 3
+     - DATA_INVALID, data given and the line invalidated
+     - 2
+   * - SRSP
+     - ``kind``
+     - 4
+     - RELEASE_PENDING, the line is in an uncompleted release of this core
+     - 1
+   * - SNP
+     - ``opcode``
+     - 0
+     - SnpShared
+     - 1
+   * - SNP
+     - ``opcode``
+     - 1
+     - SnpInvalid
+     - 1
+   * - RSP
+     - ``opcode``
+     - 0
+     - DataE, line granted in E
+     - 2
+   * - RSP
+     - ``opcode``
+     - 1
+     - DataS, line granted in S
+     - 2
+   * - RSP
+     - ``opcode``
+     - 2
+     - CompE, CleanUnique granted without data, the core's copy becomes E
+     - 1
+   * - RSP
+     - ``opcode``
+     - 3
+     - RelComp, release completed
+     - 1
+
+SRSP kinds 5 to 7 are reserved. A message of two transfers carries beat 0
+and then beat 1 with ``last`` set on the second, and the opcode, id, tag and
+address fields are the same on both. A message of one transfer has ``last``
+set.
+
+Channel protocol
+----------------
+
+A transfer happens in a cycle where valid and ready are both high. A sender
+holds valid and the payload stable until the transfer, and its valid never
+depends on the ready of the same channel. The two transfers of a message are
+consecutive on their channel, with no transfer of another message between
+them. Either side may leave idle cycles between the two beats, so a RelComp
+never splits a data response but beat 1 can follow beat 0 after a gap.
+
+A REL or SRSP message that breaks these beat rules (``last`` on the wrong
+transfer, or fields that change between the beats) is outside the protocol.
+The node's handling of it is not specified, and the tests do not send it.
+
+Requests
+~~~~~~~~
+
+A core sends ReadShared or ReadUnique for a line that it does not hold, and
+CleanUnique for a line that it holds in S and wants to write. The response
+carries the request's id. A core can receive DataE for a CleanUnique, with
+data, when another core's request or a back-invalidation invalidated its copy
+first. The invalidating snoop always reaches the core before that DataE, and
+the core fills the line from the response.
+
+A core must keep these rules, and the L1 models check them:
+
+- At most 16 requests and 4 releases are outstanding per core. A request is
+  outstanding until the core accepts the last transfer of its response, and a
+  release until its RelComp.
+- At most one request per line is outstanding per core.
+- No request for a line while the core's release of that line waits for
+  RelComp, and no release of a line while the core has a request for it
+  outstanding.
+- WriteBack for a line in M, Evict for a line in E or S. A core never drops a
+  line silently, so the filter stays exact.
+- Each snoop is answered without waiting for the core's requests or releases
+  to make progress.
+- A snoop that finds the line in a release the core has sent, or has started
+  to send, and whose RelComp has not arrived, is answered RELEASE_PENDING. The
+  core then finishes sending that release without waiting for anything else.
+- RSP and SNP are accepted whatever the state of the core's REQ, REL and SRSP
+  channels. Their ready may be low for any finite time.
+- Messages from RSP and SNP are applied in the order they were accepted. When
+  both are accepted in one cycle the core may apply them in either order.
+
+The node does not check these limits. A core that exceeds the release limit
+can lose a RelComp.
+
+Snoop answers
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Core state
+     - Answer to SnpShared
+     - Answer to SnpInvalid
+   * - I
+     - NO_COPY
+     - NO_COPY
+   * - S
+     - SHARED
+     - NO_COPY, line invalidated
+   * - E
+     - DATA_SHARED, ``dirty`` = 0, keeps S
+     - NO_COPY or DATA_INVALID with ``dirty`` = 0, line invalidated
+   * - M
+     - DATA_SHARED, ``dirty`` = 1, keeps S
+     - DATA_INVALID, ``dirty`` = 1, line invalidated
+   * - in an uncompleted release
+     - RELEASE_PENDING
+     - RELEASE_PENDING
+
+The node does not compare the answer with the snoop opcode. It uses only
+whether the answer carries data, its ``dirty`` flag, and whether it is
+RELEASE_PENDING.
+
+Node guarantees on the core ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- REL and SRSP are always sunk. Their ready depends only on buffer space that
+  drains to memory, never on request traffic or on a core's RSP or SNP ready.
+- The node sends no snoop for a line to a core before that core has accepted
+  the last transfer of the data or CompE response that the node sent it for
+  that line. A snoop can overtake a RelComp, and that case is the release
+  crossing below.
+- A core's requests to one bank are admitted in the order it sent them.
+  Responses to one core for different requests come back in any order and are
+  matched by id.
+- SnpShared goes only to the owner of a line. Unless a domain violation was
+  logged for the line, a core that holds it in S never receives SnpShared.
+- REQ ready of a core depends on space in the queue of the bank that the
+  offered address maps to, so a core must not change its offer while it waits.
+
+Transactions
+------------
+
+All filter changes that a request makes are written at its lookup, and nothing
+later in the transaction touches the filter (eager update). The filter records,
+per line, a presence vector and an owned bit. Owned means that the single
+holder may have the line in E or M. With owned clear all holders have it in S.
+
+Snoop targets are computed at the lookup. Let P be the presence vector, R the
+requester and D the active domain mask of the requester's domain. The targets
+are T = P and not R and D. A holder in P and not R and not D is out of domain.
+With strict mode set it is added to T. With strict mode clear it is skipped
+and keeps its presence bit.
+
+A lookup logs one domain violation when the outcome table would snoop an
+out-of-domain holder, in both modes. For ReadShared that is an out-of-domain
+holder of an owned line, and for ReadUnique and CleanUnique any out-of-domain
+holder. A ReadShared of a line that is not owned snoops nobody and logs
+nothing.
+
+Outcome table
+~~~~~~~~~~~~~
+
+"Owned by o" means that the owned bit is set and T is not empty. The owner o
+is then the lowest-numbered core in T. Without a logged violation an owned line
+has exactly one holder, so T is that holder alone. "Owner skipped" means that
+the owned bit is set and T is empty. "Memory" means a memory read issued at the
+lookup.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 18 18 10 22
+
+   * - Request
+     - Filter at lookup
+     - Snoops
+     - Data for the requester
+     - Response
+     - Filter after
+   * - ReadShared
+     - miss
+     - none
+     - memory
+     - DataE
+     - new entry, P = {R}, owned
+   * - ReadShared
+     - hit, not owned
+     - none
+     - memory
+     - DataS
+     - P or R, not owned
+   * - ReadShared
+     - owned by o
+     - SnpShared to T
+     - o's data, or memory if o gives none
+     - DataS
+     - P or R (o keeps its bit), not owned
+   * - ReadShared
+     - owner skipped
+     - none
+     - memory
+     - DataS
+     - P or R, not owned
+   * - ReadUnique
+     - miss
+     - none
+     - memory
+     - DataE
+     - new entry, P = {R}, owned
+   * - ReadUnique
+     - hit, not owned
+     - SnpInvalid to T
+     - memory
+     - DataE
+     - R and the skipped holders, owned
+   * - ReadUnique
+     - owned by o
+     - SnpInvalid to T
+     - o's data, or memory if o gives none
+     - DataE
+     - R and the skipped holders, owned
+   * - ReadUnique
+     - owner skipped
+     - none
+     - memory
+     - DataE
+     - R and the skipped holders, owned
+   * - CleanUnique
+     - R in P
+     - SnpInvalid to T
+     - none
+     - CompE
+     - R and the skipped holders, owned
+   * - CleanUnique
+     - R not in P (miss or hit)
+     - as ReadUnique
+     - as ReadUnique
+     - DataE
+     - as ReadUnique
+   * - WriteBack, Evict
+     - any
+     - none
+     - WriteBack data goes to memory
+     - RelComp
+     - R cleared, entry invalid when P becomes empty (an owned line without
+       a logged violation has one holder, so its release invalidates it)
+
+A ReadShared or ReadUnique whose requester bit is already set is a protocol
+error. It is logged and then served as if the bit were clear, so the requester
+is never snooped. A reserved REQ opcode is logged and served as ReadShared.
+
+A miss allocates a way in the set. When the set is full, a victim is chosen
+and its line is back-invalidated (see `A back-invalidation`_). The victim
+choice does not change the outcome of the request.
+
+Dirty data forwarding
+~~~~~~~~~~~~~~~~~~~~~
+
+Data from a snooped owner goes into the requester's response. When it is
+dirty it is also written to memory in the same transaction, so the requester
+always receives a clean copy and DataS or DataE is correct for it. Data from a
+snooped core that is not the owner of an owned line is not forwarded. If it is
+dirty it is written to memory, otherwise it is dropped.
+
+When the owner answers without data (NO_COPY, SHARED or RELEASE_PENDING), the
+node reads memory for the requester. A RELEASE_PENDING answer from the owner
+first waits for the owner's release to reach the pipeline, unless it already
+has (see `A release crossing a snoop`_). A RELEASE_PENDING answer from a
+holder that is not the owner needs no wait.
+
+When a response is sent
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A request sends its DataE, DataS or CompE only when all of these hold:
+
+- every snoop it sent has been answered,
+- every release it waits for has reached the pipeline,
+- for DataE and DataS, the line data is in the node (from the owner or from
+  memory).
+
+The request is complete when the requester accepts the last transfer of that
+response. A release gets RelComp as soon as its lookup is done. For a
+WriteBack the data is already held in the node at that point, and later
+accesses to the line reach memory after that write.
+
+Memory errors
+~~~~~~~~~~~~~
+
+A read whose response is not OKAY on either beat sets ``err`` on both
+transfers of the response, and the node logs it. The filter was already
+updated, so the response state still applies and the core installs the line.
+The data of such a response is undefined. A write whose response is not OKAY
+is logged and has no other effect.
+
+Where requests meet
+-------------------
+
+The node orders all requests to one line in a bank with its hazard CAM. Each
+request takes a tracker entry at admission (stage A). A request may look the
+filter up only when no other entry of its line is active and no older entry of
+its line waits. Otherwise it parks and retries when an entry of its line
+completes. A request is active from its lookup until it completes. Releases
+take no entry and never wait.
+
+Same line from two cores
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests for one line take effect one at a time, in the order they were
+admitted at stage A. The second one looks the filter up only after the first
+has completed, so it sees the first one's filter update and snoops the first
+requester if needed. The order between cores at ingress is free, because each
+bank arbitrates round robin over the cores.
+
+A request and a release
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A core does not have a request and a release for one line at the same time. A
+release by core O and a request by core R for the same line meet as follows.
+When the release's lookup comes first, it clears O's bit and the request does
+not snoop O. When the request's lookup comes first and the outcome table
+snoops O, the release crosses that snoop. Otherwise the two do not interact.
+
+A release crossing a snoop
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The release's lookup marks the releasing core as "release seen" in each
+active entry of the line. RelComp and the snoop travel on different channels,
+so the core can see them in either order. For an owner O that releases the
+line the outcomes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order at the core
+     - Core answers
+     - Node does
+   * - RelComp before the snoop
+     - NO_COPY
+     - The release was seen. The request reads memory at once.
+   * - Snoop before RelComp, release lookup already done
+     - RELEASE_PENDING
+     - The release was seen. The request reads memory at once.
+   * - Snoop before RelComp, release lookup not yet done
+     - RELEASE_PENDING
+     - The request waits until the release's lookup marks it, then reads
+       memory.
+
+In all three orders the memory read reaches memory after the WriteBack's
+write, so the requester receives the written data and memory sees one write.
+A release from a holder that is not the owner needs no wait in any order.
+
+A release whose line is not in the filter, or whose releaser's bit is clear,
+still gets RelComp. This happens whenever an invalidating snoop or a
+back-invalidation crosses the release, so it is not logged as an error.
+
+A back-invalidation
+~~~~~~~~~~~~~~~~~~~
+
+A back-invalidation (BI) removes a victim line from the filter. It snoops all
+holders of the line with SnpInvalid, with no domain masking, and writes dirty
+answers to memory. Clean answers are dropped. The filter entry is replaced at
+the lookup that chose the victim.
+
+- A BI snoops only when no request entry of its line is active. When the
+  victim's line has a request in flight, the BI waits until that requester has
+  accepted its response, and then snoops the requester too.
+- While a BI of a line is active, requests for that line wait for it. The
+  request then misses in the filter and reads memory after the BI's dirty
+  write.
+- A WriteBack crossing a BI behaves as it does against a request. The BI waits
+  for the release when the owner answers RELEASE_PENDING first, and the
+  WriteBack's data reaches memory once.
+
+Two banks snooping one core
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank sends each snoop target on its own, as soon as that core's SNP port
+takes it. The two banks share a core's SNP port, which alternates between them
+when both offer. A multicast never waits for all its targets to be free at
+once. The order in which a core receives snoops from the two banks is free.
+
+Ordering summary
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - two requests, one line
+     - admission order, one at a time
+   * - requests to different lines
+     - free
+   * - responses to one core
+     - free, matched by id
+   * - RelComp and a snoop of the same line
+     - free, both orders handled
+   * - snoops from the two banks at one core
+     - free
+   * - releases of one line by different cores
+     - free
+   * - snoop and an earlier data or CompE response of the same line
+     - response first
+   * - request and a back-invalidation of one line
+     - the one active first finishes first
+   * - memory accesses to one line in a bank
+     - arrival order at the memory master
+
+Reconfiguration and windows (later work)
+----------------------------------------
+
+Firmware changes domains, windows and maintenance through the commands below.
+They land with the register block and the reconfiguration engine.
+
+Domains
+~~~~~~~
+
+There are 8 coherence domains. Each core belongs to exactly one domain, the
+lowest one whose active mask has the core's bit (domain 0 if none). At reset
+domain 0 holds all cores. The domain mask of a request is sampled at
+stage A, at admission and again at each retry.
+
+A domain move (MOVE) moves each core whose domain differs between the shadow
+and the active masks. The node runs it in five steps:
+
+1. The moving cores' REQ ports close. Their REL and SRSP stay open.
+2. The node waits until no queued or admitted request from a moving core is
+   left. Their queued requests get arbiter priority meanwhile.
+3. The sweep walker removes the moving cores' bits from all filter entries and
+   snoops the moving cores with SnpInvalid for those lines. Other holders keep
+   their copies, and an entry with no bit left becomes invalid.
+4. The node waits until no snoop to a moving core is pending.
+5. The shadow masks become active in one cycle, the epoch increments, the REQ
+   ports reopen and the command completes.
+
+Other domains run throughout.
+
+A MOVE with a request in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request of a moving core that was accepted before the port closed completes
+normally under the old masks, including one that waits for snoop answers.
+Requests of other cores that snoop a moving core before the swap use the old
+masks. After the swap no moving core holds a line, and no snoop reaches a core
+outside the requester's active domain unless a domain violation was logged.
+
+Windows
+~~~~~~~
+
+There are 8 bypass windows. A window has a base, a limit and an NC bit, all at
+4 KiB granularity. A window with NC set is active for the bypass port. Window
+changes (WINDOW) apply one staged window:
+
+- Core requests whose line lies in the window's old or new range are held at
+  the bank arbiters, including requests already queued.
+- Bypass bursts into either range are held at the bypass decode.
+- Admitted entries in either range drain, and the new range is swept with
+  clean-invalidate when NC is set.
+- Bypass bursts decoded under the old window finish.
+- The window becomes active, the epoch increments and the holds release.
+
+A window change with DMA in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A DMA burst decoded before the WINDOW command started completes under the old
+window, and the window changes after it finishes. A burst into either range
+that arrives later waits at decode and is decoded under the new window. A
+burst outside both ranges is not affected.
+
+The node does not check core requests against the windows. A core that caches
+a line inside an active NC window is served coherently as usual, but a bypass
+access to that line does not see the core's copy.
+
+Maintenance
+~~~~~~~~~~~
+
+MAINT runs clean or clean-invalidate in the background, with no holds. The
+scope is an address range (4 KiB granularity), one core, or one domain's cores.
+
+- Clean snoops the owner of each owned line in scope with SnpShared, so dirty
+  data reaches memory and the owner keeps S.
+- Clean-invalidate snoops with SnpInvalid and removes the bits. With a range
+  scope all holders are invalidated. With a core or domain scope only the
+  cores in scope lose their copies.
+
+Each line is handled when the walker passes its set, and a core may fetch it
+again afterwards. Sweep snoops are back-invalidations and meet requests and
+releases as described under `A back-invalidation`_.
+
+Commands
+~~~~~~~~
+
+One command runs at a time. While a command or the init walk runs, a write to
+RWZ_RCFG_CMD answers PSLVERR and is logged as a refused command, and a write to
+a shadow register answers PSLVERR. A command with bad arguments is refused and
+logged. A MOVE whose shadow masks do not give each core exactly one domain is
+refused.
+
+Bypass port (later work)
+------------------------
+
+The bypass port is an AXI4 slave with 256-bit data and 4-bit IDs. Until the
+bypass unit lands its ready outputs stay low and it never drives
+``byp_bvalid`` or ``byp_rvalid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Dir
+     - Description
+   * - ``byp_awid[3:0]``, ``byp_awaddr[39:0]``, ``byp_awlen[7:0]``,
+       ``byp_awsize[2:0]``, ``byp_awburst[1:0]``, ``byp_awvalid``
+     - in
+     - write address
+   * - ``byp_awready``
+     - out
+     - write address
+   * - ``byp_wdata[255:0]``, ``byp_wstrb[31:0]``, ``byp_wlast``,
+       ``byp_wvalid``
+     - in
+     - write data
+   * - ``byp_wready``
+     - out
+     - write data
+   * - ``byp_bid[3:0]``, ``byp_bresp[1:0]``, ``byp_bvalid``
+     - out
+     - write response
+   * - ``byp_bready``
+     - in
+     - write response
+   * - ``byp_arid[3:0]``, ``byp_araddr[39:0]``, ``byp_arlen[7:0]``,
+       ``byp_arsize[2:0]``, ``byp_arburst[1:0]``, ``byp_arvalid``
+     - in
+     - read address
+   * - ``byp_arready``
+     - out
+     - read address
+   * - ``byp_rid[3:0]``, ``byp_rdata[255:0]``, ``byp_rresp[1:0]``,
+       ``byp_rlast``, ``byp_rvalid``
+     - out
+     - read data
+   * - ``byp_rready``
+     - in
+     - read data
+
+Behaviour:
+
+- A burst is served when its start address lies in an active window with NC
+  set. Windows are 4 KiB aligned and an AXI4 burst never crosses 4 KiB, so a
+  legal burst lies wholly inside or wholly outside each window.
+- Any other burst gets DECERR and is logged. A write burst still takes all its
+  W beats and gets one B. A read burst returns ``arlen`` + 1 beats with DECERR
+  and zero data.
+- INCR bursts of up to 256 beats, WRAP bursts of 2, 4, 8 and 16 beats, FIXED
+  bursts of up to 16 beats, all sizes up to 32 bytes, unaligned start
+  addresses and write strobes are served.
+- Each burst is split into line pieces. Each piece passes the hazard CAM of its
+  bank but not the filter, so a bypass access to a line is ordered behind all
+  earlier coherent writes of that line.
+- Several bursts can be outstanding on each channel. B responses return in the
+  order of their AW, and R bursts in the order of their AR, whatever their IDs.
+  Reads and writes are not ordered against each other.
+- A memory error on any piece gives SLVERR on that burst's response.
+- The bypass port does not snoop the cores.
+
+Memory ports
+------------
+
+Each bank has one AXI4 master with 256-bit data and 6-bit IDs. ``mem0_*``
+serves bank 0 (PA[6] = 0) and ``mem1_*`` serves bank 1. The two have the same
+signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports (``mem0_`` shown)
+     - Dir
+     - Description
+   * - ``mem0_awid[5:0]``, ``mem0_awaddr[39:0]``, ``mem0_awlen[7:0]``,
+       ``mem0_awsize[2:0]``, ``mem0_awburst[1:0]``, ``mem0_awvalid``
+     - out
+     - write address
+   * - ``mem0_awready``
+     - in
+     - write address
+   * - ``mem0_wdata[255:0]``, ``mem0_wstrb[31:0]``, ``mem0_wlast``,
+       ``mem0_wvalid``
+     - out
+     - write data
+   * - ``mem0_wready``
+     - in
+     - write data
+   * - ``mem0_bid[5:0]``, ``mem0_bresp[1:0]``, ``mem0_bvalid``
+     - in
+     - write response
+   * - ``mem0_bready``
+     - out
+     - write response
+   * - ``mem0_arid[5:0]``, ``mem0_araddr[39:0]``, ``mem0_arlen[7:0]``,
+       ``mem0_arsize[2:0]``, ``mem0_arburst[1:0]``, ``mem0_arvalid``
+     - out
+     - read address
+   * - ``mem0_arready``
+     - in
+     - read address
+   * - ``mem0_rid[5:0]``, ``mem0_rdata[255:0]``, ``mem0_rresp[1:0]``,
+       ``mem0_rlast``, ``mem0_rvalid``
+     - in
+     - read data
+   * - ``mem0_rready``
+     - out
+     - read data
+
+Each coherent access is one line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reads
+     - Writes
+   * - ID
+     - tracker entry of the request
+     - writeback buffer slot
+   * - address
+     - line address with PA[5:0] = 0
+     - line address with PA[5:0] = 0
+   * - length, size, burst
+     - 2 beats, 32 bytes, INCR
+     - 2 beats, 32 bytes, INCR
+   * - strobes
+     -
+     - all ones
+
+Bypass pieces will use the same ports, one line or less per access, and
+writes of bypass pieces may carry partial strobes.
+
+W beats follow the order of their AW. The node may hold ``rready`` and
+``bready`` low for some cycles. It takes R beats of different IDs in any order,
+interleaved or not. Accesses to one line leave a bank in the order they reached
+its memory master, and a read or write of a line waits for the B of any earlier
+write of that line, so the memory needs no ordering between IDs. Reads of a
+line that had dirty snoop data or WriteBack data return that data.
+
+APB port
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+   * - ``apb_pprot``
+     - in
+     - 3, ignored
+   * - ``apb_paddr``
+     - in
+     - 12
+   * - ``apb_pwdata``
+     - in
+     - 32
+   * - ``apb_pstrb``
+     - in
+     - 4
+   * - ``apb_pready``
+     - out
+     - 1
+   * - ``apb_prdata``
+     - out
+     - 32
+   * - ``apb_pslverr``
+     - out
+     - 1
+   * - ``node_irq``
+     - out
+     - 1, level, active high
+
+A transfer completes in its first access cycle. Registers are 32-bit and
+word aligned. PSLVERR is returned, and nothing changes, for:
+
+- an unmapped address,
+- a write to a read-only register,
+- a write with ``apb_pstrb`` other than all ones,
+- a write to a shadow register or to RWZ_RCFG_CMD while RWZ_STATUS.BUSY is
+  set (a command or the init walk runs).
+
+Unmapped reads return zero. ``node_irq`` is high while any bit is set in both
+RWZ_IRQ_STATUS and RWZ_IRQ_ENABLE.
+
+Until the register block lands, each APB transfer completes with PSLVERR and
+``apb_prdata`` zero, and ``node_irq`` stays low.
+
+Register map (later work)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 10 14 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - RWZ_ID
+     - RO
+     - 0x525A0100
+     - Block id and version
+   * - 0x004
+     - RWZ_BUILD
+     - RO
+     - per build
+     - Build sizes
+   * - 0x008
+     - RWZ_MODE
+     - RW
+     - 0x00000000
+     - Policy mode
+   * - 0x00C
+     - RWZ_STATUS
+     - RO
+     - see fields
+     - Command and init state, epoch
+   * - 0x010
+     - RWZ_IRQ_STATUS
+     - W1C
+     - 0x00000000
+     - Interrupt causes
+   * - 0x014
+     - RWZ_IRQ_ENABLE
+     - RW
+     - 0x00000102
+     - Interrupt enables
+   * - 0x020
+     - RWZ_RCFG_CMD
+     - RW
+     - 0x00000000
+     - A write starts a command
+   * - 0x024
+     - RWZ_MAINT_BASE
+     - RW, shadow
+     - 0x00000000
+     - First 4 KiB page of a MAINT range
+   * - 0x028
+     - RWZ_MAINT_LIMIT
+     - RW, shadow
+     - 0x00000000
+     - Last 4 KiB page of a MAINT range
+   * - 0x040
+     - RWZ_ERR_INFO
+     - RO, bit 0 W1C
+     - 0x00000000
+     - First captured error
+   * - 0x044
+     - RWZ_ERR_ADDR_LO
+     - RO
+     - 0x00000000
+     - PA[31:0] of the captured error
+   * - 0x048
+     - RWZ_ERR_ADDR_HI
+     - RO
+     - 0x00000000
+     - PA[39:32] of the captured error in bits 7:0
+   * - 0x050
+     - RWZ_CNT_ECC_CORR
+     - RW, write clears
+     - 0x00000000
+     - Corrected tag errors
+   * - 0x054
+     - RWZ_CNT_ECC_UNCORR
+     - RW, write clears
+     - 0x00000000
+     - Uncorrected tag errors
+   * - 0x058
+     - RWZ_CNT_DOMAIN
+     - RW, write clears
+     - 0x00000000
+     - Domain violations
+   * - 0x060
+     - RWZ_ECC_INJ_CTRL
+     - RW
+     - 0x00000000
+     - ECC injection control
+   * - 0x064
+     - RWZ_ECC_INJ_MASK_LO
+     - RW
+     - 0x00000000
+     - Codeword bits 31:0 to flip
+   * - 0x068
+     - RWZ_ECC_INJ_MASK_HI
+     - RW
+     - 0x00000000
+     - Codeword bits above 31 to flip
+   * - 0x100 + 4d
+     - RWZ_DMASK[d], d = 0..7
+     - RO
+     - all cores for d = 0, else 0
+     - Active domain mask
+   * - 0x120 + 4d
+     - RWZ_SHADOW_DMASK[d]
+     - RW, shadow
+     - as RWZ_DMASK[d]
+     - Shadow domain mask
+   * - 0x200 + 16w
+     - RWZ_WIN_BASE[w], w = 0..7
+     - RO
+     - 0x00000000
+     - Active window base
+   * - 0x204 + 16w
+     - RWZ_WIN_LIMIT[w]
+     - RO
+     - 0x00000000
+     - Active window limit
+   * - 0x208 + 16w
+     - RWZ_WIN_CTRL[w]
+     - RO
+     - 0x00000000
+     - Active window control
+   * - 0x300 + 16w
+     - RWZ_SHADOW_WIN_BASE[w]
+     - RW, shadow
+     - 0x00000000
+     - Staged window base
+   * - 0x304 + 16w
+     - RWZ_SHADOW_WIN_LIMIT[w]
+     - RW, shadow
+     - 0x00000000
+     - Staged window limit
+   * - 0x308 + 16w
+     - RWZ_SHADOW_WIN_CTRL[w]
+     - RW, shadow
+     - 0x00000000
+     - Staged window control
+
+Unlisted bits read zero and ignore writes.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - RWZ_ID
+     - 31:16
+     - ID
+     - 0x525A
+   * - RWZ_ID
+     - 15:8
+     - MAJOR
+     - 1
+   * - RWZ_ID
+     - 7:0
+     - MINOR
+     - 0
+   * - RWZ_BUILD
+     - 7:0
+     - CORES
+     - Number of cores (16, or 4 in the formal build)
+   * - RWZ_BUILD
+     - 15:8
+     - SET_BITS
+     - log2 of the sets per bank
+   * - RWZ_BUILD
+     - 23:16
+     - TRK_ENTRIES
+     - Tracker entries per bank
+   * - RWZ_MODE
+     - 0
+     - STRICT
+     - Snoop out-of-domain holders as well. Applies from the next lookup.
+   * - RWZ_STATUS
+     - 0
+     - BUSY
+     - A command or the init walk runs
+   * - RWZ_STATUS
+     - 1
+     - INIT
+     - The init walk runs (set out of reset)
+   * - RWZ_STATUS
+     - 5:4
+     - OP
+     - Running command, or the last one when BUSY is clear. Encoded as
+       RWZ_RCFG_CMD.OP.
+   * - RWZ_STATUS
+     - 31:16
+     - EPOCH
+     - Increments, wrapping, at each MOVE or WINDOW swap. Zero after reset.
+   * - RWZ_IRQ_STATUS, RWZ_IRQ_ENABLE
+     - 7:0
+     - ERR
+     - One bit per error class, bit n for class n (see `Errors`_)
+   * - RWZ_IRQ_STATUS, RWZ_IRQ_ENABLE
+     - 8
+     - CMD_DONE
+     - A command finished. For MOVE and WINDOW the new masks or window are
+       live.
+   * - RWZ_RCFG_CMD
+     - 1:0
+     - OP
+     - 0 none (nothing happens), 1 MOVE, 2 WINDOW, 3 MAINT
+   * - RWZ_RCFG_CMD
+     - 6:4
+     - WINDOW
+     - Window index for WINDOW
+   * - RWZ_RCFG_CMD
+     - 8
+     - MAINT_OP
+     - 0 clean, 1 clean-invalidate
+   * - RWZ_RCFG_CMD
+     - 10:9
+     - SCOPE
+     - 0 range, 1 core, 2 domain, 3 reserved
+   * - RWZ_RCFG_CMD
+     - 19:16
+     - ARG
+     - Core index for scope core, domain index for scope domain
+   * - RWZ_MAINT_BASE, RWZ_MAINT_LIMIT
+     - 27:0
+     - PAGE
+     - PA[39:12]. The limit page is included.
+   * - RWZ_ERR_INFO
+     - 0
+     - VALID
+     - An error is captured. Write 1 to clear it and OVERFLOW.
+   * - RWZ_ERR_INFO
+     - 1
+     - OVERFLOW
+     - Another error came while VALID was set
+   * - RWZ_ERR_INFO
+     - 6:4
+     - CLASS
+     - Error class
+   * - RWZ_ERR_INFO
+     - 7
+     - BANK
+     - Bank that logged it
+   * - RWZ_ERR_INFO
+     - 11:8
+     - CORE
+     - Source core
+   * - RWZ_ERR_INFO
+     - 15:12
+     - WAY
+     - Filter way (tag errors)
+   * - RWZ_ERR_INFO
+     - 22:16
+     - SYNDROME
+     - SECDED syndrome (tag errors)
+   * - RWZ_CNT_*
+     - 31:0
+     - COUNT
+     - Saturates at all ones. Any write clears it.
+   * - RWZ_ECC_INJ_CTRL
+     - 0
+     - ARM
+     - Flip the mask bits in the next request write of the chosen bank.
+       Clears itself when used.
+   * - RWZ_ECC_INJ_CTRL
+     - 1
+     - BANK
+     - Bank to inject into
+   * - RWZ_DMASK, RWZ_SHADOW_DMASK
+     - 15:0
+     - CORES
+     - One bit per core
+   * - RWZ_WIN_BASE, RWZ_WIN_LIMIT (both sets)
+     - 27:0
+     - PAGE
+     - PA[39:12]. The limit page is included.
+   * - RWZ_WIN_CTRL (both sets)
+     - 0
+     - NC
+     - The window is active for the bypass port
+
+Only interrupt enables for CMD_DONE and for uncorrected tag errors are set at
+reset, so those two raise ``node_irq`` without setup. RWZ_STATUS reads
+0x00000003 while the init walk runs and 0x00000000 after it.
+
+ECC injection applies to the codeword of the way that a request's lookup
+writes for its own line (a hit or a new entry). Writes by releases, by the
+walker and of victims do not use it. The codeword is 48 bits in the full
+build, 50 in the layout build and 44 in the formal build. Flipping one bit
+gives a corrected error at the next lookup of that line, and flipping two gives
+an uncorrected one.
+
+A WINDOW command applies only the shadow window it names. A WINDOW with NC set
+and base above limit is refused. A MAINT is refused for SCOPE 3, for a range
+with base above limit, for a core index of 16 or more, and for a domain index
+above 7. After a MOVE swap the shadow masks equal the active ones.
+
+Firmware calls
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Call
+     - Register accesses
+   * - ``sf.domain_move(core, to)``
+     - Read RWZ_SHADOW_DMASK[0..7], clear the core's bit in all of them and set
+       it in domain ``to``, write all eight back, write RWZ_RCFG_CMD with OP =
+       MOVE. Wait for CMD_DONE (interrupt or polling RWZ_IRQ_STATUS), then
+       write 1 to CMD_DONE.
+   * - ``sf.window_set(w, base, limit, nc)``
+     - Write RWZ_SHADOW_WIN_BASE[w] = base >> 12, RWZ_SHADOW_WIN_LIMIT[w] =
+       limit >> 12, RWZ_SHADOW_WIN_CTRL[w] = nc, then RWZ_RCFG_CMD with OP =
+       WINDOW and WINDOW = w. Wait for CMD_DONE and clear it.
+   * - ``sf.maint(op, scope, arg)``
+     - For a range scope write RWZ_MAINT_BASE and RWZ_MAINT_LIMIT. Write
+       RWZ_RCFG_CMD with OP = MAINT, MAINT_OP, SCOPE and ARG. Wait for CMD_DONE
+       and clear it.
+   * - ``sf.mode(strict)``
+     - Write RWZ_MODE.STRICT.
+   * - ``sf.status()``
+     - Read RWZ_STATUS (BUSY, OP, EPOCH), RWZ_ERR_INFO, RWZ_ERR_ADDR_LO and
+       RWZ_ERR_ADDR_HI.
+
+A refused command sets IRQ_STATUS bit 7 instead of CMD_DONE. The driver checks
+both.
+
+Errors
+------
+
+An error is an event with a class. The event sets its RWZ_IRQ_STATUS bit and
+is offered to the capture register. The first event while
+RWZ_ERR_INFO.VALID is clear is captured. Later ones set OVERFLOW. When several
+arrive in one cycle, the one with the lowest class number is captured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 20 40 35
+
+   * - Class
+     - Name
+     - Action
+     - Captured fields
+   * - 0
+     - corrected tag error
+     - Corrected, scrubbed by the lookup's write, counted
+     - bank, way, syndrome, line with the corrected tag
+   * - 1
+     - uncorrected tag error
+     - Entry dropped (treated as invalid and written invalid), counted. The
+       lines it tracked lose coherence.
+     - bank, way, syndrome, set and bank bits of the line (tag bits undefined)
+   * - 2
+     - domain violation
+     - Out-of-domain holder snooped (strict) or skipped. Counted once per
+       lookup.
+     - bank, line, core = requester
+   * - 3
+     - protocol error from a core
+     - Reserved REQ opcode served as ReadShared. ReadShared or ReadUnique with
+       the requester's bit set served as if clear. A snoop answer that no
+       entry expects is taken in full and dropped.
+     - bank, core = sender, and the line when the message carries one
+   * - 4
+     - memory read error
+     - ``err`` set in the requester's response
+     - bank, line
+   * - 5
+     - memory write error
+     - Logged only
+     - bank, line
+   * - 6
+     - bypass decode error
+     - DECERR to the bypass master
+     - line of the burst's start address
+   * - 7
+     - command refused
+     - Command not started
+     - none
+
+A lookup logs at most one tag error, an uncorrected one ahead of a corrected
+one and then the lowest way. All bad ways that it reads are still corrected or
+dropped. It also logs at most one of a domain violation and a protocol error,
+the domain violation first. An uncorrected tag error found by the sweep walker
+is handled as one found by a lookup. Fields that a class does not use read
+zero.
+
+Reset
+-----
+
+The node has one clock and one reset domain. The SoC asserts the node's reset
+together with the reset of the 16 cores, the two memory slaves and the bypass
+master, and the testbench does the same. Resetting the node alone is not
+supported, because transactions in flight at the peers would then see
+responses and IDs that the node has forgotten.
+
+- During reset no port drives valid or ready high, and ``apb_pready`` and
+  ``node_irq`` are low.
+- Transactions in flight and the filter contents are lost, and the registers
+  take their reset values.
+- The node leaves reset two rising edges of ``clk`` after ``rst_n`` rises.
+  From then the APB port works. An APB transfer started earlier waits with
+  ``apb_pready`` low.
+- The init walk then writes all filter entries invalid, one row of each
+  sub-array per cycle in both banks. It takes 512 cycles in the full build,
+  128 in the layout build and 2 in the formal build.
+- Core and bypass ports are not ready until the init walk has finished. A core
+  or DMA master may raise valid in the first cycle after reset and holds it
+  until ready. The first request is then served as on an idle node.
+- A command written during the init walk is refused.
+
+Ordering rules of the pipeline
+------------------------------
+
+These rules are visible at the ports, so the tests can check them.
+
+- At most one entry per line and bank is ACTIVE at a time, counting requests,
+  bypass pieces and back-invalidations.
+- An entry is WAITING from admission until its lookup. A request that cannot
+  look up becomes PARKED. WAITING and PARKED entries of a line look up in the
+  order they were admitted, and a back-invalidation of the line goes ahead of
+  them.
+- A parked request retries once the entry that blocked it completes, or once a
+  back-invalidation entry frees when it waited for one. No request is lost or
+  served twice.
+- A back-invalidation snoops only after each active request of its line has
+  delivered its response.
+- The pipeline does not stall on a set. Ops on the same set directly behind a
+  lookup see its update.
+- An unloaded ReadShared or ReadUnique miss with no snoop raises ARVALID no
+  later than 5 cycles after the REQ transfer. Any memory read issued at a
+  lookup has the same timing on an idle node.

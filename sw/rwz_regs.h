@@ -1,0 +1,132 @@
+#ifndef RWZ_REGS_H
+#define RWZ_REGS_H
+
+/* OFFSETS */
+#define RWZ_ID                   0x000u
+#define RWZ_BUILD                0x004u
+#define RWZ_MODE                 0x008u
+#define RWZ_STATUS               0x00Cu
+#define RWZ_IRQ_STATUS           0x010u
+#define RWZ_IRQ_ENABLE           0x014u
+#define RWZ_RCFG_CMD             0x020u
+#define RWZ_MAINT_BASE           0x024u
+#define RWZ_MAINT_LIMIT          0x028u
+#define RWZ_ERR_INFO             0x040u
+#define RWZ_ERR_ADDR_LO          0x044u
+#define RWZ_ERR_ADDR_HI          0x048u
+#define RWZ_CNT_ECC_CORR         0x050u
+#define RWZ_CNT_ECC_UNCORR       0x054u
+#define RWZ_CNT_DOMAIN           0x058u
+#define RWZ_ECC_INJ_CTRL         0x060u
+#define RWZ_ECC_INJ_MASK_LO      0x064u
+#define RWZ_ECC_INJ_MASK_HI      0x068u
+
+#define RWZ_NUM_DOMAINS          8u
+#define RWZ_NUM_WINDOWS          8u
+
+#define RWZ_DMASK(d)             (0x100u + 4u * (d))
+#define RWZ_SHADOW_DMASK(d)      (0x120u + 4u * (d))
+
+#define RWZ_WIN_BASE(w)          (0x200u + 16u * (w))
+#define RWZ_WIN_LIMIT(w)         (0x204u + 16u * (w))
+#define RWZ_WIN_CTRL(w)          (0x208u + 16u * (w))
+#define RWZ_SHADOW_WIN_BASE(w)   (0x300u + 16u * (w))
+#define RWZ_SHADOW_WIN_LIMIT(w)  (0x304u + 16u * (w))
+#define RWZ_SHADOW_WIN_CTRL(w)   (0x308u + 16u * (w))
+
+/* RWZ_ID */
+#define RWZ_ID_VALUE             0x525A0100u
+#define RWZ_ID_ID_MASK           0xFFFF0000u
+#define RWZ_ID_ID_SHIFT          16u
+#define RWZ_ID_MAJOR_MASK        0x0000FF00u
+#define RWZ_ID_MAJOR_SHIFT       8u
+#define RWZ_ID_MINOR_MASK        0x000000FFu
+#define RWZ_ID_MINOR_SHIFT       0u
+
+/* RWZ_BUILD */
+#define RWZ_BUILD_CORES_MASK        0x000000FFu
+#define RWZ_BUILD_CORES_SHIFT       0u
+#define RWZ_BUILD_SET_BITS_MASK     0x0000FF00u
+#define RWZ_BUILD_SET_BITS_SHIFT    8u
+#define RWZ_BUILD_TRK_ENTRIES_MASK  0x00FF0000u
+#define RWZ_BUILD_TRK_ENTRIES_SHIFT 16u
+
+/* RWZ_MODE */
+#define RWZ_MODE_STRICT          0x00000001u
+
+/* RWZ_STATUS */
+#define RWZ_STATUS_BUSY          0x00000001u
+#define RWZ_STATUS_INIT          0x00000002u
+#define RWZ_STATUS_OP_MASK       0x00000030u
+#define RWZ_STATUS_OP_SHIFT      4u
+#define RWZ_STATUS_EPOCH_MASK    0xFFFF0000u
+#define RWZ_STATUS_EPOCH_SHIFT   16u
+
+/* ERROR CLASSES */
+#define RWZ_ERR_ECC_CORRECTED    0u
+#define RWZ_ERR_ECC_UNCORRECTED  1u
+#define RWZ_ERR_DOMAIN           2u
+#define RWZ_ERR_PROTOCOL         3u
+#define RWZ_ERR_MEM_READ         4u
+#define RWZ_ERR_MEM_WRITE        5u
+#define RWZ_ERR_BYPASS_DECODE    6u
+#define RWZ_ERR_COMMAND          7u
+
+/* RWZ_IRQ_STATUS AND RWZ_IRQ_ENABLE */
+#define RWZ_IRQ_ERR(cls)         (1u << (cls))
+#define RWZ_IRQ_ERR_MASK         0x000000FFu
+#define RWZ_IRQ_CMD_DONE         0x00000100u
+#define RWZ_IRQ_ENABLE_RESET     0x00000102u
+
+/* RWZ_RCFG_CMD */
+#define RWZ_RCFG_OP_MASK         0x00000003u
+#define RWZ_RCFG_OP_SHIFT        0u
+#define RWZ_RCFG_OP_NONE         0u
+#define RWZ_RCFG_OP_MOVE         1u
+#define RWZ_RCFG_OP_WINDOW       2u
+#define RWZ_RCFG_OP_MAINT        3u
+#define RWZ_RCFG_WINDOW_MASK     0x00000070u
+#define RWZ_RCFG_WINDOW_SHIFT    4u
+#define RWZ_RCFG_MAINT_OP_MASK   0x00000100u
+#define RWZ_RCFG_MAINT_OP_SHIFT  8u
+#define RWZ_RCFG_MAINT_CLEAN     0u
+#define RWZ_RCFG_MAINT_CLEAN_INV 1u
+#define RWZ_RCFG_SCOPE_MASK      0x00000600u
+#define RWZ_RCFG_SCOPE_SHIFT     9u
+#define RWZ_RCFG_SCOPE_RANGE     0u
+#define RWZ_RCFG_SCOPE_CORE      1u
+#define RWZ_RCFG_SCOPE_DOMAIN    2u
+#define RWZ_RCFG_ARG_MASK        0x000F0000u
+#define RWZ_RCFG_ARG_SHIFT       16u
+
+/* PAGE FIELDS OF THE WINDOW AND MAINTENANCE REGISTERS, PA[39:12] */
+#define RWZ_PAGE_MASK            0x0FFFFFFFu
+#define RWZ_PAGE_SHIFT           12u
+
+/* RWZ_WIN_CTRL AND RWZ_SHADOW_WIN_CTRL */
+#define RWZ_WIN_CTRL_NC          0x00000001u
+
+/* RWZ_DMASK AND RWZ_SHADOW_DMASK */
+#define RWZ_DMASK_CORES_MASK     0x0000FFFFu
+
+/* RWZ_ERR_INFO */
+#define RWZ_ERR_INFO_VALID          0x00000001u
+#define RWZ_ERR_INFO_OVERFLOW       0x00000002u
+#define RWZ_ERR_INFO_CLASS_MASK     0x00000070u
+#define RWZ_ERR_INFO_CLASS_SHIFT    4u
+#define RWZ_ERR_INFO_BANK           0x00000080u
+#define RWZ_ERR_INFO_CORE_MASK      0x00000F00u
+#define RWZ_ERR_INFO_CORE_SHIFT     8u
+#define RWZ_ERR_INFO_WAY_MASK       0x0000F000u
+#define RWZ_ERR_INFO_WAY_SHIFT      12u
+#define RWZ_ERR_INFO_SYNDROME_MASK  0x007F0000u
+#define RWZ_ERR_INFO_SYNDROME_SHIFT 16u
+
+/* RWZ_ERR_ADDR_HI */
+#define RWZ_ERR_ADDR_HI_MASK     0x000000FFu
+
+/* RWZ_ECC_INJ_CTRL */
+#define RWZ_ECC_INJ_ARM          0x00000001u
+#define RWZ_ECC_INJ_BANK         0x00000002u
+
+#endif
