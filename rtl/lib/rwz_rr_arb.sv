@@ -12,23 +12,32 @@ module rwz_rr_arb #(
     output logic             grant_valid
 );
 
+  // Bit i is the OR of bits 0 to i. Built as a prefix tree so that wide arbiters stay log depth.
+  function automatic logic [N-1:0] prefix_or(logic [N-1:0] bits);
+    logic [N-1:0] result;
+    result = bits;
+    for (int shift = 1; shift < N; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  function automatic logic [N-1:0] lowest(logic [N-1:0] bits);
+    return bits & ~(prefix_or(bits) << 1);
+  endfunction
+
   logic [N-1:0] mask_q;
   logic [N-1:0] req_masked;
-  logic [N-1:0] grant_masked;
-  logic [N-1:0] grant_plain;
 
   assign req_masked = req & mask_q;
-  assign grant_masked = req_masked & ~(req_masked - 1'b1);
-  assign grant_plain = req & ~(req - 1'b1);
-  assign grant = (req_masked != '0) ? grant_masked : grant_plain;
+  assign grant = (req_masked != '0) ? lowest(req_masked) : lowest(req);
   assign grant_valid = (req != '0);
 
+  // one-hot encode
   always_comb begin
     grant_idx = '0;
     for (int i = 0; i < N; i++) begin
-      if (grant[i]) begin
-        grant_idx = IDX_W'(i);
-      end
+      grant_idx = grant_idx | (IDX_W'(i) & {IDX_W{grant[i]}});
     end
   end
 
@@ -37,7 +46,7 @@ module rwz_rr_arb #(
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= ~((grant << 1) - 1'b1);
+      mask_q <= prefix_or(grant) << 1;
     end
   end
 
