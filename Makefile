@@ -51,6 +51,14 @@ test: | $(BUILD)
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/test_alt --simulator alt --alt-cmd $(ALT_SIM_COCOTB)
 
+# SYNTHESIS
+SYNTH_BUILD ?= full
+
+.PHONY: synth
+synth: | $(BUILD)
+	mkdir -p $(BUILD)/synth
+	$(call SYNTH_CMD,$(SYNTH_BUILD),$(BUILD)/synth)
+
 # PROTOCOL MODELS, outside CI
 model:
 	$(MAKE) -f model/Makefile.inc BUILD=$(BUILD)
