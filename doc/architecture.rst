@@ -243,9 +243,16 @@ twice. A replay goes back to WAITING when stage A takes it.
 BI entries
 ~~~~~~~~~~
 
-A BI entry may be given to an op in S3 only when one is free and no older entry
-is parked waiting for one. A freed BI entry is therefore kept for the oldest
-waiter, and BIs go out in age order. BIs depend only on snoop answers, releases
+An op that parks for want of a BI entry takes a claim, and keeps it through its
+replay until its lookup proceeds. A BI entry may be given to an op in S3 only
+when one is free and no older entry holds a claim, so a freed BI entry is kept
+for the oldest claimant even while that claimant is being replayed, and BIs go
+out in age order. While a BI entry is free, the oldest claimant that is parked
+is queued for replay. This is a level rather than an event, so a claimant whose
+replay no longer needs a victim (a release emptied a way meanwhile) drops its
+claim on proceeding and the next claimant is woken. The pipeline model found
+each of these three rules necessary (a lost wake-up, a younger op overtaking a
+replaying claimant, and a claim left unused), as its notes describe. BIs depend only on snoop answers, releases
 and writeback-buffer space, none of which waits for requests, so they always
 finish and parked lookups always replay. Sweep BIs will use up to 8 general
 entries per bank and take the next freed general entry ahead of new requests.
