@@ -17,9 +17,9 @@ module rwz_rsp_router_chk
     input logic         [NUM_BANKS-1:0] rtr_trk_done_valid,
     input trk_idx_t     [NUM_BANKS-1:0] rtr_trk_done_entry,
 
-    input logic    [NUM_BANKS-1:0] rtr_mem_ldb_rd_valid,
-    input ldb_rd_t [NUM_BANKS-1:0] rtr_mem_ldb_rd,
-    input beat_t   [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
+    input logic       [NUM_BANKS-1:0] rtr_mem_ldb_rd_valid,
+    input trk_idx_t   [NUM_BANKS-1:0] rtr_mem_ldb_rd_entry,
+    input line_data_t [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
 
     input logic         [NUM_BANKS-1:0] pipe_rtr_relcomp_valid,
     input rtr_relcomp_t [NUM_BANKS-1:0] pipe_rtr_relcomp,
@@ -38,7 +38,8 @@ module rwz_rsp_router_chk
     input logic rtr_idle,
 
     // internal
-    input core_vec_t [NUM_BANKS-1:0] relcomp_space
+    input core_vec_t [NUM_BANKS-1:0] relcomp_space,
+    input core_vec_t                 done_pending
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -159,6 +160,10 @@ module rwz_rsp_router_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         node_core_rsp_valid[c] && core_node_rsp_ready[c] && node_core_rsp[c].last &&
         (node_core_rsp[c].opcode != RSP_REL_COMP) |-> in_flight_q[c]);
+
+    // a response ends only after the done report of the one before was taken
+    done_report_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) last_beat[c] |-> !done_pending[c]);
 
     // one SNP port is driven by exactly the bank that it answers
     snp_ready_one_bank :

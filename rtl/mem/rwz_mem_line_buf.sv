@@ -15,11 +15,11 @@ module rwz_mem_line_buf
     output logic                  m_axi_rready,
 
     // SLOT ACCESS
-    input  logic    snp_mem_ldb_valid,
-    input  ldb_wr_t snp_mem_ldb,
-    input  logic    rtr_mem_ldb_rd_valid,
-    input  ldb_rd_t rtr_mem_ldb_rd,
-    output beat_t   mem_rtr_ldb_rdata,
+    input  logic       snp_mem_ldb_valid,
+    input  ldb_wr_t    snp_mem_ldb,
+    input  logic       rtr_mem_ldb_rd_valid,
+    input  trk_idx_t   rtr_mem_ldb_rd_entry,
+    output line_data_t mem_rtr_ldb_rdata,
 
     // COMPLETION
     output logic         rd_done_valid,
@@ -27,11 +27,6 @@ module rwz_mem_line_buf
     output logic         r_idle
 );
 
-  localparam int unsigned SLOT_BEATS = TRK_ENTRIES * BEATS_PER_LINE;
-  localparam int unsigned RAM_DEPTH_MIN = 128;
-  // Small builds keep the full macro depth, because the RAM wrapper tiles in whole macro rows.
-  localparam int unsigned RAM_DEPTH = (SLOT_BEATS < RAM_DEPTH_MIN) ? RAM_DEPTH_MIN : SLOT_BEATS;
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned R_DEPTH = 2;
 
   typedef struct packed {
@@ -41,21 +36,22 @@ module rwz_mem_line_buf
     beat_t    data;
   } r_entry_t;
 
-  r_entry_t                  r_push_data;
-  r_entry_t                  r_head;
-  logic                      r_push_ready;
-  logic                      r_pop_valid;
-  logic                      r_pop;
-  trk_vec_t                  err_q;  // an earlier beat of the entry's read failed
-  logic                      done_valid_q;
-  trk_idx_t                  done_entry_q;
-  logic                      done_err_q;
-  logic                      ram_wr_en;
-  logic     [RAM_ADDR_W-1:0] ram_wr_addr;
-  beat_t                     ram_wr_data;
+  r_entry_t                      r_push_data;
+  r_entry_t                      r_head;
+  logic                          r_push_ready;
+  logic                          r_pop_valid;
+  logic                          r_pop;
+  trk_vec_t                      err_q;  // an earlier beat of the entry's read failed
+  logic                          done_valid_q;
+  trk_idx_t                      done_entry_q;
+  logic                          done_err_q;
+  logic                          r_clash;
+  logic     [BEATS_PER_LINE-1:0] ram_wr_en;
+  trk_idx_t [BEATS_PER_LINE-1:0] ram_wr_entry;
+  beat_t    [BEATS_PER_LINE-1:0] ram_wr_data;
 
   // R INPUT
-  // Beats are staged so that rready comes from flops and a snoop write can take the RAM port.
+  // Beats are staged so that rready comes from flops and a snoop write can take a RAM port.
   assign r_push_data = '{
           entry: m_axi_rid[TRK_W-1:0],
           last: m_axi_rlast,
@@ -89,25 +85,33 @@ module rwz_mem_line_buf
   end
 
   // SLOT WRITE
-  assign r_pop = r_pop_valid && !snp_mem_ldb_valid;
-  assign ram_wr_en = snp_mem_ldb_valid || r_pop_valid;
-  assign ram_wr_addr = snp_mem_ldb_valid ? RAM_ADDR_W'({snp_mem_ldb.entry, snp_mem_ldb.beat})
-                                         : RAM_ADDR_W'({r_head.entry, r_head.last});
-  assign ram_wr_data = snp_mem_ldb_valid ? snp_mem_ldb.data : r_head.data;
+  // Each beat has its own RAM, so the router reads a whole line in one cycle and R data and snoop
+  // data write in parallel unless they carry the same beat. The snoop write always goes first.
+  assign r_clash = snp_mem_ldb_valid && (snp_mem_ldb.beat == r_head.last);
+  assign r_pop   = r_pop_valid && !r_clash;
 
-  rwz_ram_1r1w #(
-      .DEPTH(RAM_DEPTH),
-      .WIDTH(BEAT_W)
-  ) u_ram (
-      .clk    (clk),
-      .rd_en  (rtr_mem_ldb_rd_valid),
-      .rd_addr(RAM_ADDR_W'({rtr_mem_ldb_rd.entry, rtr_mem_ldb_rd.beat})),
-      .rd_data(mem_rtr_ldb_rdata),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .wr_mask('1)
-  );
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_beat
+    logic snp_write;
+
+    assign snp_write = snp_mem_ldb_valid && (snp_mem_ldb.beat == 1'(beat));
+    assign ram_wr_en[beat] = snp_write || (r_pop && (r_head.last == 1'(beat)));
+    assign ram_wr_entry[beat] = snp_write ? snp_mem_ldb.entry : r_head.entry;
+    assign ram_wr_data[beat] = snp_write ? snp_mem_ldb.data : r_head.data;
+
+    rwz_ram_1r1w #(
+        .DEPTH(TRK_ENTRIES),
+        .WIDTH(BEAT_W)
+    ) u_ram (
+        .clk    (clk),
+        .rd_en  (rtr_mem_ldb_rd_valid),
+        .rd_addr(rtr_mem_ldb_rd_entry),
+        .rd_data(mem_rtr_ldb_rdata[beat]),
+        .wr_en  (ram_wr_en[beat]),
+        .wr_addr(ram_wr_entry[beat]),
+        .wr_data(ram_wr_data[beat]),
+        .wr_mask('1)
+    );
+  end
 
   // READ COMPLETION
   always_ff @(posedge clk or negedge rst_n) begin

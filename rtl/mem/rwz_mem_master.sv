@@ -25,11 +25,11 @@ module rwz_mem_master
     output logic     mem_snp_wb_ready,
 
     // LINE-DATA BUFFER
-    input  logic    snp_mem_ldb_valid,
-    input  ldb_wr_t snp_mem_ldb,
-    input  logic    rtr_mem_ldb_rd_valid,
-    input  ldb_rd_t rtr_mem_ldb_rd,
-    output beat_t   mem_rtr_ldb_rdata,     // the cycle after the read
+    input  logic       snp_mem_ldb_valid,
+    input  ldb_wr_t    snp_mem_ldb,
+    input  logic       rtr_mem_ldb_rd_valid,
+    input  trk_idx_t   rtr_mem_ldb_rd_entry,
+    output line_data_t mem_rtr_ldb_rdata,     // the cycle after the read
 
     // AXI4 MASTER
     output logic [  MEM_ID_W-1:0] m_axi_awid,
@@ -153,7 +153,7 @@ module rwz_mem_master
       .snp_mem_ldb_valid   (snp_mem_ldb_valid),
       .snp_mem_ldb         (snp_mem_ldb),
       .rtr_mem_ldb_rd_valid(rtr_mem_ldb_rd_valid),
-      .rtr_mem_ldb_rd      (rtr_mem_ldb_rd),
+      .rtr_mem_ldb_rd_entry(rtr_mem_ldb_rd_entry),
       .mem_rtr_ldb_rdata   (mem_rtr_ldb_rdata),
       .rd_done_valid       (rd_done_valid),
       .rd_done             (rd_done),

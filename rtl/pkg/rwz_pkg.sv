@@ -319,10 +319,8 @@ package rwz_pkg;
     beat_t    data;
   } ldb_wr_t;
 
-  typedef struct packed {
-    trk_idx_t entry;
-    logic     beat;
-  } ldb_rd_t;
+  // a whole line as read by the router, beat 0 in the low half
+  typedef beat_t [BEATS_PER_LINE-1:0] line_data_t;
 
   // RESPONSES TOWARD THE CORES
   typedef struct packed {

@@ -6,16 +6,15 @@ module rwz_rsp_core_port
     input logic rst_n,
 
     // TRACKER RESPONSES
-    output logic                     trk_ready,         // the buffer can take a tracker response
+    output logic                     trk_ready,        // the buffer can take a tracker response
     input  logic                     trk_load,
     input  logic        [BANK_W-1:0] trk_load_bank,
     input  trk_idx_t                 trk_load_entry,
     input  rsp_opcode_e              trk_load_opcode,
     input  req_id_t                  trk_load_id,
     input  logic                     trk_load_err,
-    input  logic                     beat_write,        // line data read for this buffer
-    input  logic                     beat_write_index,
-    input  beat_t                    beat_write_data,
+    input  logic                     line_write,       // line data read for this buffer
+    input  line_data_t               line_write_data,
 
     // RELCOMP
     input  logic    [NUM_BANKS-1:0] relcomp_push,
@@ -46,8 +45,8 @@ module rwz_rsp_core_port
   logic        [   BANK_W-1:0] bank_q;
   trk_idx_t                    entry_q;
   logic                        beat_index_q;
-  logic        [          1:0] beat_valid_q;
-  beat_t       [          1:0] data_q;
+  logic                        data_valid_q;
+  line_data_t                  data_q;
 
   logic                        done_pending_q;
   logic        [   BANK_W-1:0] done_bank_q;
@@ -93,7 +92,8 @@ module rwz_rsp_core_port
 
   // BUFFER ARBITRATION
   // Tracker responses are offered only while no RelComp holds the turn, so the two never meet.
-  assign buffer_free = !buffer_valid_q && !done_pending_q;
+  // The buffer is free once its last beat has left, while the done report may still wait.
+  assign buffer_free = !buffer_valid_q;
   assign trk_ready = buffer_free && !(relcomp_turn_q && (relcomp_pending != '0));
   assign relcomp_load = buffer_free && !trk_load && (relcomp_pending != '0);
   assign relcomp_sel = relcomp_pending[1] && (!relcomp_pending[0] || relcomp_bank_q[0]);
@@ -115,20 +115,23 @@ module rwz_rsp_core_port
   end
 
   // BUFFER
-  assign rsp_last  = !two_beats_q || beat_index_q;
-  assign rsp_valid = buffer_valid_q && (!two_beats_q || beat_valid_q[beat_index_q]);
-  assign rsp_fire  = rsp_valid && rsp_ready;
+  // A tracker response starts only when the done report of the one before has been taken, so
+  // reports never queue. The report only clears while the response waits, so valid is held.
+  assign rsp_last = !two_beats_q || beat_index_q;
+  assign rsp_valid = buffer_valid_q && (!two_beats_q || data_valid_q) &&
+      !(from_trk_q && done_pending_q);
+  assign rsp_fire = rsp_valid && rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_valid_q <= 1'b0;
       beat_index_q   <= 1'b0;
-      beat_valid_q   <= '0;
+      data_valid_q   <= 1'b0;
     end else begin
       if (trk_load || relcomp_load) begin
         buffer_valid_q <= 1'b1;
         beat_index_q   <= 1'b0;
-        beat_valid_q   <= '0;
+        data_valid_q   <= 1'b0;
       end else if (rsp_fire) begin
         if (rsp_last) begin
           buffer_valid_q <= 1'b0;
@@ -136,8 +139,8 @@ module rwz_rsp_core_port
           beat_index_q <= 1'b1;
         end
       end
-      if (beat_write) begin
-        beat_valid_q[beat_write_index] <= 1'b1;
+      if (line_write) begin
+        data_valid_q <= 1'b1;
       end
     end
   end
@@ -158,8 +161,8 @@ module rwz_rsp_core_port
       two_beats_q <= 1'b0;
       from_trk_q  <= 1'b0;
     end
-    if (beat_write) begin
-      data_q[beat_write_index] <= beat_write_data;
+    if (line_write) begin
+      data_q <= line_write_data;
     end
   end
 

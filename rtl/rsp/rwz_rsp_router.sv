@@ -14,9 +14,9 @@ module rwz_rsp_router
     output trk_idx_t     [NUM_BANKS-1:0] rtr_trk_done_entry,
 
     // LINE-DATA BUFFER READS
-    output logic    [NUM_BANKS-1:0] rtr_mem_ldb_rd_valid,
-    output ldb_rd_t [NUM_BANKS-1:0] rtr_mem_ldb_rd,
-    input  beat_t   [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
+    output logic       [NUM_BANKS-1:0] rtr_mem_ldb_rd_valid,
+    output trk_idx_t   [NUM_BANKS-1:0] rtr_mem_ldb_rd_entry,
+    input  line_data_t [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
 
     // RELCOMP FROM THE PIPELINES, always taken
     input logic         [NUM_BANKS-1:0] pipe_rtr_relcomp_valid,
@@ -66,12 +66,8 @@ module rwz_rsp_router
   logic [NUM_BANKS-1:0] bank_need_data;
   core_vec_t core_load;
   core_vec_t turn_used;
-  logic [NUM_BANKS-1:0] second_read_q;
-  trk_idx_t [NUM_BANKS-1:0] second_entry_q;
-  core_idx_t [NUM_BANKS-1:0] second_core_q;
   logic [NUM_BANKS-1:0] capture_valid_q;
   core_idx_t [NUM_BANKS-1:0] capture_core_q;
-  logic [NUM_BANKS-1:0] capture_beat_q;
 
   assign turn_open = running_q ? port_trk_ready : '0;
 
@@ -82,8 +78,8 @@ module rwz_rsp_router
     end
 
     // an offer picked before the ready was withdrawn is still taken
-    assign bank_accept[b] = trk_rtr_rsp_valid[b] && !second_read_q[b] &&
-        turn_open[trk_rtr_rsp[b].core] && (bank_turn_q[trk_rtr_rsp[b].core] == 1'(b));
+    assign bank_accept[b] = trk_rtr_rsp_valid[b] && turn_open[trk_rtr_rsp[b].core] &&
+        (bank_turn_q[trk_rtr_rsp[b].core] == 1'(b));
     assign bank_need_data[b] = (trk_rtr_rsp[b].opcode == RSP_DATA_E) ||
         (trk_rtr_rsp[b].opcode == RSP_DATA_S);
   end
@@ -134,45 +130,37 @@ module rwz_rsp_router
   end
 
   // LINE-DATA READS
+  // The whole line is read at the accept, so a bank can take a response every cycle.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_read
-    assign rtr_mem_ldb_rd_valid[b] = second_read_q[b] || (bank_accept[b] && bank_need_data[b]);
-    assign rtr_mem_ldb_rd[b].entry = second_read_q[b] ? second_entry_q[b] : trk_rtr_rsp[b].entry;
-    assign rtr_mem_ldb_rd[b].beat  = second_read_q[b];
+    assign rtr_mem_ldb_rd_valid[b] = bank_accept[b] && bank_need_data[b];
+    assign rtr_mem_ldb_rd_entry[b] = trk_rtr_rsp[b].entry;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        second_read_q[b]   <= 1'b0;
         capture_valid_q[b] <= 1'b0;
       end else begin
-        second_read_q[b]   <= bank_accept[b] && bank_need_data[b];
         capture_valid_q[b] <= rtr_mem_ldb_rd_valid[b];
       end
     end
 
     always_ff @(posedge clk) begin
-      if (bank_accept[b]) begin
-        second_entry_q[b] <= trk_rtr_rsp[b].entry;
-        second_core_q[b]  <= trk_rtr_rsp[b].core;
-      end
       if (rtr_mem_ldb_rd_valid[b]) begin
-        capture_core_q[b] <= second_read_q[b] ? second_core_q[b] : trk_rtr_rsp[b].core;
-        capture_beat_q[b] <= second_read_q[b];
+        capture_core_q[b] <= trk_rtr_rsp[b].core;
       end
     end
   end
 
   // CORE PORTS
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    logic                    load;
-    logic    [   BANK_W-1:0] load_bank;
-    logic    [NUM_BANKS-1:0] capture_hit;
-    logic                    beat_write;
-    logic                    beat_write_index;
-    beat_t                   beat_write_data;
-    logic    [NUM_BANKS-1:0] relcomp_push;
-    rel_id_t [NUM_BANKS-1:0] relcomp_push_id;
-    logic    [NUM_BANKS-1:0] taken;
-    logic    [NUM_BANKS-1:0] space;
+    logic                       load;
+    logic       [   BANK_W-1:0] load_bank;
+    logic       [NUM_BANKS-1:0] capture_hit;
+    logic                       line_write;
+    line_data_t                 line_write_data;
+    logic       [NUM_BANKS-1:0] relcomp_push;
+    rel_id_t    [NUM_BANKS-1:0] relcomp_push_id;
+    logic       [NUM_BANKS-1:0] taken;
+    logic       [NUM_BANKS-1:0] space;
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       assign capture_hit[b] = capture_valid_q[b] && (capture_core_q[b] == CORE_W'(c));
@@ -187,34 +175,32 @@ module rwz_rsp_router
     assign load_bank = (bank_accept[1] && (trk_rtr_rsp[1].core == CORE_W'(c))) ? 1'b1 : 1'b0;
 
     // only the bank that filled this buffer returns data for it
-    assign beat_write = capture_hit != '0;
-    assign beat_write_index = capture_hit[1] ? capture_beat_q[1] : capture_beat_q[0];
-    assign beat_write_data = capture_hit[1] ? mem_rtr_ldb_rdata[1] : mem_rtr_ldb_rdata[0];
+    assign line_write = capture_hit != '0;
+    assign line_write_data = capture_hit[1] ? mem_rtr_ldb_rdata[1] : mem_rtr_ldb_rdata[0];
 
     rwz_rsp_core_port u_port (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .trk_ready       (port_trk_ready[c]),
-        .trk_load        (load),
-        .trk_load_bank   (load_bank),
-        .trk_load_entry  (trk_rtr_rsp[load_bank].entry),
-        .trk_load_opcode (trk_rtr_rsp[load_bank].opcode),
-        .trk_load_id     (trk_rtr_rsp[load_bank].id),
-        .trk_load_err    (trk_rtr_rsp[load_bank].err),
-        .beat_write      (beat_write),
-        .beat_write_index(beat_write_index),
-        .beat_write_data (beat_write_data),
-        .relcomp_push    (relcomp_push),
-        .relcomp_push_id (relcomp_push_id),
-        .relcomp_space   (space),
-        .done_pending    (done_pending[c]),
-        .done_bank       (done_bank[c]),
-        .done_entry      (done_entry[c]),
-        .done_taken      (taken != '0),
-        .rsp_valid       (node_core_rsp_valid[c]),
-        .rsp             (node_core_rsp[c]),
-        .rsp_ready       (core_node_rsp_ready[c]),
-        .port_idle       (port_idle[c])
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .trk_ready      (port_trk_ready[c]),
+        .trk_load       (load),
+        .trk_load_bank  (load_bank),
+        .trk_load_entry (trk_rtr_rsp[load_bank].entry),
+        .trk_load_opcode(trk_rtr_rsp[load_bank].opcode),
+        .trk_load_id    (trk_rtr_rsp[load_bank].id),
+        .trk_load_err   (trk_rtr_rsp[load_bank].err),
+        .line_write     (line_write),
+        .line_write_data(line_write_data),
+        .relcomp_push   (relcomp_push),
+        .relcomp_push_id(relcomp_push_id),
+        .relcomp_space  (space),
+        .done_pending   (done_pending[c]),
+        .done_bank      (done_bank[c]),
+        .done_entry     (done_entry[c]),
+        .done_taken     (taken != '0),
+        .rsp_valid      (node_core_rsp_valid[c]),
+        .rsp            (node_core_rsp[c]),
+        .rsp_ready      (core_node_rsp_ready[c]),
+        .port_idle      (port_idle[c])
     );
   end
 
@@ -290,7 +276,7 @@ module rwz_rsp_router
 
   // STATUS
   always_comb begin
-    rtr_idle = (port_idle == '1) && (second_read_q == '0) && (capture_valid_q == '0);
+    rtr_idle = (port_idle == '1) && (capture_valid_q == '0);
   end
 
 endmodule

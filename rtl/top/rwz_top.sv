@@ -166,8 +166,8 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 rtr_trk_done_valid;
   trk_idx_t     [  NUM_BANKS-1:0]                 rtr_trk_done_entry;
   logic         [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd_valid;
-  ldb_rd_t      [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd;
-  beat_t        [  NUM_BANKS-1:0]                 mem_rtr_ldb_rdata;
+  trk_idx_t     [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd_entry;
+  line_data_t   [  NUM_BANKS-1:0]                 mem_rtr_ldb_rdata;
   logic         [  NUM_BANKS-1:0]                 pipe_rtr_relcomp_valid;
   rtr_relcomp_t [  NUM_BANKS-1:0]                 pipe_rtr_relcomp;
   logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp_valid;
@@ -299,7 +299,7 @@ module rwz_top
         .rtr_trk_done_valid       (rtr_trk_done_valid[bank]),
         .rtr_trk_done_entry       (rtr_trk_done_entry[bank]),
         .rtr_mem_ldb_rd_valid     (rtr_mem_ldb_rd_valid[bank]),
-        .rtr_mem_ldb_rd           (rtr_mem_ldb_rd[bank]),
+        .rtr_mem_ldb_rd_entry     (rtr_mem_ldb_rd_entry[bank]),
         .mem_rtr_ldb_rdata        (mem_rtr_ldb_rdata[bank]),
         .pipe_rtr_relcomp_valid_s4(pipe_rtr_relcomp_valid[bank]),
         .pipe_rtr_relcomp_s4      (pipe_rtr_relcomp[bank]),
@@ -351,7 +351,7 @@ module rwz_top
       .rtr_trk_done_valid    (rtr_trk_done_valid),
       .rtr_trk_done_entry    (rtr_trk_done_entry),
       .rtr_mem_ldb_rd_valid  (rtr_mem_ldb_rd_valid),
-      .rtr_mem_ldb_rd        (rtr_mem_ldb_rd),
+      .rtr_mem_ldb_rd_entry  (rtr_mem_ldb_rd_entry),
       .mem_rtr_ldb_rdata     (mem_rtr_ldb_rdata),
       .pipe_rtr_relcomp_valid(pipe_rtr_relcomp_valid),
       .pipe_rtr_relcomp      (pipe_rtr_relcomp),

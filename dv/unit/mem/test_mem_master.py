@@ -29,8 +29,9 @@ def pack_ldb_wr(entry, beat, data):
     return (entry << (BEAT_W + 1)) | (beat << BEAT_W) | data
 
 
-def pack_ldb_rd(entry, beat):
-    return (entry << 1) | beat
+def ldb_beat(line_data, beat):
+    """One beat of a line read from the line-data buffer, beat 0 in the low half."""
+    return (int(line_data) >> (beat * BEAT_W)) & BEAT_MASK
 
 
 class MemoryModel:
@@ -116,7 +117,7 @@ class Env:
             stats["wb_full"] += 1
         if int(dut.u_rd_queue.dep_valid_q.value) & int(dut.u_rd_queue.queued_q.value):
             stats["read_waits_write"] += 1
-        if int(dut.snp_mem_ldb_valid.value) and int(dut.u_line_buf.r_pop_valid.value):
+        if int(dut.u_line_buf.r_clash.value):
             stats["ldb_port_clash"] += 1
         for w in self.writers:
             if int(w.valid.value) and not int(w.ready.value):
@@ -195,7 +196,7 @@ class Env:
         self.rtr_now = None
         if self.checks:
             entry, beat = self.checks.pop(0)
-            dut.rtr_mem_ldb_rd.value = pack_ldb_rd(entry, beat)
+            dut.rtr_mem_ldb_rd_entry.value = entry
             dut.rtr_mem_ldb_rd_valid.value = 1
             self.rtr_now = (entry, beat)
 
@@ -207,7 +208,7 @@ class Env:
         # router data for the read of the previous cycle
         if self.rtr_pending is not None:
             entry, beat = self.rtr_pending
-            got = int(dut.mem_rtr_ldb_rdata.value)
+            got = ldb_beat(dut.mem_rtr_ldb_rdata.value, beat)
             want = self.expected[entry][beat]
             if got != want:
                 self.errors.append(f"slot {entry} beat {beat}: got {got:#x} want {want:#x}")
@@ -277,7 +278,7 @@ async def setup(dut, seed, busy=0.0, long_stalls=False, ram=True):
                 dut.snp_mem_ldb_valid, dut.rtr_mem_ldb_rd_valid):
         sig.value = 0
     for sig in (dut.pipe_mem_rd_s3, dut.trk_mem_rd, dut.ing_mem_wb, dut.snp_mem_wb, dut.snp_mem_ldb,
-                dut.rtr_mem_ldb_rd):
+                dut.rtr_mem_ldb_rd_entry):
         sig.value = 0
     dut.rst_n.value = 0
     if not ram:
@@ -440,16 +441,13 @@ async def reset_mid_traffic(dut):
     else:
         assert False, "read after reset never completed"
     await FallingEdge(dut.clk)
-    dut.rtr_mem_ldb_rd.value = pack_ldb_rd(3, 0)
+    dut.rtr_mem_ldb_rd_entry.value = 3
     dut.rtr_mem_ldb_rd_valid.value = 1
-    await FallingEdge(dut.clk)
-    dut.rtr_mem_ldb_rd.value = pack_ldb_rd(3, 1)
-    await ReadOnly()
-    assert int(dut.mem_rtr_ldb_rdata.value) == int.from_bytes(bytes(range(32)), "little")
     await FallingEdge(dut.clk)
     dut.rtr_mem_ldb_rd_valid.value = 0
     await ReadOnly()
-    assert int(dut.mem_rtr_ldb_rdata.value) == int.from_bytes(bytes(range(32, 64)), "little")
+    assert ldb_beat(dut.mem_rtr_ldb_rdata.value, 0) == int.from_bytes(bytes(range(32)), "little")
+    assert ldb_beat(dut.mem_rtr_ldb_rdata.value, 1) == int.from_bytes(bytes(range(32, 64)), "little")
 
 
 ERR_MEM_READ = 4
@@ -723,9 +721,9 @@ async def interleaved_read_data(dut):
         dut.pipe_mem_rd_valid_s3.value = int(cycle < count)
         if cycle < count:
             dut.pipe_mem_rd_s3.value = pack_rd(cycle, lines[cycle])
-        # snoop writes to a slot outside the test keep taking the RAM port
+        # snoop writes to a slot outside the test keep taking the RAM port of either beat
         dut.snp_mem_ldb_valid.value = int(cycle % 3 == 0 and TRK_ENTRIES > count)
-        dut.snp_mem_ldb.value = pack_ldb_wr(TRK_ENTRIES - 1, 0, cycle)
+        dut.snp_mem_ldb.value = pack_ldb_wr(TRK_ENTRIES - 1, (cycle // 3) % 2, cycle)
         await ReadOnly()
         if int(dut.mem_trk_rd_done_valid.value):
             done.append(int(dut.mem_trk_rd_done.value))
@@ -735,10 +733,10 @@ async def interleaved_read_data(dut):
     for entry in range(count):
         for beat in range(2):
             await FallingEdge(dut.clk)
-            dut.rtr_mem_ldb_rd.value = pack_ldb_rd(entry, beat)
+            dut.rtr_mem_ldb_rd_entry.value = entry
             dut.rtr_mem_ldb_rd_valid.value = 1
             await FallingEdge(dut.clk)
             dut.rtr_mem_ldb_rd_valid.value = 0
             await ReadOnly()
             want = ((lines[entry] * 64) << 1) | beat
-            assert int(dut.mem_rtr_ldb_rdata.value) == want, f"slot {entry} beat {beat}"
+            assert ldb_beat(dut.mem_rtr_ldb_rdata.value, beat) == want, f"slot {entry} beat {beat}"
