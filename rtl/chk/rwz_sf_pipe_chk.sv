@@ -113,10 +113,17 @@ module rwz_sf_pipe_chk
 
   a_req_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_ing_req_ready |-> trk_pipe_credit && !ing_pipe_rel_valid && !trk_pipe_replay_valid);
+                   pipe_ing_req_ready |-> trk_pipe_credit && !rel_xfer && !trk_pipe_replay_valid);
 
   a_replay_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_replay_ready |-> !ing_pipe_rel_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_replay_ready |-> !rel_xfer);
+
+  // a release waits at most one slot after two releases in a row
+  a_release_yields_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ing_pipe_rel_valid && !pipe_ing_rel_ready && $past(
+      rel_xfer
+  ) |-> ##1 pipe_ing_rel_ready);
 
   a_alloc_is_grant :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_alloc_valid == req_xfer);

@@ -92,6 +92,8 @@ module rwz_sf_pipe
   end
 
   // STAGE A
+  localparam logic [1:0] REL_RUN_MAX = 2'd2;
+
   logic rel_take_a;
   logic replay_take_a;
   logic req_take_a;
@@ -99,15 +101,35 @@ module rwz_sf_pipe
   sf_op_t op_a;
   core_idx_t core_a;
 
-  assign pipe_ing_rel_ready = init_done_q;
-  assign pipe_trk_replay_ready = init_done_q && !ing_pipe_rel_valid;
-  assign pipe_ing_req_ready    = init_done_q && !ing_pipe_rel_valid && !trk_pipe_replay_valid &&
+  logic [1:0] rel_run_q;
+  logic rel_yield_a;
+  logic rel_blocks_a;
+
+  // Releases go first, but after two in a row a waiting replay or request gets the next slot, so
+  // that a core flushing its cache cannot hold back every other core's lookups.
+  assign rel_yield_a = (rel_run_q == REL_RUN_MAX) &&
+                       (trk_pipe_replay_valid || (ing_pipe_req_valid && trk_pipe_credit));
+  assign rel_blocks_a = ing_pipe_rel_valid && !rel_yield_a;
+
+  assign pipe_ing_rel_ready = init_done_q && !rel_yield_a;
+  assign pipe_trk_replay_ready = init_done_q && !rel_blocks_a;
+  assign pipe_ing_req_ready    = init_done_q && !rel_blocks_a && !trk_pipe_replay_valid &&
                                  trk_pipe_credit;
 
   assign rel_take_a = ing_pipe_rel_valid && pipe_ing_rel_ready;
   assign replay_take_a = trk_pipe_replay_valid && pipe_trk_replay_ready;
   assign req_take_a = ing_pipe_req_valid && pipe_ing_req_ready;
   assign valid_a = rel_take_a || replay_take_a || req_take_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_run_q <= '0;
+    end else if (rel_take_a) begin
+      rel_run_q <= (rel_run_q == REL_RUN_MAX) ? REL_RUN_MAX : rel_run_q + 1'b1;
+    end else begin
+      rel_run_q <= '0;
+    end
+  end
 
   assign core_a = rel_take_a ? ing_pipe_rel.core :
                   replay_take_a ? trk_pipe_replay.core : ing_pipe_req.core;
