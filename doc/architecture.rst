@@ -125,7 +125,8 @@ path has no slack.
      - Work
    * - A
      - 1
-     - Pick one op (release over replay over new request). A new request
+     - Pick one op (release over replay over new request, except that after
+       two releases in a row a waiting replay or request goes next). A new request
        takes the tracker entry offered with the credit. Domain mask and strict
        bit are read here for new requests and replays.
    * - S1
@@ -297,8 +298,11 @@ directly when the queue is empty and AR is free. ARID is the tracker entry.
 R beats pass through a small FIFO, so ``rready`` comes from flops. A beat is
 written to its entry's slot at the index given by RLAST, so reads of different
 IDs may interleave, and the last beat tells the tracker. A snoop write to the
-line-data buffer takes the single write port first, and the R beat waits in
-the FIFO for that cycle.
+The line-data buffer is two 64 x 256 arrays, one per beat, so a memory beat
+and a snoop beat are written in the same cycle unless they carry the same beat.
+Then the snoop beat goes first and the R beat waits in the FIFO for a cycle.
+The router reads a whole line in one cycle, so each bank can hand the router
+one response per cycle.
 
 The writeback buffer takes release data and dirty snoop data, takes a slot on
 beat 0, sends a full line as one AW and two W beats with AWID = slot, and frees
@@ -430,10 +434,10 @@ transfer, unless the table says "always taken" (no ready).
      - router, trk
      - always taken
      - The requester took the last beat
-   * - ``rtr_mem_ldb_rd``, ``mem_rtr_ldb_rdata``
+   * - ``rtr_mem_ldb_rd_entry``, ``mem_rtr_ldb_rdata``
      - router, mem
      - read, data next cycle
-     - Line-data buffer read
+     - Line-data buffer read of a whole line
    * - ``snp_rtr_snp``, ``rtr_snp_snp_ready``
      - snp, router
      - valid/ready per core
@@ -478,11 +482,11 @@ four sets per 60-bit word.
      - 2
      - 32 x 60 each
      - flops
-   * - line-data buffer
-     - 128 x 256
-     - 4
-     - 128 x 256
-     - 4
+   * - line-data buffer, one array per beat
+     - 64 x 256 each
+     - 8
+     - 64 x 256 each
+     - 8
    * - writeback buffer
      - 128 x 256
      - 4
@@ -490,13 +494,14 @@ four sets per 60-bit word.
      - 4
    * - total per bank
      -
-     - 106
+     - 110
      -
-     - 34
+     - 38
 
-The full build has 212 macros. In the formal build the tag and pLRU arrays are
-flops, while the line-data buffer (32 x 256) and the writeback buffer still
-map to 4 macros each.
+The full build has 220 macros. Each line-data array fills half of its macros'
+words, which buys a whole-line read per cycle. In the formal build the tag and
+pLRU arrays and the line-data buffer are flops, while the writeback buffer
+still maps to 4 macros.
 
 Budgets
 -------
@@ -509,10 +514,17 @@ Budgets
      - Budget
    * - 0.45 lines per cycle per bank
      - The AR channel carries at most 0.5. At steady state each fill ends in
-       a release, so the lookup lane sees about 0.45 requests and 0.45
-       releases per cycle, plus replays, on one slot per cycle. A request
+       a release, so the lookup lane sees one release per request. A request
        lives about 95 cycles (5 to AR, 80 in memory, then data and response),
-       so about 43 of the 60 general entries are busy.
+       so about 43 of the 60 general entries are busy. The plan counted
+       0.45 requests and 0.45 releases per cycle, but about a fifth of the
+       requests in random ReadShared/ReadUnique traffic take their data from
+       an owner and issue no read. Reaching 0.45 reads per cycle then needs
+       about 0.57 requests and 0.45 releases, or 1.02 lookups per cycle on a
+       lane that takes one. Measured with ``make test``, stage A is busy 99.5%
+       of cycles and the figure stays below the target (see the README). A
+       second lane for releases on the idle sub-array, shared with the sweep,
+       is the planned fix.
    * - ARVALID 5 cycles after REQ
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4, ARVALID 5. Nothing may be
        added between the queue head and stage A or between S3 and the AR
