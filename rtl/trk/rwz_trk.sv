@@ -597,6 +597,23 @@ module rwz_trk
   assign rsp_grant_index = encode(rsp_grant);
   assign rsp_grant_valid = (rsp_candidates != '0);
 
+  // The grant is one-hot, so the fields are gathered by AND-OR rather than by index.
+  rtr_rsp_req_t rsp_grant_fields;
+
+  always_comb begin
+    logic [$bits(rsp_opcode_e)-1:0] opcode;
+    rsp_grant_fields = '0;
+    opcode = '0;
+    for (int i = 0; i < GENERAL; i++) begin
+      rsp_grant_fields.core |= core_q[i] & {CORE_W{rsp_grant[i]}};
+      opcode |= rsp_opcode_q[i] & {$bits(rsp_opcode_e) {rsp_grant[i]}};
+      rsp_grant_fields.id |= id_q[i] & {REQ_ID_W{rsp_grant[i]}};
+      rsp_grant_fields.err |= read_err_q[i] && rsp_grant[i];
+    end
+    rsp_grant_fields.entry  = rsp_grant_index;
+    rsp_grant_fields.opcode = rsp_opcode_e'(opcode);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
@@ -604,11 +621,7 @@ module rwz_trk
     end else if (rsp_load) begin
       rsp_valid_q <= rsp_grant_valid;
       if (rsp_grant_valid) begin
-        rsp_q.entry  <= rsp_grant_index;
-        rsp_q.core   <= core_q[rsp_grant_index];
-        rsp_q.opcode <= rsp_opcode_q[rsp_grant_index];
-        rsp_q.id     <= id_q[rsp_grant_index];
-        rsp_q.err    <= read_err_q[rsp_grant_index];
+        rsp_q <= rsp_grant_fields;
       end
     end
   end
