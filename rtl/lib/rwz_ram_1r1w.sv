@@ -84,7 +84,8 @@ module rwz_ram_1r1w #(
 
   end else begin : g_flops
 
-    logic [WIDTH-1:0] mem_q[DEPTH];
+    // every address of the port has a word, so no read passes the end of the array
+    logic [WIDTH-1:0] mem_q[2**ADDR_W];
 
     always_ff @(posedge clk) begin
       if (wr_en) begin
