@@ -9,7 +9,7 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-alt elab model tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt elab model tool-versions clean
 
 ci: lint elab test
 
@@ -45,11 +45,19 @@ $(BUILD):
 elab: | $(BUILD)
 
 # TESTS
-test: | $(BUILD)
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/test --jobs $(JOBS)
+test: test-unit test-top
+
+test-top: | $(BUILD)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS)
+
+test-unit: | $(BUILD)
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/env/tests
+	$(PYTHON) dv/unit/sf_pipe/run_sf_pipe.py --build layout --out $(abspath $(BUILD))/unit/sf_pipe
+	cd dv/unit/trk && RWZ_CFG=formal RWZ_BUILD_DIR=$(abspath $(BUILD))/unit $(PYTHON) -m pytest -q -p no:cacheprovider test_rwz_trk.py
+	cd dv/unit/mem && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 test-alt: | $(BUILD)
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/test_alt --simulator alt --alt-cmd $(ALT_SIM_COCOTB)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt --alt-cmd $(ALT_SIM_COCOTB)
 
 # SYNTHESIS
 SYNTH_BUILD ?= full
