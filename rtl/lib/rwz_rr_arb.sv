@@ -22,15 +22,16 @@ module rwz_rr_arb #(
     return result;
   endfunction
 
-  function automatic logic [N-1:0] lowest(logic [N-1:0] bits);
-    return bits & ~(prefix_or(bits) << 1);
-  endfunction
-
   logic [N-1:0] mask_q;
   logic [N-1:0] req_masked;
+  logic [N-1:0] req_chosen;
+  logic [N-1:0] chosen_prefix;
 
+  // The prefix of the chosen vector gives both the winner and the next pointer.
   assign req_masked = req & mask_q;
-  assign grant = (req_masked != '0) ? lowest(req_masked) : lowest(req);
+  assign req_chosen = (req_masked != '0) ? req_masked : req;
+  assign chosen_prefix = prefix_or(req_chosen);
+  assign grant = req_chosen & ~(chosen_prefix << 1);
   assign grant_valid = (req != '0);
 
   // one-hot encode
@@ -46,7 +47,7 @@ module rwz_rr_arb #(
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= prefix_or(grant) << 1;
+      mask_q <= chosen_prefix << 1;
     end
   end
 
