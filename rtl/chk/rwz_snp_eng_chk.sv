@@ -37,8 +37,12 @@ module rwz_snp_eng_chk
     input logic     mem_snp_wb_ready,
 
     input logic       snp_err_valid,
-    input err_event_t snp_err
+    input err_event_t snp_err,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // internal, through the bind
+    input trk_vec_t done_ready,
+    input trk_vec_t done_ready_q
 );
 
   // SHADOW STATE
@@ -208,6 +212,10 @@ module rwz_snp_eng_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_trk_done_valid && owner_wait_q[snp_trk_done.entry] |->
       relseen_q[snp_trk_done.entry][owner_q[snp_trk_done.entry]]);
+
+  // the registered ready vector never offers an entry that is not ready in the pick cycle
+  done_ready_current :
+  assert property (@(posedge clk) disable iff (!rst_n) (done_ready_q & ~done_ready) == '0);
 
   done_data_written :
   assert property (@(posedge clk) disable iff (!rst_n)

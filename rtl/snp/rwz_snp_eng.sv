@@ -57,6 +57,10 @@ module rwz_snp_eng
   core_idx_t [TRK_ENTRIES-1:0] owner_q;
   trk_vec_t want_data_q;
 
+  // alloc and start per entry
+  trk_vec_t entry_alloc;
+  trk_vec_t entry_start;
+
   // SEND
   core_vec_t [TRK_ENTRIES-1:0] send_taken;
   core_vec_t [TRK_ENTRIES-1:0] send_done;
@@ -146,10 +150,29 @@ module rwz_snp_eng
   assign snp_mem_wb.data   = ing_snp_srsp.srsp.data;
 
   // DONE PICK
+  // The ready vector is registered so that the owner's release-seen lookup stays out of the pick,
+  // which delays done by one cycle. Readiness never drops while an entry is active, so last cycle's
+  // value still holds, and it is cleared for an entry that is picked, allocated or started.
   trk_vec_t done_ready;
+  trk_vec_t done_ready_q;
+  trk_vec_t done_pointer_mask_q;  // entries after the last one reported
+  trk_vec_t done_masked;
+  trk_vec_t done_masked_prefix;
+  trk_vec_t done_plain_prefix;
+  logic     done_masked_any;
   trk_vec_t done_grant;
   trk_idx_t done_entry;
   logic     done_any;
+
+  // bit i is set when any bit from 0 to i is set
+  function automatic trk_vec_t prefix_or(trk_vec_t bits);
+    trk_vec_t result;
+    result = bits;
+    for (int shift = 1; shift < TRK_ENTRIES; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
 
   always_comb begin
     for (int e = 0; e < TRK_ENTRIES; e++) begin
@@ -158,17 +181,38 @@ module rwz_snp_eng
     end
   end
 
-  rwz_rr_arb #(
-      .N(TRK_ENTRIES)
-  ) u_done_pick (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (done_ready),
-      .advance    (done_any),
-      .grant      (done_grant),
-      .grant_idx  (done_entry),
-      .grant_valid(done_any)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ready_q <= '0;
+    end else begin
+      done_ready_q <= done_ready & ~done_grant & ~entry_alloc & ~entry_start;
+    end
+  end
+
+  // Round robin. The pointer is built from the prefix that also selects the winner, not from the
+  // grant, so that a second prefix tree does not follow the first one.
+  assign done_masked = done_ready_q & done_pointer_mask_q;
+  assign done_masked_prefix = prefix_or(done_masked);
+  assign done_plain_prefix = prefix_or(done_ready_q);
+  assign done_masked_any = done_masked_prefix[TRK_ENTRIES-1];
+  assign done_any = done_plain_prefix[TRK_ENTRIES-1];
+  assign done_grant = done_masked_any ? (done_masked & ~(done_masked_prefix << 1)) :
+      (done_ready_q & ~(done_plain_prefix << 1));
+
+  always_comb begin
+    done_entry = '0;
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      done_entry = done_entry | (TRK_W'(e) & {TRK_W{done_grant[e]}});
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pointer_mask_q <= '1;
+    end else if (done_any) begin
+      done_pointer_mask_q <= (done_masked_any ? done_masked_prefix : done_plain_prefix) << 1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,15 +222,23 @@ module rwz_snp_eng
     end
   end
 
+  // The flags are selected with the one-hot grant to keep the index encode off their path.
   always_ff @(posedge clk) begin
     if (done_any) begin
       snp_trk_done.entry        <= done_entry;
-      snp_trk_done.data_in_slot <= data_in_slot_q[done_entry];
-      snp_trk_done.dirty        <= dirty_q[done_entry];
+      snp_trk_done.data_in_slot <= |(data_in_slot_q & done_grant);
+      snp_trk_done.dirty        <= |(dirty_q & done_grant);
     end
   end
 
   // ENTRY UPDATE
+  always_comb begin
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      entry_alloc[e] = trk_snp_alloc_valid && (trk_snp_alloc_entry == TRK_W'(e));
+      entry_start[e] = trk_snp_start_valid && (trk_snp_start.entry == TRK_W'(e));
+    end
+  end
+
   // Start follows alloc in the same cycle, and a release seen in the alloc cycle is kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,7 +273,7 @@ module rwz_snp_eng
         end
 
         // clear on alloc, load on start
-        if (trk_snp_alloc_valid && (trk_snp_alloc_entry == TRK_W'(e))) begin
+        if (entry_alloc[e]) begin
           active_q[e]       <= 1'b0;
           send_q[e]         <= '0;
           expect_q[e]       <= '0;
@@ -231,7 +283,7 @@ module rwz_snp_eng
           data_in_slot_q[e] <= 1'b0;
           dirty_q[e]        <= 1'b0;
         end
-        if (trk_snp_start_valid && (trk_snp_start.entry == TRK_W'(e))) begin
+        if (entry_start[e]) begin
           active_q[e]       <= 1'b1;
           send_q[e]         <= trk_snp_start.targets;
           expect_q[e]       <= trk_snp_start.targets;
