@@ -32,15 +32,15 @@ for file in "$@"; do
   awk -v file="$file" '
     /^[[:space:]]*\/\// { next }
     /^[[:space:]]*(input|output|module|import|localparam|parameter|typedef)/ { next }
+    /rst_n/ { next }
     /(assign|<=|=|if|case|\?)/ { printf "%s\t%d\t%s\n", file, NR, $0 }
   ' "$file" >> "$candidates"
 done
 
 pick() {
-  local kind=$1 want=$2
-  local pattern
-  if [ "$kind" = control ]; then pattern="$control_words"; else pattern='^$'; fi
+  local kind=$1 want=$2 taken=0
   while IFS=$'\t' read -r file line text; do
+    [ "$taken" -lt "$want" ] || break
     if [ "$kind" = control ]; then
       grep -qE "$control_words" <<< "$text" || continue
     else
@@ -51,10 +51,11 @@ pick() {
       if [[ "$text" == *"$op"* ]]; then
         new=${text/"$op"/"${operators[i+1]}"}
         printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$kind" "$file" "$line" "$op" "$text" "$new"
+        taken=$((taken + 1))
         break
       fi
     done
-  done < <(shuf --random-source=<(yes "$seed") "$candidates") | head -n "$want"
+  done < <(shuf --random-source=<(yes "$seed") "$candidates")
 }
 
 half=$((count / 2))
