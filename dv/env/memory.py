@@ -1,0 +1,178 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
+from cocotbext.axi import AxiBus
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.constants import AxiBurstType, AxiResp
+from cocotbext.axi.memory import Memory
+
+LINE_BYTES = 64
+OUTSTANDING = 256
+
+
+class CycleCounter:
+    def __init__(self):
+        self.cycle = 0
+
+
+def _pause(probability, seed):
+    generator = random.Random(seed)
+    while True:
+        yield generator.random() < probability
+
+
+class LatencyRamRead(AxiRamRead):
+    """AxiRam read side whose R data leaves a fixed number of cycles after AR, many bursts overlapped."""
+
+    def __init__(self, bus, clock, reset, counter, latency, on_burst, mem):
+        self.counter = counter
+        self.latency = latency
+        self.on_burst = on_burst
+        self.pending = deque()
+        self.pending_event = Event()
+        self._return_cr = None
+        self.error_lines = set()
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+        self.ar_channel.queue_occupancy_limit = OUTSTANDING
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._return_cr is not None:
+                self._return_cr.cancel()
+                self._return_cr = None
+            self.pending.clear()
+        elif self._return_cr is None:
+            self._return_cr = cocotb.start_soon(self._return_data())
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            arrival = self.counter.cycle
+            self.on_burst(int(ar.araddr), int(ar.arlen), int(ar.arsize), int(ar.arburst), arrival)
+            self.pending.append((arrival + self.latency, ar))
+            self.pending_event.set()
+
+    async def _return_data(self):
+        while True:
+            while not self.pending:
+                self.pending_event.clear()
+                await self.pending_event.wait()
+            due, ar = self.pending[0]
+            while self.counter.cycle < due:
+                await RisingEdge(self.clock)
+            self.pending.popleft()
+            address = int(ar.araddr)
+            length = int(ar.arlen) + 1
+            size = 1 << int(ar.arsize)
+            for beat in range(length):
+                r = self.r_channel._transaction_obj()
+                r.rid = int(ar.arid)
+                r.rlast = beat == length - 1
+                # a listed line answers SLVERR on its last beat only, since either beat must flag the response
+                failing = address // LINE_BYTES in self.error_lines and beat == length - 1
+                r.rresp = AxiResp.SLVERR if failing else AxiResp.OKAY
+                word = (address // self.byte_lanes) * self.byte_lanes
+                r.rdata = int.from_bytes(self.read(word, self.byte_lanes), "little")
+                await self.r_channel.send(r)
+                if AxiBurstType(int(ar.arburst)) != AxiBurstType.FIXED:
+                    address += size
+
+
+class LatencyRamWrite(AxiRamWrite):
+    """AxiRam write side that stores on the last W beat and answers B a fixed number of cycles later."""
+
+    def __init__(self, bus, clock, reset, counter, latency, on_burst, mem):
+        self.counter = counter
+        self.latency = latency
+        self.on_burst = on_burst
+        self.pending = deque()
+        self.pending_event = Event()
+        self._return_cr = None
+        self.error_lines = set()
+        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+        self.aw_channel.queue_occupancy_limit = OUTSTANDING
+        self.w_channel.queue_occupancy_limit = 8
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._return_cr is not None:
+                self._return_cr.cancel()
+                self._return_cr = None
+            self.pending.clear()
+        elif self._return_cr is None:
+            self._return_cr = cocotb.start_soon(self._return_response())
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            address = int(aw.awaddr)
+            length = int(aw.awlen) + 1
+            size = 1 << int(aw.awsize)
+            beats = []
+            for beat in range(length):
+                w = await self.w_channel.recv()
+                data = int(w.wdata)
+                strobe = int(w.wstrb)
+                last = int(w.wlast)
+                word = (address // self.byte_lanes) * self.byte_lanes
+                raw = data.to_bytes(self.byte_lanes, "little")
+                old = bytearray(self.read(word, self.byte_lanes))
+                for lane in range(self.byte_lanes):
+                    if strobe >> lane & 1:
+                        old[lane] = raw[lane]
+                self.write(word, bytes(old))
+                beats.append((data, strobe, last))
+                if AxiBurstType(int(aw.awburst)) != AxiBurstType.FIXED:
+                    address += size
+            self.on_burst(int(aw.awaddr), int(aw.awlen), int(aw.awsize), int(aw.awburst), beats,
+                          self.counter.cycle)
+            failing = int(aw.awaddr) // LINE_BYTES in self.error_lines
+            self.pending.append((self.counter.cycle + self.latency, int(aw.awid), failing))
+            self.pending_event.set()
+
+    async def _return_response(self):
+        while True:
+            while not self.pending:
+                self.pending_event.clear()
+                await self.pending_event.wait()
+            due, awid, failing = self.pending[0]
+            while self.counter.cycle < due:
+                await RisingEdge(self.clock)
+            self.pending.popleft()
+            b = self.b_channel._transaction_obj()
+            b.bid = awid
+            b.bresp = AxiResp.SLVERR if failing else AxiResp.OKAY
+            await self.b_channel.send(b)
+
+
+class LatencyAxiRam(Memory):
+    def __init__(self, dut, prefix, clock, reset, counter, latency=80, on_read=None, on_write=None):
+        super().__init__(size=2 ** 40)
+        bus = AxiBus.from_prefix(dut, prefix)
+        self.write_if = LatencyRamWrite(bus.write, clock, reset, counter, latency,
+                                        on_write or (lambda *args: None), self.mem)
+        self.read_if = LatencyRamRead(bus.read, clock, reset, counter, latency,
+                                      on_read or (lambda *args: None), self.mem)
+
+    def backpressure(self, probability, seed):
+        """Random stalls on AR, AW and W ready and on R and B valid."""
+        if probability <= 0:
+            for channel in self.channels():
+                channel.clear_pause_generator()
+            return
+        for index, channel in enumerate(self.channels()):
+            channel.set_pause_generator(_pause(probability, seed * 16 + index))
+
+    def channels(self):
+        return (self.read_if.ar_channel, self.read_if.r_channel, self.write_if.aw_channel,
+                self.write_if.w_channel, self.write_if.b_channel)
+
+    def read_line(self, line):
+        return int.from_bytes(self.read(line * LINE_BYTES, LINE_BYTES), "little")
+
+    def write_line(self, line, data):
+        self.write(line * LINE_BYTES, data.to_bytes(LINE_BYTES, "little"))

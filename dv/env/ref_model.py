@@ -1,0 +1,288 @@
+from dataclasses import dataclass, field
+
+from .channels import (
+    NUM_CORES, TRK_W, REQ_CLEAN_UNIQUE, REQ_NAMES, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES,
+    SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_DATA_INVALID, SRSP_DATA_SHARED, SRSP_NAMES,
+    line_bank, line_set,
+)
+
+
+@dataclass
+class Snoop:
+    cycle: int
+    core: int
+    opcode: int
+    tag: int
+    line: int
+
+
+@dataclass
+class LineRecord:
+    versions: list
+    presence: set = field(default_factory=set)
+    owner: int = None
+    last_completion: int = -1
+    previous_completion: int = -1
+    window: list = field(default_factory=list)
+    releasing: dict = field(default_factory=dict)   # core -> (release id, accepted cycle)
+    released_at: dict = field(default_factory=dict)
+    reads: int = 0
+    memory_index: int = 0
+    memory_written: bool = False
+    released_owner: int = None
+
+
+@dataclass
+class PendingRequest:
+    core: int
+    opcode: int
+    id: int
+    line: int
+    accepted: int
+
+
+class HomeModel:
+    """Transaction-level model of the home node.
+
+    Requests to one line are serialized by the node (a lookup waits for every active entry of its line), so
+    the model keeps, per line, the filter as the last completion left it and the snoops seen since then.
+    Releases clear their bit at an unseen time between REL acceptance and RelComp, so a releasing core is
+    "maybe present" for a lookup in that interval.
+    """
+
+    def __init__(self, checker, memory_init=None, all_in_domain=True):
+        self.checker = checker
+        self.lines = {}
+        self.requests = {}
+        self.snoops = {}
+        self.memory_init = dict(memory_init or {})
+        self.stats = {"responses": 0, "snoops": 0, "reads": 0, "writes": 0, "relcomps": 0}
+        self.domain_mask = (1 << NUM_CORES) - 1 if all_in_domain else 0
+        self.error_lines = set()
+
+    def error(self, text, cycle=None):
+        self.checker.error(text, cycle)
+
+    def record(self, line):
+        record = self.lines.get(line)
+        if record is None:
+            record = LineRecord(versions=[self.memory_init.get(line, 0)])
+            self.lines[line] = record
+        return record
+
+    # GOLDEN DATA
+    def golden(self, line):
+        return self.record(line).versions[-1]
+
+    def l1_write(self, core, line, data):
+        record = self.record(line)
+        if record.owner != core:
+            self.error(f"core {core} writes line {line:#x} that the filter model gives to owner {record.owner}")
+        record.versions.append(data)
+
+    # CORE EVENTS
+    def request_accepted(self, core, opcode, rid, line, cycle):
+        key = (core, rid)
+        if key in self.requests:
+            self.error(f"core {core} reuses request id {rid} while it is outstanding", cycle)
+        self.requests[key] = PendingRequest(core, opcode, rid, line, cycle)
+        self.record(line)
+
+    def release_accepted(self, core, opcode, rid, line, data, cycle, write_back):
+        record = self.record(line)
+        if core in record.releasing:
+            self.error(f"core {core} releases line {line:#x} twice", cycle)
+        record.releasing[core] = (rid, cycle)
+        if write_back and data != record.versions[-1]:
+            self.error(f"WriteBack data of core {core} line {line:#x} is not the last written value", cycle)
+
+    def relcomp(self, core, rid, line, cycle):
+        record = self.record(line)
+        entry = record.releasing.pop(core, None)
+        if entry is None or entry[0] != rid:
+            self.error(f"RelComp id {rid} to core {core} for line {line:#x} matches no release", cycle)
+        record.presence.discard(core)
+        if record.owner == core:
+            record.owner = None
+            record.released_owner = core
+        record.released_at[core] = cycle
+        self.stats["relcomps"] += 1
+
+    def snoop(self, core, opcode, tag, line, cycle):
+        record = self.record(line)
+        self.stats["snoops"] += 1
+        key = (core, tag)
+        if key in self.snoops:
+            self.error(f"{SNP_NAMES[opcode]} to core {core} reuses tag {tag:#x} that is still unanswered", cycle)
+        self.snoops[key] = Snoop(cycle, core, opcode, tag, line)
+        if tag >> TRK_W != line_bank(line):
+            self.error(f"{SNP_NAMES[opcode]} line {line:#x} to core {core} carries tag {tag:#x} of the other bank",
+                       cycle)
+        # A back-invalidation keeps the presence vector of its birth until the request active then has completed,
+        # so a core that released the line since the completion before that one may still be snooped.
+        recent = record.released_at.get(core, -2) >= record.previous_completion
+        if core not in record.presence and core not in record.releasing and not recent:
+            self.error(f"{SNP_NAMES[opcode]} line {line:#x} to core {core}, which has no presence bit", cycle)
+        if any(s.core == core for s in record.window):
+            self.error(f"second snoop of line {line:#x} to core {core} since the last completion of the line",
+                       cycle)
+        if opcode == SNP_SHARED and core not in (record.owner, record.released_owner):
+            self.error(f"SnpShared line {line:#x} to core {core}, which is not the owner ({record.owner})", cycle)
+        record.window.append(Snoop(cycle, core, opcode, tag, line))
+        if opcode == SNP_INVALID:
+            record.presence.discard(core)
+            if record.owner == core:
+                record.owner = None
+
+    def snoop_response(self, core, kind, dirty, tag, data, cycle):
+        snoop = self.snoops.pop((core, tag), None)
+        if snoop is None:
+            self.error(f"core {core} answers tag {tag:#x} that no snoop carried", cycle)
+            return None
+        record = self.record(snoop.line)
+        if kind in (SRSP_DATA_SHARED, SRSP_DATA_INVALID) and data != record.versions[-1]:
+            self.error(f"{SRSP_NAMES[kind]} from core {core} line {snoop.line:#x} is not the last written value",
+                       cycle)
+        return snoop
+
+    def response(self, core, rid, opcode, err, data, cycle):
+        request = self.requests.pop((core, rid), None)
+        if request is None:
+            self.error(f"{RSP_NAMES[opcode]} id {rid} to core {core} matches no accepted request", cycle)
+            return
+        self.stats["responses"] += 1
+        line = request.line
+        record = self.record(line)
+        name = f"{REQ_NAMES[request.opcode]} core {core} id {rid} line {line:#x}"
+        start = max(request.accepted, record.last_completion)
+        window = [s for s in record.window if start <= s.cycle < cycle]
+        invalidated = {s.core for s in window if s.opcode == SNP_INVALID}
+        shared_snoops = [s for s in window if s.opcode == SNP_SHARED]
+        others = record.presence - {core}
+        releasing = {c for c in others if c in record.releasing}
+        released = {c for c, t in record.released_at.items() if t >= start and c != core}
+        definite = others - releasing
+        maybe = releasing | released
+
+        if err and line not in self.error_lines:
+            self.error(f"error flag on {RSP_NAMES[opcode]} for {name}", cycle)
+        if opcode in (RSP_DATA_E, RSP_DATA_S) and not err and data != record.versions[-1]:
+            self.error(f"{RSP_NAMES[opcode]} data for {name} is not the last written value", cycle)
+
+        if request.opcode in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE):
+            if shared_snoops:
+                self.error(f"{name} was answered after SnpShared to core {shared_snoops[0].core}", cycle)
+            if definite:
+                self.error(f"{RSP_NAMES[opcode]} for {name} while cores {sorted(definite)} keep the line "
+                           "without being snooped", cycle)
+            if request.opcode == REQ_READ_UNIQUE and opcode != RSP_DATA_E:
+                self.error(f"{RSP_NAMES[opcode]} for {name}, expected DataE", cycle)
+            if request.opcode == REQ_CLEAN_UNIQUE:
+                if opcode == RSP_COMP_E and core not in record.presence:
+                    self.error(f"CompE for {name} after the requester lost its copy, expected DataE", cycle)
+                if opcode == RSP_DATA_E and core in record.presence:
+                    self.error(f"DataE for {name} while the requester keeps its copy, expected CompE", cycle)
+                if opcode not in (RSP_DATA_E, RSP_COMP_E):
+                    self.error(f"{RSP_NAMES[opcode]} for {name}, expected CompE or DataE", cycle)
+        else:
+            if opcode not in (RSP_DATA_E, RSP_DATA_S):
+                self.error(f"{RSP_NAMES[opcode]} for {name}, expected DataE or DataS", cycle)
+            if invalidated:
+                # a back-invalidation emptied the line before this lookup
+                if shared_snoops:
+                    self.error(f"{name} saw both a back-invalidation and SnpShared", cycle)
+                if opcode != RSP_DATA_E:
+                    self.error(f"{RSP_NAMES[opcode]} for {name} after the line was back-invalidated, "
+                               "expected DataE", cycle)
+            else:
+                owner = record.owner if record.owner != core else None
+                if len(shared_snoops) > 1:
+                    self.error(f"{name} snooped {len(shared_snoops)} cores with SnpShared", cycle)
+                if owner is not None and owner in definite and not shared_snoops:
+                    self.error(f"{name} was answered without SnpShared to owner core {owner}", cycle)
+                if shared_snoops and opcode != RSP_DATA_S:
+                    self.error(f"{RSP_NAMES[opcode]} for {name} after SnpShared, expected DataS", cycle)
+                if opcode == RSP_DATA_E and definite:
+                    self.error(f"DataE for {name} while cores {sorted(definite)} hold the line, expected DataS",
+                               cycle)
+                if opcode == RSP_DATA_S and not (definite or maybe):
+                    self.error(f"DataS for {name} while no other core holds the line, expected DataE", cycle)
+
+        # filter after the transaction
+        if opcode in (RSP_DATA_E, RSP_COMP_E):
+            record.presence = {core} | releasing
+            record.owner = core
+        else:
+            record.presence.add(core)
+            record.owner = None
+        record.previous_completion = record.last_completion
+        record.last_completion = cycle
+        record.released_owner = None
+        record.window = [s for s in record.window if s.cycle >= cycle]
+        record.reads = 0
+
+    # MEMORY EVENTS
+    def memory_read(self, line, cycle):
+        record = self.record(line)
+        self.stats["reads"] += 1
+        record.reads += 1
+        if not any(r.line == line for r in self.requests.values()):
+            self.error(f"AR for line {line:#x} with no request of that line outstanding", cycle)
+        if record.reads > 1:
+            self.error(f"AR number {record.reads} for line {line:#x} within one transaction", cycle)
+
+    def memory_write(self, line, data, cycle):
+        record = self.record(line)
+        self.stats["writes"] += 1
+        index = None
+        for position in range(len(record.versions) - 1, -1, -1):
+            if record.versions[position] == data:
+                index = position
+                break
+        if index is None:
+            self.error(f"memory write of line {line:#x} with data that no core ever held", cycle)
+            return
+        if index < record.memory_index:
+            self.error(f"memory write of line {line:#x} with version {index} after version "
+                       f"{record.memory_index}", cycle)
+        elif index == record.memory_index and record.memory_written:
+            self.error(f"memory write of line {line:#x} repeats version {index}, one dirty copy written twice",
+                       cycle)
+        record.memory_index = max(record.memory_index, index)
+        record.memory_written = True
+
+    # BULK CHECKS
+    def outstanding(self):
+        return len(self.requests) + len(self.snoops) + sum(len(r.releasing) for r in self.lines.values())
+
+    def set_occupancy(self):
+        occupancy = {}
+        for line, record in self.lines.items():
+            if record.presence:
+                key = (line_bank(line), line_set(line))
+                occupancy[key] = occupancy.get(key, 0) + 1
+        return occupancy
+
+    def final_check(self, read_memory, cycle, holders=None):
+        """Memory must hold the last written value of every line that no core keeps dirty."""
+        holders = holders or {}
+        for line, record in self.lines.items():
+            if holders.get(line):
+                continue
+            if read_memory(line) != record.versions[-1]:
+                self.error(f"memory line {line:#x} at the end differs from the last written value "
+                           f"(version {len(record.versions) - 1}, memory has "
+                           f"{'an older version' if read_memory(line) in record.versions else 'unknown data'})",
+                           cycle)
+        for key, request in self.requests.items():
+            self.error(f"{REQ_NAMES[request.opcode]} core {request.core} id {request.id} line {request.line:#x} "
+                       f"accepted at cycle {request.accepted} never completed", cycle)
+        for key, snoop in self.snoops.items():
+            self.error(f"{SNP_NAMES[snoop.opcode]} to core {snoop.core} line {snoop.line:#x} at cycle "
+                       f"{snoop.cycle} never answered", cycle)
+
+    def reset(self, memory_contents):
+        self.lines = {}
+        self.requests = {}
+        self.snoops = {}
+        self.memory_init = dict(memory_contents)

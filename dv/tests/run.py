@@ -1,0 +1,210 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+RTL = ROOT / "rtl"
+TOP = "rwz_top"
+
+
+def build_dir():
+    return Path(os.environ.get("RWZ_DV_BUILD", ROOT / "build" / "dv")).resolve()
+
+
+def file_list(name):
+    path = RTL / name
+    sources = []
+    for raw in path.read_text().splitlines():
+        entry = raw.split("//")[0].strip()
+        if entry:
+            sources.append(str((path.parent / entry).resolve()))
+    return sources
+
+
+def sources():
+    found = file_list("rwz_full.f") + file_list("rwz_sim.f")
+    if (RTL / "rwz_chk.f").exists():
+        found += file_list("rwz_chk.f")
+    return found
+
+
+def discover():
+    tests = {}
+    for path in sorted(HERE.glob("test_*.py")):
+        names = re.findall(r"@cocotb\.test\([^)]*\)\s*\n(?:@[^\n]*\n)*async def (test_\w+)", path.read_text())
+        for name in names:
+            tests[name] = path.stem
+    return tests
+
+
+def known_issues():
+    path = HERE / "known_issues.txt"
+    issues = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                issues[name] = reason.strip()
+    return issues
+
+
+def build():
+    """Verilates only when the sources or options changed since the last build."""
+    import hashlib
+    import cocotb_tools.config as cocotb_config
+    target = build_dir()
+    target.mkdir(parents=True, exist_ok=True)
+    control = target / "public.vlt"
+    # only the top's ports are reached through VPI, which keeps the symbol table small
+    control.write_text("`verilator_config\npublic_flat_rw -module \"%s\" -var \"*\"\n" % TOP)
+    main_cpp = str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp")
+    libs = cocotb_config.libs_dir
+    command = ["verilator", "-cc", "--exe", "-Mdir", str(target), "--top-module", TOP, "--vpi",
+               "--prefix", "Vtop", "-o", TOP, "-LDFLAGS",
+               f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+               "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+               "--timescale", "1ns/1ps", "--output-split", "20000"]
+    if os.environ.get("RWZ_DV_TIMING", "1") == "1":
+        command.append("--timing")
+    command += [str(control), main_cpp] + sources()
+    digest = hashlib.sha256(" ".join(command).encode())
+    for source in sources():
+        digest.update(Path(source).read_bytes())
+    stamp = target / "build.sha256"
+    if stamp.exists() and stamp.read_text() == digest.hexdigest() and (target / TOP).exists():
+        print(f"build is up to date in {target}")
+        return
+    log = target / "build.log"
+    with open(log, "w") as handle:
+        for step in (command, ["make", "-j", str(os.cpu_count() or 2), "-C", str(target), "-f", "Vtop.mk",
+                               "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"]):
+            result = subprocess.run(step, stdout=handle, stderr=subprocess.STDOUT)
+            if result.returncode:
+                raise SystemExit(f"build failed, see {log}")
+    stamp.write_text(digest.hexdigest())
+
+
+def file_lists():
+    lists = [RTL / "rwz_full.f", RTL / "rwz_sim.f"]
+    if (RTL / "rwz_chk.f").exists():
+        lists.append(RTL / "rwz_chk.f")
+    return [str(path) for path in lists]
+
+
+def run_one(name, module, seed, alt_cmd=None):
+    """Runs one test in its own simulator process and returns (name, status, seconds, log path)."""
+    work = build_dir() / "runs" / name
+    work.mkdir(parents=True, exist_ok=True)
+    results = work / "results.xml"
+    if results.exists():
+        results.unlink()
+    log = work / "sim.log"
+    started = time.time()
+    env = dict(os.environ, RWZ_SEED=str(seed))
+    if alt_cmd:
+        # the second simulator compiles the file lists itself and leaves results.xml in the work folder
+        command = [alt_cmd, str(work), TOP, module, rf"\.{name}$",
+                   os.pathsep.join([str(HERE.parent), str(HERE)])] + file_lists()
+        cwd = ROOT
+    else:
+        command = [sys.executable, str(HERE / "run.py"), "--child", name, module, str(seed)]
+        cwd = work
+    with open(log, "w") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd, env=env)
+    status = "fail"
+    if results.exists():
+        tree = ElementTree.parse(results)
+        cases = list(tree.iter("testcase"))
+        if cases and not any(case.find("failure") is not None or case.find("error") is not None
+                             for case in cases):
+            status = "pass"
+    return name, status, time.time() - started, log
+
+
+def child(name, module, seed):
+    from cocotb_tools.runner import get_runner
+    runner = get_runner("verilator")
+    work = build_dir() / "runs" / name
+    sys.path[:0] = [str(HERE.parent), str(HERE)]
+    env = {"RWZ_SEED": str(seed), "RWZ_DV_SCALE": os.environ.get("RWZ_DV_SCALE", "1")}
+    # every flop and memory word starts from a random value drawn from the test's seed
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"]
+    runner.test(test_module=module, hdl_toplevel=TOP, hdl_toplevel_lang="verilog", testcase=name,
+                build_dir=build_dir(), test_dir=work, results_xml=str(work / "results.xml"), extra_env=env, seed=seed,
+                plusargs=plusargs)
+
+
+def main():
+    if len(sys.argv) > 1 and sys.argv[1] == "--child":
+        child(sys.argv[2], sys.argv[3], int(sys.argv[4]))
+        return 0
+    parser = argparse.ArgumentParser(
+        description="Builds rwz_top with Verilator into $RWZ_DV_BUILD and runs top-level cocotb tests. A test is a "
+                    "function name, a module name or 'all'. Failures listed in known_issues.txt do not fail the run.")
+    parser.add_argument("tests", nargs="*", default=["all"])
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-dir", help="build and run folder, default $RWZ_DV_BUILD or build/dv")
+    parser.add_argument("--simulator", choices=("verilator", "alt"), default="verilator")
+    parser.add_argument("--alt-cmd", help="script that compiles and runs one cocotb module on the second simulator")
+    parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--seed", type=int, default=1)
+    options = parser.parse_args()
+    if options.build_dir:
+        os.environ["RWZ_DV_BUILD"] = str(Path(options.build_dir).resolve())
+    alt_cmd = None
+    if options.simulator == "alt":
+        if not options.alt_cmd:
+            parser.error("--simulator alt needs --alt-cmd")
+        alt_cmd = str(Path(options.alt_cmd).resolve())
+
+    catalogue = discover()
+    selected = []
+    for item in options.tests:
+        if item == "all":
+            selected += list(catalogue)
+        elif item in catalogue:
+            selected.append(item)
+        elif any(module == item for module in catalogue.values()):
+            selected += [name for name, module in catalogue.items() if module == item]
+        else:
+            print(f"unknown test {item}")
+            return 2
+    selected = list(dict.fromkeys(selected))
+
+    if not options.no_build and not alt_cmd:
+        build()
+
+    issues = known_issues()
+    outcomes = []
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = [pool.submit(run_one, name, catalogue[name], options.seed, alt_cmd) for name in selected]
+        for future in futures:
+            name, status, seconds, log = future.result()
+            known = name in issues
+            label = {"pass": "PASS", "fail": "KNOWN" if known else "FAIL"}[status]
+            print(f"{label:6} {name:50} {seconds:6.1f} s  {log}" + (f"  ({issues[name]})" if known and
+                                                                      status == "fail" else ""), flush=True)
+            outcomes.append((name, status, known))
+            for line in log.read_text(errors="replace").splitlines():
+                if line.startswith("METRIC "):
+                    print("  " + line, flush=True)
+
+    passed = sum(1 for _, status, _ in outcomes if status == "pass")
+    failed = sum(1 for _, status, known in outcomes if status == "fail" and not known)
+    known_failed = sum(1 for _, status, known in outcomes if status == "fail" and known)
+    print(f"known issues that failed as listed: {known_failed}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
