@@ -9,9 +9,9 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt elab model tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt mutants elab model tool-versions clean
 
-ci: lint elab test
+ci: lint elab test test-alt mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -56,8 +56,16 @@ test-unit: | $(BUILD)
 	cd dv/unit/trk && RWZ_CFG=formal RWZ_BUILD_DIR=$(abspath $(BUILD))/unit $(PYTHON) -m pytest -q -p no:cacheprovider test_rwz_trk.py
 	cd dv/unit/mem && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
+# The second simulator runs the directed modules; the long random and target tests stay on Verilator.
+ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness
+
 test-alt: | $(BUILD)
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt --alt-cmd $(ALT_SIM_COCOTB)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
+	  --alt-cmd $(ALT_SIM_COCOTB) $(ALT_TESTS)
+
+# MUTANTS
+mutants: | $(BUILD)
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs 4
 
 # SYNTHESIS
 SYNTH_BUILD ?= full

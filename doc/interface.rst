@@ -446,6 +446,9 @@ Node guarantees on the core ports
   the last transfer of the data or CompE response that the node sent it for
   that line. A snoop can overtake a RelComp, and that case is the release
   crossing below.
+- RelComp is never held back by a stream of data responses. Once a release's
+  lookup is done, at most two data or CompE responses go to that core's RSP
+  port before its RelComp.
 - A core's requests to one bank are admitted in the order it sent them.
   Responses to one core for different requests come back in any order and are
   matched by id.

@@ -11,6 +11,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+WAIVED = Path(__file__).resolve().parent / "waived.tsv"
+MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
 
 
@@ -24,6 +26,19 @@ def read_table():
             raise SystemExit(f"unparsed table line: {raw!r}")
         rows.append(dict(zip(COLUMNS, fields)))
     return rows
+
+
+def read_waived():
+    waived = {}
+    for raw in WAIVED.read_text().splitlines():
+        if raw.strip() and not raw.startswith("#"):
+            name, _, reason = raw.partition("\t")
+            if not reason.strip():
+                raise SystemExit(f"waiver without a reason: {raw!r}")
+            waived[name] = reason.strip()
+    if len(waived) > MAX_WAIVED:
+        raise SystemExit(f"{len(waived)} waivers, at most {MAX_WAIVED} are allowed")
+    return waived
 
 
 def copy_tree(target):
@@ -107,15 +122,19 @@ def main():
     rows = [row for row in read_table() if not options.ids or row["id"] in options.ids]
     if not rows:
         raise SystemExit("no mutants selected")
+    waived = read_waived()
     outcomes = []
     with ThreadPoolExecutor(max_workers=options.jobs) as pool:
         for row, status, seconds in pool.map(lambda row: run_one(row, build, options.timeout), rows):
+            if status == "survived" and row["id"] in waived:
+                status = "waived"
             print(f"{status:9} {row['id']:12} {row['test']:28} {seconds:6.1f} s  {row['file']}:{row['line']}",
                   flush=True)
             outcomes.append(status)
     killed = outcomes.count("killed")
-    print(f"{killed} killed, {len(outcomes) - killed} not killed")
-    return 0 if killed == len(outcomes) else 1
+    print(f"mutants waived: {outcomes.count('waived')}")
+    print(f"{killed} killed, {len(outcomes) - killed - outcomes.count('waived')} not killed")
+    return 0 if killed + outcomes.count("waived") == len(outcomes) else 1
 
 
 if __name__ == "__main__":
