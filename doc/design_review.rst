@@ -32,9 +32,10 @@ Findings
      - S2 forwards the ops two and three ahead, and S3 merges the op directly
        ahead from its S4 register. This covers both lanes. A parked op's write
        is never forwarded.
-     - ``test_dr1_same_set_back_to_back`` (miss and miss, request and release,
-       traffic and sweep once the sweep lane lands), pipeline Murphi model
-     - not yet run
+     - ``test_dr1_same_set_back_to_back``, ``test_dr1_request_then_release``,
+       ``test_dr1_traffic_and_release_same_set``, pipeline Murphi model.
+       Traffic against the sweep lane is not tested yet.
+     - passes (make test, make test-alt, make model)
    * - DR2
      - high
      - An ACTIVE entry frees while a request for its line is between its CAM
@@ -43,8 +44,9 @@ Findings
      - PARKED is registered at S4 and only PARKED entries replay. An op in
        flight records frees of its line and BI frees, and is queued for replay
        at once if it parks.
-     - ``test_dr2_same_line_burst``, pipeline Murphi model
-     - not yet run
+     - ``test_dr2_same_line_burst``, ``test_dr2_same_line_burst_timed``,
+       pipeline Murphi model
+     - passes (make test, make test-alt, make model)
    * - DR3
      - high
      - CleanUnique while a sharer's SNP port is stalled. CompE leaves and the
@@ -54,7 +56,7 @@ Findings
      - DataE, DataS and CompE wait for all snoop answers and awaited releases.
        The entry frees only when the requester takes the last beat.
      - ``test_dr3_clean_unique_snp_backpressure``, message Murphi model
-     - not yet run
+     - passes (make test, make test-alt, make model)
    * - DR4
      - high
      - The owner's WriteBack reaches the pipeline after the request's lookup
@@ -64,9 +66,11 @@ Findings
      - A release-seen bit per target. With it set, any answer without data
        goes straight to the memory read. Only RELEASE_PENDING with the bit
        clear waits.
-     - ``test_dr4_writeback_crossing_snoop`` (RSP delayed, SNP delayed),
-       message Murphi model in both orders
-     - not yet run
+     - ``test_dr4_writeback_crossing_snoop``,
+       ``test_wb_crossing_snoop_relcomp_first``,
+       ``test_wb_crossing_snoop_snoop_first``, message Murphi model in both
+       orders
+     - passes (make test, make test-alt, make model)
    * - DR5
      - high
      - Both banks multicast to the same two cores, and each core's SNP port
@@ -76,7 +80,7 @@ Findings
        mask of targets still to send.
      - ``test_dr5_two_bank_snoop`` (random, snoop-heavy sharing on both banks,
        random SNP backpressure)
-     - not yet run
+     - passes (make test, make test-alt)
    * - DR6
      - high
      - A core request into a window's new range is decoded before the hold and
@@ -85,9 +89,9 @@ Findings
        tracked dirty line.
      - Core requests are held at the arbiters as a grant mask, which covers
        queued requests. Admitted entries in range drain before the sweep.
-     - ``test_dr6_window_queued`` (queued core requests into the range and a
-       DMA write in flight)
-     - later work, not yet run
+     - A test with queued core requests into the range and a DMA write in
+       flight, not written yet
+     - later work
    * - DR7
      - high
      - Reset in mid-traffic with an AW taken and its W not sent, or with reads
@@ -95,9 +99,11 @@ Findings
        and returns old R data on reused IDs.
      - The node, the cores and the AXI peers share one reset asserted
        together. No port drives valid or ready during reset.
-     - ``test_dr7_reset_mid_traffic`` (memory, DMA master and L1 models reset
-       with the node, then an access in the first cycle after reset)
-     - not yet run
+     - ``test_dr7_reset_mid_traffic`` (memories and L1 models reset with the
+       node, then an access in the first cycle after reset),
+       ``test_reset_first_access``. The testbench has no DMA master yet,
+       because the bypass port is later work.
+     - passes (make test, make test-alt)
    * - DR8
      - medium
      - A moving core's request parked for a BI entry loses each freed entry
@@ -105,9 +111,10 @@ Findings
        step.
      - BI entries go out in age order, and a freed one is kept for the oldest
        waiter.
-     - ``test_dr8_set_full_tracker_near_full`` (the MOVE part is later work),
-       quiesce progress proof
-     - not yet run
+     - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
+       age order and progress), ``test_dr8_set_full_during_move``
+     - passes (make test, make test-alt, make model), except
+       ``test_dr8_set_full_during_move``, a known issue until MOVE is built
    * - DR9
      - medium
      - The AR register is loaded from S3 and also by reads issued after
@@ -115,9 +122,9 @@ Findings
        drops a read.
      - One read queue in the memory master. S3 loads AR directly only when
        that queue is empty.
-     - ``test_dr9_read_queue_collision``, assertion that no read is dropped,
-       throughput test with snoops mixed in
-     - not yet run
+     - ``test_dr9_read_queue_collision``, assertion ``no_read_dropped`` in
+       the memory master's checker, ``test_dr9_throughput_with_snoops``
+     - passes (make test, and make test-alt for the collision test)
    * - DR10
      - low
      - With 16 cores keeping their queues full, a moving core's queued
@@ -125,8 +132,9 @@ Findings
        cycles instead of the 200 budgeted.
      - Moving cores' queued requests get arbiter priority during the drain.
        The budget was updated.
-     - ``test_dr10_move_drain`` (reports the drain time)
-     - later work, not yet run
+     - A test of MOVE under full queues that reports the drain time, not
+       written yet
+     - later work
    * - DR11
      - low
      - Fewest-sharers replacement keeps evicting the line just filled (one
@@ -134,15 +142,51 @@ Findings
        BI entries fill up.
      - The fewest-sharers choice is made only within the half of the set that
        the pLRU root marks as older.
-     - ``test_dr11_replacement_bias``, set-full stress test
-     - not yet run
+     - ``test_dr11_replacement_bias``, ``test_random_hot_set``
+     - passes (make test, and make test-alt for the directed test)
+
+Found after the review
+----------------------
+
+Two more faults showed up once the RTL ran. Neither was in the plan that was
+reviewed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 31 28 20 8
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+     - Status
+   * - F1
+     - high
+     - The lookup-lane budget counted 0.45 requests and 0.45 releases per
+       cycle. About a fifth of requests take their data from an owner and
+       issue no read, so 0.45 reads per cycle needs about 1.02 lookups per
+       cycle on a lane that takes one. ``make test`` measured 0.406 and 0.427
+       AR lines per cycle against the 0.45 target.
+     - Planned: a release lane on the idle sub-array, shared with the sweep.
+     - ``test_throughput``
+     - known issue
+   * - F2
+     - medium
+     - Stage A gave releases strict priority, so a stream of releases held
+       back every request and replay of a bank.
+     - After two releases in a row, a waiting replay or request takes the
+       next slot.
+     - ``test_release_flush_fairness``
+     - passes (make test, make test-alt)
 
 Model runs
 ----------
 
-``make model`` runs the two Murphi models with rumur, outside CI. The runs
-below have not been made yet. Their results, what each model leaves out, and
-each counterexample go here and into the test plan.
+``make model`` runs the two Murphi models with rumur, outside CI. The last
+run found no error in either model. What each model leaves out and its
+counterexamples are in the model notes, and each counterexample has a
+directed test in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -156,9 +200,10 @@ each counterexample go here and into the test plan.
      - Ownership, data value, no lost or duplicated message, deadlock, with
        unexpected messages as errors. Both orders of RelComp against a snoop.
      - DR3, DR4
-     - not yet run
+     - no error in 1,795,425 states (make model)
    * - pipeline model
      - Cycle by cycle stages A to S4, tracker states, CAM, forwarding and
        replay, with only the stalls and bypasses of the architecture.
-     - DR1, DR2
-     - not yet run
+     - DR1, DR2, DR8
+     - no error in 3,880,430 states with two ways and 293,776 with one way
+       (make model)
