@@ -24,15 +24,18 @@ module rwz_rr_arb #(
 
   logic [N-1:0] mask_q;
   logic [N-1:0] req_masked;
-  logic [N-1:0] req_chosen;
-  logic [N-1:0] chosen_prefix;
+  logic [N-1:0] masked_prefix;
+  logic [N-1:0] plain_prefix;
+  logic         masked_any;
 
-  // The prefix of the chosen vector gives both the winner and the next pointer.
+  // Both prefixes are built in parallel. The one that picks the winner also gives the next pointer,
+  // so no second prefix tree follows the grant.
   assign req_masked = req & mask_q;
-  assign req_chosen = (req_masked != '0) ? req_masked : req;
-  assign chosen_prefix = prefix_or(req_chosen);
-  assign grant = req_chosen & ~(chosen_prefix << 1);
-  assign grant_valid = (req != '0);
+  assign masked_prefix = prefix_or(req_masked);
+  assign plain_prefix = prefix_or(req);
+  assign masked_any = masked_prefix[N-1];
+  assign grant_valid = plain_prefix[N-1];
+  assign grant = masked_any ? (req_masked & ~(masked_prefix << 1)) : (req & ~(plain_prefix << 1));
 
   // one-hot encode
   always_comb begin
@@ -47,7 +50,7 @@ module rwz_rr_arb #(
     if (!rst_n) begin
       mask_q <= '1;
     end else if (advance && grant_valid) begin
-      mask_q <= chosen_prefix << 1;
+      mask_q <= (masked_any ? masked_prefix : plain_prefix) << 1;
     end
   end
 

@@ -155,24 +155,9 @@ module rwz_snp_eng
   // value still holds, and it is cleared for an entry that is picked, allocated or started.
   trk_vec_t done_ready;
   trk_vec_t done_ready_q;
-  trk_vec_t done_pointer_mask_q;  // entries after the last one reported
-  trk_vec_t done_masked;
-  trk_vec_t done_masked_prefix;
-  trk_vec_t done_plain_prefix;
-  logic     done_masked_any;
   trk_vec_t done_grant;
   trk_idx_t done_entry;
   logic     done_any;
-
-  // bit i is set when any bit from 0 to i is set
-  function automatic trk_vec_t prefix_or(trk_vec_t bits);
-    trk_vec_t result;
-    result = bits;
-    for (int shift = 1; shift < TRK_ENTRIES; shift = shift * 2) begin
-      result = result | (result << shift);
-    end
-    return result;
-  endfunction
 
   always_comb begin
     for (int e = 0; e < TRK_ENTRIES; e++) begin
@@ -189,30 +174,17 @@ module rwz_snp_eng
     end
   end
 
-  // Round robin. The pointer is built from the prefix that also selects the winner, not from the
-  // grant, so that a second prefix tree does not follow the first one.
-  assign done_masked = done_ready_q & done_pointer_mask_q;
-  assign done_masked_prefix = prefix_or(done_masked);
-  assign done_plain_prefix = prefix_or(done_ready_q);
-  assign done_masked_any = done_masked_prefix[TRK_ENTRIES-1];
-  assign done_any = done_plain_prefix[TRK_ENTRIES-1];
-  assign done_grant = done_masked_any ? (done_masked & ~(done_masked_prefix << 1)) :
-      (done_ready_q & ~(done_plain_prefix << 1));
-
-  always_comb begin
-    done_entry = '0;
-    for (int e = 0; e < TRK_ENTRIES; e++) begin
-      done_entry = done_entry | (TRK_W'(e) & {TRK_W{done_grant[e]}});
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_pointer_mask_q <= '1;
-    end else if (done_any) begin
-      done_pointer_mask_q <= (done_masked_any ? done_masked_prefix : done_plain_prefix) << 1;
-    end
-  end
+  rwz_rr_arb #(
+      .N(TRK_ENTRIES)
+  ) u_done_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_ready_q),
+      .advance    (1'b1),
+      .grant      (done_grant),
+      .grant_idx  (done_entry),
+      .grant_valid(done_any)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -29,52 +29,24 @@ module rwz_snp_send
   logic        offer_valid_q;
   core_snp_t   offer_q;
 
-  trk_vec_t    pointer_mask_q;  // entries after the last one loaded
-  trk_vec_t    pending_masked;
-  trk_vec_t    masked_prefix;
-  trk_vec_t    plain_prefix;
-  logic        masked_any;
-
-  // bit i is set when any bit from 0 to i is set
-  function automatic trk_vec_t prefix_or(trk_vec_t bits);
-    trk_vec_t result;
-    result = bits;
-    for (int shift = 1; shift < TRK_ENTRIES; shift = shift * 2) begin
-      result = result | (result << shift);
-    end
-    return result;
-  endfunction
 
   // NEXT ENTRY
-  // Round robin over the pending entries. The pointer is built from the prefix that also selects the
-  // winner, not from the grant, so that a second prefix tree does not follow the first one.
-  assign pending_masked = send_pending & pointer_mask_q;
-  assign masked_prefix = prefix_or(pending_masked);
-  assign plain_prefix = prefix_or(send_pending);
-  assign masked_any = masked_prefix[TRK_ENTRIES-1];
-  assign pick_valid = plain_prefix[TRK_ENTRIES-1];
-  assign pick_grant = masked_any ? (pending_masked & ~(masked_prefix << 1)) :
-      (send_pending & ~(plain_prefix << 1));
-
-  always_comb begin
-    pick_entry = '0;
-    for (int e = 0; e < TRK_ENTRIES; e++) begin
-      pick_entry = pick_entry | (TRK_W'(e) & {TRK_W{pick_grant[e]}});
-    end
-  end
+  rwz_rr_arb #(
+      .N(TRK_ENTRIES)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (send_pending),
+      .advance    (load),
+      .grant      (pick_grant),
+      .grant_idx  (pick_entry),
+      .grant_valid(pick_valid)
+  );
 
   // The send bit clears when the entry enters the offer register, so the pending vector never
   // holds the entry on offer and a new pick can load in the cycle the old offer is taken.
   assign load = pick_valid && (!offer_valid_q || snp_ready);
   assign send_taken = load ? pick_grant : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pointer_mask_q <= '1;
-    end else if (load) begin
-      pointer_mask_q <= (masked_any ? masked_prefix : plain_prefix) << 1;
-    end
-  end
 
   always_comb begin
     pick_line   = '0;
