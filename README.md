@@ -123,8 +123,6 @@ Each line is a missed target, a failing test or a feature not yet built, with it
   core that breaks that limit can lose a RelComp.
 - Mutant `rsp-03` (the router's RelComp turn) survives every test and is waived without a proof of
   equivalence, because today's trackers never offer one core a response on every free cycle.
-- The snoop engine keeps two inline copies of the round-robin pick (for its done and send picks)
-  beside the shared arbiter.
 - The line-data buffer uses 8 macros per bank, each half filled, to read a whole line per cycle.
 - The Murphi models are cut down to stay under five minutes. `doc/model_messages.rst` and
   `doc/model_pipeline.rst` say what each leaves out.
