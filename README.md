@@ -87,7 +87,7 @@ requirements'.
 | mutants (21 drawn so far, deliberate test faults) | all killed, at most 2 waived | 19 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
 | Murphi message model | no error | 1,795,425 states, no error | `make model` |
 | Murphi pipeline model (2 ways, and 1 way) | no error | 3,880,430 and 293,776 states, no error | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 492,879 cells, 129,802 um2, met by the layout estimate (+27 ps) | `make synth` |
+| synthesis of the full build, slow corner | 2.78 ns | 491,687 cells, 129,305 um2, met by the layout estimate (+33 ps) | `make synth` |
 
 The AR-lines figure misses its target after two attempts. It was 0.39 and 0.38 per bank before the
 response path was widened, and the table gives the best figure. The lookup lane is the limit: stage A is busy 99.5% of cycles in that test, because
@@ -110,10 +110,10 @@ Each line is a missed target, a failing test or a feature not yet built, with it
   bypass (the bypass slave never raises ready). Their ports are final and held inactive.
 - Not run yet: line and branch coverage, SymbiYosys proofs, `make pnr` and the equivalence check of
   routed netlists, and the reconfiguration target (MOVE within 6,000 cycles).
-- Timing: the synthesis netlist timing (ideal clocks, before repair) showed the memory master's
-  writeback-buffer dependency registers about 270 ps short of 2.78 ns, while the layout estimate
-  meets the clock. The snoop engine's paths of that report have since been shortened and the arbiters
-  rebuilt as prefix trees. The memory master paths are not yet fixed.
+- Timing: synthesis meets 2.78 ns by its layout estimate, but its netlist timing (ideal clocks, before
+  repair) has the memory master about 490 ps short and the snoop engine about 190 ps short. The worst
+  path runs from the snoop-response staging in ingress through the snoop engine into the writeback
+  buffer's per-line dependency registers. It needs a register stage on that path before layout.
 - `node_core_req_ready` depends on the address bit of the offered request (the bank queue it maps to),
   a combinational path from a core input to a core output. A core must not change its offer while it
   waits.
