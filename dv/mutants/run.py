@@ -105,7 +105,7 @@ def run_one(row, build, timeout):
         return row, "timeout", time.time() - started
     text = log.read_text(errors="replace")
     # a mutant that does not compile is no kill
-    if "%Error: Exiting due to" in text:
+    if "%Error: Exiting due to" in text or "build failed, see" in text:
         return row, "no build", time.time() - started
     return row, ("survived" if result.returncode == 0 else "killed"), time.time() - started
 
