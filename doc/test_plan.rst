@@ -29,12 +29,10 @@ Runs
 ----
 
 ``make test`` runs the whole suite on Verilator with assertions. The last run
-passed 46 tests, failed none, and failed the 3 known issues as listed.
+passed 47 tests, failed none, and failed the 3 known issues as listed.
 ``make test-alt`` runs the directed modules (outcome table, crossings, sets,
 errors, reset, model traces and fairness) on the second simulator, and its
-last run passed all 38 of their tests. ``test_relcomp_not_starved`` was
-written after that ``make test`` run and has passed when run alone on
-Verilator (``python3 dv/tests/run.py test_relcomp_not_starved``).
+last run passed all 38 of their tests.
 
 A status below names the runs in which the test passed. A known issue fails
 as expected in ``make test`` and is listed with its reason in
@@ -112,7 +110,7 @@ Directed tests
      - Evict sent while 16 data responses stream to the same core, at six
        offsets. At most four responses may reach the core between the REL
        transfer and RelComp.
-     - passes (run alone on Verilator)
+     - passes (make test)
    * - ``test_dr1_same_set_back_to_back``
      - Misses to one set one cycle apart with one free way
      - passes (make test, make test-alt)
