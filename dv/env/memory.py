@@ -23,8 +23,8 @@ def _pause(probability, seed):
         yield generator.random() < probability
 
 
-class LatencyRamRead(AxiRamRead):
-    """AxiRam read side whose R data leaves a fixed number of cycles after AR, many bursts overlapped."""
+class DelayedReturn:
+    """Due responses of a fixed-latency AxiRam side, and the coroutine that returns them, restarted on reset."""
 
     def __init__(self, bus, clock, reset, counter, latency, on_burst, mem):
         self.counter = counter
@@ -35,7 +35,6 @@ class LatencyRamRead(AxiRamRead):
         self._return_cr = None
         self.error_lines = set()
         super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
-        self.ar_channel.queue_occupancy_limit = OUTSTANDING
 
     def _handle_reset(self, state):
         super()._handle_reset(state)
@@ -45,7 +44,15 @@ class LatencyRamRead(AxiRamRead):
                 self._return_cr = None
             self.pending.clear()
         elif self._return_cr is None:
-            self._return_cr = cocotb.start_soon(self._return_data())
+            self._return_cr = cocotb.start_soon(self._return_due())
+
+
+class LatencyRamRead(DelayedReturn, AxiRamRead):
+    """AxiRam read side whose R data leaves a fixed number of cycles after AR, many bursts overlapped."""
+
+    def __init__(self, *args):
+        super().__init__(*args)
+        self.ar_channel.queue_occupancy_limit = OUTSTANDING
 
     async def _process_read(self):
         while True:
@@ -55,7 +62,7 @@ class LatencyRamRead(AxiRamRead):
             self.pending.append((arrival + self.latency, ar))
             self.pending_event.set()
 
-    async def _return_data(self):
+    async def _return_due(self):
         while True:
             while not self.pending:
                 self.pending_event.clear()
@@ -81,30 +88,13 @@ class LatencyRamRead(AxiRamRead):
                     address += size
 
 
-class LatencyRamWrite(AxiRamWrite):
+class LatencyRamWrite(DelayedReturn, AxiRamWrite):
     """AxiRam write side that stores on the last W beat and answers B a fixed number of cycles later."""
 
-    def __init__(self, bus, clock, reset, counter, latency, on_burst, mem):
-        self.counter = counter
-        self.latency = latency
-        self.on_burst = on_burst
-        self.pending = deque()
-        self.pending_event = Event()
-        self._return_cr = None
-        self.error_lines = set()
-        super().__init__(bus, clock, reset, reset_active_level=False, mem=mem)
+    def __init__(self, *args):
+        super().__init__(*args)
         self.aw_channel.queue_occupancy_limit = OUTSTANDING
         self.w_channel.queue_occupancy_limit = 8
-
-    def _handle_reset(self, state):
-        super()._handle_reset(state)
-        if state:
-            if self._return_cr is not None:
-                self._return_cr.cancel()
-                self._return_cr = None
-            self.pending.clear()
-        elif self._return_cr is None:
-            self._return_cr = cocotb.start_soon(self._return_response())
 
     async def _process_write(self):
         while True:
@@ -134,7 +124,7 @@ class LatencyRamWrite(AxiRamWrite):
             self.pending.append((self.counter.cycle + self.latency, int(aw.awid), failing))
             self.pending_event.set()
 
-    async def _return_response(self):
+    async def _return_due(self):
         while True:
             while not self.pending:
                 self.pending_event.clear()
