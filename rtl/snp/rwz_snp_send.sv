@@ -29,7 +29,6 @@ module rwz_snp_send
   logic        offer_valid_q;
   core_snp_t   offer_q;
 
-
   // NEXT ENTRY
   rwz_rr_arb #(
       .N(TRK_ENTRIES)
