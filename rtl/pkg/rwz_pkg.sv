@@ -38,6 +38,26 @@ package rwz_pkg;
   typedef logic [CORE_W-1:0] core_idx_t;
   typedef logic [DOMAIN_W-1:0] domain_idx_t;
 
+  // WINDOWS AND RANGES, 4 KiB pages
+  localparam int unsigned PAGE_LSB = 12;
+  localparam int unsigned PAGE_W = PA_W - PAGE_LSB;
+  localparam int unsigned WINDOW_W = 3;
+
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [WINDOW_W-1:0] window_idx_t;
+
+  typedef struct packed {
+    page_t base;
+    page_t limit;  // last page, included
+    logic  nc;
+  } win_t;
+
+  typedef struct packed {
+    logic  valid;
+    page_t base;
+    page_t limit;  // last page, included
+  } page_range_t;
+
   // SNOOP FILTER ENTRY
   localparam int unsigned NUM_WAYS = 16;
   localparam int unsigned WAY_W = 4;
@@ -184,8 +204,23 @@ package rwz_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
-  // INGRESS TO STAGE A
+  // BYPASS LINE PIECES
+  localparam int unsigned BYP_PIECES = 16;  // piece slots per bank in the bypass unit
+  localparam int unsigned BYP_PIECE_W = $clog2(BYP_PIECES);
+
+  typedef logic [BYP_PIECE_W-1:0] byp_piece_idx_t;
+
   typedef struct packed {
+    logic           write;
+    byp_piece_idx_t piece;
+    line_addr_t     line;
+  } byp_piece_t;
+
+  // INGRESS TO STAGE A, a core request or a bypass piece
+  typedef struct packed {
+    logic           byp;
+    logic           byp_write;
+    byp_piece_idx_t piece;
     core_idx_t   core;
     req_opcode_e opcode;
     req_id_t     id;
@@ -209,11 +244,14 @@ package rwz_pkg;
   typedef enum logic [1:0] {
     OP_REQ = 2'd0,
     OP_REL = 2'd1,
-    OP_BYP = 2'd2
+    OP_BYP = 2'd2,
+    OP_SWP = 2'd3
   } op_kind_e;
 
   typedef struct packed {
     op_kind_e    kind;
+    logic        byp_write;
+    byp_piece_idx_t piece;
     logic        replay;
     trk_idx_t    entry;
     core_idx_t   core;
@@ -227,19 +265,25 @@ package rwz_pkg;
 
   // REPLAY AND ADMISSION (tracker to and from stage A)
   typedef struct packed {
-    trk_idx_t    entry;
-    core_idx_t   core;
-    req_opcode_e opcode;
-    req_id_t     id;
-    line_addr_t  line;
+    trk_idx_t       entry;
+    logic           byp;
+    logic           byp_write;
+    byp_piece_idx_t piece;
+    core_idx_t      core;
+    req_opcode_e    opcode;
+    req_id_t        id;
+    line_addr_t     line;
   } trk_replay_t;
 
   typedef struct packed {
-    trk_idx_t    entry;
-    core_idx_t   core;
-    req_opcode_e opcode;
-    req_id_t     id;
-    line_addr_t  line;
+    trk_idx_t       entry;
+    logic           byp;
+    logic           byp_write;
+    byp_piece_idx_t piece;
+    core_idx_t      core;
+    req_opcode_e    opcode;
+    req_id_t        id;
+    line_addr_t     line;
   } trk_alloc_t;
 
   // S1 SEARCH
@@ -271,6 +315,8 @@ package rwz_pkg;
     core_vec_t   bi_targets;
     logic        bi_owned;
     core_idx_t   bi_owner;
+    logic        bi_sweep;       // sweep BI, takes a general entry
+    snp_opcode_e bi_snp_opcode;  // SnpShared for a clean sweep, else SnpInvalid
     // release
     core_idx_t   rel_core;
     logic        rel_hit;        // the release found its line in the filter
@@ -296,8 +342,10 @@ package rwz_pkg;
 
   // MEMORY READ REQUEST
   typedef struct packed {
-    trk_idx_t   entry;
-    line_addr_t line;
+    trk_idx_t       entry;
+    logic           byp;    // bypass read piece, R beats also go to the bypass unit
+    byp_piece_idx_t piece;
+    line_addr_t     line;
   } mem_rd_req_t;
 
   typedef struct packed {
@@ -319,6 +367,33 @@ package rwz_pkg;
     beat_t    data;
   } ldb_wr_t;
 
+  // BYPASS DATA
+  typedef struct packed {
+    trk_idx_t                entry;
+    byp_piece_idx_t          piece;
+    line_addr_t              line;
+    logic                    last;  // beat 1
+    logic [AXI_STRB_W-1:0]   strb;
+    beat_t                   data;
+  } byp_wb_beat_t;
+
+  typedef struct packed {
+    byp_piece_idx_t piece;
+    trk_idx_t       entry;
+  } byp_go_t;
+
+  typedef struct packed {
+    byp_piece_idx_t piece;
+    logic           beat;
+    logic           err;
+    beat_t          data;
+  } byp_rbeat_t;
+
+  typedef struct packed {
+    byp_piece_idx_t piece;
+    logic           err;
+  } byp_bresp_t;
+
   // a whole line as read by the router, beat 0 in the low half
   typedef beat_t [BEATS_PER_LINE-1:0] line_data_t;
 
@@ -336,6 +411,50 @@ package rwz_pkg;
     rel_id_t   id;
   } rtr_relcomp_t;
 
+  // SWEEP WALKER
+  // A pass selects the valid ways of one set that are in scope: by page range, or by any presence bit
+  // in cores. Clean snoops the owner of an owned selected line with SnpShared and clears owned.
+  // Clean-invalidate removes the bits in cores (by_range: every bit) and snoops them with SnpInvalid.
+  typedef struct packed {
+    logic      clean_only;
+    logic      by_range;
+    page_t     base;
+    page_t     limit;
+    core_vec_t cores;
+  } swp_scope_t;
+
+  typedef struct packed {
+    set_idx_t set;
+    logic     revisit;  // a selected way was left for a later pass
+  } swp_pass_done_t;
+
+  // RECONFIGURATION COMMANDS
+  typedef enum logic [1:0] {
+    CMD_NONE   = 2'd0,
+    CMD_MOVE   = 2'd1,
+    CMD_WINDOW = 2'd2,
+    CMD_MAINT  = 2'd3
+  } rcfg_op_e;
+
+  typedef enum logic [1:0] {
+    SCOPE_RANGE    = 2'd0,
+    SCOPE_CORE     = 2'd1,
+    SCOPE_DOMAIN   = 2'd2,
+    SCOPE_RESERVED = 2'd3
+  } maint_scope_e;
+
+  typedef struct packed {
+    rcfg_op_e     op;
+    window_idx_t  window;
+    logic         maint_clean_inv;
+    maint_scope_e scope;
+    logic [3:0]   arg;
+    page_t        maint_base;
+    page_t        maint_limit;
+  } rcfg_cmd_t;
+
+  localparam int unsigned EPOCH_W = 16;
+
   // ERROR EVENTS
   typedef enum logic [2:0] {
     ERR_ECC_CORRECTED   = 3'd0,
@@ -348,8 +467,12 @@ package rwz_pkg;
     ERR_COMMAND         = 3'd7
   } err_class_e;
 
+  localparam int unsigned ERR_COUNT_W = WAY_W + 1;
+  localparam int unsigned BANK_ERR_SOURCES = 8;  // tag errors of both lanes (corrected, uncorrected), policy, snoop, memory R, memory B
+
   typedef struct packed {
     err_class_e cls;
+    logic [ERR_COUNT_W-1:0] count;  // events this report stands for, at least one
     logic [BANK_W-1:0] bank;
     line_addr_t line;
     core_idx_t core;
