@@ -17,9 +17,17 @@
 #define RWZ_CNT_ECC_CORR         0x050u
 #define RWZ_CNT_ECC_UNCORR       0x054u
 #define RWZ_CNT_DOMAIN           0x058u
-#define RWZ_ECC_INJ_CTRL         0x060u
-#define RWZ_ECC_INJ_MASK_LO      0x064u
-#define RWZ_ECC_INJ_MASK_HI      0x068u
+#define RWZ_CNT_PROTOCOL         0x05Cu
+#define RWZ_CNT_MEM_RD           0x060u
+#define RWZ_CNT_MEM_WR           0x064u
+#define RWZ_CNT_BYP_DECERR       0x068u
+#define RWZ_CNT_CMD_REFUSED      0x06Cu
+#define RWZ_ECC_INJ_CTRL         0x070u
+#define RWZ_ECC_INJ_MASK_LO      0x074u
+#define RWZ_ECC_INJ_MASK_HI      0x078u
+
+#define RWZ_NUM_ERR_CLASSES      8u
+#define RWZ_CNT(cls)             (0x050u + 4u * (cls))
 
 #define RWZ_NUM_DOMAINS          8u
 #define RWZ_NUM_WINDOWS          8u
@@ -72,11 +80,15 @@
 #define RWZ_ERR_BYPASS_DECODE    6u
 #define RWZ_ERR_COMMAND          7u
 
+/* RWZ_CNT, saturating, any write clears */
+#define RWZ_CNT_MAX              0xFFFFFFFFu
+
 /* RWZ_IRQ_STATUS AND RWZ_IRQ_ENABLE */
 #define RWZ_IRQ_ERR(cls)         (1u << (cls))
 #define RWZ_IRQ_ERR_MASK         0x000000FFu
 #define RWZ_IRQ_CMD_DONE         0x00000100u
 #define RWZ_IRQ_ENABLE_RESET     0x00000102u
+#define RWZ_IRQ_CMD_REFUSED      RWZ_IRQ_ERR(RWZ_ERR_COMMAND)
 
 /* RWZ_RCFG_CMD */
 #define RWZ_RCFG_OP_MASK         0x00000003u
@@ -128,5 +140,6 @@
 /* RWZ_ECC_INJ_CTRL */
 #define RWZ_ECC_INJ_ARM          0x00000001u
 #define RWZ_ECC_INJ_BANK         0x00000002u
+#define RWZ_ECC_INJ_BANK_SHIFT   1u
 
 #endif

@@ -1,10 +1,16 @@
-// Assertions on the per-core domain lookup of the decode unit.
+// Assertions on the active sets and the per-core domain lookup of the decode unit.
 module rwz_decode_chk
   import rwz_pkg::*;
 (
     input logic                          clk,
     input logic                          rst_n,
+    input core_vec_t   [NUM_DOMAINS-1:0] reg_dec_shadow_dmask,
+    input win_t        [NUM_WINDOWS-1:0] reg_dec_shadow_win,
+    input logic                          rcfg_dec_swap_dmask,
+    input logic                          rcfg_dec_win_copy_valid,
+    input window_idx_t                   rcfg_dec_win_copy_idx,
     input core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
+    input win_t        [NUM_WINDOWS-1:0] dec_active_win,
     input domain_idx_t [  NUM_CORES-1:0] dec_core_domain,
     input core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask
 );
@@ -12,6 +18,18 @@ module rwz_decode_chk
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
+  // an assertion that looks one cycle back holds only when that cycle was out of reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // DOMAIN LOOKUP
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     domain_idx_t lowest;
 
@@ -30,6 +48,44 @@ module rwz_decode_chk
     a_domain_mask :
     assert property (@(posedge clk) disable iff (!rst_n)
         dec_pipe_core_dmask[c] == dec_reg_active_dmask[dec_core_domain[c]]);
+  end
+
+  // MASK SWAP
+  a_swap_loads_all_masks :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+      rcfg_dec_swap_dmask
+  ) |-> dec_reg_active_dmask == $past(
+      reg_dec_shadow_dmask
+  ));
+
+  a_masks_hold_without_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) live_q && !$past(
+      rcfg_dec_swap_dmask
+  ) |-> $stable(
+      dec_reg_active_dmask
+  ));
+
+  a_one_change_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rcfg_dec_swap_dmask && rcfg_dec_win_copy_valid));
+
+  // WINDOW COPY, the named window alone
+  // The copy condition is written out in each $past, because Verilator 5.052 samples a net declared
+  // inside a generate block one cycle late under $past.
+  for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window
+    a_named_window_copied :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+        rcfg_dec_win_copy_valid && (rcfg_dec_win_copy_idx == window_idx_t'(w))
+    ) |-> dec_active_win[w] == $past(
+        reg_dec_shadow_win[w]
+    ));
+
+    a_other_windows_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) live_q && !$past(
+        rcfg_dec_win_copy_valid && (rcfg_dec_win_copy_idx == window_idx_t'(w))
+    ) |-> $stable(
+        dec_active_win[w]
+    ));
   end
 
   /* verilator lint_on SYNCASYNCNET */

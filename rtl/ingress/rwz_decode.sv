@@ -1,4 +1,4 @@
-// Domain policy: active and shadow domain masks and the per-core domain lookup.
+// Domain and window policy: active and shadow sets, and the per-core domain lookup.
 module rwz_decode
   import rwz_pkg::*;
 (
@@ -7,17 +7,24 @@ module rwz_decode
 
     // SHADOW SET FROM THE REGISTERS
     input core_vec_t [NUM_DOMAINS-1:0] reg_dec_shadow_dmask,
+    input win_t      [NUM_WINDOWS-1:0] reg_dec_shadow_win,
     input logic                        reg_dec_strict,
-    input logic                        rcfg_dec_swap,         // shadow becomes active this cycle
+
+    // SWAP AND COPY FROM THE RECONFIGURATION ENGINE
+    input logic        rcfg_dec_swap_dmask,      // all shadow masks become active
+    input logic        rcfg_dec_win_copy_valid,  // the named shadow window becomes active
+    input window_idx_t rcfg_dec_win_copy_idx,
 
     // ACTIVE SET
     output core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
+    output win_t        [NUM_WINDOWS-1:0] dec_active_win,
     output domain_idx_t [  NUM_CORES-1:0] dec_core_domain,
     output core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask,   // cores sharing each core's domain
     output logic                          dec_pipe_strict
 );
 
   core_vec_t   [NUM_DOMAINS-1:0] active_q;
+  win_t        [NUM_WINDOWS-1:0] active_win_q;
   domain_idx_t [  NUM_CORES-1:0] core_domain_q;
   core_vec_t   [  NUM_CORES-1:0] core_dmask_q;
   logic                          strict_q;
@@ -39,7 +46,7 @@ module rwz_decode
     end
   end
 
-  // ACTIVE SET
+  // ACTIVE MASKS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -47,10 +54,24 @@ module rwz_decode
       end
       core_domain_q <= '0;
       core_dmask_q  <= '1;
-    end else if (rcfg_dec_swap) begin
+    end else if (rcfg_dec_swap_dmask) begin
       active_q      <= reg_dec_shadow_dmask;
       core_domain_q <= shadow_core_domain;
       core_dmask_q  <= shadow_core_dmask;
+    end
+  end
+
+  // ACTIVE WINDOWS
+  // A copy loads the one window it names, so a window staged but never commanded stays inactive.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_win_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (rcfg_dec_win_copy_valid && (rcfg_dec_win_copy_idx == window_idx_t'(w))) begin
+          active_win_q[w] <= reg_dec_shadow_win[w];
+        end
+      end
     end
   end
 
@@ -64,9 +85,9 @@ module rwz_decode
   end
 
   assign dec_reg_active_dmask = active_q;
+  assign dec_active_win = active_win_q;
   assign dec_core_domain = core_domain_q;
   assign dec_pipe_core_dmask = core_dmask_q;
   assign dec_pipe_strict = strict_q;
-
 
 endmodule

@@ -1,0 +1,540 @@
+// Register block: APB4 slave, register map, interrupt, error log and ECC injection control.
+module rwz_regs
+  import rwz_pkg::*;
+#(
+    parameter int unsigned NUM_ERR_SOURCES = 19
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input  logic                    apb_psel,
+    input  logic                    apb_penable,
+    input  logic                    apb_pwrite,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [             2:0] apb_pprot,    // every access is allowed
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [  APB_ADDR_W-1:0] apb_paddr,
+    input  logic [  APB_DATA_W-1:0] apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] apb_pstrb,
+    output logic                    apb_pready,
+    output logic [  APB_DATA_W-1:0] apb_prdata,
+    output logic                    apb_pslverr,
+    output logic                    node_irq,
+
+    // DECODE AND POLICY
+    output core_vec_t [NUM_DOMAINS-1:0] reg_dec_shadow_dmask,
+    output win_t      [NUM_WINDOWS-1:0] reg_dec_shadow_win,
+    output logic                        reg_dec_strict,
+    input  core_vec_t [NUM_DOMAINS-1:0] dec_reg_active_dmask,
+    input  win_t      [NUM_WINDOWS-1:0] dec_active_win,
+
+    // RECONFIGURATION ENGINE
+    output logic                    reg_rcfg_cmd_valid,
+    output rcfg_cmd_t               reg_rcfg_cmd,
+    input  logic                    rcfg_reg_busy,
+    input  rcfg_op_e                rcfg_reg_op,
+    input  logic      [EPOCH_W-1:0] rcfg_reg_epoch,
+    input  logic                    rcfg_reg_done,
+    input  logic                    swp_reg_init_busy,
+
+    // ERROR EVENTS
+    input logic       [NUM_ERR_SOURCES-1:0] src_reg_err_valid,
+    input err_event_t [NUM_ERR_SOURCES-1:0] src_reg_err,
+
+    // ECC INJECTION
+    output logic         [NUM_BANKS-1:0] reg_pipe_inj_arm,
+    output sf_codeword_t                 reg_pipe_inj_mask,
+    input  logic         [NUM_BANKS-1:0] pipe_reg_inj_done
+);
+
+  localparam int unsigned NUM_ERR_CLASSES = 8;
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned IRQ_W = NUM_ERR_CLASSES + 1;
+  localparam int unsigned IRQ_CMD_DONE = NUM_ERR_CLASSES;
+  localparam int unsigned INJ_HI_W = SF_CODEWORD_W - APB_DATA_W;
+  localparam int unsigned LOG_SOURCES = NUM_ERR_SOURCES + 1;  // own refused commands last
+
+  typedef logic [APB_ADDR_W-1:0] apb_addr_t;
+  typedef logic [APB_DATA_W-1:0] apb_data_t;
+
+  // REGISTER OFFSETS
+  localparam apb_addr_t ADDR_ID = 12'h000;
+  localparam apb_addr_t ADDR_BUILD = 12'h004;
+  localparam apb_addr_t ADDR_MODE = 12'h008;
+  localparam apb_addr_t ADDR_STATUS = 12'h00C;
+  localparam apb_addr_t ADDR_IRQ_STATUS = 12'h010;
+  localparam apb_addr_t ADDR_IRQ_ENABLE = 12'h014;
+  localparam apb_addr_t ADDR_RCFG_CMD = 12'h020;
+  localparam apb_addr_t ADDR_MAINT_BASE = 12'h024;
+  localparam apb_addr_t ADDR_MAINT_LIMIT = 12'h028;
+  localparam apb_addr_t ADDR_ERR_INFO = 12'h040;
+  localparam apb_addr_t ADDR_ERR_ADDR_LO = 12'h044;
+  localparam apb_addr_t ADDR_ERR_ADDR_HI = 12'h048;
+  localparam apb_addr_t ADDR_CNT = 12'h050;  // one per class, 4 bytes apart
+  localparam apb_addr_t ADDR_ECC_INJ_CTRL = 12'h070;
+  localparam apb_addr_t ADDR_ECC_INJ_MASK_LO = 12'h074;
+  localparam apb_addr_t ADDR_ECC_INJ_MASK_HI = 12'h078;
+
+  // register arrays, selected by the address bits above the index
+  localparam logic [6:0] BLOCK_DMASK = 7'h08;  // 0x100, 4 bytes a domain
+  localparam logic [6:0] BLOCK_SHADOW_DMASK = 7'h09;  // 0x120
+  localparam logic [4:0] BLOCK_WIN = 5'h04;  // 0x200, 16 bytes a window
+  localparam logic [4:0] BLOCK_SHADOW_WIN = 5'h06;  // 0x300
+  localparam logic [1:0] WIN_FIELD_BASE = 2'd0;
+  localparam logic [1:0] WIN_FIELD_LIMIT = 2'd1;
+  localparam logic [1:0] WIN_FIELD_CTRL = 2'd2;
+
+  // FIXED VALUES
+  localparam apb_data_t ID_VALUE = 32'h525A_0100;
+  localparam apb_data_t BUILD_VALUE = {8'd0, 8'(TRK_ENTRIES), 8'(SET_W), 8'(NUM_CORES)};
+  localparam apb_data_t CMD_MASK = 32'h000F_0773;
+  localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = 9'h102;
+
+  // APB STATE
+  logic ready_q;
+  logic error_q;
+  logic refuse_q;
+  apb_data_t rdata_q;
+  apb_addr_t addr_q;
+  logic take_setup;
+  logic access;
+  logic write_fire;
+
+  // ADDRESS DECODE
+  logic addr_mapped;
+  logic addr_writable;
+  logic addr_locked;  // shadow registers and the command register, refused while busy
+  logic addr_cmd;
+  apb_data_t read_data;
+  logic access_error;
+  logic access_refuse;
+  logic busy;
+  logic [4:0] read_count_word;
+  logic read_count_hit;
+  logic [2:0] read_count_index;
+  logic [4:0] write_count_word;
+  logic write_count_hit;
+  logic [2:0] write_count_index;
+
+  // WRITE ENABLES
+  logic we_mode;
+  logic we_irq_status;
+  logic we_irq_enable;
+  logic we_cmd;
+  logic we_maint_base;
+  logic we_maint_limit;
+  logic we_err_info;
+  logic [NUM_ERR_CLASSES-1:0] we_count;
+  logic we_inj_ctrl;
+  logic we_inj_mask_lo;
+  logic we_inj_mask_hi;
+  logic [NUM_DOMAINS-1:0] we_shadow_dmask;
+  logic [NUM_WINDOWS-1:0] we_shadow_base;
+  logic [NUM_WINDOWS-1:0] we_shadow_limit;
+  logic [NUM_WINDOWS-1:0] we_shadow_ctrl;
+
+  // REGISTERS
+  logic strict_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_status_next;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_enable_next;
+  logic irq_q;
+  apb_data_t cmd_value_q;
+  logic cmd_valid_q;
+  rcfg_cmd_t cmd_q;
+  page_t maint_base_q;
+  page_t maint_limit_q;
+  core_vec_t [NUM_DOMAINS-1:0] shadow_dmask_q;
+  win_t [NUM_WINDOWS-1:0] shadow_win_q;
+  logic [NUM_BANKS-1:0] inj_arm_q;
+  logic [BANK_W-1:0] inj_bank_q;
+  sf_codeword_t inj_mask_q;
+  logic refused_q;
+
+  // ERROR LOG
+  logic [LOG_SOURCES-1:0] log_err_valid;
+  err_event_t [LOG_SOURCES-1:0] log_err;
+  err_event_t refused_event;
+  logic [NUM_ERR_CLASSES-1:0] log_class_hit;
+  logic info_valid;
+  logic info_overflow;
+  /* verilator lint_off UNUSEDSIGNAL */
+  err_event_t info;  // count field held at zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_ERR_CLASSES-1:0][COUNT_W-1:0] err_count;
+  logic [PA_W-1:0] info_pa;
+
+  // counters at 0x050 to 0x06C, decoded for the read in the setup cycle and for the write after it
+  assign read_count_word = apb_paddr[6:2] - ADDR_CNT[6:2];
+  assign read_count_hit = (apb_paddr[11:7] == 5'h00) && (apb_paddr[6:2] >= ADDR_CNT[6:2])
+                   && (read_count_word < 5'(NUM_ERR_CLASSES));
+  assign read_count_index = read_count_word[2:0];
+  assign write_count_word = addr_q[6:2] - ADDR_CNT[6:2];
+  assign write_count_hit = (addr_q[11:7] == 5'h00) && (addr_q[6:2] >= ADDR_CNT[6:2])
+      && (write_count_word < 5'(NUM_ERR_CLASSES));
+  assign write_count_index = write_count_word[2:0];
+
+  assign busy = rcfg_reg_busy || swp_reg_init_busy || cmd_valid_q;
+
+  // READ DECODE
+  always_comb begin
+    logic [2:0] index;
+    logic [1:0] field;
+
+    read_data     = '0;
+    addr_mapped   = 1'b0;
+    addr_writable = 1'b0;
+    addr_locked   = 1'b0;
+    addr_cmd      = 1'b0;
+    index         = apb_paddr[6:4];
+    field         = apb_paddr[3:2];
+
+    if (apb_paddr[1:0] == 2'b00) begin
+      if (apb_paddr[11:7] == 5'h00) begin
+        addr_mapped   = 1'b1;
+        addr_writable = 1'b1;
+        case (apb_paddr)
+          ADDR_ID: begin
+            read_data     = ID_VALUE;
+            addr_writable = 1'b0;
+          end
+          ADDR_BUILD: begin
+            read_data     = BUILD_VALUE;
+            addr_writable = 1'b0;
+          end
+          ADDR_MODE:            read_data = apb_data_t'(strict_q);
+          ADDR_STATUS: begin
+            read_data[0] = busy;
+            read_data[1] = swp_reg_init_busy;
+            read_data[5:4] = rcfg_reg_op;
+            read_data[31:16] = rcfg_reg_epoch;
+            addr_writable = 1'b0;
+          end
+          ADDR_IRQ_STATUS:      read_data = apb_data_t'(irq_status_q);
+          ADDR_IRQ_ENABLE:      read_data = apb_data_t'(irq_enable_q);
+          ADDR_RCFG_CMD: begin
+            read_data   = cmd_value_q;
+            addr_locked = 1'b1;
+            addr_cmd    = 1'b1;
+          end
+          ADDR_MAINT_BASE: begin
+            read_data   = apb_data_t'(maint_base_q);
+            addr_locked = 1'b1;
+          end
+          ADDR_MAINT_LIMIT: begin
+            read_data   = apb_data_t'(maint_limit_q);
+            addr_locked = 1'b1;
+          end
+          ADDR_ERR_INFO: begin
+            read_data[0] = info_valid;
+            read_data[1] = info_overflow;
+            read_data[6:4] = info.cls;
+            read_data[7] = info.bank;
+            read_data[11:8] = 4'(info.core);
+            read_data[15:12] = info.way;
+            read_data[22:16] = info.syndrome;
+          end
+          ADDR_ERR_ADDR_LO: begin
+            read_data     = info_pa[31:0];
+            addr_writable = 1'b0;
+          end
+          ADDR_ERR_ADDR_HI: begin
+            read_data     = apb_data_t'(info_pa[PA_W-1:32]);
+            addr_writable = 1'b0;
+          end
+          ADDR_ECC_INJ_CTRL: begin
+            read_data[0] = |inj_arm_q;
+            read_data[1] = inj_bank_q;
+          end
+          ADDR_ECC_INJ_MASK_LO: read_data = inj_mask_q[APB_DATA_W-1:0];
+          ADDR_ECC_INJ_MASK_HI: read_data = apb_data_t'(inj_mask_q[SF_CODEWORD_W-1:APB_DATA_W]);
+          default: begin
+            if (read_count_hit) begin
+              read_data = err_count[read_count_index];
+            end else begin
+              addr_mapped   = 1'b0;
+              addr_writable = 1'b0;
+            end
+          end
+        endcase
+      end else if (apb_paddr[11:5] == BLOCK_DMASK) begin
+        addr_mapped = 1'b1;
+        read_data   = apb_data_t'(dec_reg_active_dmask[apb_paddr[4:2]]);
+      end else if (apb_paddr[11:5] == BLOCK_SHADOW_DMASK) begin
+        addr_mapped   = 1'b1;
+        addr_writable = 1'b1;
+        addr_locked   = 1'b1;
+        read_data     = apb_data_t'(shadow_dmask_q[apb_paddr[4:2]]);
+      end else if (apb_paddr[11:7] == BLOCK_WIN && field != 2'd3) begin
+        addr_mapped = 1'b1;
+        case (field)
+          WIN_FIELD_BASE: read_data = apb_data_t'(dec_active_win[index].base);
+          WIN_FIELD_LIMIT: read_data = apb_data_t'(dec_active_win[index].limit);
+          default: read_data = apb_data_t'(dec_active_win[index].nc);
+        endcase
+      end else if (apb_paddr[11:7] == BLOCK_SHADOW_WIN && field != 2'd3) begin
+        addr_mapped   = 1'b1;
+        addr_writable = 1'b1;
+        addr_locked   = 1'b1;
+        case (field)
+          WIN_FIELD_BASE: read_data = apb_data_t'(shadow_win_q[index].base);
+          WIN_FIELD_LIMIT: read_data = apb_data_t'(shadow_win_q[index].limit);
+          default: read_data = apb_data_t'(shadow_win_q[index].nc);
+        endcase
+      end
+    end
+  end
+
+  // ACCESS CHECK
+  always_comb begin
+    access_error  = !addr_mapped;
+    access_refuse = 1'b0;
+    if (apb_pwrite) begin
+      if (apb_pstrb != '1 || !addr_writable) begin
+        access_error = 1'b1;
+      end else if (addr_locked && busy) begin
+        access_error  = 1'b1;
+        access_refuse = addr_cmd;
+      end
+    end
+  end
+
+  // APB HANDSHAKE
+  // The transfer is decoded in its setup cycle, so PREADY, PSLVERR and PRDATA leave from flops and
+  // the access phase completes in its first cycle. A transfer whose setup cycle fell in reset is
+  // decoded in its first access cycle after reset and completes one cycle later.
+  assign take_setup = apb_psel && !(apb_penable && ready_q);
+  assign access = ready_q && apb_psel && apb_penable;
+  assign write_fire = access && apb_pwrite && !error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q  <= 1'b0;
+      error_q  <= 1'b0;
+      refuse_q <= 1'b0;
+      rdata_q  <= '0;
+      addr_q   <= '0;
+    end else begin
+      ready_q <= take_setup;
+      if (take_setup) begin
+        error_q  <= access_error;
+        refuse_q <= access_refuse;
+        rdata_q  <= apb_pwrite ? '0 : read_data;
+        addr_q   <= apb_paddr;
+      end else if (access) begin
+        error_q  <= 1'b0;
+        refuse_q <= 1'b0;
+        rdata_q  <= '0;
+      end
+    end
+  end
+
+  assign apb_pready  = ready_q;
+  assign apb_pslverr = ready_q && error_q;
+  assign apb_prdata  = rdata_q;
+
+  // WRITE DECODE
+  // The address was registered in the setup cycle, so the write enables leave flops.
+  always_comb begin
+    we_mode         = 1'b0;
+    we_irq_status   = 1'b0;
+    we_irq_enable   = 1'b0;
+    we_cmd          = 1'b0;
+    we_maint_base   = 1'b0;
+    we_maint_limit  = 1'b0;
+    we_err_info     = 1'b0;
+    we_count        = '0;
+    we_inj_ctrl     = 1'b0;
+    we_inj_mask_lo  = 1'b0;
+    we_inj_mask_hi  = 1'b0;
+    we_shadow_dmask = '0;
+    we_shadow_base  = '0;
+    we_shadow_limit = '0;
+    we_shadow_ctrl  = '0;
+    if (write_fire) begin
+      case (addr_q)
+        ADDR_MODE: we_mode = 1'b1;
+        ADDR_IRQ_STATUS: we_irq_status = 1'b1;
+        ADDR_IRQ_ENABLE: we_irq_enable = 1'b1;
+        ADDR_RCFG_CMD: we_cmd = 1'b1;
+        ADDR_MAINT_BASE: we_maint_base = 1'b1;
+        ADDR_MAINT_LIMIT: we_maint_limit = 1'b1;
+        ADDR_ERR_INFO: we_err_info = 1'b1;
+        ADDR_ECC_INJ_CTRL: we_inj_ctrl = 1'b1;
+        ADDR_ECC_INJ_MASK_LO: we_inj_mask_lo = 1'b1;
+        ADDR_ECC_INJ_MASK_HI: we_inj_mask_hi = 1'b1;
+        default: begin
+          if (write_count_hit) begin
+            we_count[write_count_index] = 1'b1;
+          end
+          if (addr_q[11:5] == BLOCK_SHADOW_DMASK) begin
+            we_shadow_dmask[addr_q[4:2]] = 1'b1;
+          end
+          if (addr_q[11:7] == BLOCK_SHADOW_WIN) begin
+            case (addr_q[3:2])
+              WIN_FIELD_BASE: we_shadow_base[addr_q[6:4]] = 1'b1;
+              WIN_FIELD_LIMIT: we_shadow_limit[addr_q[6:4]] = 1'b1;
+              WIN_FIELD_CTRL: we_shadow_ctrl[addr_q[6:4]] = 1'b1;
+              default: ;
+            endcase
+          end
+        end
+      endcase
+    end
+  end
+
+  // MODE AND SHADOW SET
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strict_q      <= 1'b0;
+      maint_base_q  <= '0;
+      maint_limit_q <= '0;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        shadow_dmask_q[d] <= (d == 0) ? '1 : '0;
+      end
+      shadow_win_q <= '0;
+    end else begin
+      if (we_mode) begin
+        strict_q <= apb_pwdata[0];
+      end
+      if (we_maint_base) begin
+        maint_base_q <= apb_pwdata[PAGE_W-1:0];
+      end
+      if (we_maint_limit) begin
+        maint_limit_q <= apb_pwdata[PAGE_W-1:0];
+      end
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (we_shadow_dmask[d]) begin
+          shadow_dmask_q[d] <= apb_pwdata[NUM_CORES-1:0];
+        end
+      end
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (we_shadow_base[w]) begin
+          shadow_win_q[w].base <= apb_pwdata[PAGE_W-1:0];
+        end
+        if (we_shadow_limit[w]) begin
+          shadow_win_q[w].limit <= apb_pwdata[PAGE_W-1:0];
+        end
+        if (we_shadow_ctrl[w]) begin
+          shadow_win_q[w].nc <= apb_pwdata[0];
+        end
+      end
+    end
+  end
+
+  assign reg_dec_strict = strict_q;
+  assign reg_dec_shadow_dmask = shadow_dmask_q;
+  assign reg_dec_shadow_win = shadow_win_q;
+
+  // COMMAND
+  // The command pulse counts as busy in its own cycle, so the next transfer's setup already sees
+  // BUSY before the reconfiguration engine raises its own.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_value_q <= '0;
+      cmd_valid_q <= 1'b0;
+      cmd_q       <= '0;
+      refused_q   <= 1'b0;
+    end else begin
+      cmd_valid_q <= we_cmd && (apb_pwdata[1:0] != CMD_NONE);
+      refused_q   <= access && refuse_q;
+      if (we_cmd) begin
+        cmd_value_q           <= apb_pwdata & CMD_MASK;
+        cmd_q.op              <= rcfg_op_e'(apb_pwdata[1:0]);
+        cmd_q.window          <= apb_pwdata[6:4];
+        cmd_q.maint_clean_inv <= apb_pwdata[8];
+        cmd_q.scope           <= maint_scope_e'(apb_pwdata[10:9]);
+        cmd_q.arg             <= apb_pwdata[19:16];
+        cmd_q.maint_base      <= maint_base_q;
+        cmd_q.maint_limit     <= maint_limit_q;
+      end
+    end
+  end
+
+  assign reg_rcfg_cmd_valid = cmd_valid_q;
+  assign reg_rcfg_cmd = cmd_q;
+
+  // ERROR LOG
+  always_comb begin
+    refused_event       = '0;
+    refused_event.cls   = ERR_COMMAND;
+    refused_event.count = ERR_COUNT_W'(1);
+  end
+
+  assign log_err_valid = {refused_q, src_reg_err_valid};
+  assign log_err = {refused_event, src_reg_err};
+
+  rwz_regs_err_log #(
+      .NUM_SOURCES(LOG_SOURCES)
+  ) u_err_log (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .src_log_err_valid    (log_err_valid),
+      .src_log_err          (log_err),
+      .reg_log_info_clear   (we_err_info && apb_pwdata[0]),
+      .reg_log_count_clear  (we_count),
+      .log_reg_class_hit    (log_class_hit),
+      .log_reg_info_valid   (info_valid),
+      .log_reg_info_overflow(info_overflow),
+      .log_reg_info         (info),
+      .log_reg_count        (err_count)
+  );
+
+  assign info_pa = {info.line, LINE_OFFSET_W'(0)};
+
+  // INTERRUPT
+  // A cause that arrives in the cycle of its write-one-to-clear stays set.
+  always_comb begin
+    irq_status_next = irq_status_q;
+    if (we_irq_status) begin
+      irq_status_next = irq_status_next & ~apb_pwdata[IRQ_W-1:0];
+    end
+    irq_status_next[NUM_ERR_CLASSES-1:0] = irq_status_next[NUM_ERR_CLASSES-1:0] | log_class_hit;
+    irq_status_next[IRQ_CMD_DONE] = irq_status_next[IRQ_CMD_DONE] || rcfg_reg_done;
+    irq_enable_next = we_irq_enable ? apb_pwdata[IRQ_W-1:0] : irq_enable_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= IRQ_ENABLE_RESET;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_next;
+      irq_enable_q <= irq_enable_next;
+      irq_q        <= |(irq_status_next & irq_enable_next);
+    end
+  end
+
+  assign node_irq = irq_q;
+
+  // ECC INJECTION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_arm_q  <= '0;
+      inj_bank_q <= '0;
+      inj_mask_q <= '0;
+    end else begin
+      if (we_inj_ctrl) begin
+        inj_bank_q <= apb_pwdata[1];
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          inj_arm_q[b] <= apb_pwdata[0] && (apb_pwdata[1] == BANK_W'(b));
+        end
+      end else begin
+        inj_arm_q <= inj_arm_q & ~pipe_reg_inj_done;
+      end
+      if (we_inj_mask_lo) begin
+        inj_mask_q[APB_DATA_W-1:0] <= apb_pwdata;
+      end
+      if (we_inj_mask_hi) begin
+        inj_mask_q[SF_CODEWORD_W-1:APB_DATA_W] <= apb_pwdata[INJ_HI_W-1:0];
+      end
+    end
+  end
+
+  assign reg_pipe_inj_arm  = inj_arm_q;
+  assign reg_pipe_inj_mask = inj_mask_q;
+
+endmodule
