@@ -22,6 +22,17 @@ module rwz_mem_master_chk
     input wb_beat_t snp_mem_wb,
     input logic     mem_snp_wb_ready,
 
+    // BYPASS PIECES
+    input logic         byp_mem_wb_valid,
+    input byp_wb_beat_t byp_mem_wb,
+    input logic         mem_byp_wb_ready,
+    input logic         mem_trk_byp_wr_done_valid,
+    input trk_idx_t     mem_trk_byp_wr_done_entry,
+    input logic         mem_byp_b_valid,
+    input byp_bresp_t   mem_byp_b,
+    input logic         mem_byp_r_valid,
+    input byp_rbeat_t   mem_byp_r,
+
     // AXI4 MASTER
     input logic [  MEM_ID_W-1:0] m_axi_awid,
     input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -36,6 +47,7 @@ module rwz_mem_master_chk
     input logic                  m_axi_wvalid,
     input logic                  m_axi_wready,
     input logic [  MEM_ID_W-1:0] m_axi_bid,
+    input logic [           1:0] m_axi_bresp,
     input logic                  m_axi_bvalid,
     input logic                  m_axi_bready,
     input logic [  MEM_ID_W-1:0] m_axi_arid,
@@ -46,6 +58,8 @@ module rwz_mem_master_chk
     input logic                  m_axi_arvalid,
     input logic                  m_axi_arready,
     input logic [  MEM_ID_W-1:0] m_axi_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [           1:0] m_axi_rresp,
     input logic                  m_axi_rlast,
     input logic                  m_axi_rvalid,
     input logic                  m_axi_rready,
@@ -63,7 +77,8 @@ module rwz_mem_master_chk
   // Data, the read error flag and the upper ID bits of a small build are not checked here.
   logic unused_data;
 
-  assign unused_data = ^{mem_trk_rd_done.err, ing_mem_wb.data, snp_mem_wb.data, m_axi_rid};
+  assign unused_data = ^{mem_trk_rd_done.err, ing_mem_wb.data, snp_mem_wb.data, m_axi_rid, byp_mem_wb.data,
+      byp_mem_wb.strb, mem_byp_r.err, mem_byp_r.data, m_axi_rdata, m_axi_rresp};
 
   // HANDSHAKES
   logic s3_arrive;
@@ -75,6 +90,7 @@ module rwz_mem_master_chk
   logic b_hs;
   logic ing_hs;
   logic snp_hs;
+  logic byp_hs;
 
   assign s3_arrive = pipe_mem_rd_valid_s3;
   assign trk_arrive = trk_mem_rd_valid && mem_trk_rd_ready;
@@ -85,6 +101,7 @@ module rwz_mem_master_chk
   assign b_hs = m_axi_bvalid && m_axi_bready;
   assign ing_hs = ing_mem_wb_valid && mem_ing_wb_ready;
   assign snp_hs = snp_mem_wb_valid && mem_snp_wb_ready;
+  assign byp_hs = byp_mem_wb_valid && mem_byp_wb_ready;
 
   // Assertions are disabled by the asynchronous reset, which the linter reports as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
@@ -115,8 +132,6 @@ module rwz_mem_master_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> (m_axi_awlen == 8'd1) && (m_axi_awsize == 3'd5) &&
       (m_axi_awburst == AXI_BURST_INCR) && (m_axi_awaddr[LINE_OFFSET_W-1:0] == '0));
-  w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (m_axi_wstrb == '1));
 
   // READ ACCOUNTING
   trk_vec_t rd_pending_q;  // arrived, not yet done
@@ -188,27 +203,33 @@ module rwz_mem_master_chk
 
   // WRITE RECORDS
   // Writes are numbered in arrival order, and a read arriving in the same cycle as a write counts as older.
-  logic                             wr_arrive;
-  line_addr_t                       wr_arrive_line;
-  seq_t                             wr_seq_q;
-  logic                             rec_valid_q    [RECORDS];
-  logic                             rec_issued_q   [RECORDS];
-  line_addr_t                       rec_line_q     [RECORDS];
-  seq_t                             rec_seq_q      [RECORDS];
-  wb_slot_t                         rec_slot_q     [RECORDS];
-  logic                             aw_rec_found;
-  logic       [$clog2(RECORDS)-1:0] aw_rec;
-  logic                             aw_rec_blocked;
-  logic                             ar_blocked;
-  logic                             b_rec_found;
-  logic       [$clog2(RECORDS)-1:0] b_rec;
-  line_addr_t                       aw_line;
-  line_addr_t                       ar_line;
-  logic                             ing_open_q;
-  logic                             snp_open_q;
+  logic                                 wr_arrive;
+  line_addr_t                           wr_arrive_line;
+  seq_t                                 wr_seq_q;
+  logic                                 rec_valid_q    [RECORDS];
+  logic                                 rec_issued_q   [RECORDS];
+  line_addr_t                           rec_line_q     [RECORDS];
+  seq_t                                 rec_seq_q      [RECORDS];
+  wb_slot_t                             rec_slot_q     [RECORDS];
+  logic                                 aw_rec_found;
+  logic           [$clog2(RECORDS)-1:0] aw_rec;
+  logic                                 aw_rec_blocked;
+  logic                                 ar_blocked;
+  logic                                 b_rec_found;
+  logic           [$clog2(RECORDS)-1:0] b_rec;
+  line_addr_t                           aw_line;
+  line_addr_t                           ar_line;
+  logic                                 ing_open_q;
+  logic                                 snp_open_q;
+  logic                                 byp_open_q;
+  logic                                 wr_arrive_byp;
+  logic                                 rec_byp_q      [RECORDS];
+  byp_piece_idx_t                       rec_piece_q    [RECORDS];
 
-  assign wr_arrive = (ing_hs && !ing_open_q) || (snp_hs && !snp_open_q);
-  assign wr_arrive_line = (ing_hs && !ing_open_q) ? ing_mem_wb.line : snp_mem_wb.line;
+  assign wr_arrive = (ing_hs && !ing_open_q) || (snp_hs && !snp_open_q) || (byp_hs && !byp_open_q);
+  assign wr_arrive_byp = byp_hs && !byp_open_q;
+  assign wr_arrive_line = (ing_hs && !ing_open_q) ? ing_mem_wb.line :
+      (snp_hs && !snp_open_q) ? snp_mem_wb.line : byp_mem_wb.line;
   assign aw_line = m_axi_awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
   assign ar_line = m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
 
@@ -275,6 +296,7 @@ module rwz_mem_master_chk
       wr_seq_q   <= '0;
       ing_open_q <= 1'b0;
       snp_open_q <= 1'b0;
+      byp_open_q <= 1'b0;
       for (int unsigned i = 0; i < RECORDS; i++) begin
         rec_valid_q[i]  <= 1'b0;
         rec_issued_q[i] <= 1'b0;
@@ -285,6 +307,9 @@ module rwz_mem_master_chk
       end
       if (snp_hs) begin
         snp_open_q <= !snp_open_q;
+      end
+      if (byp_hs) begin
+        byp_open_q <= !byp_open_q;
       end
       if (b_hs && b_rec_found) begin
         rec_valid_q[b_rec] <= 1'b0;
@@ -302,8 +327,10 @@ module rwz_mem_master_chk
 
   always_ff @(posedge clk) begin
     if (wr_arrive) begin
-      rec_line_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= wr_arrive_line;
-      rec_seq_q[wr_seq_q[$clog2(RECORDS)-1:0]]  <= wr_seq_q;
+      rec_line_q[wr_seq_q[$clog2(RECORDS)-1:0]]  <= wr_arrive_line;
+      rec_seq_q[wr_seq_q[$clog2(RECORDS)-1:0]]   <= wr_seq_q;
+      rec_byp_q[wr_seq_q[$clog2(RECORDS)-1:0]]   <= wr_arrive_byp;
+      rec_piece_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= byp_mem_wb.piece;
     end
     if (aw_hs) begin
       rec_slot_q[aw_rec] <= m_axi_awid[WB_SLOT_W-1:0];
@@ -434,6 +461,156 @@ module rwz_mem_master_chk
         aw_outstanding_q[m_axi_awid[WB_SLOT_W-1:0]] <= 1'b1;
       end
       slots_used_q <= slots_used_q + (wr_arrive ? 1 : 0) - (b_hs ? 1 : 0);
+    end
+  end
+
+  // BYPASS WRITER
+  // One writer at a time owns the port between its two beats. Beats are staged for a cycle, so the
+  // tracker hears of a piece two cycles after its beat 1.
+  logic     [1:0] byp_done_due_q;
+  trk_idx_t [1:0] byp_done_entry_q;
+
+  byp_last_on_beat_one :
+  assert property (@(posedge clk) disable iff (!rst_n) byp_hs |-> (byp_mem_wb.last == byp_open_q));
+  byp_line_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      byp_hs && !byp_open_q |=> !byp_mem_wb_valid ||
+      ((byp_mem_wb.line == $past(
+      byp_mem_wb.line
+  )) && (byp_mem_wb.entry == $past(
+      byp_mem_wb.entry
+  ))));
+  one_writer_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {ing_open_q, snp_open_q, byp_open_q}
+  ) <= 1);
+  byp_done_after_beat_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_trk_byp_wr_done_valid == byp_done_due_q[1]);
+  byp_done_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_trk_byp_wr_done_valid |-> (mem_trk_byp_wr_done_entry == byp_done_entry_q[1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byp_done_due_q <= '0;
+    end else begin
+      byp_done_due_q <= {byp_done_due_q[0], byp_hs && byp_open_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    byp_done_entry_q <= {byp_done_entry_q[0], byp_mem_wb.entry};
+  end
+
+  // W STROBES AND B BY SOURCE
+  // W lines follow AW order, so the source of each line is queued at AW. B reaches the bypass unit
+  // through the B FIFO and a register, two cycles after its handshake.
+  localparam int unsigned W_SRC_DEPTH = 16;
+
+  logic           [        W_SRC_DEPTH-1:0] w_src_byp_q;
+  logic           [$clog2(W_SRC_DEPTH)-1:0] w_src_wr_q;
+  logic           [$clog2(W_SRC_DEPTH)-1:0] w_src_rd_q;
+  logic           [           WB_SLOTS-1:0] slot_byp_q;
+  byp_piece_idx_t                           slot_piece_q [WB_SLOTS];
+  logic           [                    1:0] b_byp_due_q;
+  byp_bresp_t     [                    1:0] b_byp_want_q;
+
+  coherent_w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid && (aw_count_q > w_line_count_q) && !w_src_byp_q[w_src_rd_q] |-> (m_axi_wstrb == '1));
+  byp_b_follows_b :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_byp_b_valid == b_byp_due_q[1]);
+  byp_b_payload :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_byp_b_valid |-> (mem_byp_b == b_byp_want_q[1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_src_wr_q  <= '0;
+      w_src_rd_q  <= '0;
+      b_byp_due_q <= '0;
+    end else begin
+      if (aw_hs) begin
+        w_src_wr_q <= w_src_wr_q + 1'b1;
+      end
+      if (w_hs && m_axi_wlast) begin
+        w_src_rd_q <= w_src_rd_q + 1'b1;
+      end
+      b_byp_due_q <= {b_byp_due_q[0], b_hs && slot_byp_q[m_axi_bid[WB_SLOT_W-1:0]]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_hs) begin
+      w_src_byp_q[w_src_wr_q] <= aw_rec_found && rec_byp_q[aw_rec];
+      slot_byp_q[m_axi_awid[WB_SLOT_W-1:0]] <= aw_rec_found && rec_byp_q[aw_rec];
+      slot_piece_q[m_axi_awid[WB_SLOT_W-1:0]] <= rec_piece_q[aw_rec];
+    end
+    b_byp_want_q[1] <= b_byp_want_q[0];
+    b_byp_want_q[0] <= '{
+        piece: slot_piece_q[m_axi_bid[WB_SLOT_W-1:0]],
+        err: (m_axi_bresp != AXI_RESP_OKAY)
+    };
+  end
+
+  // BYPASS READ BEATS
+  // R beats of a bypass read reach the bypass unit in R order through the R FIFO and a register. A
+  // coherent beat ahead of them may wait for a line-data port, so the delay is not fixed.
+  localparam int unsigned R_SEEN_DEPTH = 4;
+  localparam int unsigned R_SEEN_PTR_W = $clog2(R_SEEN_DEPTH);
+
+  typedef struct packed {
+    byp_piece_idx_t piece;
+    logic           beat;
+  } r_seen_t;
+
+  trk_vec_t                          rd_byp_q;
+  byp_piece_idx_t                    rd_piece_q     [TRK_ENTRIES];
+  r_seen_t        [R_SEEN_DEPTH-1:0] r_seen_q;
+  logic           [R_SEEN_PTR_W-1:0] r_seen_wr_q;
+  logic           [R_SEEN_PTR_W-1:0] r_seen_rd_q;
+  logic           [  R_SEEN_PTR_W:0] r_seen_count_q;
+  logic                              r_seen_push;
+
+  assign r_seen_push = r_hs && rd_byp_q[r_entry];
+
+  byp_r_after_r :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_byp_r_valid |-> (r_seen_count_q != '0));
+  byp_r_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_byp_r_valid |-> (mem_byp_r.piece == r_seen_q[r_seen_rd_q].piece) &&
+      (mem_byp_r.beat == r_seen_q[r_seen_rd_q].beat));
+  byp_r_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) r_seen_count_q < (R_SEEN_PTR_W + 1)'(R_SEEN_DEPTH));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_seen_wr_q <= '0;
+      r_seen_rd_q <= '0;
+      r_seen_count_q <= '0;
+    end else begin
+      if (r_seen_push) begin
+        r_seen_wr_q <= r_seen_wr_q + 1'b1;
+      end
+      if (mem_byp_r_valid) begin
+        r_seen_rd_q <= r_seen_rd_q + 1'b1;
+      end
+      r_seen_count_q <= r_seen_count_q + (R_SEEN_PTR_W + 1)'(r_seen_push) -
+          (R_SEEN_PTR_W + 1)'(mem_byp_r_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_arrive) begin
+      rd_byp_q[pipe_mem_rd_s3.entry]   <= pipe_mem_rd_s3.byp;
+      rd_piece_q[pipe_mem_rd_s3.entry] <= pipe_mem_rd_s3.piece;
+    end
+    if (trk_arrive) begin
+      rd_byp_q[trk_mem_rd.entry]   <= trk_mem_rd.byp;
+      rd_piece_q[trk_mem_rd.entry] <= trk_mem_rd.piece;
+    end
+    if (r_seen_push) begin
+      r_seen_q[r_seen_wr_q] <= '{piece: rd_piece_q[r_entry], beat: m_axi_rlast};
     end
   end
 

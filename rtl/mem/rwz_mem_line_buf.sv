@@ -21,6 +21,12 @@ module rwz_mem_line_buf
     input  trk_idx_t   rtr_mem_ldb_rd_entry,
     output line_data_t mem_rtr_ldb_rdata,
 
+    // BYPASS READS
+    input  logic        rd_arrive_valid,
+    input  mem_rd_req_t rd_arrive,
+    output logic        mem_byp_r_valid,
+    output byp_rbeat_t  mem_byp_r,
+
     // COMPLETION
     output logic         rd_done_valid,
     output mem_rd_done_t rd_done,
@@ -36,19 +42,24 @@ module rwz_mem_line_buf
     beat_t    data;
   } r_entry_t;
 
-  r_entry_t                      r_push_data;
-  r_entry_t                      r_head;
-  logic                          r_push_ready;
-  logic                          r_pop_valid;
-  logic                          r_pop;
-  trk_vec_t                      err_q;  // an earlier beat of the entry's read failed
-  logic                          done_valid_q;
-  trk_idx_t                      done_entry_q;
-  logic                          done_err_q;
-  logic                          r_clash;
-  logic     [BEATS_PER_LINE-1:0] ram_wr_en;
+  r_entry_t r_push_data;
+  r_entry_t r_head;
+  logic r_push_ready;
+  logic r_pop_valid;
+  logic r_pop;
+  trk_vec_t err_q;  // an earlier beat of the entry's read failed
+  trk_vec_t byp_q;  // the entry's read is a bypass piece
+  byp_piece_idx_t piece_q[TRK_ENTRIES];
+  logic r_byp;
+  logic byp_r_valid_q;
+  byp_rbeat_t byp_r_q;
+  logic done_valid_q;
+  trk_idx_t done_entry_q;
+  logic done_err_q;
+  logic r_clash;
+  logic [BEATS_PER_LINE-1:0] ram_wr_en;
   trk_idx_t [BEATS_PER_LINE-1:0] ram_wr_entry;
-  beat_t    [BEATS_PER_LINE-1:0] ram_wr_data;
+  beat_t [BEATS_PER_LINE-1:0] ram_wr_data;
 
   // R INPUT
   // Beats are staged so that rready comes from flops and a snoop write can take a RAM port.
@@ -84,17 +95,62 @@ module rwz_mem_line_buf
     assign unused_rid_high = ^m_axi_rid[MEM_ID_W-1:TRK_W];
   end
 
+  // BYPASS READS
+  // Beats of a bypass piece go to the bypass unit, which has reserved room for them, and skip the slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byp_q <= '0;
+    end else if (rd_arrive_valid) begin
+      byp_q[rd_arrive.entry] <= rd_arrive.byp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_arrive_valid) begin
+      piece_q[rd_arrive.entry] <= rd_arrive.piece;
+    end
+  end
+
+  assign r_byp = byp_q[r_head.entry];
+
+  // The line of an arriving read is kept by the read queue.
+  logic unused_arrive_line;
+
+  assign unused_arrive_line = ^rd_arrive.line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byp_r_valid_q <= 1'b0;
+    end else begin
+      byp_r_valid_q <= r_pop && r_byp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_pop && r_byp) begin
+      byp_r_q <= '{
+          piece: piece_q[r_head.entry],
+          beat: r_head.last,
+          err: r_head.bad || (r_head.last && err_q[r_head.entry]),
+          data: r_head.data
+      };
+    end
+  end
+
+  assign mem_byp_r_valid = byp_r_valid_q;
+  assign mem_byp_r = byp_r_q;
+
   // SLOT WRITE
   // Each beat has its own RAM, so the router reads a whole line in one cycle and R data and snoop
   // data write in parallel unless they carry the same beat. The snoop write always goes first.
-  assign r_clash = snp_mem_ldb_valid && (snp_mem_ldb.beat == r_head.last);
-  assign r_pop   = r_pop_valid && !r_clash;
+  assign r_clash = snp_mem_ldb_valid && !r_byp && (snp_mem_ldb.beat == r_head.last);
+  assign r_pop = r_pop_valid && !r_clash;
 
   for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_beat
     logic snp_write;
 
     assign snp_write = snp_mem_ldb_valid && (snp_mem_ldb.beat == 1'(beat));
-    assign ram_wr_en[beat] = snp_write || (r_pop && (r_head.last == 1'(beat)));
+    assign ram_wr_en[beat] = snp_write || (r_pop && !r_byp && (r_head.last == 1'(beat)));
     assign ram_wr_entry[beat] = snp_write ? snp_mem_ldb.entry : r_head.entry;
     assign ram_wr_data[beat] = snp_write ? snp_mem_ldb.data : r_head.data;
 
@@ -135,6 +191,6 @@ module rwz_mem_line_buf
 
   assign rd_done_valid = done_valid_q;
   assign rd_done = '{entry: done_entry_q, err: done_err_q};
-  assign r_idle = !r_pop_valid && !done_valid_q;
+  assign r_idle = !r_pop_valid && !done_valid_q && !byp_r_valid_q;
 
 endmodule

@@ -24,6 +24,17 @@ module rwz_mem_master
     input  wb_beat_t snp_mem_wb,
     output logic     mem_snp_wb_ready,
 
+    // BYPASS PIECES
+    input  logic         byp_mem_wb_valid,
+    input  byp_wb_beat_t byp_mem_wb,
+    output logic         mem_byp_wb_ready,
+    output logic         mem_trk_byp_wr_done_valid,
+    output trk_idx_t     mem_trk_byp_wr_done_entry,
+    output logic         mem_byp_b_valid,
+    output byp_bresp_t   mem_byp_b,
+    output logic         mem_byp_r_valid,
+    output byp_rbeat_t   mem_byp_r,
+
     // LINE-DATA BUFFER
     input  logic       snp_mem_ldb_valid,
     input  ldb_wr_t    snp_mem_ldb,
@@ -63,9 +74,9 @@ module rwz_mem_master
     output logic                  m_axi_rready,
 
     // STATUS AND ERRORS
-    output logic       mem_idle,
-    output logic       mem_err_valid,
-    output err_event_t mem_err
+    output logic             mem_idle,
+    output logic       [1:0] mem_err_valid,  // R, B
+    output err_event_t [1:0] mem_err
 );
 
   // OUT OF RESET
@@ -80,22 +91,23 @@ module rwz_mem_master
   wb_slot_t     trk_check_slot;
   logic         wb_free_valid;
   wb_slot_t     wb_free_slot;
-  line_addr_t   wb_alloc_line;
-  logic         wb_alloc_rd_hit;
-  trk_idx_t     wb_alloc_rd_entry;
+  line_addr_t   wb_dep_line;
+  logic         wb_dep_rd_hit;
+  trk_idx_t     wb_dep_rd_entry;
+  logic         rd_arrive_valid;
+  mem_rd_req_t  rd_arrive;
 
   // COMPLETION AND ERRORS
   logic         rd_done_valid;
   mem_rd_done_t rd_done;
   line_addr_t   rd_done_line;
-  logic         rd_err;
   logic         wb_err_valid;
   line_addr_t   wb_err_line;
   logic         rd_idle;
   logic         r_idle;
   logic         wb_idle;
-  logic         err_valid_q;
-  err_event_t   err_q;
+  logic         rd_err_valid_q;
+  line_addr_t   rd_err_line_q;
 
   // No ready is raised before the first clock edge after reset.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,9 +139,11 @@ module rwz_mem_master
       .rd_done_valid       (rd_done_valid),
       .rd_done_entry       (rd_done.entry),
       .rd_done_line        (rd_done_line),
-      .wb_alloc_line       (wb_alloc_line),
-      .wb_alloc_rd_hit     (wb_alloc_rd_hit),
-      .wb_alloc_rd_entry   (wb_alloc_rd_entry),
+      .wb_dep_line         (wb_dep_line),
+      .wb_dep_rd_hit       (wb_dep_rd_hit),
+      .wb_dep_rd_entry     (wb_dep_rd_entry),
+      .rd_arrive_valid     (rd_arrive_valid),
+      .rd_arrive           (rd_arrive),
       .m_axi_arid          (m_axi_arid),
       .m_axi_araddr        (m_axi_araddr),
       .m_axi_arlen         (m_axi_arlen),
@@ -155,6 +169,10 @@ module rwz_mem_master
       .rtr_mem_ldb_rd_valid(rtr_mem_ldb_rd_valid),
       .rtr_mem_ldb_rd_entry(rtr_mem_ldb_rd_entry),
       .mem_rtr_ldb_rdata   (mem_rtr_ldb_rdata),
+      .rd_arrive_valid     (rd_arrive_valid),
+      .rd_arrive           (rd_arrive),
+      .mem_byp_r_valid     (mem_byp_r_valid),
+      .mem_byp_r           (mem_byp_r),
       .rd_done_valid       (rd_done_valid),
       .rd_done             (rd_done),
       .r_idle              (r_idle)
@@ -165,77 +183,91 @@ module rwz_mem_master
 
   // WRITES
   rwz_mem_wb_buf u_wb_buf (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .live             (live_q),
-      .ing_mem_wb_valid (ing_mem_wb_valid),
-      .ing_mem_wb       (ing_mem_wb),
-      .mem_ing_wb_ready (mem_ing_wb_ready),
-      .snp_mem_wb_valid (snp_mem_wb_valid),
-      .snp_mem_wb       (snp_mem_wb),
-      .mem_snp_wb_ready (mem_snp_wb_ready),
-      .s3_check_line    (s3_check_line),
-      .s3_check_hit     (s3_check_hit),
-      .s3_check_slot    (s3_check_slot),
-      .trk_check_line   (trk_check_line),
-      .trk_check_hit    (trk_check_hit),
-      .trk_check_slot   (trk_check_slot),
-      .wb_free_valid    (wb_free_valid),
-      .wb_free_slot     (wb_free_slot),
-      .wb_alloc_line    (wb_alloc_line),
-      .wb_alloc_rd_hit  (wb_alloc_rd_hit),
-      .wb_alloc_rd_entry(wb_alloc_rd_entry),
-      .rd_done_valid    (rd_done_valid),
-      .rd_done_entry    (rd_done.entry),
-      .m_axi_awid       (m_axi_awid),
-      .m_axi_awaddr     (m_axi_awaddr),
-      .m_axi_awlen      (m_axi_awlen),
-      .m_axi_awsize     (m_axi_awsize),
-      .m_axi_awburst    (m_axi_awburst),
-      .m_axi_awvalid    (m_axi_awvalid),
-      .m_axi_awready    (m_axi_awready),
-      .m_axi_wdata      (m_axi_wdata),
-      .m_axi_wstrb      (m_axi_wstrb),
-      .m_axi_wlast      (m_axi_wlast),
-      .m_axi_wvalid     (m_axi_wvalid),
-      .m_axi_wready     (m_axi_wready),
-      .m_axi_bid        (m_axi_bid),
-      .m_axi_bresp      (m_axi_bresp),
-      .m_axi_bvalid     (m_axi_bvalid),
-      .m_axi_bready     (m_axi_bready),
-      .wb_err_valid     (wb_err_valid),
-      .wb_err_line      (wb_err_line),
-      .wb_err_ready     (!rd_err),
-      .wb_idle          (wb_idle)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .live                     (live_q),
+      .ing_mem_wb_valid         (ing_mem_wb_valid),
+      .ing_mem_wb               (ing_mem_wb),
+      .mem_ing_wb_ready         (mem_ing_wb_ready),
+      .snp_mem_wb_valid         (snp_mem_wb_valid),
+      .snp_mem_wb               (snp_mem_wb),
+      .mem_snp_wb_ready         (mem_snp_wb_ready),
+      .byp_mem_wb_valid         (byp_mem_wb_valid),
+      .byp_mem_wb               (byp_mem_wb),
+      .mem_byp_wb_ready         (mem_byp_wb_ready),
+      .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
+      .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
+      .mem_byp_b_valid          (mem_byp_b_valid),
+      .mem_byp_b                (mem_byp_b),
+      .s3_check_line            (s3_check_line),
+      .s3_check_hit             (s3_check_hit),
+      .s3_check_slot            (s3_check_slot),
+      .trk_check_line           (trk_check_line),
+      .trk_check_hit            (trk_check_hit),
+      .trk_check_slot           (trk_check_slot),
+      .wb_free_valid            (wb_free_valid),
+      .wb_free_slot             (wb_free_slot),
+      .wb_dep_line              (wb_dep_line),
+      .wb_dep_rd_hit            (wb_dep_rd_hit),
+      .wb_dep_rd_entry          (wb_dep_rd_entry),
+      .rd_done_valid            (rd_done_valid),
+      .rd_done_entry            (rd_done.entry),
+      .m_axi_awid               (m_axi_awid),
+      .m_axi_awaddr             (m_axi_awaddr),
+      .m_axi_awlen              (m_axi_awlen),
+      .m_axi_awsize             (m_axi_awsize),
+      .m_axi_awburst            (m_axi_awburst),
+      .m_axi_awvalid            (m_axi_awvalid),
+      .m_axi_awready            (m_axi_awready),
+      .m_axi_wdata              (m_axi_wdata),
+      .m_axi_wstrb              (m_axi_wstrb),
+      .m_axi_wlast              (m_axi_wlast),
+      .m_axi_wvalid             (m_axi_wvalid),
+      .m_axi_wready             (m_axi_wready),
+      .m_axi_bid                (m_axi_bid),
+      .m_axi_bresp              (m_axi_bresp),
+      .m_axi_bvalid             (m_axi_bvalid),
+      .m_axi_bready             (m_axi_bready),
+      .wb_err_valid             (wb_err_valid),
+      .wb_err_line              (wb_err_line),
+      .wb_idle                  (wb_idle)
   );
 
   // ERROR EVENTS
-  // A read error takes the event port first, and a write error waits in the writeback buffer.
-  assign rd_err = rd_done_valid && rd_done.err;
-
+  // R and B errors have a port each, so neither waits for the other.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid_q <= 1'b0;
+      rd_err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= rd_err || wb_err_valid;
+      rd_err_valid_q <= rd_done_valid && rd_done.err;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_err || wb_err_valid) begin
-      err_q <= '{
-          cls: rd_err ? ERR_MEM_READ : ERR_MEM_WRITE,
+    if (rd_done_valid && rd_done.err) begin
+      rd_err_line_q <= rd_done_line;
+    end
+  end
+
+  assign mem_err_valid = {wb_err_valid, rd_err_valid_q};
+  assign mem_err[0] = '{
+          cls: ERR_MEM_READ,
+          count: ERR_COUNT_W'(1),
           bank: BANK,
-          line: rd_err ? rd_done_line : wb_err_line,
+          line: rd_err_line_q,
           core: '0,
           way: '0,
           syndrome: '0
       };
-    end
-  end
-
-  assign mem_err_valid = err_valid_q;
-  assign mem_err = err_q;
-  assign mem_idle = rd_idle && r_idle && wb_idle && !err_valid_q;
+  assign mem_err[1] = '{
+          cls: ERR_MEM_WRITE,
+          count: ERR_COUNT_W'(1),
+          bank: BANK,
+          line: wb_err_line,
+          core: '0,
+          way: '0,
+          syndrome: '0
+      };
+  assign mem_idle = rd_idle && r_idle && wb_idle && !rd_err_valid_q;
 
 endmodule

@@ -29,9 +29,13 @@ module rwz_mem_rd_queue
     output line_addr_t rd_done_line,
 
     // READS AHEAD OF A NEW WRITE
-    input  line_addr_t wb_alloc_line,
-    output logic       wb_alloc_rd_hit,   // an earlier read of the line has not completed
-    output trk_idx_t   wb_alloc_rd_entry,
+    input  line_addr_t wb_dep_line,     // registered line of the write taking a slot
+    output logic       wb_dep_rd_hit,   // an earlier read of the line has not completed
+    output trk_idx_t   wb_dep_rd_entry,
+
+    // ARRIVAL TO THE LINE-DATA BUFFER
+    output logic        rd_arrive_valid,
+    output mem_rd_req_t rd_arrive,
 
     // AXI4 READ ADDRESS
     output logic [  MEM_ID_W-1:0] m_axi_arid,
@@ -144,31 +148,32 @@ module rwz_mem_rd_queue
   assign rd_done_line = line_q[rd_done_entry];
 
   // WRITE AFTER READ
-  // A read arriving in the same cycle counts as older than the write, and a read completing in this
-  // cycle is left out, because its completion would not be seen by the new write.
-  trk_vec_t alloc_match;
+  // The write was taken by the buffer in the previous cycle, so every read that arrived up to that cycle
+  // is older and sits in busy_q now. A read completing in this cycle is left out, because its completion
+  // would not be seen by the new write.
+  trk_vec_t dep_match;
 
   always_comb begin
-    alloc_match = '0;
+    dep_match = '0;
     for (int i = 0; i < TRK_ENTRIES; i++) begin
-      alloc_match[i] = busy_q[i] && !(rd_done_valid && (rd_done_entry == trk_idx_t'(i))) &&
-          (line_q[i] == wb_alloc_line);
+      dep_match[i] = busy_q[i] && !(rd_done_valid && (rd_done_entry == trk_idx_t'(i))) &&
+          (line_q[i] == wb_dep_line);
     end
   end
 
+  // At most one busy read holds a line, because the tracker orders same-line reads.
   always_comb begin
-    wb_alloc_rd_entry = '0;
+    wb_dep_rd_entry = '0;
     for (int i = 0; i < TRK_ENTRIES; i++) begin
-      if (alloc_match[i]) begin
-        wb_alloc_rd_entry |= trk_idx_t'(i);
+      if (dep_match[i]) begin
+        wb_dep_rd_entry |= trk_idx_t'(i);
       end
     end
-    if (arrive_valid && (arrive.line == wb_alloc_line)) begin
-      wb_alloc_rd_entry = arrive.entry;
-    end
   end
 
-  assign wb_alloc_rd_hit = (alloc_match != '0) || (arrive_valid && (arrive.line == wb_alloc_line));
+  assign wb_dep_rd_hit = (dep_match != '0);
+  assign rd_arrive_valid = arrive_valid;
+  assign rd_arrive = arrive;
 
   // AR REGISTER
   always_ff @(posedge clk or negedge rst_n) begin

@@ -7,25 +7,34 @@ module rwz_mem_wb_buf
     input logic live,   // out of reset for a clock edge
 
     // WRITERS
-    input  logic     ing_mem_wb_valid,
-    input  wb_beat_t ing_mem_wb,
-    output logic     mem_ing_wb_ready,
-    input  logic     snp_mem_wb_valid,
-    input  wb_beat_t snp_mem_wb,
-    output logic     mem_snp_wb_ready,
+    input  logic         ing_mem_wb_valid,
+    input  wb_beat_t     ing_mem_wb,
+    output logic         mem_ing_wb_ready,
+    input  logic         snp_mem_wb_valid,
+    input  wb_beat_t     snp_mem_wb,
+    output logic         mem_snp_wb_ready,
+    input  logic         byp_mem_wb_valid,
+    input  byp_wb_beat_t byp_mem_wb,
+    output logic         mem_byp_wb_ready,
+
+    // BYPASS PIECES
+    output logic       mem_trk_byp_wr_done_valid,
+    output trk_idx_t   mem_trk_byp_wr_done_entry,
+    output logic       mem_byp_b_valid,
+    output byp_bresp_t mem_byp_b,
 
     // READ ORDERING
     input  line_addr_t s3_check_line,
-    output logic       s3_check_hit,       // an earlier write to the line is not yet acknowledged
-    output wb_slot_t   s3_check_slot,      // the youngest such write
+    output logic       s3_check_hit,     // an earlier write to the line is not yet acknowledged
+    output wb_slot_t   s3_check_slot,    // the youngest such write
     input  line_addr_t trk_check_line,
     output logic       trk_check_hit,
     output wb_slot_t   trk_check_slot,
     output logic       wb_free_valid,
     output wb_slot_t   wb_free_slot,
-    output line_addr_t wb_alloc_line,
-    input  logic       wb_alloc_rd_hit,
-    input  trk_idx_t   wb_alloc_rd_entry,
+    output line_addr_t wb_dep_line,
+    input  logic       wb_dep_rd_hit,
+    input  trk_idx_t   wb_dep_rd_entry,
     input  logic       rd_done_valid,
     input  trk_idx_t   rd_done_entry,
 
@@ -50,18 +59,26 @@ module rwz_mem_wb_buf
     // STATUS AND ERRORS
     output logic       wb_err_valid,
     output line_addr_t wb_err_line,
-    input  logic       wb_err_ready,
     output logic       wb_idle
 );
 
   localparam int unsigned RAM_DEPTH = WB_SLOTS * BEATS_PER_LINE;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned RAM_W = AXI_STRB_W + BEAT_W;
   localparam int unsigned W_SLOT_DEPTH = 4;
   localparam int unsigned W_DATA_DEPTH = 4;
   localparam int unsigned W_DATA_CNT_W = $clog2(W_DATA_DEPTH + 1);
   localparam int unsigned B_DEPTH = 2;
+  localparam int unsigned WRITERS = 3;
 
   typedef logic [WB_SLOTS-1:0] slot_vec_t;
+  typedef logic [AXI_STRB_W-1:0] strb_t;
+
+  typedef enum logic [1:0] {
+    WRITER_ING = 2'd0,
+    WRITER_SNP = 2'd1,
+    WRITER_BYP = 2'd2
+  } writer_e;
 
   typedef struct packed {
     logic     bad;
@@ -70,6 +87,7 @@ module rwz_mem_wb_buf
 
   typedef struct packed {
     logic  last;
+    strb_t strb;
     beat_t data;
   } w_entry_t;
 
@@ -89,30 +107,43 @@ module rwz_mem_wb_buf
   slot_vec_t slot_tail_q;  // youngest write of its line
   slot_vec_t slot_dep_valid_q;  // waits for the B of an earlier write to the line
   slot_vec_t slot_rd_dep_valid_q;  // waits for an earlier read of the line
+  slot_vec_t slot_byp_q;  // bypass piece, its B goes to the bypass unit
   wb_slot_t slot_dep_q[WB_SLOTS];
   trk_idx_t slot_rd_dep_q[WB_SLOTS];
   line_addr_t slot_line_q[WB_SLOTS];
+  byp_piece_idx_t slot_piece_q[WB_SLOTS];
 
   // WRITER PORT
-  logic ing_open_q;
-  logic snp_open_q;
-  wb_slot_t ing_slot_q;
-  wb_slot_t snp_slot_q;
-  logic prio_snp_q;
+  logic [WRITERS-1:0] writer_valid;
+  logic [WRITERS-1:0] writer_ready;
+  logic open_q;
+  writer_e open_writer_q;
+  writer_e last_writer_q;
+  wb_slot_t open_slot_q;
+  writer_e start_writer;
+  logic start_any;
   logic free_any;
   wb_slot_t free_slot;
-  logic ing_start_ok;
-  logic snp_start_ok;
-  logic ing_beat;
-  logic snp_beat;
+  logic beat_valid;
+  byp_wb_beat_t beat_in;
   logic alloc_valid;
-  line_addr_t alloc_line;
-  slot_vec_t alloc_match;
   logic fill_valid;
-  wb_slot_t fill_slot;
   logic ram_wr_en;
   logic [RAM_ADDR_W-1:0] ram_wr_addr;
-  beat_t ram_wr_data;
+  logic [RAM_W-1:0] ram_wr_data;
+
+  // BEAT STAGE
+  logic stage_valid_q;
+  logic stage_first_q;  // beat 0, takes a slot
+  logic stage_byp_q;
+  byp_wb_beat_t stage_q;
+  slot_vec_t dep_match;
+
+  // BYPASS NOTICES
+  logic byp_done_valid_q;
+  trk_idx_t byp_done_entry_q;
+  logic byp_b_valid_q;
+  byp_bresp_t byp_b_q;
 
   // RELEASE ON B
   logic b_push_ready;
@@ -144,7 +175,7 @@ module rwz_mem_wb_buf
   logic w_rd_go;
   logic [W_DATA_CNT_W-1:0] w_data_count;
   w_entry_t w_head;
-  beat_t ram_rd_data;
+  logic [RAM_W-1:0] ram_rd_data;
 
   // FREE SLOT
   always_comb begin
@@ -159,60 +190,143 @@ module rwz_mem_wb_buf
   assign free_any = !(&slot_valid_q);
 
   // WRITER ARBITRATION
-  // A writer that took beat 0 keeps the port until its beat 1, so a line is never split across writers.
-  assign ing_start_ok = live && !ing_open_q && !snp_open_q && free_any && (!snp_mem_wb_valid || !prio_snp_q);
-  assign snp_start_ok = live && !ing_open_q && !snp_open_q && free_any && (!ing_mem_wb_valid || prio_snp_q);
-  assign mem_ing_wb_ready = ing_open_q || ing_start_ok;
-  assign mem_snp_wb_ready = snp_open_q || snp_start_ok;
-  assign ing_beat = ing_mem_wb_valid && mem_ing_wb_ready;
-  assign snp_beat = snp_mem_wb_valid && mem_snp_wb_ready;
+  // A writer that took beat 0 keeps the port until its beat 1, so a line is never split across writers
+  // and two allocations are always at least two cycles apart. The writer after the last one to start
+  // has priority.
+  assign writer_valid = {byp_mem_wb_valid, snp_mem_wb_valid, ing_mem_wb_valid};
 
-  assign alloc_valid = (ing_beat && !ing_open_q) || (snp_beat && !snp_open_q);
-  assign alloc_line = ing_beat ? ing_mem_wb.line : snp_mem_wb.line;
-  assign wb_alloc_line = alloc_line;
-  assign fill_valid = (ing_beat && ing_open_q) || (snp_beat && snp_open_q);
-  assign fill_slot = ing_open_q ? ing_slot_q : snp_slot_q;
+  writer_e first_writer;
+  writer_e second_writer;
+
+  always_comb begin
+    unique case (last_writer_q)
+      WRITER_ING: begin
+        first_writer  = WRITER_SNP;
+        second_writer = WRITER_BYP;
+      end
+      WRITER_SNP: begin
+        first_writer  = WRITER_BYP;
+        second_writer = WRITER_ING;
+      end
+      default: begin
+        first_writer  = WRITER_ING;
+        second_writer = WRITER_SNP;
+      end
+    endcase
+  end
+
+  assign start_any = (writer_valid != '0);
+
+  always_comb begin
+    if (writer_valid[first_writer]) begin
+      start_writer = first_writer;
+    end else if (writer_valid[second_writer]) begin
+      start_writer = second_writer;
+    end else begin
+      start_writer = last_writer_q;
+    end
+  end
+
+  always_comb begin
+    writer_ready = '0;
+    if (live && open_q) begin
+      writer_ready[open_writer_q] = 1'b1;
+    end else if (live && free_any && start_any) begin
+      writer_ready[start_writer] = 1'b1;
+    end
+  end
+
+  assign mem_ing_wb_ready = writer_ready[WRITER_ING];
+  assign mem_snp_wb_ready = writer_ready[WRITER_SNP];
+  assign mem_byp_wb_ready = writer_ready[WRITER_BYP];
+
+  // Only the selected writer is ready, so the beat comes from it.
+  always_comb begin
+    beat_valid = 1'b0;
+    beat_in = '{
+        entry: '0,
+        piece: '0,
+        line: ing_mem_wb.line,
+        last: 1'b0,
+        strb: '1,
+        data: ing_mem_wb.data
+    };
+    if (writer_ready[WRITER_ING] && ing_mem_wb_valid) begin
+      beat_valid = 1'b1;
+    end
+    if (writer_ready[WRITER_SNP] && snp_mem_wb_valid) begin
+      beat_valid   = 1'b1;
+      beat_in.line = snp_mem_wb.line;
+      beat_in.data = snp_mem_wb.data;
+    end
+    if (writer_ready[WRITER_BYP] && byp_mem_wb_valid) begin
+      beat_valid = 1'b1;
+      beat_in = byp_mem_wb;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ing_open_q <= 1'b0;
-      snp_open_q <= 1'b0;
-      prio_snp_q <= 1'b0;
+      open_q <= 1'b0;
+      open_writer_q <= WRITER_ING;
+      last_writer_q <= WRITER_BYP;
     end else begin
-      if (ing_beat) begin
-        ing_open_q <= !ing_open_q;
+      if (beat_valid) begin
+        open_q <= !open_q;
       end
-      if (snp_beat) begin
-        snp_open_q <= !snp_open_q;
+      if (beat_valid && !open_q) begin
+        open_writer_q <= start_writer;
+        last_writer_q <= start_writer;
       end
-      if (alloc_valid) begin
-        prio_snp_q <= ing_beat;
-      end
+    end
+  end
+
+  // Beats are paired by the open flag, and the writers' last flags are only checked.
+  logic unused_last;
+
+  assign unused_last = ing_mem_wb.last ^ snp_mem_wb.last ^ stage_q.last;
+
+  // BEAT STAGE
+  // Every beat is registered before it takes a slot, so the writers' valid and payload reach only this
+  // register. The write counts as arrived in its handshake cycle. In the stage cycle a read is matched
+  // against the staged line, and the slot's waits are computed from registered state, so a read arriving
+  // up to the handshake cycle is older and a read from the stage cycle on is younger.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_first_q <= 1'b0;
+      stage_byp_q   <= 1'b0;
+    end else begin
+      stage_valid_q <= beat_valid;
+      stage_first_q <= beat_valid && !open_q;
+      stage_byp_q   <= writer_ready[WRITER_BYP];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ing_beat && !ing_open_q) begin
-      ing_slot_q <= free_slot;
-    end
-    if (snp_beat && !snp_open_q) begin
-      snp_slot_q <= free_slot;
+    if (beat_valid) begin
+      stage_q <= beat_in;
     end
   end
 
-  // Beats are paired by the open flags, and the writers' last flags are only checked.
-  logic unused_last;
+  assign alloc_valid = stage_valid_q && stage_first_q;
+  assign fill_valid  = stage_valid_q && !stage_first_q;
 
-  assign unused_last = ing_mem_wb.last ^ snp_mem_wb.last;
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      open_slot_q <= free_slot;
+    end
+  end
 
   // BUFFER RAM
-  assign ram_wr_en   = ing_beat || snp_beat;
-  assign ram_wr_addr = alloc_valid ? {free_slot, 1'b0} : {fill_slot, 1'b1};
-  assign ram_wr_data = ing_beat ? ing_mem_wb.data : snp_mem_wb.data;
+  // Coherent writes carry all strobes. Bypass strobes are stored beside the data and reach W unchanged.
+  assign ram_wr_en   = stage_valid_q;
+  assign ram_wr_addr = alloc_valid ? {free_slot, 1'b0} : {open_slot_q, 1'b1};
+  assign ram_wr_data = {stage_q.strb, stage_q.data};
 
   rwz_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
-      .WIDTH(BEAT_W)
+      .WIDTH(RAM_W)
   ) u_ram (
       .clk    (clk),
       .rd_en  (w_rd_go),
@@ -224,18 +338,50 @@ module rwz_mem_wb_buf
       .wr_mask('1)
   );
 
-  // LINE MATCH
-  // A slot released this cycle is left out, so no new dependency is recorded on it.
-  always_comb begin
-    alloc_match = '0;
-    for (int i = 0; i < WB_SLOTS; i++) begin
-      alloc_match[i] = slot_tail_q[i] && !free_onehot[i] && (slot_line_q[i] == alloc_line);
+  // BYPASS NOTICES
+  // A piece is done for the tracker once its second beat is in the buffer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byp_done_valid_q <= 1'b0;
+      byp_b_valid_q <= 1'b0;
+    end else begin
+      byp_done_valid_q <= fill_valid && stage_byp_q;
+      byp_b_valid_q <= b_pop && slot_byp_q[b_head.slot];
     end
   end
 
-  // Each read source has its own compare, so the late S3 valid only selects between results.
+  always_ff @(posedge clk) begin
+    if (fill_valid && stage_byp_q) begin
+      byp_done_entry_q <= stage_q.entry;
+    end
+    if (b_pop) begin
+      byp_b_q <= '{piece: slot_piece_q[b_head.slot], err: b_head.bad};
+    end
+  end
+
+  assign mem_trk_byp_wr_done_valid = byp_done_valid_q;
+  assign mem_trk_byp_wr_done_entry = byp_done_entry_q;
+  assign mem_byp_b_valid = byp_b_valid_q;
+  assign mem_byp_b = byp_b_q;
+
+  // SAME-LINE WAITS
+  // A slot released this cycle is left out, so no new dependency is recorded on it.
+  assign wb_dep_line = stage_q.line;
+
+  always_comb begin
+    dep_match = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      dep_match[i] = slot_tail_q[i] && !free_onehot[i] && (slot_line_q[i] == stage_q.line);
+    end
+  end
+
+  // READ ORDER CHECK
+  // Each read source has its own compare, so the late S3 valid only selects between results. A staged
+  // beat 0 is the youngest write of its line and takes the free slot in this cycle.
   slot_vec_t s3_match;
   slot_vec_t trk_match;
+  logic s3_stage_hit;
+  logic trk_stage_hit;
 
   always_comb begin
     s3_match  = '0;
@@ -246,10 +392,12 @@ module rwz_mem_wb_buf
     end
   end
 
-  assign s3_check_hit   = (s3_match != '0);
-  assign s3_check_slot  = encode_slot(s3_match);
-  assign trk_check_hit  = (trk_match != '0);
-  assign trk_check_slot = encode_slot(trk_match);
+  assign s3_stage_hit   = alloc_valid && (stage_q.line == s3_check_line);
+  assign trk_stage_hit  = alloc_valid && (stage_q.line == trk_check_line);
+  assign s3_check_hit   = s3_stage_hit || (s3_match != '0);
+  assign s3_check_slot  = s3_stage_hit ? free_slot : encode_slot(s3_match);
+  assign trk_check_hit  = trk_stage_hit || (trk_match != '0);
+  assign trk_check_slot = trk_stage_hit ? free_slot : encode_slot(trk_match);
 
   // SLOT STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,6 +408,7 @@ module rwz_mem_wb_buf
       slot_tail_q <= '0;
       slot_dep_valid_q <= '0;
       slot_rd_dep_valid_q <= '0;
+      slot_byp_q <= '0;
     end else begin
       for (int i = 0; i < WB_SLOTS; i++) begin
         if (b_pop && (slot_dep_q[i] == b_head.slot)) begin
@@ -276,13 +425,14 @@ module rwz_mem_wb_buf
         slot_tail_q[b_head.slot]   <= 1'b0;
       end
       if (alloc_valid) begin
-        slot_tail_q <= (slot_tail_q & ~alloc_match & ~free_onehot) | (slot_vec_t'(1) << free_slot);
+        slot_tail_q <= (slot_tail_q & ~dep_match & ~free_onehot) | (slot_vec_t'(1) << free_slot);
         slot_valid_q[free_slot] <= 1'b1;
-        slot_dep_valid_q[free_slot] <= (alloc_match != '0);
-        slot_rd_dep_valid_q[free_slot] <= wb_alloc_rd_hit;
+        slot_dep_valid_q[free_slot] <= (dep_match != '0);
+        slot_rd_dep_valid_q[free_slot] <= wb_dep_rd_hit;
+        slot_byp_q[free_slot] <= stage_byp_q;
       end
       if (fill_valid) begin
-        slot_full_q[fill_slot] <= 1'b1;
+        slot_full_q[open_slot_q] <= 1'b1;
       end
       if (issue) begin
         slot_issued_q[issue_idx] <= 1'b1;
@@ -292,9 +442,10 @@ module rwz_mem_wb_buf
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      slot_line_q[free_slot] <= alloc_line;
-      slot_dep_q[free_slot] <= encode_slot(alloc_match);
-      slot_rd_dep_q[free_slot] <= wb_alloc_rd_entry;
+      slot_line_q[free_slot] <= stage_q.line;
+      slot_piece_q[free_slot] <= stage_q.piece;
+      slot_dep_q[free_slot] <= encode_slot(dep_match);
+      slot_rd_dep_q[free_slot] <= wb_dep_rd_entry;
     end
   end
 
@@ -397,13 +548,12 @@ module rwz_mem_wb_buf
 
   assign m_axi_wdata = w_head.data;
   assign m_axi_wlast = w_head.last;
-  assign m_axi_wstrb = '1;
+  assign m_axi_wstrb = w_head.strb;
 
   // B RESPONSES
-  // A failed write is held back while the previous error waits for the log, so no error is lost.
   assign b_push_data = '{bad: (m_axi_bresp != AXI_RESP_OKAY), slot: m_axi_bid[WB_SLOT_W-1:0]};
   assign m_axi_bready = live && b_push_ready;
-  assign b_pop = b_pop_valid && !(b_head.bad && err_valid_q);
+  assign b_pop = b_pop_valid;
   assign wb_free_valid = b_pop;
   assign wb_free_slot = b_head.slot;
   assign free_onehot = b_pop ? (slot_vec_t'(1) << b_head.slot) : '0;
@@ -426,13 +576,12 @@ module rwz_mem_wb_buf
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // WRITE ERRORS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q <= 1'b0;
-    end else if (b_pop && b_head.bad) begin
-      err_valid_q <= 1'b1;
-    end else if (wb_err_ready) begin
-      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= b_pop && b_head.bad;
     end
   end
 
@@ -444,6 +593,7 @@ module rwz_mem_wb_buf
 
   assign wb_err_valid = err_valid_q;
   assign wb_err_line = err_line_q;
-  assign wb_idle = (slot_valid_q == '0) && !err_valid_q;
+  assign wb_idle = (slot_valid_q == '0) && !stage_valid_q && !err_valid_q && !byp_done_valid_q &&
+      !byp_b_valid_q;
 
 endmodule

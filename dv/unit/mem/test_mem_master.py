@@ -8,6 +8,9 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, ClockCycles
 from cocotbext.axi import AxiBus, AxiRam
 
 TRK_ENTRIES = int(os.environ.get("RWZ_TRK_ENTRIES", "64"))
+TRK_W = (TRK_ENTRIES - 1).bit_length()
+PIECE_W = 4
+STRB_W = 32
 MEMORY_LATENCY = 80
 LINE_W = 34
 BEAT_W = 256
@@ -17,8 +20,32 @@ AXI_RESP_OKAY = 0
 SEED_OFFSET = int(os.environ.get("RWZ_SEED_OFFSET", "0"))
 
 
-def pack_rd(entry, line):
-    return (entry << LINE_W) | line
+def pack_rd(entry, line, byp=0, piece=0):
+    return (((entry << 1 | byp) << PIECE_W | piece) << LINE_W) | line
+
+
+def pack_byp_wb(entry, piece, line, last, strb, data):
+    value = (entry << PIECE_W) | piece
+    value = (value << LINE_W) | line
+    value = (value << 1) | last
+    value = (value << STRB_W) | strb
+    return (value << BEAT_W) | data
+
+
+def unpack_byp_r(value):
+    """piece, beat, err and data of a bypass R beat"""
+    data = value & BEAT_MASK
+    value >>= BEAT_W
+    return {"piece": value >> 2, "beat": (value >> 1) & 1, "err": value & 1, "data": data}
+
+
+def strobe_mask(strb):
+    """bit mask of the bytes that a 32-bit strobe selects"""
+    mask = 0
+    for byte in range(STRB_W):
+        if (strb >> byte) & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
 
 
 def pack_wb(line, last, data):
@@ -40,8 +67,16 @@ class MemoryModel:
     def __init__(self):
         self.lines = {}
 
-    def write(self, line, beats):
-        self.lines[line] = list(beats)
+    def write(self, line, beats, strobes=None):
+        if strobes is None:
+            self.lines[line] = list(beats)
+            return
+        old = self.read(line)
+        new = []
+        for beat in range(2):
+            mask = strobe_mask(strobes[beat])
+            new.append((old[beat] & ~mask) | (beats[beat] & mask))
+        self.lines[line] = new
 
     def read(self, line):
         return list(self.lines.get(line, [0, 0]))
@@ -50,7 +85,11 @@ class MemoryModel:
 class Writer:
     """One writeback-buffer writer: two beats per line, valid held until ready."""
 
-    def __init__(self, name, valid, payload, ready):
+    def __init__(self, name, valid, payload, ready, bypass=False):
+        self.bypass = bypass
+        self.strobes = None
+        self.entry = 0
+        self.piece = 0
         self.name = name
         self.valid = valid
         self.payload = payload
@@ -67,7 +106,8 @@ class Writer:
 
 
 class Env:
-    def __init__(self, dut, seed, rate_s3=0.2, rate_trk=0.2, rate_wb=0.15, rate_snp=0.05, line_pool=24):
+    def __init__(self, dut, seed, rate_s3=0.2, rate_trk=0.2, rate_wb=0.15, rate_snp=0.05, line_pool=24,
+                 rate_byp_rd=0.05):
         self.dut = dut
         self.rng = random.Random(seed)
         self.rate_s3 = rate_s3
@@ -88,7 +128,17 @@ class Env:
         self.writers = [
             Writer("ing", dut.ing_mem_wb_valid, dut.ing_mem_wb, dut.mem_ing_wb_ready),
             Writer("snp", dut.snp_mem_wb_valid, dut.snp_mem_wb, dut.mem_snp_wb_ready),
+            Writer("byp", dut.byp_mem_wb_valid, dut.byp_mem_wb, dut.mem_byp_wb_ready, bypass=True),
         ]
+        self.rate_byp_rd = rate_byp_rd
+        self.byp_expected = {}  # piece -> (entry, two beats), bypass read
+        self.byp_beats = {}  # piece -> beats seen
+        self.byp_free = set(range(16))
+        self.byp_wr_pending = {}  # piece -> True, bypass write waiting for its B
+        self.byp_done_due = []  # entries whose done is due
+        self.byp_wr_piece = 0
+        self.byp_reads = 0
+        self.byp_read_entry = {}  # entry -> piece
         self.reads_done = 0
         self.reads_issued = 0
         self.errors = []
@@ -108,7 +158,8 @@ class Env:
 
     def idle(self):
         return (not self.read_line and self.trk is None and not any(w.busy for w in self.writers)
-                and self.snp_slot is None and not self.checks and self.rtr_pending is None)
+                and self.snp_slot is None and not self.checks and self.rtr_pending is None
+                and not self.byp_expected and not self.byp_wr_pending)
 
     def collect_stats(self):
         dut = self.dut
@@ -144,9 +195,13 @@ class Env:
                 entry = rng.choice(choices)
                 line = rng.choice(lines)
                 self.free.discard(entry)
-                dut.pipe_mem_rd_s3.value = pack_rd(entry, line)
+                piece = None
+                if self.byp_free and rng.random() < self.rate_byp_rd / max(self.rate_s3, 1e-3):
+                    piece = rng.choice(sorted(self.byp_free))
+                    self.byp_free.discard(piece)
+                dut.pipe_mem_rd_s3.value = pack_rd(entry, line, piece is not None, piece or 0)
                 dut.pipe_mem_rd_valid_s3.value = 1
-                self.s3_now = (entry, line)
+                self.s3_now = (entry, line, piece)
             else:
                 self.s3_now = None
         else:
@@ -167,14 +222,26 @@ class Env:
 
         # writeback writers, two beats each
         for w in self.writers:
-            if not w.busy and not self.stop_new and rng.random() < self.rate_wb:
+            full = w.bypass and len(self.byp_wr_pending) >= 16
+            if not w.busy and not self.stop_new and not full and rng.random() < self.rate_wb:
                 w.line = rng.choice(self.lines)
                 w.beats = [rng.getrandbits(BEAT_W), rng.getrandbits(BEAT_W)]
                 w.beat = 0
                 w.gap = 0
+                if w.bypass:
+                    w.strobes = [rng.choice([0, (1 << STRB_W) - 1, rng.getrandbits(STRB_W)]) for _ in range(2)]
+                    w.entry = rng.randrange(TRK_ENTRIES)
+                    while self.byp_wr_piece in self.byp_wr_pending:
+                        self.byp_wr_piece = (self.byp_wr_piece + 1) % 16
+                    w.piece = self.byp_wr_piece
+                    self.byp_wr_pending[w.piece] = True
             if w.busy and w.gap == 0:
                 w.valid.value = 1
-                w.payload.value = pack_wb(w.line, w.beat, w.beats[w.beat])
+                if w.bypass:
+                    w.payload.value = pack_byp_wb(w.entry, w.piece, w.line, w.beat, w.strobes[w.beat],
+                                                  w.beats[w.beat])
+                else:
+                    w.payload.value = pack_wb(w.line, w.beat, w.beats[w.beat])
             else:
                 w.valid.value = 0
                 if w.gap:
@@ -217,6 +284,14 @@ class Env:
                 self.free.add(entry)
         self.rtr_pending = self.rtr_now
 
+        # bypass beats, the last one in the cycle of its completion
+        if int(dut.mem_byp_r_valid.value):
+            beat = unpack_byp_r(int(dut.mem_byp_r.value))
+            if beat["piece"] not in self.byp_expected:
+                self.errors.append(f"bypass R beat for idle piece {beat['piece']}")
+            else:
+                self.byp_beats.setdefault(beat["piece"], []).append(beat)
+
         # completions
         if int(dut.mem_trk_rd_done_valid.value):
             done = int(dut.mem_trk_rd_done.value)
@@ -227,16 +302,44 @@ class Env:
                 del self.read_line[entry]
                 if err:
                     self.errors.append(f"error flag on entry {entry}")
-                self.checks += [(entry, 0), (entry, 1)]
+                if entry in self.byp_read_entry:
+                    piece = self.byp_read_entry.pop(entry)
+                    beats = self.byp_beats.pop(piece, [])
+                    want_entry, want = self.byp_expected.pop(piece)
+                    if [b["beat"] for b in beats] != [0, 1]:
+                        self.errors.append(f"bypass piece {piece}: beats {beats}")
+                    elif [b["data"] for b in beats] != want:
+                        self.errors.append(f"bypass piece {piece} line data differs")
+                    self.byp_free.add(piece)
+                    self.free.add(entry)
+                else:
+                    self.checks += [(entry, 0), (entry, 1)]
                 self.reads_done += 1
         if int(dut.mem_err_valid.value):
             self.errors.append("unexpected memory error event")
+        if int(dut.mem_trk_byp_wr_done_valid.value):
+            entry = int(dut.mem_trk_byp_wr_done_entry.value)
+            if not self.byp_done_due or self.byp_done_due[0] != entry:
+                self.errors.append(f"bypass done for entry {entry}, due {self.byp_done_due}")
+            else:
+                self.byp_done_due.pop(0)
+        if int(dut.mem_byp_b_valid.value):
+            b = int(dut.mem_byp_b.value)
+            piece, err = b >> 1, b & 1
+            if piece not in self.byp_wr_pending or err:
+                self.errors.append(f"bypass B for piece {piece} err {err}")
+            self.byp_wr_pending.pop(piece, None)
 
         # read arrivals see the writes that arrived in earlier cycles
         if self.s3_now is not None:
-            entry, line = self.s3_now
+            entry, line, piece = self.s3_now
             self.read_line[entry] = line
-            self.expected[entry] = self.model.read(line)
+            if piece is None:
+                self.expected[entry] = self.model.read(line)
+            else:
+                self.byp_expected[piece] = (entry, self.model.read(line))
+                self.byp_read_entry[entry] = piece
+                self.byp_reads += 1
             self.reads_issued += 1
         if self.trk is not None and int(dut.mem_trk_rd_ready.value):
             entry, line = self.trk
@@ -249,10 +352,12 @@ class Env:
         for w in self.writers:
             if w.busy and int(w.valid.value) and int(w.ready.value):
                 if w.beat == 0:
-                    self.model.write(w.line, w.beats)
+                    self.model.write(w.line, w.beats, w.strobes if w.bypass else None)
                     w.beat = 1
                     w.gap = self.rng.choice([0, 0, 0, 1, 3])
                 else:
+                    if w.bypass:
+                        self.byp_done_due.append(w.entry)
                     w.line = None
                     w.count += 1
 
@@ -275,9 +380,9 @@ def random_pause(rng, busy):
 async def setup(dut, seed, busy=0.0, long_stalls=False, ram=True):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     for sig in (dut.pipe_mem_rd_valid_s3, dut.trk_mem_rd_valid, dut.ing_mem_wb_valid, dut.snp_mem_wb_valid,
-                dut.snp_mem_ldb_valid, dut.rtr_mem_ldb_rd_valid):
+                dut.byp_mem_wb_valid, dut.snp_mem_ldb_valid, dut.rtr_mem_ldb_rd_valid):
         sig.value = 0
-    for sig in (dut.pipe_mem_rd_s3, dut.trk_mem_rd, dut.ing_mem_wb, dut.snp_mem_wb, dut.snp_mem_ldb,
+    for sig in (dut.pipe_mem_rd_s3, dut.trk_mem_rd, dut.ing_mem_wb, dut.snp_mem_wb, dut.byp_mem_wb, dut.snp_mem_ldb,
                 dut.rtr_mem_ldb_rd_entry):
         sig.value = 0
     dut.rst_n.value = 0
@@ -416,14 +521,15 @@ async def reset_mid_traffic(dut):
         env.sample()
     await FallingEdge(dut.clk)
     for sig in (dut.pipe_mem_rd_valid_s3, dut.trk_mem_rd_valid, dut.ing_mem_wb_valid, dut.snp_mem_wb_valid,
-                dut.snp_mem_ldb_valid, dut.rtr_mem_ldb_rd_valid):
+                dut.byp_mem_wb_valid, dut.snp_mem_ldb_valid, dut.rtr_mem_ldb_rd_valid):
         sig.value = 0
     dut.rst_n.value = 0
     for _ in range(4):
         await ReadOnly()
         for sig in (dut.m_axi_arvalid, dut.m_axi_awvalid, dut.m_axi_wvalid, dut.m_axi_rready, dut.m_axi_bready,
-                    dut.mem_ing_wb_ready, dut.mem_snp_wb_ready, dut.mem_trk_rd_ready, dut.mem_trk_rd_done_valid,
-                    dut.mem_err_valid):
+                    dut.mem_ing_wb_ready, dut.mem_snp_wb_ready, dut.mem_byp_wb_ready, dut.mem_trk_rd_ready,
+                    dut.mem_trk_rd_done_valid, dut.mem_err_valid, dut.mem_byp_r_valid, dut.mem_byp_b_valid,
+                    dut.mem_trk_byp_wr_done_valid):
             assert int(sig.value) == 0, f"{sig._name} high in reset"
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
@@ -456,11 +562,15 @@ AXI_RESP_SLVERR = 2
 AXI_RESP_DECERR = 3
 
 
+COUNT_W = 5
+
+
 def unpack_err(value, width):
-    """Class, bank and line sit at the top of the event, so their place follows from its width."""
-    line_lsb = width - 4 - LINE_W
-    return {"cls": value >> (width - 3), "bank": (value >> (width - 4)) & 1,
-            "line": (value >> line_lsb) & ((1 << LINE_W) - 1)}
+    """Class, count, bank and line sit at the top of the event, so their place follows from its width."""
+    bank_lsb = width - 3 - COUNT_W - 1
+    line_lsb = bank_lsb - LINE_W
+    return {"cls": value >> (width - 3), "count": (value >> (width - 3 - COUNT_W)) & ((1 << COUNT_W) - 1),
+            "bank": (value >> bank_lsb) & 1, "line": (value >> line_lsb) & ((1 << LINE_W) - 1)}
 
 
 class ErrorMonitor:
@@ -474,8 +584,13 @@ class ErrorMonitor:
         while True:
             await RisingEdge(self.dut.clk)
             await ReadOnly()
-            if int(self.dut.mem_err_valid.value):
-                self.events.append(unpack_err(int(self.dut.mem_err.value), len(self.dut.mem_err)))
+            valid = int(self.dut.mem_err_valid.value)
+            width = len(self.dut.mem_err) // 2
+            for port in range(2):
+                if (valid >> port) & 1:
+                    event = unpack_err((int(self.dut.mem_err.value) >> (port * width)) & ((1 << width) - 1), width)
+                    event["port"] = port
+                    self.events.append(event)
             if int(self.dut.mem_trk_rd_done_valid.value):
                 done = int(self.dut.mem_trk_rd_done.value)
                 self.done.append((done >> 1, done & 1))
@@ -550,7 +665,7 @@ async def memory_errors(dut):
     await read(5, 0x40, [AXI_RESP_SLVERR, AXI_RESP_OKAY])
     await ClockCycles(dut.clk, 3)
     assert monitor.done == [(5, 1)]
-    assert monitor.events == [{"cls": ERR_MEM_READ, "bank": 0, "line": 0x40}]
+    assert monitor.events == [{"cls": ERR_MEM_READ, "count": 1, "bank": 0, "line": 0x40, "port": 0}]
 
     await read(5, 0x41, [AXI_RESP_OKAY, AXI_RESP_OKAY])
     await ClockCycles(dut.clk, 3)
@@ -566,15 +681,16 @@ async def memory_errors(dut):
     await FallingEdge(dut.clk)
     dut.m_axi_bvalid.value = 0
     await ClockCycles(dut.clk, 4)
-    assert monitor.events[-1] == {"cls": ERR_MEM_WRITE, "bank": 0, "line": 0x80}
+    assert monitor.events[-1] == {"cls": ERR_MEM_WRITE, "count": 1, "bank": 0, "line": 0x80, "port": 1}
 
-    # a read error and a write error meet at the event port
+    # a read error and a write error come out on their own ports
     slot = await write(0x90)
     await read(7, 0x42, [AXI_RESP_OKAY, AXI_RESP_DECERR], with_b=slot)
     await ClockCycles(dut.clk, 5)
     assert monitor.done[-1] == (7, 1)
-    assert monitor.events[-2:] == [{"cls": ERR_MEM_READ, "bank": 0, "line": 0x42},
-                                   {"cls": ERR_MEM_WRITE, "bank": 0, "line": 0x90}], monitor.events
+    want = [{"cls": ERR_MEM_READ, "count": 1, "bank": 0, "line": 0x42, "port": 0},
+            {"cls": ERR_MEM_WRITE, "count": 1, "bank": 0, "line": 0x90, "port": 1}]
+    assert sorted(monitor.events[-2:], key=lambda e: e["port"]) == want, monitor.events
     await ReadOnly()
     assert int(dut.mem_idle.value)
 
@@ -740,3 +856,215 @@ async def interleaved_read_data(dut):
             await ReadOnly()
             want = ((lines[entry] * 64) << 1) | beat
             assert ldb_beat(dut.mem_rtr_ldb_rdata.value, beat) == want, f"slot {entry} beat {beat}"
+
+
+async def router_line(dut, entry):
+    """Both beats of a line-data slot, read through the router port."""
+    await FallingEdge(dut.clk)
+    dut.rtr_mem_ldb_rd_entry.value = entry
+    dut.rtr_mem_ldb_rd_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.rtr_mem_ldb_rd_valid.value = 0
+    await ReadOnly()
+    value = dut.mem_rtr_ldb_rdata.value
+    return [ldb_beat(value, 0), ldb_beat(value, 1)]
+
+
+async def wait_read_done(dut, entry, limit=2000):
+    for _ in range(limit):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.mem_trk_rd_done_valid.value) and (int(dut.mem_trk_rd_done.value) >> 1) == entry:
+            return
+    assert False, f"read of entry {entry} never completed"
+
+
+@cocotb.test()
+async def dirty_beats_before_direct_read(dut):
+    """Dirty snoop beats enter the buffer in the cycles around a read of their line from S3 or the tracker.
+
+    A read that arrives after beat 0 was taken must see the new line and leave only after that write's B;
+    a read in the same cycle or earlier counts as older and sees the old line. W is held back for a while
+    so that a read issued too early would find the old line in memory.
+    """
+    ram = await setup(dut, seed=12)
+    stall = itertools.cycle([1] * 40 + [0] * 4)
+    ram.write_if.w_channel.set_pause_generator(stall)
+    cases = [(source, offset, gap) for source in ("s3", "trk") for offset in range(-2, 5) for gap in (0, 2)]
+    for index, (source, offset, gap) in enumerate(cases):
+        line = 0x2400 + index
+        entry = index % TRK_ENTRIES
+        old = [random.Random(index).getrandbits(BEAT_W) for _ in range(2)]
+        new = [random.Random(1000 + index).getrandbits(BEAT_W) for _ in range(2)]
+        ram.write(line * 64, (old[0] | (old[1] << BEAT_W)).to_bytes(64, "little"))
+        beat_cycles = [0, 1 + gap]
+        read_cycle = offset
+        seen = {"b": None, "ar": None, "done": None}
+        cycle = min(read_cycle, 0) - 1
+        while seen["done"] is None:
+            assert cycle < 600, f"{source} read at offset {offset} never completed"
+            await FallingEdge(dut.clk)
+            dut.snp_mem_wb_valid.value = 0
+            for beat, when in enumerate(beat_cycles):
+                if cycle == when:
+                    dut.snp_mem_wb.value = pack_wb(line, beat, new[beat])
+                    dut.snp_mem_wb_valid.value = 1
+            dut.pipe_mem_rd_valid_s3.value = int(source == "s3" and cycle == read_cycle)
+            dut.pipe_mem_rd_s3.value = pack_rd(entry, line)
+            dut.trk_mem_rd_valid.value = int(source == "trk" and cycle == read_cycle)
+            dut.trk_mem_rd.value = pack_rd(entry, line)
+            await ReadOnly()
+            if int(dut.snp_mem_wb_valid.value):
+                assert int(dut.mem_snp_wb_ready.value), "snoop beat not taken at once"
+            if int(dut.trk_mem_rd_valid.value):
+                assert int(dut.mem_trk_rd_ready.value), "tracker read not taken at once"
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value) and seen["b"] is None:
+                seen["b"] = cycle
+            if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value) and seen["ar"] is None:
+                seen["ar"] = cycle
+            if int(dut.mem_trk_rd_done_valid.value):
+                seen["done"] = cycle
+            cycle += 1
+        await FallingEdge(dut.clk)
+        dut.snp_mem_wb_valid.value = 0
+        dut.pipe_mem_rd_valid_s3.value = 0
+        dut.trk_mem_rd_valid.value = 0
+        b_cycle = seen["b"]
+        ar_cycle = seen["ar"]
+        got = await router_line(dut, entry)
+        want = new if offset >= 1 else old
+        assert got == want, f"{source} read at offset {offset}, beat gap {gap}: wrong line"
+        if offset >= 1:
+            assert b_cycle is not None and ar_cycle is not None and ar_cycle > b_cycle, \
+                f"{source} read at offset {offset} left before the write's B"
+        for _ in range(400):
+            await FallingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.mem_idle.value):
+                break
+        assert int(dut.mem_idle.value)
+        data = int.from_bytes(ram.read(line * 64, 64), "little")
+        assert data == new[0] | (new[1] << BEAT_W), f"memory line of case {index}"
+
+
+@cocotb.test()
+async def bypass_write_strobes(dut):
+    """Bypass beats keep their strobes on W, report done after beat 1 and return B with the piece."""
+    ram = await setup(dut, seed=13)
+    rng = random.Random(13)
+    for case in range(12):
+        line = 0x2600 + case
+        entry = rng.randrange(TRK_ENTRIES)
+        piece = case % 16
+        old = rng.getrandbits(2 * BEAT_W)
+        ram.write(line * 64, old.to_bytes(64, "little"))
+        beats = [rng.getrandbits(BEAT_W), rng.getrandbits(BEAT_W)]
+        strobes = [[0, (1 << STRB_W) - 1, rng.getrandbits(STRB_W)][case % 3], rng.getrandbits(STRB_W)]
+        done = None
+        b = None
+        for beat in range(2):
+            await FallingEdge(dut.clk)
+            dut.byp_mem_wb.value = pack_byp_wb(entry, piece, line, beat, strobes[beat], beats[beat])
+            dut.byp_mem_wb_valid.value = 1
+            await wait_for(dut, lambda: int(dut.mem_byp_wb_ready.value))
+        await FallingEdge(dut.clk)
+        dut.byp_mem_wb_valid.value = 0
+        for cycle in range(300):
+            await ReadOnly()
+            if int(dut.mem_trk_byp_wr_done_valid.value):
+                assert done is None
+                done = int(dut.mem_trk_byp_wr_done_entry.value)
+                assert cycle == 1, f"done {cycle + 1} cycles after beat 1"
+            if int(dut.mem_byp_b_valid.value):
+                b = int(dut.mem_byp_b.value)
+                break
+            await FallingEdge(dut.clk)
+        assert done == entry
+        assert b == piece << 1, f"bypass B {b:#x}"
+        mask = strobe_mask(strobes[0]) | (strobe_mask(strobes[1]) << BEAT_W)
+        want = (old & ~mask) | ((beats[0] | (beats[1] << BEAT_W)) & mask)
+        got = int.from_bytes(ram.read(line * 64, 64), "little")
+        assert got == want, f"case {case}: bytes outside the strobes changed or written bytes lost"
+
+
+@cocotb.test()
+async def bypass_errors(dut):
+    """A failed bypass read flags its beats and a failed bypass write flags its B, and both are logged."""
+    await setup(dut, seed=14, ram=False)
+    monitor = ErrorMonitor(dut)
+    await FallingEdge(dut.clk)
+    dut.m_axi_arready.value = 1
+    dut.m_axi_awready.value = 1
+    dut.m_axi_wready.value = 1
+    beats_seen = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.mem_byp_r_valid.value):
+                beats_seen.append(unpack_byp_r(int(dut.mem_byp_r.value)))
+
+    cocotb.start_soon(watch())
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_rd_s3.value = pack_rd(9, 0x77, 1, 5)
+    dut.pipe_mem_rd_valid_s3.value = 1
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_rd_valid_s3.value = 0
+    await wait_for(dut, lambda: int(dut.m_axi_arvalid.value))
+    await FallingEdge(dut.clk)
+    for beat, resp in enumerate([AXI_RESP_SLVERR, AXI_RESP_OKAY]):
+        dut.m_axi_rvalid.value = 1
+        dut.m_axi_rid.value = 9
+        dut.m_axi_rresp.value = resp
+        dut.m_axi_rlast.value = beat
+        dut.m_axi_rdata.value = 0x100 + beat
+        await wait_for(dut, lambda: int(dut.m_axi_rready.value))
+        await FallingEdge(dut.clk)
+    dut.m_axi_rvalid.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert [(b["piece"], b["beat"], b["err"], b["data"]) for b in beats_seen] == [(5, 0, 1, 0x100), (5, 1, 1, 0x101)]
+    assert monitor.done == [(9, 1)]
+    assert monitor.events == [{"cls": ERR_MEM_READ, "count": 1, "bank": 0, "line": 0x77, "port": 0}]
+
+    await FallingEdge(dut.clk)
+    for beat in range(2):
+        dut.byp_mem_wb.value = pack_byp_wb(3, 11, 0x99, beat, 0xF0F0, beat)
+        dut.byp_mem_wb_valid.value = 1
+        await wait_for(dut, lambda: int(dut.mem_byp_wb_ready.value))
+        await FallingEdge(dut.clk)
+    dut.byp_mem_wb_valid.value = 0
+    slot = None
+    strobes = []
+    for _ in range(50):
+        await ReadOnly()
+        if int(dut.m_axi_awvalid.value):
+            slot = int(dut.m_axi_awid.value)
+        if int(dut.m_axi_wvalid.value):
+            strobes.append(int(dut.m_axi_wstrb.value))
+        await FallingEdge(dut.clk)
+        if slot is not None and len(strobes) == 2:
+            break
+    assert strobes == [0xF0F0, 0xF0F0]
+    dut.m_axi_bvalid.value = 1
+    dut.m_axi_bid.value = slot
+    dut.m_axi_bresp.value = AXI_RESP_SLVERR
+    await wait_for(dut, lambda: int(dut.m_axi_bready.value))
+    await FallingEdge(dut.clk)
+    dut.m_axi_bvalid.value = 0
+    b = None
+    for _ in range(10):
+        await ReadOnly()
+        if int(dut.mem_byp_b_valid.value):
+            b = int(dut.mem_byp_b.value)
+        await FallingEdge(dut.clk)
+    assert b == (11 << 1) | 1
+    assert monitor.events[-1] == {"cls": ERR_MEM_WRITE, "count": 1, "bank": 0, "line": 0x99, "port": 1}
+    await ReadOnly()
+    assert int(dut.mem_idle.value)
+
+
+@cocotb.test()
+async def random_bypass_mix(dut):
+    """Random traffic with many bypass writes (random strobes) and bypass reads among coherent ones."""
+    await traffic_test(dut, seed=15, cycles=4000, busy=0.3, line_pool=8, rate_wb=0.25, rate_byp_rd=0.1)

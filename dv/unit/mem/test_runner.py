@@ -15,12 +15,11 @@ def read_filelist(path):
 
 
 def sources():
+    """The build's package, library and memory master files, the macro model and the checker."""
     filelist = os.environ.get("RWZ_FILELIST", str(RTL / "rwz_full.f"))
     files = read_filelist(filelist) + read_filelist(RTL / "rwz_sim.f")
-    for checker in CHECKERS:
-        if checker not in files:
-            files.append(checker)
-    return files
+    files = [f for f in files if f.parent.name in ("pkg", "lib", "mem", "models")]
+    return files + CHECKERS
 
 
 def test_mem_master():
