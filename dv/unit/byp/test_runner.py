@@ -1,0 +1,49 @@
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[3]
+RTL = ROOT / "rtl"
+UNIT = ["byp/rwz_byp_pkg.sv", "byp/rwz_byp_split.sv", "byp/rwz_byp_decode.sv", "byp/rwz_byp_wr.sv",
+        "byp/rwz_byp_rd.sv", "byp/rwz_byp.sv", "chk/rwz_byp_chk.sv", "chk/rwz_byp_bind.sv"]
+
+
+def read_filelist(path):
+    base = Path(path).parent
+    return [base / line.strip() for line in Path(path).read_text().splitlines()
+            if line.strip() and not line.startswith("//")]
+
+
+def sources():
+    """The build's package and library files, the macro model, and the bypass unit with its checker."""
+    filelist = os.environ.get("RWZ_FILELIST", str(RTL / "rwz_full.f"))
+    files = read_filelist(filelist) + read_filelist(RTL / "rwz_sim.f")
+    files = [f for f in files if f.parent.name in ("pkg", "lib", "models")]
+    return files + [RTL / name for name in UNIT]
+
+
+def test_byp():
+    build_dir = Path(os.environ.get("RWZ_BUILD_DIR", ROOT / "build" / "unit_byp"))
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources(),
+        hdl_toplevel="rwz_byp",
+        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM", "-O2"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module="test_byp",
+        hdl_toplevel="rwz_byp",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        results_xml=str(build_dir / "results.xml"),
+        extra_env={"PYTHONPATH": str(Path(__file__).parent),
+                   "RWZ_SEED_OFFSET": os.environ.get("RWZ_SEED_OFFSET", "0")},
+        seed=12345,
+    )
+    from cocotb_tools.check_results import get_results
+
+    total, failed = get_results(results)
+    assert failed == 0, f"{failed} of {total} bypass unit tests failed"

@@ -1,0 +1,21 @@
+// Types shared by the modules of the bypass unit.
+package rwz_byp_pkg;
+
+  import rwz_pkg::*;
+
+  localparam int unsigned BYP_BURSTS = 8;  // bursts held per direction, decode to response
+  localparam int unsigned BYP_BURST_W = $clog2(BYP_BURSTS);
+
+  typedef logic [BYP_BURST_W-1:0] byp_burst_idx_t;
+
+  typedef struct packed {
+    logic [BYP_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  ok;     // served, else DECERR
+    window_idx_t           win;    // window that serves it
+  } byp_burst_t;
+
+endpackage
