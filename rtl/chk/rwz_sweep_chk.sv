@@ -1,12 +1,20 @@
-// Assertions on the init walk of the sweep walker.
+// Assertions on the init walk and the set sweeps of the sweep walker.
 module rwz_sweep_chk
   import rwz_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input logic     swp_pipe_init_valid,
-    input row_idx_t swp_pipe_init_row,
-    input logic     swp_init_done
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          swp_pipe_init_valid,
+    input row_idx_t                                      swp_pipe_init_row,
+    input logic                                          swp_init_done,
+    input logic           [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_valid,
+    input row_idx_t       [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_row,
+    input logic           [NUM_BANKS-1:0][SUBARRAYS-1:0] pipe_swp_pass_ready,
+    input swp_scope_t                                    swp_pipe_scope,
+    input logic           [NUM_BANKS-1:0]                pipe_swp_done_valid_s4,
+    input swp_pass_done_t [NUM_BANKS-1:0]                pipe_swp_done_s4,
+    input logic                                          rcfg_swp_start,
+    input logic                                          swp_rcfg_done
 );
 
   // disable iff samples the reset on the clock, which only the checker does
@@ -22,6 +30,7 @@ module rwz_sweep_chk
     end
   end
 
+  // INIT WALK
   a_rows_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       swp_pipe_init_valid |-> {1'b0, swp_pipe_init_row} == rows_written_q);
@@ -40,6 +49,98 @@ module rwz_sweep_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       swp_pipe_init_valid && (swp_pipe_init_row != row_idx_t'(ROWS_PER_SUBARRAY - 1)) |=>
       swp_pipe_init_valid);
+
+  // SWEEP STATE
+  // The sets in flight and the sets that finished a pass with no revisit, kept per bank.
+  logic sweeping_q;
+  logic [NUM_BANKS-1:0][SETS_PER_BANK-1:0] flight_q;
+  logic [NUM_BANKS-1:0][SETS_PER_BANK-1:0] passed_q;
+  logic [NUM_BANKS-1:0][SUBARRAYS-1:0] taken;
+  logic [NUM_BANKS-1:0] pass_twice;
+  logic [NUM_BANKS-1:0] done_unknown;
+
+  always_comb begin
+    pass_twice   = '0;
+    done_unknown = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        taken[bank][sub] = swp_pipe_pass_valid[bank][sub] && pipe_swp_pass_ready[bank][sub];
+        if (taken[bank][sub] && flight_q[bank][{swp_pipe_pass_row[bank][sub], sub[0]}]) begin
+          pass_twice[bank] = 1'b1;
+        end
+      end
+      if (pipe_swp_done_valid_s4[bank] && !flight_q[bank][pipe_swp_done_s4[bank].set]) begin
+        done_unknown[bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping_q <= 1'b0;
+      flight_q   <= '0;
+      passed_q   <= '0;
+    end else begin
+      if (rcfg_swp_start && swp_init_done && !sweeping_q) begin
+        sweeping_q <= 1'b1;
+        passed_q   <= '0;
+      end else if (swp_rcfg_done) begin
+        sweeping_q <= 1'b0;
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (pipe_swp_done_valid_s4[bank]) begin
+          flight_q[bank][pipe_swp_done_s4[bank].set] <= 1'b0;
+          if (!pipe_swp_done_s4[bank].revisit) begin
+            passed_q[bank][pipe_swp_done_s4[bank].set] <= 1'b1;
+          end
+        end
+        for (int sub = 0; sub < SUBARRAYS; sub++) begin
+          if (taken[bank][sub]) begin
+            flight_q[bank][{swp_pipe_pass_row[bank][sub], sub[0]}] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // PASSES
+  a_one_pass_per_set :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_twice == '0);
+
+  a_done_of_pass_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) done_unknown == '0);
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    a_one_pass_per_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken[bank]));
+
+    a_pass_every_other_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) |taken[bank] |=> !(|swp_pipe_pass_valid[bank]));
+  end
+
+  a_pass_only_while_sweeping :
+  assert property (@(posedge clk) disable iff (!rst_n) |swp_pipe_pass_valid |-> sweeping_q);
+
+  a_scope_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping_q && $past(
+      sweeping_q
+  ) |-> $stable(
+      swp_pipe_scope
+  ));
+
+  // END OF A SWEEP
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcfg_swp_start |-> swp_init_done && !sweeping_q);
+
+  a_done_only_while_sweeping :
+  assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> sweeping_q);
+
+  a_done_with_nothing_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> flight_q == '0);
+
+  a_done_after_every_set :
+  assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> &passed_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

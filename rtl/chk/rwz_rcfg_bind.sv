@@ -1,0 +1,2 @@
+// Binds the reconfiguration engine checker.
+bind rwz_rcfg rwz_rcfg_chk u_chk (.*);

@@ -1,0 +1,142 @@
+// Assertions on the command sequences of the reconfiguration engine.
+module rwz_rcfg_chk
+  import rwz_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input core_vec_t   [NUM_DOMAINS-1:0] reg_dec_shadow_dmask,
+    input core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
+    input logic                          reg_rcfg_cmd_valid,
+    // only the op of a command and the class and count of a refusal are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rcfg_cmd_t                     reg_rcfg_cmd,
+    input err_event_t                    rcfg_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                          rcfg_reg_busy,
+    input logic        [    EPOCH_W-1:0] rcfg_reg_epoch,
+    input logic                          rcfg_reg_done,
+    input logic                          rcfg_dec_swap_dmask,
+    input logic                          rcfg_dec_win_copy_valid,
+    input logic                          rcfg_swp_start,
+    input logic                          swp_rcfg_done,
+    input core_vec_t                     rcfg_ing_req_close,
+    input core_vec_t                     rcfg_ing_drain_prio,
+    input page_range_t [            1:0] rcfg_ing_hold,
+    input page_range_t [            1:0] rcfg_trk_range,
+    input page_range_t [            1:0] rcfg_byp_hold,
+    input logic                          rcfg_err_valid,
+    input logic                          in_swap
+);
+
+  // disable iff samples the reset on the clock, which only the checker does
+  /* verilator lint_off SYNCASYNCNET */
+
+  // MOVING CORES, found here by scanning each core's domains upward
+  core_vec_t moving;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int shadow_domain;
+      int active_domain;
+      shadow_domain = -1;
+      active_domain = -1;
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        if ((shadow_domain < 0) && reg_dec_shadow_dmask[domain][core]) begin
+          shadow_domain = domain;
+        end
+        if ((active_domain < 0) && dec_reg_active_dmask[domain][core]) begin
+          active_domain = domain;
+        end
+      end
+      moving[core] = ((shadow_domain < 0) ? 0 : shadow_domain) !=
+          ((active_domain < 0) ? 0 : active_domain);
+    end
+  end
+
+  // ONE COMMAND AT A TIME
+  a_command_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reg_rcfg_cmd_valid && (reg_rcfg_cmd.op != CMD_NONE) |-> !rcfg_reg_busy);
+
+  a_done_ends_command :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_reg_done |-> !rcfg_reg_busy && $past(
+      rcfg_reg_busy
+  ));
+
+  a_done_or_refused :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rcfg_reg_done && rcfg_err_valid));
+
+  a_refusal_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcfg_err_valid |-> (rcfg_err.cls == ERR_COMMAND) && (rcfg_err.count != '0));
+
+  // SWAP AND COPY
+  a_swap_in_swap_state :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_dec_swap_dmask |-> in_swap);
+
+  a_copy_in_swap_state :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_dec_win_copy_valid |-> in_swap);
+
+  a_swap_or_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(rcfg_dec_swap_dmask && rcfg_dec_win_copy_valid));
+
+  a_swap_ends_command :
+  assert property (@(posedge clk) disable iff (!rst_n) in_swap |=> rcfg_reg_done);
+
+  a_epoch_step :
+  assert property (@(posedge clk) disable iff (!rst_n) in_swap |=> rcfg_reg_epoch == $past(
+      rcfg_reg_epoch
+  ) + 1'b1);
+
+  a_epoch_still :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_swap |=> $stable(rcfg_reg_epoch));
+
+  // CLOSE, PRIORITY AND HOLDS
+  a_close_moving_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (rcfg_ing_req_close & ~moving) == '0);
+
+  a_prio_closed_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rcfg_ing_drain_prio & ~rcfg_ing_req_close) == '0);
+
+  a_holds_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rcfg_ing_hold == rcfg_byp_hold) && (rcfg_ing_hold == rcfg_trk_range));
+
+  a_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rcfg_reg_busy |-> (rcfg_ing_req_close == '0) && !rcfg_ing_hold[0].valid &&
+      !rcfg_ing_hold[1].valid && !rcfg_swp_start);
+
+  a_close_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_reg_busy && $past(
+      rcfg_reg_busy
+  ) && ($past(
+      rcfg_ing_req_close
+  ) != '0) |-> rcfg_ing_req_close == $past(
+      rcfg_ing_req_close
+  ));
+
+  // SWEEP HANDSHAKE
+  logic sweep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_q <= 1'b0;
+    end else if (rcfg_swp_start) begin
+      sweep_q <= 1'b1;
+    end else if (swp_rcfg_done) begin
+      sweep_q <= 1'b0;
+    end
+  end
+
+  a_one_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) rcfg_swp_start |-> !sweep_q);
+
+  a_no_swap_while_sweeping :
+  assert property (@(posedge clk) disable iff (!rst_n) in_swap |-> !sweep_q);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,35 @@
+// Assertions on the revisit queue and pass count of one sweep cursor.
+module rwz_sweep_cursor_chk #(
+    parameter  int unsigned QUEUE_DEPTH = 4,
+    localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               offer_valid,
+    input logic               offer_taken,
+    input logic               pass_done_valid,
+    input logic               pass_done_revisit,
+    input logic [COUNT_W-1:0] flight_q,
+    input logic [COUNT_W-1:0] queued
+);
+
+  // disable iff samples the reset on the clock, which only the checker does
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_taken |-> offer_valid);
+
+  a_done_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_done_valid |-> flight_q != '0);
+
+  a_revisit_has_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_done_valid && pass_done_revisit |-> queued != COUNT_W'(QUEUE_DEPTH));
+
+  a_slots_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (COUNT_W + 1)'(flight_q) + (COUNT_W + 1)'(queued) <= (COUNT_W + 1)'(QUEUE_DEPTH));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
