@@ -11,11 +11,6 @@ This document is what the testbench, the transaction-level model and the
 firmware driver are written from. It describes what is seen at the ports and
 registers. The microarchitecture is covered in the architecture notes.
 
-The register block, the reconfiguration engine and the bypass unit are
-specified here and land in later work. Until then every APB transfer answers
-PSLVERR, the bypass port never raises ready, the active domain masks keep their
-reset values and strict mode is clear.
-
 Geometry
 --------
 
@@ -725,11 +720,10 @@ Ordering summary
    * - memory accesses to one line in a bank
      - arrival order at the memory master
 
-Reconfiguration and windows (later work)
-----------------------------------------
+Reconfiguration and windows
+---------------------------
 
 Firmware changes domains, windows and maintenance through the commands below.
-They land with the register block and the reconfiguration engine.
 
 Domains
 ~~~~~~~
@@ -752,6 +746,10 @@ and the active masks. The node runs it in five steps:
 5. The shadow masks become active in one cycle, the epoch increments, the REQ
    ports reopen and the command completes.
 
+A MOVE whose shadow masks move no core skips steps 1 to 4. The masks become
+active, the epoch increments and CMD_DONE is set within 8 cycles of the
+command write.
+
 Other domains run throughout.
 
 A MOVE with a request in flight
@@ -767,16 +765,23 @@ Windows
 ~~~~~~~
 
 There are 8 bypass windows. A window has a base, a limit and an NC bit, all at
-4 KiB granularity. A window with NC set is active for the bypass port. Window
-changes (WINDOW) apply one staged window:
+4 KiB granularity. A window with NC set is active for the bypass port. A
+window change (WINDOW) applies one staged window, the one it names. The old
+range is the active window when its NC is set, and the new range is the staged
+window when its NC is set.
 
-- Core requests whose line lies in the window's old or new range are held at
-  the bank arbiters, including requests already queued.
+- Core requests whose line lies in the old or new range are held at the bank
+  arbiters, including requests already queued.
 - Bypass bursts into either range are held at the bypass decode.
 - Admitted entries in either range drain, and the new range is swept with
-  clean-invalidate when NC is set.
-- Bypass bursts decoded under the old window finish.
-- The window becomes active, the epoch increments and the holds release.
+  clean-invalidate.
+- Bypass bursts decoded under the old window finish. Admitted entries in
+  either range, the sweep's back-invalidations included, drain again.
+- The named window alone is copied from the shadow to the active set, the
+  epoch increments and the holds release. The other seven active windows do
+  not change, so a window that was staged but not named never goes live.
+
+When neither range has NC set, nothing is held or swept.
 
 A window change with DMA in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -802,6 +807,12 @@ scope is an address range (4 KiB granularity), one core, or one domain's cores.
   scope all holders are invalidated. With a core or domain scope only the
   cores in scope lose their copies.
 
+A domain scope uses that domain's active mask when the command starts, and an
+empty mask completes at once with no sweep. Every set of both banks is passed
+at least once, at most one set per two cycles per bank, so a sweep takes at
+least 2,048 cycles in the full build (512 in the layout build, 8 in the formal
+build). MAINT does not change the epoch.
+
 Each line is handled when the walker passes its set, and a core may fetch it
 again afterwards. Sweep snoops are back-invalidations and meet requests and
 releases as described under `A back-invalidation`_.
@@ -813,14 +824,20 @@ One command runs at a time. While a command or the init walk runs, a write to
 RWZ_RCFG_CMD answers PSLVERR and is logged as a refused command, and a write to
 a shadow register answers PSLVERR. A command with bad arguments is refused and
 logged. A MOVE whose shadow masks do not give each core exactly one domain is
-refused.
+refused. A MAINT is refused for a core index at or above the number of cores,
+which only the formal build can reach because ARG is 4 bits. RWZ_STATUS.OP
+shows the last command that the reconfiguration engine took, including one
+that it refused for its arguments. A write refused because a command or the
+init walk runs leaves OP unchanged. A command running when reset asserts is
+abandoned without CMD_DONE, and masks, windows, epoch and OP take their reset
+values.
 
-Bypass port (later work)
-------------------------
+Bypass port
+-----------
 
-The bypass port is an AXI4 slave with 256-bit data and 4-bit IDs. Until the
-bypass unit lands its ready outputs stay low and it never drives
-``byp_bvalid`` or ``byp_rvalid``.
+The bypass port is an AXI4 slave with 256-bit data and 4-bit IDs. It accepts
+nothing (``byp_awready``, ``byp_wready`` and ``byp_arready`` stay low) until
+the init walk has finished.
 
 .. list-table::
    :header-rows: 1
@@ -865,22 +882,42 @@ bypass unit lands its ready outputs stay low and it never drives
 
 Behaviour:
 
-- A burst is served when its start address lies in an active window with NC
-  set. Windows are 4 KiB aligned and an AXI4 burst never crosses 4 KiB, so a
-  legal burst lies wholly inside or wholly outside each window.
-- Any other burst gets DECERR and is logged. A write burst still takes all its
-  W beats and gets one B. A read burst returns ``arlen`` + 1 beats with DECERR
-  and zero data.
-- INCR bursts of up to 256 beats, WRAP bursts of 2, 4, 8 and 16 beats, FIXED
-  bursts of up to 16 beats, all sizes up to 32 bytes, unaligned start
-  addresses and write strobes are served.
-- Each burst is split into line pieces. Each piece passes the hazard CAM of its
-  bank but not the filter, so a bypass access to a line is ordered behind all
-  earlier coherent writes of that line.
-- Several bursts can be outstanding on each channel. B responses return in the
-  order of their AW, and R bursts in the order of their AR, whatever their IDs.
-  Reads and writes are not ordered against each other.
-- A memory error on any piece gives SLVERR on that burst's response.
+- A burst is served when its start page (PA[39:12]) lies in an active window
+  with NC set, base and limit pages included. Windows are 4 KiB aligned and an
+  AXI4 burst never crosses 4 KiB, so a legal burst lies wholly inside or wholly
+  outside each window. When windows overlap, the lowest-numbered one serves
+  the burst.
+- Served bursts are INCR of 1 to 256 beats that do not cross 4 KiB, WRAP of 2,
+  4, 8 or 16 beats from an address aligned to the size, and FIXED of up to 16
+  beats, each with a size of up to 32 bytes. Unaligned INCR and FIXED starts,
+  narrow transfers and any strobes are served. Beat addresses and byte lanes
+  follow the AXI4 rules. A write changes only the strobed bytes inside each
+  beat's lanes.
+- Any other burst, burst type 3 included, gets DECERR, is logged as class 6
+  with the line of its start address, and reaches neither memory nor the
+  filter. A write burst still takes ``awlen`` + 1 W beats (the node counts
+  them and does not look at ``byp_wlast``) and gets one B. A read burst returns
+  ``arlen`` + 1 beats of zero data with ``byp_rlast`` on the last.
+- Each burst is cut into line pieces, one for each run of beats in one line (a
+  WRAP burst can visit a line twice). A FIXED burst is one piece, so a write
+  keeps the last strobed value of each byte and every read beat returns the
+  same data. Read data is valid on the beat's lanes, and the other lanes carry
+  the same 32-byte half of the line.
+- Each piece passes the hazard CAM of its bank but not the filter. A bypass
+  access to a line is therefore ordered behind every earlier coherent access
+  to that line that holds a tracker entry, and behind every WriteBack or dirty
+  snoop data already in the node, and a later coherent request waits for an
+  earlier bypass write.
+- Pieces reach each bank in AW order for writes and AR order for reads, so
+  overlapping bypass writes land in AW order. Reads and writes are not ordered
+  against each other.
+- Up to 8 bursts per direction are held from decode to response. B responses
+  return in the order of their AW, and R bursts in the order of their AR,
+  whatever their IDs, with no interleaving.
+- A memory error on any piece of a write gives SLVERR on its B. On a read it
+  gives SLVERR on every beat of that piece, and the other beats are OKAY.
+- A burst whose start page lies in a range held by a WINDOW command waits at
+  decode, together with the bursts behind it on the same channel.
 - The bypass port does not snoop the cores.
 
 Memory ports
@@ -952,7 +989,7 @@ Each coherent access is one line:
      -
      - all ones
 
-Bypass pieces will use the same ports, one line or less per access, and
+Bypass pieces use the same ports as two-beat line accesses, and
 writes of bypass pieces may carry partial strobes.
 
 W beats follow the order of their AW. The node may hold ``rready`` and
@@ -1006,16 +1043,19 @@ word aligned. PSLVERR is returned, and nothing changes, for:
 - a write to a read-only register,
 - a write with ``apb_pstrb`` other than all ones,
 - a write to a shadow register or to RWZ_RCFG_CMD while RWZ_STATUS.BUSY is
-  set (a command or the init walk runs).
+  set (a command or the init walk runs). Such a command write is also logged
+  as a refused command (class 7).
+
+A transfer whose setup cycle fell in reset completes one access cycle later.
 
 Unmapped reads return zero. ``node_irq`` is high while any bit is set in both
 RWZ_IRQ_STATUS and RWZ_IRQ_ENABLE.
 
-Until the register block lands, each APB transfer completes with PSLVERR and
-``apb_prdata`` zero, and ``node_irq`` stays low.
+Register map
+------------
 
-Register map (later work)
--------------------------
+The register block decodes the APB address as a byte offset of a 32-bit
+register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -1058,7 +1098,7 @@ Register map (later work)
      - Interrupt enables
    * - 0x020
      - RWZ_RCFG_CMD
-     - RW
+     - RW, locked
      - 0x00000000
      - A write starts a command
    * - 0x024
@@ -1086,32 +1126,22 @@ Register map (later work)
      - RO
      - 0x00000000
      - PA[39:32] of the captured error in bits 7:0
-   * - 0x050
-     - RWZ_CNT_ECC_CORR
+   * - 0x050 + 4c
+     - RWZ_CNT[c], c = 0..7
      - RW, write clears
      - 0x00000000
-     - Corrected tag errors
-   * - 0x054
-     - RWZ_CNT_ECC_UNCORR
-     - RW, write clears
-     - 0x00000000
-     - Uncorrected tag errors
-   * - 0x058
-     - RWZ_CNT_DOMAIN
-     - RW, write clears
-     - 0x00000000
-     - Domain violations
-   * - 0x060
+     - Errors of class c (see `Errors`_)
+   * - 0x070
      - RWZ_ECC_INJ_CTRL
      - RW
      - 0x00000000
      - ECC injection control
-   * - 0x064
+   * - 0x074
      - RWZ_ECC_INJ_MASK_LO
      - RW
      - 0x00000000
      - Codeword bits 31:0 to flip
-   * - 0x068
+   * - 0x078
      - RWZ_ECC_INJ_MASK_HI
      - RW
      - 0x00000000
@@ -1157,7 +1187,14 @@ Register map (later work)
      - 0x00000000
      - Staged window control
 
-Unlisted bits read zero and ignore writes.
+The counters are named after their classes, in class order: RWZ_CNT_ECC_CORR
+(0x050), RWZ_CNT_ECC_UNCORR (0x054), RWZ_CNT_DOMAIN (0x058),
+RWZ_CNT_PROTOCOL (0x05C), RWZ_CNT_MEM_RD (0x060), RWZ_CNT_MEM_WR (0x064),
+RWZ_CNT_BYP_DECERR (0x068) and RWZ_CNT_CMD_REFUSED (0x06C).
+
+Unlisted bits read zero and ignore writes. Shadow and locked registers answer
+a write with PSLVERR while RWZ_STATUS.BUSY is set, and a write to a read-only
+register always does. A read of a mapped register never answers PSLVERR.
 
 .. list-table:: Register fields
    :header-rows: 1
@@ -1211,7 +1248,8 @@ Unlisted bits read zero and ignore writes.
    * - RWZ_STATUS
      - 31:16
      - EPOCH
-     - Increments, wrapping, at each MOVE or WINDOW swap. Zero after reset.
+     - Increments, wrapping, at each MOVE or WINDOW that completes, including
+       a MOVE that moves no core. Zero after reset.
    * - RWZ_IRQ_STATUS, RWZ_IRQ_ENABLE
      - 7:0
      - ERR
@@ -1248,11 +1286,12 @@ Unlisted bits read zero and ignore writes.
    * - RWZ_ERR_INFO
      - 0
      - VALID
-     - An error is captured. Write 1 to clear it and OVERFLOW.
+     - An error is captured. Write 1 to clear it, OVERFLOW and the captured
+       fields.
    * - RWZ_ERR_INFO
      - 1
      - OVERFLOW
-     - Another error came while VALID was set
+     - An error was counted that the capture does not hold
    * - RWZ_ERR_INFO
      - 6:4
      - CLASS
@@ -1273,7 +1312,7 @@ Unlisted bits read zero and ignore writes.
      - 22:16
      - SYNDROME
      - SECDED syndrome (tag errors)
-   * - RWZ_CNT_*
+   * - RWZ_CNT[c]
      - 31:0
      - COUNT
      - Saturates at all ones. Any write clears it.
@@ -1286,6 +1325,11 @@ Unlisted bits read zero and ignore writes.
      - 1
      - BANK
      - Bank to inject into
+   * - RWZ_ECC_INJ_MASK_HI
+     - 31:0
+     - MASK
+     - Codeword bits 32 and up. Bits at and above the codeword width less 32
+       read zero.
    * - RWZ_DMASK, RWZ_SHADOW_DMASK
      - 15:0
      - CORES
@@ -1303,20 +1347,46 @@ Only interrupt enables for CMD_DONE and for uncorrected tag errors are set at
 reset, so those two raise ``node_irq`` without setup. RWZ_STATUS reads
 0x00000003 while the init walk runs and 0x00000000 after it.
 
+A write of RWZ_RCFG_CMD while BUSY is clear starts the command, and a write
+with OP = 0 starts nothing. The register then reads back the fields of the
+last accepted write. BUSY is set from the cycle after the write, so the next
+transfer already sees it. A MAINT takes its range from RWZ_MAINT_BASE and
+RWZ_MAINT_LIMIT as they are at the command write. Whether a write is refused
+for BUSY is decided in the setup cycle of its transfer.
+
 ECC injection applies to the codeword of the way that a request's lookup
 writes for its own line (a hit or a new entry). Writes by releases, by the
 walker and of victims do not use it. The codeword is 48 bits in the full
 build, 50 in the layout build and 44 in the formal build. Flipping one bit
 gives a corrected error at the next lookup of that line, and flipping two gives
-an uncorrected one.
+an uncorrected one. A write of RWZ_ECC_INJ_CTRL replaces ARM and BANK, also in
+the cycle in which the armed flip is applied.
 
 A WINDOW command applies only the shadow window it names. A WINDOW with NC set
 and base above limit is refused. A MAINT is refused for SCOPE 3, for a range
 with base above limit, for a core index of 16 or more, and for a domain index
 above 7. After a MOVE swap the shadow masks equal the active ones.
 
+When a register write meets an event of the same register in one cycle:
+
+- a write of 1 to an RWZ_IRQ_STATUS bit whose cause arrives in that cycle
+  leaves the bit set,
+- a write that clears RWZ_ERR_INFO.VALID while an error arrives captures that
+  error,
+- a write to a counter clears it, and the errors of that cycle are counted
+  after the clear.
+
 Firmware calls
 ~~~~~~~~~~~~~~
+
+Each call that writes a shadow register or a command first waits until
+RWZ_STATUS.BUSY is clear, because those writes answer PSLVERR while a command
+or the init walk runs. Just before the command write it clears CMD_DONE and
+IRQ_STATUS bit 7 (a write of 0x180 to RWZ_IRQ_STATUS), so that a cause left
+from an earlier command is not taken for this one. It then polls
+RWZ_IRQ_STATUS, or waits for the interrupt, until bit 8 or bit 7 is set, and
+writes those bits back to clear them. Bit 7 means that the command was
+refused.
 
 .. list-table::
    :header-rows: 1
@@ -1325,23 +1395,27 @@ Firmware calls
    * - Call
      - Register accesses
    * - ``sf.domain_move(core, to)``
-     - Read RWZ_SHADOW_DMASK[0..7], clear the core's bit in all of them and set
-       it in domain ``to``, write all eight back, write RWZ_RCFG_CMD with OP =
-       MOVE. Wait for CMD_DONE (interrupt or polling RWZ_IRQ_STATUS), then
-       write 1 to CMD_DONE.
+     - Poll RWZ_STATUS until BUSY is clear. Read RWZ_SHADOW_DMASK[0..7],
+       clear the core's bit in all of them and set it in domain ``to``, and
+       write all eight back in domain order. Clear the old causes, write
+       RWZ_RCFG_CMD = 0x1 (OP = MOVE) and wait for the command to end.
    * - ``sf.window_set(w, base, limit, nc)``
-     - Write RWZ_SHADOW_WIN_BASE[w] = base >> 12, RWZ_SHADOW_WIN_LIMIT[w] =
-       limit >> 12, RWZ_SHADOW_WIN_CTRL[w] = nc, then RWZ_RCFG_CMD with OP =
-       WINDOW and WINDOW = w. Wait for CMD_DONE and clear it.
+     - Poll RWZ_STATUS until BUSY is clear. Write RWZ_SHADOW_WIN_BASE[w] =
+       base >> 12, RWZ_SHADOW_WIN_LIMIT[w] = limit >> 12 and
+       RWZ_SHADOW_WIN_CTRL[w] = nc. Clear the old causes, write RWZ_RCFG_CMD
+       = 0x2 | w << 4 (OP = WINDOW) and wait for the command to end.
    * - ``sf.maint(op, scope, arg)``
-     - For a range scope write RWZ_MAINT_BASE and RWZ_MAINT_LIMIT. Write
-       RWZ_RCFG_CMD with OP = MAINT, MAINT_OP, SCOPE and ARG. Wait for CMD_DONE
-       and clear it.
+     - Poll RWZ_STATUS until BUSY is clear. For a range scope write
+       RWZ_MAINT_BASE = base >> 12 and RWZ_MAINT_LIMIT = limit >> 12. Clear
+       the old causes, write RWZ_RCFG_CMD = 0x3 | MAINT_OP << 8 | SCOPE << 9
+       | ARG << 16, with MAINT_OP 1 for clean-invalidate and ARG the core or
+       domain index (zero for a range), and wait for the command to end.
    * - ``sf.mode(strict)``
-     - Write RWZ_MODE.STRICT.
+     - Write RWZ_MODE = strict. The register is not locked, so the call does
+       not wait.
    * - ``sf.status()``
-     - Read RWZ_STATUS (BUSY, OP, EPOCH), RWZ_ERR_INFO, RWZ_ERR_ADDR_LO and
-       RWZ_ERR_ADDR_HI.
+     - Read RWZ_STATUS (BUSY, INIT, OP, EPOCH), RWZ_ERR_INFO, RWZ_ERR_ADDR_LO
+       and RWZ_ERR_ADDR_HI, in that order.
 
 A refused command sets IRQ_STATUS bit 7 instead of CMD_DONE. The driver checks
 both.
@@ -1349,10 +1423,21 @@ both.
 Errors
 ------
 
-An error is an event with a class. The event sets its RWZ_IRQ_STATUS bit and
-is offered to the capture register. The first event while
-RWZ_ERR_INFO.VALID is clear is captured. Later ones set OVERFLOW. When several
-arrive in one cycle, the one with the lowest class number is captured.
+An error is an event with a class. The unit that finds it reports it to the
+register block with the number of errors that the report stands for. The
+class's counter RWZ_CNT[c] adds that number, and the event sets its
+RWZ_IRQ_STATUS bit and is offered to the capture register. The first event
+while RWZ_ERR_INFO.VALID is clear is captured. OVERFLOW is set when an error
+is counted that the capture does not hold: a later event while VALID is set,
+another event in the cycle of the captured one, or a captured report that
+stands for more than one error. The registers show an event from the second
+cycle after the unit reports it.
+
+When several events arrive in one cycle, an uncorrected tag error is captured
+first, then the one with the lowest class number. Among events of one class,
+bank 0 goes ahead of bank 1, and the banks ahead of ingress, the bypass port,
+the reconfiguration engine and the register block, in that order. Which of
+two events of one class from the same bank is captured is free.
 
 .. list-table::
    :header-rows: 1
@@ -1364,12 +1449,12 @@ arrive in one cycle, the one with the lowest class number is captured.
      - Captured fields
    * - 0
      - corrected tag error
-     - Corrected, scrubbed by the lookup's write, counted
+     - Corrected and scrubbed by the lookup's write
      - bank, way, syndrome, line with the corrected tag
    * - 1
      - uncorrected tag error
-     - Entry dropped (treated as invalid and written invalid), counted. The
-       lines it tracked lose coherence.
+     - Entry dropped (treated as invalid and written invalid). The lines it
+       tracked lose coherence.
      - bank, way, syndrome, set and bank bits of the line (tag bits undefined)
    * - 2
      - domain violation
@@ -1396,15 +1481,18 @@ arrive in one cycle, the one with the lowest class number is captured.
      - line of the burst's start address
    * - 7
      - command refused
-     - Command not started
+     - Command not started. Logged by the register block for a write of
+       RWZ_RCFG_CMD while BUSY is set (with PSLVERR), and by the
+       reconfiguration engine for bad arguments.
      - none
 
-A lookup logs at most one tag error, an uncorrected one ahead of a corrected
-one and then the lowest way. All bad ways that it reads are still corrected or
-dropped. It also logs at most one of a domain violation and a protocol error,
-the domain violation first. An uncorrected tag error found by the sweep walker
-is handled as one found by a lookup. Fields that a class does not use read
-zero.
+A lookup that reads several bad ways counts each of them in its class. Its
+report of a class carries the fields of the lowest bad way of that class, so
+an uncorrected way is captured ahead of a corrected one of the same lookup.
+All bad ways that it reads are corrected or dropped. A lookup also logs at
+most one of a domain violation and a protocol error, the domain violation
+first. An uncorrected tag error found by the sweep walker is handled as one
+found by a lookup. Fields that a class does not use read zero.
 
 Reset
 -----
