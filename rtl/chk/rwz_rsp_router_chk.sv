@@ -21,8 +21,12 @@ module rwz_rsp_router_chk
     input trk_idx_t   [NUM_BANKS-1:0] rtr_mem_ldb_rd_entry,
     input line_data_t [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
 
-    input logic         [NUM_BANKS-1:0] pipe_rtr_relcomp_valid,
-    input rtr_relcomp_t [NUM_BANKS-1:0] pipe_rtr_relcomp,
+    input logic         [NUM_BANKS-1:0][1:0] pipe_rtr_relcomp_valid,
+    input rtr_relcomp_t [NUM_BANKS-1:0][1:0] pipe_rtr_relcomp,
+
+    input core_vec_t ing_rtr_rel_accept,
+    input core_vec_t rtr_ing_relcomp_space,
+    input core_vec_t rtr_ing_rel_over,
 
     input logic      [NUM_BANKS-1:0][NUM_CORES-1:0] snp_rtr_snp_valid,
     input core_snp_t [NUM_BANKS-1:0][NUM_CORES-1:0] snp_rtr_snp,
@@ -38,10 +42,13 @@ module rwz_rsp_router_chk
     input logic rtr_idle,
 
     // internal
-    input core_vec_t [NUM_BANKS-1:0] relcomp_space,
+    input core_vec_t [NUM_BANKS-1:0] relcomp_lost,
     input core_vec_t                 done_pending
     /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned OWED_SLOTS = 4 * CORE_MAX_RELS;
+  localparam int unsigned OWED_AGE_W = 8;
 
   // SHADOW STATE
   // Per core: the tracker response in flight and whether a data response is between its beats.
@@ -178,9 +185,114 @@ module rwz_rsp_router_chk
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       relcomp_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) !relcomp_lost[b][c]);
+    end
+
+    // ingress starts a release only while the router shows RelComp space for the core
+    rel_accept_with_space :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ing_rtr_rel_accept[c] |-> rtr_ing_relcomp_space[c]);
+
+    // Each RelComp lets at most two tracker responses end on the port between its push and its own
+    // delivery. Owed RelComps sit in slots with the responses they have seen. A delivery frees the
+    // oldest slot of its id; ids repeat only for a core beyond the release limit, where the oldest
+    // is the best guess.
+    logic [OWED_SLOTS-1:0] owed_valid_q;
+    rel_id_t [OWED_SLOTS-1:0] owed_id_q;
+    logic [OWED_SLOTS-1:0][1:0] owed_passed_q;
+    logic [OWED_SLOTS-1:0][OWED_AGE_W-1:0] owed_age_q;
+    logic [OWED_SLOTS-1:0] owed_valid_d;
+    rel_id_t [OWED_SLOTS-1:0] owed_id_d;
+    logic [OWED_SLOTS-1:0][1:0] owed_passed_d;
+    logic [OWED_SLOTS-1:0][OWED_AGE_W-1:0] owed_age_d;
+    logic relcomp_sent;
+    rel_id_t sent_id;
+    logic slots_overflow;
+
+    assign relcomp_sent = node_core_rsp_valid[c] && core_node_rsp_ready[c] &&
+        (node_core_rsp[c].opcode == RSP_REL_COMP);
+    assign sent_id = rel_id_t'(node_core_rsp[c].id);
+
+    always_comb begin
+      int unsigned oldest;
+      logic found;
+      logic placed;
+      oldest = 0;
+      found = 1'b0;
+      placed = 1'b0;
+      owed_valid_d = owed_valid_q;
+      owed_id_d = owed_id_q;
+      owed_passed_d = owed_passed_q;
+      owed_age_d = owed_age_q;
+      slots_overflow = 1'b0;
+      // age and responses seen
+      for (int i = 0; i < OWED_SLOTS; i++) begin
+        if (owed_valid_q[i]) begin
+          if (owed_age_q[i] != '1) begin
+            owed_age_d[i] = owed_age_q[i] + 1'b1;
+          end
+          if (last_beat[c] && (owed_passed_q[i] != 2'd3)) begin
+            owed_passed_d[i] = owed_passed_q[i] + 1'b1;
+          end
+        end
+      end
+      // delivery
+      if (relcomp_sent) begin
+        for (int i = 0; i < OWED_SLOTS; i++) begin
+          if (owed_valid_q[i] && (owed_id_q[i] == sent_id) &&
+              (!found || (owed_age_q[i] > owed_age_q[oldest]))) begin
+            oldest = i;
+            found  = 1'b1;
+          end
+        end
+        if (found) begin
+          owed_valid_d[oldest] = 1'b0;
+        end
+      end
+      // pushes
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (pipe_rtr_relcomp_valid[b][lane] && (pipe_rtr_relcomp[b][lane].core == CORE_W'(c))) begin
+            placed = 1'b0;
+            for (int i = 0; i < OWED_SLOTS; i++) begin
+              if (!placed && !owed_valid_d[i]) begin
+                owed_valid_d[i] = 1'b1;
+                owed_id_d[i] = pipe_rtr_relcomp[b][lane].id;
+                owed_passed_d[i] = '0;
+                owed_age_d[i] = '0;
+                placed = 1'b1;
+              end
+            end
+            slots_overflow |= !placed;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_valid_q <= '0;
+        owed_id_q <= '0;
+        owed_passed_q <= '0;
+        owed_age_q <= '0;
+      end else begin
+        owed_valid_q <= owed_valid_d;
+        owed_id_q <= owed_id_d;
+        owed_passed_q <= owed_passed_d;
+        owed_age_q <= owed_age_d;
+      end
+    end
+
+    relcomp_delivery_owed :
+    assert property (@(posedge clk) disable iff (!rst_n) relcomp_sent |-> (owed_valid_q != '0));
+
+    relcomp_slots_enough :
+    assert property (@(posedge clk) disable iff (!rst_n) !slots_overflow);
+
+    for (genvar i = 0; i < OWED_SLOTS; i++) begin : g_owed
+      relcomp_not_held :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pipe_rtr_relcomp_valid[b] && (pipe_rtr_relcomp[b].core == CORE_W'(c)) |->
-          relcomp_space[b][c]);
+          owed_valid_q[i] |-> owed_passed_q[i] <= 2'd2);
     end
   end
 

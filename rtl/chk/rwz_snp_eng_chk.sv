@@ -12,15 +12,15 @@ module rwz_snp_eng_chk
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic       trk_snp_alloc_valid,
-    input trk_idx_t   trk_snp_alloc_entry,
-    input logic       trk_snp_start_valid,
-    input snp_start_t trk_snp_start,
-    input logic       trk_snp_relseen_valid,
-    input trk_vec_t   trk_snp_relseen_entries,
-    input core_idx_t  trk_snp_relseen_core,
-    input logic       snp_trk_done_valid,
-    input snp_done_t  snp_trk_done,
+    input logic             trk_snp_alloc_valid,
+    input trk_idx_t         trk_snp_alloc_entry,
+    input logic             trk_snp_start_valid,
+    input snp_start_t       trk_snp_start,
+    input logic       [1:0] trk_snp_relseen_valid,
+    input trk_vec_t   [1:0] trk_snp_relseen_entries,
+    input core_idx_t  [1:0] trk_snp_relseen_core,
+    input logic             snp_trk_done_valid,
+    input snp_done_t        snp_trk_done,
 
     input logic      [NUM_CORES-1:0] snp_rtr_snp_valid,
     input core_snp_t [NUM_CORES-1:0] snp_rtr_snp,
@@ -42,7 +42,11 @@ module rwz_snp_eng_chk
 
     // internal, through the bind
     input trk_vec_t done_ready,
-    input trk_vec_t done_ready_q
+    input trk_vec_t done_ready_q,
+    input logic     wb_push,
+    input trk_vec_t wb_busy,
+    // the dirty beat on offer to the writeback buffer, with its entry
+    input trk_idx_t wb_head_entry
 );
 
   // SHADOW STATE
@@ -132,13 +136,16 @@ module rwz_snp_eng_chk
         owner_q[trk_snp_start.entry]         <= trk_snp_start.owner;
       end
       for (int e = 0; e < TRK_ENTRIES; e++) begin
-        if (trk_snp_relseen_valid && trk_snp_relseen_entries[e]) begin
-          relseen_q[e][trk_snp_relseen_core] <= 1'b1;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (trk_snp_relseen_valid[lane] && trk_snp_relseen_entries[lane][e]) begin
+            relseen_q[e][trk_snp_relseen_core[lane]] <= 1'b1;
+          end
         end
       end
+      // beats are charged to their entry where they enter the writeback buffer
       if (snp_mem_wb_valid && mem_snp_wb_ready) begin
-        wb_open_q[srsp_entry] <= !snp_mem_wb.last;
-        wb_seen_q[srsp_entry] <= 1'b1;
+        wb_open_q[wb_head_entry] <= !snp_mem_wb.last;
+        wb_seen_q[wb_head_entry] <= 1'b1;
         wb_middle_q <= !snp_mem_wb.last;
         wb_line_q <= snp_mem_wb.line;
       end
@@ -229,9 +236,19 @@ module rwz_snp_eng_chk
   owed_answer_not_logged :
   assert property (@(posedge clk) disable iff (!rst_n) srsp_first && srsp_owed |=> !snp_err_valid);
 
+  // the data sinks are registered, so the line-data write follows its answer by one cycle
   unexpected_answer_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ing_snp_srsp_valid && !srsp_middle_q && !srsp_owed |-> !snp_mem_wb_valid && !snp_mem_ldb_valid);
+      ing_snp_srsp_valid && snp_ing_srsp_ready && !srsp_middle_q && !srsp_owed |->
+      !wb_push ##1 !snp_mem_ldb_valid);
+
+  // a done report waits until the entry's dirty beats have left for the writeback buffer
+  done_after_wb_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_trk_done_valid |-> !wb_busy[snp_trk_done.entry]);
+
+  err_count_one :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_err_valid |-> snp_err.count == 1);
 
   err_class :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,6 +9,8 @@ module rwz_ing_queue #(
     input  logic [WIDTH-1:0] push_data,
     input  logic             pop,
     output logic             room,
+    output logic             room_next,   // room in the next cycle
+    output logic             any_next,    // an entry is held in the next cycle
     output logic             head_valid,
     output logic [WIDTH-1:0] head
 );
@@ -20,6 +22,8 @@ module rwz_ing_queue #(
   logic [DEPTH-1:0] valid_d;
 
   assign room = !valid_q[DEPTH-1];
+  assign room_next = !valid_d[DEPTH-1];
+  assign any_next = valid_d[0];
   assign head_valid = valid_q[0];
   assign head = data_q[0];
 

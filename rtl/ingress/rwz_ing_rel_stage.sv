@@ -11,11 +11,13 @@ module rwz_ing_rel_stage
     input  logic      core_rel_take,  // a REL transfer happens this cycle
     input  core_rel_t core_rel,
     output logic      rel_room,
+    output logic      rel_mid,        // beat 1 of a WriteBack is due next
 
     // WRITEBACK BUFFER WRITER
     output logic     wb_valid,
     output wb_beat_t wb_beat,
     input  logic     wb_taken,
+    input  logic     wb_landed, // beat 1 left the output queue for the writeback buffer
 
     // STAGE A OFFER
     output logic     rel_valid,
@@ -34,7 +36,8 @@ module rwz_ing_rel_stage
     REL_BEAT1  = 3'd1,
     REL_WRITE0 = 3'd2,
     REL_WRITE1 = 3'd3,
-    REL_OFFER  = 3'd4
+    REL_OFFER  = 3'd4,
+    REL_LAND   = 3'd5
   } rel_state_e;
 
   rel_state_e  state_q;
@@ -51,6 +54,7 @@ module rwz_ing_rel_stage
   assign take_second = core_rel_take && (state_q == REL_BEAT1);
 
   assign rel_room = (state_q == REL_EMPTY) || (state_q == REL_BEAT1);
+  assign rel_mid = (state_q == REL_BEAT1);
   assign bank = line_q[LINE_BANK_LSB+:BANK_W];
 
   // STATE
@@ -74,6 +78,12 @@ module rwz_ing_rel_stage
       end
       REL_WRITE1: begin
         if (wb_taken) begin
+          state_d = REL_LAND;
+        end
+      end
+      // the release goes to stage A only once its data sits in the writeback buffer
+      REL_LAND: begin
+        if (wb_landed) begin
           state_d = REL_OFFER;
         end
       end

@@ -31,6 +31,12 @@ module rwz_ing_srsp_stage
   core_srsp_t staged;
   logic       queue_head_valid;
 
+  // the port takes its ready from the registered room alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       queue_room_next;
+  logic       queue_any_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign kind_known = (core_srsp.kind <= SRSP_RELEASE_PENDING);
   assign kind_data  = (core_srsp.kind == SRSP_DATA_SHARED) || (core_srsp.kind == SRSP_DATA_INVALID);
 
@@ -83,6 +89,8 @@ module rwz_ing_srsp_stage
       .push_data (staged),
       .pop       (head_taken),
       .room      (srsp_room),
+      .room_next (queue_room_next),
+      .any_next  (queue_any_next),
       .head_valid(queue_head_valid),
       .head      (head)
   );

@@ -17,6 +17,17 @@ module rwz_ingress
     output logic       [NUM_CORES-1:0] node_core_srsp_ready,
     input  core_srsp_t [NUM_CORES-1:0] core_node_srsp,
 
+    // BYPASS PIECES, the seventeenth requester of each bank arbiter
+    input  logic       [NUM_BANKS-1:0] byp_ing_piece_valid,
+    input  byp_piece_t [NUM_BANKS-1:0] byp_ing_piece,
+    output logic       [NUM_BANKS-1:0] ing_byp_piece_ready,
+
+    // RECONFIGURATION
+    input  core_vec_t         rcfg_ing_req_close,
+    input  core_vec_t         rcfg_ing_drain_prio,
+    input  page_range_t [1:0] rcfg_ing_hold,
+    output core_vec_t         ing_rcfg_queued_cores,
+
     // REQUESTS TO STAGE A, one arbiter per bank
     output logic     [NUM_BANKS-1:0] ing_pipe_req_valid,
     output ing_req_t [NUM_BANKS-1:0] ing_pipe_req,
@@ -26,6 +37,11 @@ module rwz_ingress
     output logic     [NUM_BANKS-1:0] ing_pipe_rel_valid,
     output ing_rel_t [NUM_BANKS-1:0] ing_pipe_rel,
     input  logic     [NUM_BANKS-1:0] pipe_ing_rel_ready,
+
+    // RELCOMP SPACE IN THE ROUTER
+    output core_vec_t ing_rtr_rel_accept,     // first transfer of a release taken this cycle
+    input  core_vec_t rtr_ing_relcomp_space,
+    input  core_vec_t rtr_ing_rel_over,       // a release beyond the four-release limit was taken
 
     // WRITEBACK DATA TO THE MEMORY MASTERS
     output logic     [NUM_BANKS-1:0] ing_mem_wb_valid,
@@ -43,6 +59,8 @@ module rwz_ingress
 );
 
   localparam int unsigned REQ_DEPTH = 4;
+  localparam int unsigned SRSP_OUT_DEPTH = 2;
+  localparam int unsigned WB_OUT_DEPTH = 2;
   localparam int unsigned ERR_SOURCES = 2 * NUM_CORES;
   localparam int unsigned ERR_SRC_W = $clog2(ERR_SOURCES);
 
@@ -50,83 +68,130 @@ module rwz_ingress
 
   assign ports_open = swp_ing_init_done;
 
+  // RECONFIGURATION LEVELS
+  core_vec_t drain_prio_q;
+  logic      hold_active;
+
+  assign hold_active = rcfg_ing_hold[0].valid || rcfg_ing_hold[1].valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_prio_q <= '0;
+    end else begin
+      drain_prio_q <= rcfg_ing_drain_prio;
+    end
+  end
+
   // REQUEST QUEUES
+  // REQ ready is a flop. It is set only when both bank queues of the core will have room, because
+  // the bank of the next request is not known when ready is decided.
+  logic      [NUM_CORES-1:0]                req_ready_q;
   logic      [NUM_CORES-1:0][   BANK_W-1:0] req_bank;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_next;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_any_next;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_held;
   core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] req_head;
+
+  assign node_core_req_ready = req_ready_q;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_req_core
     assign req_bank[c] = core_node_req[c].addr[LINE_BANK_LSB+:BANK_W];
-    assign node_core_req_ready[c] = ports_open && req_room[c][req_bank[c]];
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-      assign req_push[c][b] = core_node_req_valid[c] && node_core_req_ready[c] &&
+      assign req_push[c][b] = core_node_req_valid[c] && req_ready_q[c] &&
           (req_bank[c] == BANK_W'(b));
 
-      rwz_ing_queue #(
-          .WIDTH($bits(core_req_t)),
+      rwz_ing_req_queue #(
           .DEPTH(REQ_DEPTH)
       ) u_queue (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .push      (req_push[c][b]),
-          .push_data (core_node_req[c]),
-          .pop       (req_pop[c][b]),
-          .room      (req_room[c][b]),
-          .head_valid(req_head_valid[c][b]),
-          .head      (req_head[c][b])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .push       (req_push[c][b]),
+          .push_data  (core_node_req[c]),
+          .pop        (req_pop[c][b]),
+          .room       (req_room[c][b]),
+          .room_next  (req_room_next[c][b]),
+          .any_next   (req_any_next[c][b]),
+          .head_valid (req_head_valid[c][b]),
+          .head       (req_head[c][b]),
+          .hold_range (rcfg_ing_hold),
+          .hold_active(hold_active),
+          .head_held  (req_head_held[c][b])
       );
     end
   end
 
-  // REQUEST ARBITERS
-  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] req_bid;
-  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] req_grant;
-  core_idx_t [NUM_BANKS-1:0]                req_grant_idx;
-  core_req_t [NUM_BANKS-1:0]                req_offer;
-
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_arb
-    for (genvar c = 0; c < NUM_CORES; c++) begin : g_bid
-      assign req_bid[b][c] = req_head_valid[c][b];
-      assign req_pop[c][b] = req_grant[b][c] && pipe_ing_req_ready[b];
-    end
-
-    rwz_rr_arb #(
-        .N(NUM_CORES)
-    ) u_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (req_bid[b]),
-        .advance    (pipe_ing_req_ready[b]),
-        .grant      (req_grant[b]),
-        .grant_idx  (req_grant_idx[b]),
-        .grant_valid(ing_pipe_req_valid[b])
-    );
-
-    always_comb begin
-      req_offer[b] = '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready_q <= '0;
+    end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        req_offer[b] |= {$bits(core_req_t) {req_grant[b][c]}} & req_head[c][b];
+        req_ready_q[c] <= ports_open && !rcfg_ing_req_close[c] && (req_room_next[c] == '1);
       end
     end
+  end
 
-    assign ing_pipe_req[b] = '{
-            core: req_grant_idx[b],
-            opcode: req_offer[b].opcode,
-            id: req_offer[b].id,
-            line: req_offer[b].addr
-        };
+  // REQUEST ARBITERS
+  core_vec_t [NUM_BANKS-1:0] req_granted;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_arb
+    logic      [NUM_CORES-1:0] bid;
+    core_req_t [NUM_CORES-1:0] head;
+    logic      [NUM_CORES-1:0] pop;
+
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_bid
+      assign bid[c] = req_head_valid[c][b] && !req_head_held[c][b];
+      assign head[c] = req_head[c][b];
+      assign req_pop[c][b] = pop[c];
+      assign req_granted[b][c] = pop[c];
+    end
+
+    rwz_ing_req_arb u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .core_bid   (bid),
+        .core_prio  (drain_prio_q),
+        .core_head  (head),
+        .core_pop   (pop),
+        .piece_valid(byp_ing_piece_valid[b]),
+        .piece      (byp_ing_piece[b]),
+        .piece_ready(ing_byp_piece_ready[b]),
+        .req_valid  (ing_pipe_req_valid[b]),
+        .req        (ing_pipe_req[b]),
+        .req_ready  (pipe_ing_req_ready[b])
+    );
+  end
+
+  // QUEUED CORES
+  // A request granted in the last two cycles still counts, which covers the cycles before the
+  // tracker's registered status shows its entry.
+  core_vec_t granted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+      ing_rcfg_queued_cores <= '0;
+    end else begin
+      granted_q <= req_granted[0] | req_granted[1];
+      for (int c = 0; c < NUM_CORES; c++) begin
+        ing_rcfg_queued_cores[c] <= (req_any_next[c] != '0) || req_granted[0][c] ||
+            req_granted[1][c] || granted_q[c];
+      end
+    end
   end
 
   // RELEASE STAGING
   logic       [NUM_CORES-1:0]             rel_take;
   logic       [NUM_CORES-1:0]             rel_room;
+  logic       [NUM_CORES-1:0]             rel_mid;
   logic       [NUM_CORES-1:0]             rel_wb_valid;
   wb_beat_t   [NUM_CORES-1:0]             rel_wb_beat;
   logic       [NUM_CORES-1:0]             rel_wb_taken;
+  logic       [NUM_CORES-1:0]             rel_wb_landed;
   logic       [NUM_CORES-1:0]             rel_offer_valid;
   ing_rel_t   [NUM_CORES-1:0]             rel_offer;
   logic       [NUM_CORES-1:0]             rel_taken;
@@ -135,8 +200,11 @@ module rwz_ingress
   line_addr_t [NUM_CORES-1:0]             rel_err_line;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_rel_core
-    assign node_core_rel_ready[c] = ports_open && rel_room[c];
+    // a new release also waits for RelComp space, and beat 1 of a WriteBack never waits
+    assign node_core_rel_ready[c] = ports_open && rel_room[c] &&
+        (rel_mid[c] || rtr_ing_relcomp_space[c]);
     assign rel_take[c] = core_node_rel_valid[c] && node_core_rel_ready[c];
+    assign ing_rtr_rel_accept[c] = rel_take[c] && !rel_mid[c];
 
     rwz_ing_rel_stage #(
         .CORE(core_idx_t'(c))
@@ -146,9 +214,11 @@ module rwz_ingress
         .core_rel_take(rel_take[c]),
         .core_rel     (core_node_rel[c]),
         .rel_room     (rel_room[c]),
+        .rel_mid      (rel_mid[c]),
         .wb_valid     (rel_wb_valid[c]),
         .wb_beat      (rel_wb_beat[c]),
         .wb_taken     (rel_wb_taken[c]),
+        .wb_landed    (rel_wb_landed[c]),
         .rel_valid    (rel_offer_valid[c]),
         .rel          (rel_offer[c]),
         .rel_taken    (rel_taken[c]),
@@ -159,12 +229,26 @@ module rwz_ingress
   end
 
   // WRITEBACK WRITERS AND RELEASE OFFERS
+  // Writeback beats leave through a two-entry queue per bank, like snoop answers, so the writeback
+  // buffer's line compare starts from a flop. A release is offered once its beat 1 has left the
+  // queue, so its data is in the buffer before its lookup.
+  typedef struct packed {
+    core_idx_t core;
+    wb_beat_t  beat;
+  } wb_item_t;
+
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] wb_bid;
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] wb_grant;
+  logic      [NUM_BANKS-1:0]                wb_grant_valid;
+  core_idx_t [NUM_BANKS-1:0]                wb_grant_core;
+  wb_beat_t  [NUM_BANKS-1:0]                wb_offer;
+  logic      [NUM_BANKS-1:0]                wb_out_room;
+  logic      [NUM_BANKS-1:0]                wb_pushed;
   logic      [NUM_BANKS-1:0]                wb_taken;
+  wb_item_t  [NUM_BANKS-1:0]                wb_head;
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rel_bid;
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rel_grant;
-  // winner indices, read only by the bound checker
+  // core of the beat on offer and release winner, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   core_idx_t [NUM_BANKS-1:0]                wb_core;
   core_idx_t [NUM_BANKS-1:0]                rel_core;
@@ -177,6 +261,7 @@ module rwz_ingress
       assign rel_bid[b][c] = rel_offer_valid[c] && (rel_bank[c] == BANK_W'(b));
     end
 
+    assign wb_pushed[b] = wb_grant_valid[b] && wb_out_room[b];
     assign wb_taken[b]  = ing_mem_wb_valid[b] && mem_ing_wb_ready[b];
     assign rel_moved[b] = ing_pipe_rel_valid[b] && pipe_ing_rel_ready[b];
 
@@ -186,12 +271,37 @@ module rwz_ingress
         .clk        (clk),
         .rst_n      (rst_n),
         .req        (wb_bid[b]),
-        .taken      (wb_taken[b]),
-        .taken_last (ing_mem_wb[b].last),
+        .taken      (wb_pushed[b]),
+        .taken_last (wb_offer[b].last),
         .grant      (wb_grant[b]),
-        .grant_idx  (wb_core[b]),
-        .grant_valid(ing_mem_wb_valid[b])
+        .grant_idx  (wb_grant_core[b]),
+        .grant_valid(wb_grant_valid[b])
     );
+
+    // the output queue is read through its registered state only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic out_room_next;
+    logic out_any_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    rwz_ing_queue #(
+        .WIDTH($bits(wb_item_t)),
+        .DEPTH(WB_OUT_DEPTH)
+    ) u_out (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (wb_pushed[b]),
+        .push_data ({wb_grant_core[b], wb_offer[b]}),
+        .pop       (wb_taken[b]),
+        .room      (wb_out_room[b]),
+        .room_next (out_room_next),
+        .any_next  (out_any_next),
+        .head_valid(ing_mem_wb_valid[b]),
+        .head      (wb_head[b])
+    );
+
+    assign ing_mem_wb[b] = wb_head[b].beat;
+    assign wb_core[b] = wb_head[b].core;
 
     rwz_ing_hold_arb #(
         .N(NUM_CORES)
@@ -207,21 +317,25 @@ module rwz_ingress
     );
 
     always_comb begin
-      ing_mem_wb[b]   = '0;
+      wb_offer[b]     = '0;
       ing_pipe_rel[b] = '0;
       for (int c = 0; c < NUM_CORES; c++) begin
-        ing_mem_wb[b] |= {$bits(wb_beat_t) {wb_grant[b][c]}} & rel_wb_beat[c];
+        wb_offer[b] |= {$bits(wb_beat_t) {wb_grant[b][c]}} & rel_wb_beat[c];
         ing_pipe_rel[b] |= {$bits(ing_rel_t) {rel_grant[b][c]}} & rel_offer[c];
       end
     end
   end
 
   always_comb begin
-    rel_wb_taken = '0;
-    rel_taken = '0;
+    rel_wb_taken  = '0;
+    rel_wb_landed = '0;
+    rel_taken     = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      rel_wb_taken |= wb_grant[b] & {NUM_CORES{wb_taken[b]}};
+      rel_wb_taken |= wb_grant[b] & {NUM_CORES{wb_pushed[b]}};
       rel_taken |= rel_grant[b] & {NUM_CORES{rel_moved[b]}};
+      if (wb_taken[b] && ing_mem_wb[b].last) begin
+        rel_wb_landed[wb_core[b]] = 1'b1;
+      end
     end
   end
 
@@ -255,18 +369,31 @@ module rwz_ingress
   end
 
   // SNOOP-RESPONSE ROUTING
+  // Each bank's winner goes through a two-entry output queue, so the snoop engine starts from a
+  // flop and its ready reaches only that queue. The queue takes a beat while it has a free entry
+  // by its registered state, and beat 1 of an answer is always in it by the cycle after beat 0 leaves.
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] srsp_bid;
   logic       [NUM_BANKS-1:0][NUM_CORES-1:0] srsp_grant;
+  logic       [NUM_BANKS-1:0]                srsp_grant_valid;
   core_idx_t  [NUM_BANKS-1:0]                srsp_core;
   logic       [NUM_BANKS-1:0]                srsp_moved;
   core_srsp_t [NUM_BANKS-1:0]                srsp_offer;
+  logic       [NUM_BANKS-1:0]                srsp_out_room;
+  logic       [NUM_BANKS-1:0]                srsp_out_pop;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_srsp_bank
+    // the output queue is read through its registered state only
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic out_room_next;
+    logic out_any_next;
+    /* verilator lint_on UNUSEDSIGNAL */
+
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_bid
       assign srsp_bid[b][c] = srsp_head_valid[c] && (srsp_bank[c] == BANK_W'(b));
     end
 
-    assign srsp_moved[b] = ing_snp_srsp_valid[b] && snp_ing_srsp_ready[b];
+    assign srsp_moved[b]   = srsp_grant_valid[b] && srsp_out_room[b];
+    assign srsp_out_pop[b] = ing_snp_srsp_valid[b] && snp_ing_srsp_ready[b];
 
     rwz_ing_hold_arb #(
         .N(NUM_CORES)
@@ -278,7 +405,7 @@ module rwz_ingress
         .taken_last (srsp_offer[b].last),
         .grant      (srsp_grant[b]),
         .grant_idx  (srsp_core[b]),
-        .grant_valid(ing_snp_srsp_valid[b])
+        .grant_valid(srsp_grant_valid[b])
     );
 
     always_comb begin
@@ -288,7 +415,21 @@ module rwz_ingress
       end
     end
 
-    assign ing_snp_srsp[b] = '{core: srsp_core[b], srsp: srsp_offer[b]};
+    rwz_ing_queue #(
+        .WIDTH($bits(ing_srsp_t)),
+        .DEPTH(SRSP_OUT_DEPTH)
+    ) u_out (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push      (srsp_moved[b]),
+        .push_data ({srsp_core[b], srsp_offer[b]}),
+        .pop       (srsp_out_pop[b]),
+        .room      (srsp_out_room[b]),
+        .room_next (out_room_next),
+        .any_next  (out_any_next),
+        .head_valid(ing_snp_srsp_valid[b]),
+        .head      (ing_snp_srsp[b])
+    );
   end
 
   always_comb begin
@@ -299,7 +440,9 @@ module rwz_ingress
   end
 
   // PROTOCOL ERROR LOG
-  // Each core has one pending release error and one pending snoop-response error. A second error
+  // Each core has one pending release error and one pending snoop-response error. A release beyond
+  // the limit is logged at the router's report, a cycle after its first transfer, while the staging
+  // still holds its line. A second error
   // from the same source before the first is reported is dropped, since the log keeps the first.
   logic       [ERR_SOURCES-1:0]             err_raise;
   logic       [ERR_SOURCES-1:0]             err_pending_q;
@@ -313,7 +456,7 @@ module rwz_ingress
   line_addr_t [ERR_SOURCES-1:0]             err_line_d;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_err_src
-    assign err_raise[c] = rel_err[c];
+    assign err_raise[c] = rel_err[c] || rtr_ing_rel_over[c];
     assign err_bank_d[c] = rel_err_line[c][LINE_BANK_LSB+:BANK_W];
     assign err_line_d[c] = rel_err_line[c];
     assign err_raise[NUM_CORES+c] = srsp_err[c];
@@ -361,6 +504,7 @@ module rwz_ingress
       if (err_any) begin
         ing_err <= '{
             cls: ERR_PROTOCOL,
+            count: ERR_COUNT_W'(1),
             bank: err_bank_q[err_pick_idx],
             line: err_line_q[err_pick_idx],
             core: core_idx_t'(err_pick_idx[CORE_W-1:0]),

@@ -16,10 +16,13 @@ module rwz_rsp_core_port
     input  logic                     line_write,       // line data read for this buffer
     input  line_data_t               line_write_data,
 
-    // RELCOMP
-    input  logic    [NUM_BANKS-1:0] relcomp_push,
-    input  rel_id_t [NUM_BANKS-1:0] relcomp_push_id,
-    output logic    [NUM_BANKS-1:0] relcomp_space,
+    // RELCOMP, from both lookup lanes of each bank
+    input logic [NUM_BANKS-1:0][1:0] relcomp_push,
+    input rel_id_t [NUM_BANKS-1:0][1:0] relcomp_push_id,
+    output logic [NUM_BANKS-1:0] relcomp_overflow,
+    input logic rel_accept,  // ingress took the first transfer of a release
+    output logic relcomp_space,  // registered: ingress may take another release
+    output logic rel_over,  // registered pulse: that release broke the limit
 
     // DONE REPORT
     output logic                  done_pending,
@@ -35,63 +38,117 @@ module rwz_rsp_core_port
     output logic port_idle
 );
 
+  localparam int unsigned REL_CNT_W = $clog2(CORE_MAX_RELS + 1);
+
   // BUFFER STATE
-  logic                        buffer_valid_q;
-  rsp_opcode_e                 opcode_q;
-  req_id_t                     id_q;
-  logic                        err_q;
-  logic                        two_beats_q;
-  logic                        from_trk_q;
-  logic        [   BANK_W-1:0] bank_q;
-  trk_idx_t                    entry_q;
-  logic                        beat_index_q;
-  logic                        data_valid_q;
-  line_data_t                  data_q;
+  logic buffer_valid_q;
+  rsp_opcode_e opcode_q;
+  req_id_t id_q;
+  logic err_q;
+  logic two_beats_q;
+  logic from_trk_q;
+  logic [BANK_W-1:0] bank_q;
+  trk_idx_t entry_q;
+  logic beat_index_q;
+  logic data_valid_q;
+  line_data_t data_q;
 
-  logic                        done_pending_q;
-  logic        [   BANK_W-1:0] done_bank_q;
-  trk_idx_t                    done_entry_q;
+  logic done_pending_q;
+  logic [BANK_W-1:0] done_bank_q;
+  trk_idx_t done_entry_q;
 
-  logic                        relcomp_turn_q;  // a RelComp goes before the next tracker response
-  logic        [   BANK_W-1:0] relcomp_bank_q;  // preferred RelComp queue
+  logic relcomp_turn_q;  // a RelComp goes before the next tracker response
+  logic [BANK_W-1:0] relcomp_bank_q;  // preferred RelComp queue
 
-  logic                        buffer_free;
-  logic                        relcomp_load;
-  logic                        relcomp_sel;
-  logic        [NUM_BANKS-1:0] relcomp_pending;
-  rel_id_t     [NUM_BANKS-1:0] relcomp_id;
-  logic        [NUM_BANKS-1:0] relcomp_pop;
-  logic                        rsp_last;
-  logic                        rsp_fire;
+  logic buffer_free;
+  logic relcomp_load;
+  logic relcomp_sel;
+  logic [NUM_BANKS-1:0] relcomp_pending;
+  rel_id_t [NUM_BANKS-1:0] relcomp_id;
+  logic [NUM_BANKS-1:0] relcomp_pop;
+  logic [NUM_BANKS-1:0][REL_CNT_W-1:0] relcomp_count;
+  logic [NUM_BANKS-1:0][REL_CNT_W-1:0] relcomp_count_next;
+  logic rsp_last;
+  logic rsp_fire;
 
   // RELCOMP QUEUES
-  // A core has at most four releases outstanding, so a queue per bank of that depth never fills.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_relcomp
-    // the port needs only the queue's empty and full flags, not its fill level
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [$clog2(CORE_MAX_RELS+1)-1:0] count;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    rwz_fifo #(
-        .WIDTH(REL_ID_W),
+    rwz_rsp_relcomp_queue #(
         .DEPTH(CORE_MAX_RELS)
-    ) u_fifo (
+    ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(relcomp_push[b]),
-        .push_ready(relcomp_space[b]),
-        .push_data (relcomp_push_id[b]),
-        .pop_valid (relcomp_pending[b]),
-        .pop_ready (relcomp_pop[b]),
-        .pop_data  (relcomp_id[b]),
-        .count     (count)
+        .push      (relcomp_push[b]),
+        .push_id   (relcomp_push_id[b]),
+        .pop       (relcomp_pop[b]),
+        .pending   (relcomp_pending[b]),
+        .head_id   (relcomp_id[b]),
+        .overflow  (relcomp_overflow[b]),
+        .count     (relcomp_count[b]),
+        .count_next(relcomp_count_next[b])
     );
 
     assign relcomp_pop[b] = relcomp_load && (relcomp_sel == 1'(b));
   end
 
+  // RELEASE ACCOUNTING
+  // Releases taken by ingress and not yet looked up are reserved in both queues, because their bank
+  // is not known here. Ingress takes a new release only while every queue can hold all reserved
+  // releases and one more, so no RelComp is ever refused, whatever the core sends. A core within the
+  // four-release limit always finds that space, and one beyond it is held and logged.
+  logic [REL_CNT_W-1:0] reserved_q;
+  logic [REL_CNT_W-1:0] reserved_next;
+  logic [REL_CNT_W-1:0] lookups;
+  logic                 relcomp_in_buffer_q;
+  logic                 relcomp_delivered;
+  logic [REL_CNT_W+1:0] outstanding;
+
+  always_comb begin
+    lookups = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      lookups = lookups + REL_CNT_W'(relcomp_push[b][0]) + REL_CNT_W'(relcomp_push[b][1]);
+    end
+  end
+
+  assign reserved_next = reserved_q + REL_CNT_W'(rel_accept) - lookups;
+  assign relcomp_delivered = rsp_fire && !from_trk_q;
+
+  // releases the core still counts: reserved, queued, or in the buffer and not yet taken
+  always_comb begin
+    outstanding = (REL_CNT_W + 2)'(reserved_q) + (REL_CNT_W + 2)'(relcomp_in_buffer_q) -
+        (REL_CNT_W + 2)'(relcomp_delivered);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      outstanding = outstanding + (REL_CNT_W + 2)'(relcomp_count[b]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q          <= '0;
+      relcomp_in_buffer_q <= 1'b0;
+      relcomp_space       <= 1'b0;
+      rel_over            <= 1'b0;
+    end else begin
+      reserved_q <= reserved_next;
+      if (relcomp_load) begin
+        relcomp_in_buffer_q <= 1'b1;
+      end else if (relcomp_delivered) begin
+        relcomp_in_buffer_q <= 1'b0;
+      end
+      relcomp_space <= ((REL_CNT_W + 1)'(relcomp_count_next[0]) + (REL_CNT_W + 1)'(reserved_next) <
+                        (REL_CNT_W + 1)'(CORE_MAX_RELS)) &&
+                       ((REL_CNT_W + 1)'(relcomp_count_next[1]) + (REL_CNT_W + 1)'(reserved_next) <
+                        (REL_CNT_W + 1)'(CORE_MAX_RELS));
+      rel_over <= rel_accept && (outstanding >= (REL_CNT_W + 2)'(CORE_MAX_RELS));
+    end
+  end
+
   // BUFFER ARBITRATION
   // Tracker responses are offered only while no RelComp holds the turn, so the two never meet.
+  // A tracker response loaded while a RelComp waits gives the turn to RelComps, and the turn is kept
+  // until every queued RelComp has gone. So each RelComp waits for at most the response in the
+  // buffer and one more, also when several are queued, and the queues drain faster than a core
+  // can release.
   // The buffer is free once its last beat has left, while the done report may still wait.
   assign buffer_free = !buffer_valid_q;
   assign trk_ready = buffer_free && !(relcomp_turn_q && (relcomp_pending != '0));
@@ -105,7 +162,7 @@ module rwz_rsp_core_port
     end else begin
       if (trk_load && (relcomp_pending != '0)) begin
         relcomp_turn_q <= 1'b1;
-      end else if (relcomp_load) begin
+      end else if (relcomp_pending == '0) begin
         relcomp_turn_q <= 1'b0;
       end
       if (relcomp_load) begin

@@ -18,9 +18,14 @@ module rwz_rsp_router
     output trk_idx_t   [NUM_BANKS-1:0] rtr_mem_ldb_rd_entry,
     input  line_data_t [NUM_BANKS-1:0] mem_rtr_ldb_rdata,
 
-    // RELCOMP FROM THE PIPELINES, always taken
-    input logic         [NUM_BANKS-1:0] pipe_rtr_relcomp_valid,
-    input rtr_relcomp_t [NUM_BANKS-1:0] pipe_rtr_relcomp,
+    // RELCOMP FROM BOTH LANES OF THE PIPELINES, always taken
+    input logic         [NUM_BANKS-1:0][1:0] pipe_rtr_relcomp_valid,
+    input rtr_relcomp_t [NUM_BANKS-1:0][1:0] pipe_rtr_relcomp,
+
+    // RELEASE SPACE, with ingress
+    input  core_vec_t ing_rtr_rel_accept,
+    output core_vec_t rtr_ing_relcomp_space,
+    output core_vec_t rtr_ing_rel_over,
 
     // SNP OFFERS FROM THE SNOOP ENGINES
     input  logic      [NUM_BANKS-1:0][NUM_CORES-1:0] snp_rtr_snp_valid,
@@ -47,9 +52,10 @@ module rwz_rsp_router
   core_vec_t [NUM_BANKS-1:0] done_taken;
   core_vec_t bank_turn_q;  // bank shown the core's free buffer
 
-  // relcomp queue space is watched only by the bound checker, since RelComp is always taken
+  // a RelComp that finds its queue full is watched only by the bound checker, since the release
+  // space kept with ingress never lets it happen
   /* verilator lint_off UNUSEDSIGNAL */
-  core_vec_t [NUM_BANKS-1:0] relcomp_space;
+  core_vec_t [NUM_BANKS-1:0] relcomp_lost;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ACCEPT
@@ -152,22 +158,24 @@ module rwz_rsp_router
 
   // CORE PORTS
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    logic                       load;
-    logic       [   BANK_W-1:0] load_bank;
-    logic       [NUM_BANKS-1:0] capture_hit;
-    logic                       line_write;
-    line_data_t                 line_write_data;
-    logic       [NUM_BANKS-1:0] relcomp_push;
-    rel_id_t    [NUM_BANKS-1:0] relcomp_push_id;
-    logic       [NUM_BANKS-1:0] taken;
-    logic       [NUM_BANKS-1:0] space;
+    logic                            load;
+    logic       [   BANK_W-1:0]      load_bank;
+    logic       [NUM_BANKS-1:0]      capture_hit;
+    logic                            line_write;
+    line_data_t                      line_write_data;
+    logic       [NUM_BANKS-1:0][1:0] relcomp_push;
+    rel_id_t    [NUM_BANKS-1:0][1:0] relcomp_push_id;
+    logic       [NUM_BANKS-1:0]      overflow;
+    logic       [NUM_BANKS-1:0]      taken;
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       assign capture_hit[b] = capture_valid_q[b] && (capture_core_q[b] == CORE_W'(c));
-      assign relcomp_push[b] = pipe_rtr_relcomp_valid[b] &&
-          (pipe_rtr_relcomp[b].core == CORE_W'(c));
-      assign relcomp_push_id[b] = pipe_rtr_relcomp[b].id;
-      assign relcomp_space[b][c] = space[b];
+      for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+        assign relcomp_push[b][lane] = pipe_rtr_relcomp_valid[b][lane] &&
+            (pipe_rtr_relcomp[b][lane].core == CORE_W'(c));
+        assign relcomp_push_id[b][lane] = pipe_rtr_relcomp[b][lane].id;
+      end
+      assign relcomp_lost[b][c] = overflow[b];
       assign taken[b] = done_taken[b][c];
     end
 
@@ -179,28 +187,31 @@ module rwz_rsp_router
     assign line_write_data = capture_hit[1] ? mem_rtr_ldb_rdata[1] : mem_rtr_ldb_rdata[0];
 
     rwz_rsp_core_port u_port (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .trk_ready      (port_trk_ready[c]),
-        .trk_load       (load),
-        .trk_load_bank  (load_bank),
-        .trk_load_entry (trk_rtr_rsp[load_bank].entry),
-        .trk_load_opcode(trk_rtr_rsp[load_bank].opcode),
-        .trk_load_id    (trk_rtr_rsp[load_bank].id),
-        .trk_load_err   (trk_rtr_rsp[load_bank].err),
-        .line_write     (line_write),
-        .line_write_data(line_write_data),
-        .relcomp_push   (relcomp_push),
-        .relcomp_push_id(relcomp_push_id),
-        .relcomp_space  (space),
-        .done_pending   (done_pending[c]),
-        .done_bank      (done_bank[c]),
-        .done_entry     (done_entry[c]),
-        .done_taken     (taken != '0),
-        .rsp_valid      (node_core_rsp_valid[c]),
-        .rsp            (node_core_rsp[c]),
-        .rsp_ready      (core_node_rsp_ready[c]),
-        .port_idle      (port_idle[c])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .trk_ready       (port_trk_ready[c]),
+        .trk_load        (load),
+        .trk_load_bank   (load_bank),
+        .trk_load_entry  (trk_rtr_rsp[load_bank].entry),
+        .trk_load_opcode (trk_rtr_rsp[load_bank].opcode),
+        .trk_load_id     (trk_rtr_rsp[load_bank].id),
+        .trk_load_err    (trk_rtr_rsp[load_bank].err),
+        .line_write      (line_write),
+        .line_write_data (line_write_data),
+        .relcomp_push    (relcomp_push),
+        .relcomp_push_id (relcomp_push_id),
+        .relcomp_overflow(overflow),
+        .rel_accept      (ing_rtr_rel_accept[c]),
+        .relcomp_space   (rtr_ing_relcomp_space[c]),
+        .rel_over        (rtr_ing_rel_over[c]),
+        .done_pending    (done_pending[c]),
+        .done_bank       (done_bank[c]),
+        .done_entry      (done_entry[c]),
+        .done_taken      (taken != '0),
+        .rsp_valid       (node_core_rsp_valid[c]),
+        .rsp             (node_core_rsp[c]),
+        .rsp_ready       (core_node_rsp_ready[c]),
+        .port_idle       (port_idle[c])
     );
   end
 

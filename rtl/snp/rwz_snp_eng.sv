@@ -8,15 +8,15 @@ module rwz_snp_eng
     input logic rst_n,
 
     // TRACKER
-    input  logic       trk_snp_alloc_valid,
-    input  trk_idx_t   trk_snp_alloc_entry,
-    input  logic       trk_snp_start_valid,
-    input  snp_start_t trk_snp_start,
-    input  logic       trk_snp_relseen_valid,
-    input  trk_vec_t   trk_snp_relseen_entries,
-    input  core_idx_t  trk_snp_relseen_core,
-    output logic       snp_trk_done_valid,
-    output snp_done_t  snp_trk_done,
+    input  logic             trk_snp_alloc_valid,
+    input  trk_idx_t         trk_snp_alloc_entry,
+    input  logic             trk_snp_start_valid,
+    input  snp_start_t       trk_snp_start,
+    input  logic       [1:0] trk_snp_relseen_valid,
+    input  trk_vec_t   [1:0] trk_snp_relseen_entries,
+    input  core_idx_t  [1:0] trk_snp_relseen_core,
+    output logic             snp_trk_done_valid,
+    output snp_done_t        snp_trk_done,
 
     // SNP OFFERS, one per core, merged with the other bank by the router
     output logic      [NUM_CORES-1:0] snp_rtr_snp_valid,
@@ -39,6 +39,15 @@ module rwz_snp_eng
     output logic       snp_err_valid,
     output err_event_t snp_err
 );
+
+  localparam int unsigned WB_QUEUE_DEPTH = 2;
+
+  typedef struct packed {
+    trk_idx_t entry;
+    wb_beat_t beat;
+  } wb_item_t;
+
+  logic wb_room;
 
   // ENTRY STATE
   trk_vec_t active_q;  // started, done not yet reported
@@ -124,7 +133,7 @@ module rwz_snp_eng
       !relseen_q[srsp_entry][srsp_core];
 
   // a beat moves only when every sink that needs it can take it
-  assign snp_ing_srsp_ready = !srsp_to_wb || mem_snp_wb_ready;
+  assign snp_ing_srsp_ready = !srsp_to_wb || wb_room;
   assign srsp_take = ing_snp_srsp_valid && snp_ing_srsp_ready;
   assign srsp_end = srsp_take && ing_snp_srsp.srsp.last;
 
@@ -139,15 +148,75 @@ module rwz_snp_eng
   end
 
   // DATA SINKS
-  assign snp_mem_ldb_valid = srsp_take && srsp_to_slot;
-  assign snp_mem_ldb.entry = srsp_entry;
-  assign snp_mem_ldb.beat  = beat_q;
-  assign snp_mem_ldb.data  = ing_snp_srsp.srsp.data;
+  // Both leave from flops. The line-data write goes a cycle after the answer, well ahead of the done
+  // report. Dirty beats wait in a two-entry queue whose registered room gates the answer, so the
+  // writeback buffer's ready never reaches the snoop-response path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_mem_ldb_valid <= 1'b0;
+    end else begin
+      snp_mem_ldb_valid <= srsp_take && srsp_to_slot;
+    end
+  end
 
-  assign snp_mem_wb_valid  = ing_snp_srsp_valid && srsp_to_wb;
-  assign snp_mem_wb.line   = line_q[srsp_entry];
-  assign snp_mem_wb.last   = ing_snp_srsp.srsp.last;
-  assign snp_mem_wb.data   = ing_snp_srsp.srsp.data;
+  always_ff @(posedge clk) begin
+    if (srsp_take && srsp_to_slot) begin
+      snp_mem_ldb.entry <= srsp_entry;
+      snp_mem_ldb.beat  <= beat_q;
+      snp_mem_ldb.data  <= ing_snp_srsp.srsp.data;
+    end
+  end
+
+  wb_item_t                      wb_push_item;
+  wb_item_t                      wb_head;
+  // the head's entry is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_idx_t                      wb_head_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          wb_push;
+  logic                          wb_pop;
+  logic                          wb_head_valid;
+  trk_vec_t                      wb_busy;  // entries with a dirty beat still in the queue
+  logic     [WB_QUEUE_DEPTH-1:0] wb_held;
+  wb_item_t [WB_QUEUE_DEPTH-1:0] wb_items;
+
+  assign wb_push = srsp_take && srsp_to_wb;
+  assign wb_push_item = '{
+          entry: srsp_entry,
+          beat: '{
+              line: line_q[srsp_entry],
+              last: ing_snp_srsp.srsp.last,
+              data: ing_snp_srsp.srsp.data
+          }
+      };
+  assign wb_pop = wb_head_valid && mem_snp_wb_ready;
+
+  rwz_snp_wb_queue #(
+      .WIDTH($bits(wb_item_t)),
+      .DEPTH(WB_QUEUE_DEPTH)
+  ) u_wb_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wb_push),
+      .push_data(wb_push_item),
+      .pop      (wb_pop),
+      .room     (wb_room),
+      .held     (wb_held),
+      .items    (wb_items)
+  );
+
+  assign wb_head_valid = wb_held[0];
+  assign wb_head = wb_items[0];
+  assign snp_mem_wb_valid = wb_head_valid;
+  assign snp_mem_wb = wb_head.beat;
+  assign wb_head_entry = wb_head.entry;
+
+  always_comb begin
+    wb_busy = '0;
+    for (int i = 0; i < WB_QUEUE_DEPTH; i++) begin
+      wb_busy |= {TRK_ENTRIES{wb_held[i]}} & (trk_vec_t'(1) << wb_items[i].entry);
+    end
+  end
 
   // DONE PICK
   // The ready vector is registered so that the owner's release-seen lookup stays out of the pick,
@@ -161,7 +230,7 @@ module rwz_snp_eng
 
   always_comb begin
     for (int e = 0; e < TRK_ENTRIES; e++) begin
-      done_ready[e] = active_q[e] && (expect_q[e] == '0) &&
+      done_ready[e] = active_q[e] && (expect_q[e] == '0) && !wb_busy[e] &&
           !(wait_release_q[e] && !relseen_q[e][owner_q[e]]);
     end
   end
@@ -263,8 +332,10 @@ module rwz_snp_eng
           data_in_slot_q[e] <= 1'b0;
           dirty_q[e]        <= 1'b0;
         end
-        if (trk_snp_relseen_valid && trk_snp_relseen_entries[e]) begin
-          relseen_q[e][trk_snp_relseen_core] <= 1'b1;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (trk_snp_relseen_valid[lane] && trk_snp_relseen_entries[lane][e]) begin
+            relseen_q[e][trk_snp_relseen_core[lane]] <= 1'b1;
+          end
         end
       end
     end
@@ -293,6 +364,7 @@ module rwz_snp_eng
   always_ff @(posedge clk) begin
     if (srsp_take && !srsp_expected && !beat_q) begin
       snp_err.cls      <= ERR_PROTOCOL;
+      snp_err.count    <= ERR_COUNT_W'(1);
       snp_err.bank     <= BANK;
       snp_err.line     <= active_q[srsp_entry] ? line_q[srsp_entry] : '0;
       snp_err.core     <= srsp_core;
