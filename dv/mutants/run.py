@@ -5,6 +5,7 @@ import os
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -41,19 +42,55 @@ def read_waived():
     return waived
 
 
-def copy_tree(target):
+def copy_tree(target, root=ROOT):
+    """Copies the tracked files of the work tree, as they are on disk, into target.
+
+    Untracked files are left out, so build folders of any name (and the trees of earlier mutants
+    inside them) are never copied. A new source file must be added to git before it reaches a mutant.
+    """
     if target.exists():
         shutil.rmtree(target)
-    files = subprocess.run(["git", "ls-files", "--cached", "--others", "--exclude-standard"], cwd=ROOT,
-                           check=True, capture_output=True, text=True).stdout.split("\n")
+    files = subprocess.run(["git", "ls-files", "--cached", "-z"], cwd=root, check=True,
+                           capture_output=True, text=True).stdout.split("\0")
     for name in files:
         if not name:
             continue
-        source = ROOT / name
+        source = root / name
         if source.is_file():
             destination = target / name
             destination.parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(source, destination)
+
+
+def self_check():
+    """Copies a scratch repository that has a tracked file, an untracked build folder and an ignored
+    file, and checks that only the tracked file arrives."""
+    with tempfile.TemporaryDirectory() as scratch:
+        root = Path(scratch) / "repo"
+        (root / "rtl").mkdir(parents=True)
+        (root / "rtl" / "unit.sv").write_text("module unit;\nendmodule\n")
+        (root / ".gitignore").write_text("build/\n")
+        git = ["git", "-c", "user.name=check", "-c", "user.email=check@localhost"]
+        subprocess.run(git + ["init", "-q"], cwd=root, check=True)
+        subprocess.run(git + ["add", "rtl/unit.sv", ".gitignore"], cwd=root, check=True)
+        subprocess.run(git + ["commit", "-q", "-m", "scratch"], cwd=root, check=True)
+        for folder in ["build/mutants/m-01/tree", "out/mutants/m-01/tree"]:
+            (root / folder).mkdir(parents=True)
+            (root / folder / "big.bin").write_bytes(b"\0" * 16)
+        (root / "notes.txt").write_text("untracked\n")
+        (root / "rtl" / "unit.sv").write_text("module unit;\n  // edited\nendmodule\n")
+        target = root / "out" / "mutants" / "m-02" / "tree"
+        copy_tree(target, root)
+        copied = sorted(str(path.relative_to(target)) for path in target.rglob("*") if path.is_file())
+        expected = [".gitignore", "rtl/unit.sv"]
+        if copied != expected:
+            print(f"self-check failed: copied {copied}, expected {expected}")
+            return 1
+        if "edited" not in (target / "rtl" / "unit.sv").read_text():
+            print("self-check failed: the work-tree version of a tracked file was not copied")
+            return 1
+    print("self-check passed: only tracked files are copied")
+    return 0
 
 
 def apply(row, tree):
@@ -85,6 +122,9 @@ def command(row, tree, work):
     if name == "mem":
         env = {"RWZ_BUILD_DIR": str(work / "mem")}
         return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit/mem", env
+    if name == "ingress":
+        env = {"RWZ_BUILD_DIR": str(work / "ingress")}
+        return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit/ingress", env
     raise SystemExit(f"unknown test {row['test']}")
 
 
@@ -115,8 +155,12 @@ def main():
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--self-check", action="store_true",
+                        help="check on a scratch repository that only tracked files are copied, and exit")
     parser.add_argument("ids", nargs="*")
     options = parser.parse_args()
+    if options.self_check:
+        return self_check()
     build = Path(options.build_dir).resolve()
     build.mkdir(parents=True, exist_ok=True)
     rows = [row for row in read_table() if not options.ids or row["id"] in options.ids]
