@@ -55,6 +55,10 @@ test-unit: | $(BUILD)
 	$(PYTHON) dv/unit/sf_pipe/run_sf_pipe.py --build layout --out $(abspath $(BUILD))/unit/sf_pipe
 	cd dv/unit/trk && RWZ_CFG=formal RWZ_BUILD_DIR=$(abspath $(BUILD))/unit $(PYTHON) -m pytest -q -p no:cacheprovider test_rwz_trk.py
 	cd dv/unit/mem && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+	cd dv/unit/regs && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+	cd dv/unit/byp && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/byp $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+	$(PYTHON) dv/unit/rcfg/run_rcfg.py --build layout --out $(abspath $(BUILD))/unit/rcfg
+	cd dv/unit/ingress && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/ingress $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 # The second simulator runs the directed modules; the long random and target tests stay on Verilator.
 ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness

@@ -400,8 +400,14 @@ A core must keep these rules, and the L1 models check them:
 - Messages from RSP and SNP are applied in the order they were accepted. When
   both are accepted in one cycle the core may apply them in either order.
 
-The node does not check these limits. A core that exceeds the release limit
-can lose a RelComp.
+The node checks the release limit, not the request limit. A release whose
+first transfer is taken while the core already has four releases outstanding
+is logged as a protocol error, with the release's line, and served. A RelComp
+that the core takes in the same cycle no longer counts. REL ready of a core is
+low at the start of a release while its RelComp queues, four per bank, could
+not hold every release taken from it and not yet looked up, plus one more.
+Beat 1 of a WriteBack is never held. A core within the limit never sees this
+hold, and no RelComp is lost.
 
 Snoop answers
 ~~~~~~~~~~~~~
@@ -436,21 +442,25 @@ Node guarantees on the core ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - REL and SRSP are always sunk. Their ready depends only on buffer space that
-  drains to memory, never on request traffic or on a core's RSP or SNP ready.
+  drains to memory or to RSP, never on request traffic. For a core within its
+  release limit, REL ready never depends on its RSP or SNP ready.
 - The node sends no snoop for a line to a core before that core has accepted
   the last transfer of the data or CompE response that the node sent it for
   that line. A snoop can overtake a RelComp, and that case is the release
   crossing below.
 - RelComp is never held back by a stream of data responses. Once a release's
   lookup is done, at most two data or CompE responses go to that core's RSP
-  port before its RelComp.
+  port before its RelComp. This holds for each RelComp, also when several wait
+  for one core.
 - A core's requests to one bank are admitted in the order it sent them.
   Responses to one core for different requests come back in any order and are
   matched by id.
 - SnpShared goes only to the owner of a line. Unless a domain violation was
   logged for the line, a core that holds it in S never receives SnpShared.
-- REQ ready of a core depends on space in the queue of the bank that the
-  offered address maps to, so a core must not change its offer while it waits.
+- Every ready on a core port is driven from a register. REQ ready is high only
+  while both of the core's bank queues have room, so it never depends on the
+  offered request, and a request to one bank can wait while the core's queue
+  for the other bank is full.
 
 Transactions
 ------------
@@ -919,6 +929,11 @@ Behaviour:
 - A burst whose start page lies in a range held by a WINDOW command waits at
   decode, together with the bursts behind it on the same channel.
 - The bypass port does not snoop the cores.
+- Each bank arbiter serves the 16 core queues and the bypass unit in one round
+  robin. While both sides wait, bypass pieces get at least one grant in every
+  17 and each core at least one in every 17. Either side needs a tracker credit
+  of the bank. During a MOVE drain the moving cores' queued requests are
+  granted ahead of all others, pieces included.
 
 Memory ports
 ------------
@@ -1465,7 +1480,8 @@ two events of one class from the same bank is captured is free.
      - protocol error from a core
      - Reserved REQ opcode served as ReadShared. ReadShared or ReadUnique with
        the requester's bit set served as if clear. A snoop answer that no
-       entry expects is taken in full and dropped.
+       entry expects is taken in full and dropped. A release taken while the
+       core already had four outstanding is served.
      - bank, core = sender, and the line when the message carries one
    * - 4
      - memory read error

@@ -5,7 +5,11 @@ chk/rwz_rsp_router_chk.sv
 chk/rwz_sf_pipe_chk.sv
 chk/rwz_snp_eng_chk.sv
 chk/rwz_sweep_chk.sv
+chk/rwz_sweep_cursor_chk.sv
+chk/rwz_rcfg_chk.sv
 chk/rwz_trk_chk.sv
+chk/rwz_regs_chk.sv
+chk/rwz_byp_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -14,3 +18,6 @@ chk/rwz_sf_pipe_bind.sv
 chk/rwz_snp_eng_bind.sv
 chk/rwz_sweep_bind.sv
 chk/rwz_trk_bind.sv
+chk/rwz_regs_bind.sv
+chk/rwz_byp_bind.sv
+chk/rwz_rcfg_bind.sv

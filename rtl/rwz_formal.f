@@ -1,11 +1,16 @@
 pkg/rwz_cfg_formal_pkg.sv
 pkg/rwz_pkg.sv
+byp/rwz_byp_pkg.sv
 lib/rwz_reset_sync.sv
 lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
 lib/rwz_ram_1r1w.sv
 ingress/rwz_decode.sv
+regs/rwz_regs_err_log.sv
+regs/rwz_regs.sv
 ingress/rwz_ing_queue.sv
+ingress/rwz_ing_req_queue.sv
+ingress/rwz_ing_req_arb.sv
 ingress/rwz_ing_hold_arb.sv
 ingress/rwz_ing_rel_stage.sv
 ingress/rwz_ing_srsp_stage.sv
@@ -23,14 +28,24 @@ trk/rwz_trk_oldest.sv
 trk/rwz_trk_bi.sv
 trk/rwz_trk_cam.sv
 trk/rwz_trk.sv
+snp/rwz_snp_wb_queue.sv
 snp/rwz_snp_send.sv
 snp/rwz_snp_eng.sv
 mem/rwz_mem_rd_queue.sv
 mem/rwz_mem_line_buf.sv
 mem/rwz_mem_wb_buf.sv
 mem/rwz_mem_master.sv
+rsp/rwz_rsp_relcomp_queue.sv
 rsp/rwz_rsp_core_port.sv
 rsp/rwz_rsp_router.sv
+byp/rwz_byp_split.sv
+byp/rwz_byp_decode.sv
+byp/rwz_byp_wr.sv
+byp/rwz_byp_rd.sv
+byp/rwz_byp.sv
+sweep/rwz_sweep_cursor.sv
 sweep/rwz_sweep.sv
+rcfg/rwz_rcfg_domains.sv
+rcfg/rwz_rcfg.sv
 top/rwz_bank.sv
 top/rwz_top.sv
