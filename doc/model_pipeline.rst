@@ -1,24 +1,36 @@
 Pipeline model
 ==============
 
-The pipeline model (``model/rwz_pipeline.m``) steps one bank's traffic lane
-cycle by cycle. Stage A takes a release, else the oldest replay that is ready,
-else a new request when a general entry is free. S1 reads the tag RAM, which
+The pipeline model (``model/rwz_pipeline.m``) steps the lookups of one set
+cycle by cycle. The set's sub-array takes at most one op per cycle, from either
+lane, so its stages hold the ops of both lanes in the order stage A took them.
+Stage A takes a release, else a sweep pass, else the oldest replay that is
+ready, else a new request when a general entry is free. S1 reads the tag RAM, which
 returns the data from before a write in the same cycle. S2 applies the write
 of the cycle before (the op three ahead) and then the write in S4 (the op two
 ahead). S3 merges the S4 register of the op directly ahead, checks the hazard
 and the BI entries, chooses a victim and decides. S4 writes the changed ways
 and the pLRU bit and updates the tracker, and S3 sees that update in the same
-cycle. A parked op writes nothing, so nothing of it is forwarded.
+cycle. A parked op writes nothing, so nothing of it is forwarded. The
+forwarding sources are those of the sub-array, whichever lane the op ahead
+took, which is how the RTL keys them.
+
+A sweep pass is a second-lane op with a scope core. In S3 it takes the first
+way whose presence vector holds that core, clears the core's bit and owned
+(the entry goes invalid when no bit is left), and writes the way in S4, where
+a sweep BI is born in a general entry and snoops that core. A pass that finds
+no general entry free leaves the set alone, which stands for a revisit. The
+walker's rule of at most one pass every two cycles is kept.
 
 The tracker has WAITING, PARKED and ACTIVE request entries with their ages,
-wake notes for ops in flight, replay of PARKED entries only, and BI entries
-born ACTIVE in S4. Cores, snoops and memory are abstract. An ACTIVE request may
+wake notes for ops in flight, replay of PARKED entries only, BI entries born
+ACTIVE in S4, and sweep BIs that share the general entries with requests. Cores, snoops and memory are abstract. An ACTIVE request may
 complete in any cycle once its owner has answered, which is at once if the
 owner still holds the line and only after the owner's release op otherwise. A
 BI may complete once no ACTIVE request holds its line, under the same owner
-rule. A completion frees the entry, notes the free in every op in flight that
-it concerns and wakes the oldest PARKED entry of the line.
+rule. A sweep BI completes the same way. A completion frees the entry, notes
+the free in every op in flight that it concerns and wakes the oldest PARKED
+entry of the line.
 
 Checks
 ------
@@ -36,6 +48,7 @@ Checks
   twice, so no op is replayed or answered twice.
 * BI entries go out in age order: no lookup takes one while an older entry
   waits for one.
+* Requests and sweep BIs never hold more than the general entries.
 * Progress. Every PARKED entry that is not ready has a wake-up coming: an
   ACTIVE entry of its line, an older pending entry of its line, or, when it
   waits for a BI entry, a busy BI entry or an older waiter. With the deadlock
@@ -49,20 +62,32 @@ Sizes and results
 The set has two ways and three lines, with two cores, two general entries and
 one reserved BI entry. At that size no lookup can park for a BI entry, since
 the only line that misses is the one whose BI is running. A second run uses one
-way and four lines for that case. Cores and lines are scalarsets, so states
-that differ only by a renaming of cores or lines are checked once.
+way and four lines for that case. A third run adds the sweep pass with one way
+and three lines. One pass at any cycle of a run multiplies the state space by
+about eight, mostly because the scope core breaks the symmetry between the two
+cores, so that run allows one pass (``SWEEP_PASSES``) and the other two allow
+none. Cores and lines are scalarsets, so states that differ only by a renaming
+of cores or lines are checked once.
 
-=======================  ======  =====  ==========  ============  ================
-run                      ways    lines  entries     states        time (8 threads)
-=======================  ======  =====  ==========  ============  ================
-``pipeline``             2       3      2 + 1 BI    3,880,430     36 s to 89 s
-``pipeline_one_way``     1       4      2 + 1 BI    293,776       4 s to 10 s
-=======================  ======  =====  ==========  ============  ================
+=======================  ======  =====  ==========  ======  ============  ================
+run                      ways    lines  entries     passes  states        time (8 threads)
+=======================  ======  =====  ==========  ======  ============  ================
+``pipeline``             2       3      2 + 1 BI    0       3,880,430     36 s to 212 s
+``pipeline_one_way``     1       4      2 + 1 BI    0       293,776       4 s to 12 s
+``pipeline_sweep``       1       3      2 + 1 BI    1       2,533,141     41 s to 57 s
+=======================  ======  =====  ==========  ======  ============  ================
+
+The longer times were measured on a loaded machine.
 
 What it leaves out
 ------------------
 
-* The sweep lane, because with one set there is no idle sub-array for it.
+* The other sub-array, and with it stage A's choice between the lanes. A
+  release is the same op in either lane, so the model does not say which lane
+  took it, and two ops in one cycle are always on different sets.
+* Sweep scopes other than clean-invalidate of one core (clean, ranges), more
+  than one pass per run, more than one selected way per set, and the walker's
+  revisit order.
 * CleanUnique, domain masking, SECDED and bypass pieces. ReadShared and
   ReadUnique give every filter outcome that the pipeline has to forward.
 * Ingress queues. A core offers a release or a request to stage A in the cycle
@@ -81,6 +106,12 @@ Decisions made for the model
 * An op parks for a BI entry only after its hazard check passes, and records a
   claim (``wants_bi``) that lasts until its lookup proceeds.
 * Replay picks the oldest ready entry.
+* A sweep pass checks for a free general entry in S3, after the S4 update and
+  stage A of the same cycle. The entry it was promised is held, and no credit
+  is given for it, until the sweep BI is born in S4. The run without this
+  overruns the general entries.
+* The hazard check of a request counts a sweep BI of its line like any other
+  BI, including one born in S4 in the same cycle.
 
 Counterexamples
 ---------------
@@ -138,8 +169,8 @@ the oldest remaining waiter is made ready.
 Model checks
 ------------
 
-To confirm that the checks can fail, each of these changes was run once on the
-two-way set and was caught:
+To confirm that the checks can fail, each of these changes was run once, on
+the two-way set unless the row names the sweep run, and was caught:
 
 ===================================================  ======================================
 change                                               result
@@ -149,6 +180,8 @@ S2 does not apply the write in S4                    S3 lost a tracked line
 S3 does not merge the S4 register                    S3 sees stale presence or owned
 a parked op ignores its wake note (no DR2)           a parked entry has no wake-up coming
 S3 reads the tracker before the S4 update            a BI is promised with no free entry
+the hazard check ignores sweep BIs (sweep run)       requester bit already set
+a promised sweep BI entry is given as a credit       general entries overrun (sweep run)
 ===================================================  ======================================
 
 Directed tests

@@ -7,6 +7,7 @@ const
   BI_FREE_WAKES_WAITER : true;  -- a BI free makes the oldest entry parked for a BI entry ready
   BI_KEPT_WHILE_REPLAYING : true;  -- a waiter keeps its claim while its replay is in flight
   BI_CLAIM_PASSES : true;       -- a waiter that proceeds without a BI entry makes the next one ready
+  SWEEP_PASSES : 0;             -- second-lane sweep passes in a run, each a clean-invalidate of one core
 
 type
   core_t : scalarset(NUM_CORES);
@@ -17,7 +18,7 @@ type
   wvec_t : array[way_t] of boolean;
 
   req_op_t : enum { READ_SHARED, READ_UNIQUE };
-  op_kind_t : enum { OP_REQ, OP_REL };
+  op_kind_t : enum { OP_REQ, OP_REL, OP_SWP };
   entry_state_t : enum { FREE, WAITING, PARKED, ACTIVE };
 
   way_rec_t : record
@@ -39,6 +40,7 @@ type
     lru : way_t;
   end;
 
+  -- a sweep pass carries its scope core in core and learns its line in S3
   op_t : record
     valid : boolean;
     kind : op_kind_t;
@@ -64,6 +66,7 @@ type
     bi_targets : cvec_t;
     bi_owner_snooped : boolean;
     bi_owner : core_t;
+    bi_sweep : boolean;         -- the BI takes a general entry
     wr : write_t;
   end;
 
@@ -94,12 +97,31 @@ var
   s4 : s4_t;
   rq : array[line_t] of array[core_t] of entry_t;
   bi : array[line_t] of entry_t;
+  sbi : array[line_t] of entry_t;  -- sweep BIs, in general entries
+  scope_core : core_t;          -- the sweep's scope, fixed by its first pass
+  pass_gap : boolean;           -- a pass went in the cycle before
+  passes_left : 0..SWEEP_PASSES;
   golden : array[line_t] of golden_t;
   holds : array[core_t] of array[line_t] of boolean;
   rel_pend : array[core_t] of array[line_t] of boolean;
 
 -- HELPERS
+-- general entries in use, by requests and sweep BIs
 function live_requests() : 0..GENERAL_ENTRIES;
+var n : 0..NUM_LINES*(NUM_CORES+1);
+begin
+  n := 0;
+  for l : line_t do
+    for c : core_t do
+      if rq[l][c].state != FREE then n := n + 1; end;
+    end;
+    if sbi[l].state != FREE then n := n + 1; end;
+  end;
+  assert n <= GENERAL_ENTRIES "general entries overrun";
+  return n;
+end;
+
+function live_request_entries() : 0..GENERAL_ENTRIES;
 var n : 0..NUM_LINES*NUM_CORES;
 begin
   n := 0;
@@ -108,7 +130,6 @@ begin
       if rq[l][c].state != FREE then n := n + 1; end;
     end;
   end;
-  assert n <= GENERAL_ENTRIES "general entries overrun";
   return n;
 end;
 
@@ -130,7 +151,7 @@ end;
 
 function active_any(l : line_t) : boolean;
 begin
-  return bi[l].state = ACTIVE | active_request(l);
+  return bi[l].state = ACTIVE | sbi[l].state = ACTIVE | active_request(l);
 end;
 
 function older_pending(l : line_t; c : core_t) : boolean;
@@ -250,6 +271,17 @@ begin
   wake_oldest(l);
 end;
 
+procedure free_sweep_bi(l : line_t);
+begin
+  for t : core_t do
+    if sbi[l].targets[t] then holds[t][l] := false; end;
+  end;
+  undefine sbi[l];
+  sbi[l].state := FREE;
+  note_free(l, false);
+  wake_oldest(l);
+end;
+
 procedure free_bi(l : line_t);
 begin
   for t : core_t do
@@ -294,19 +326,53 @@ var owner : core_t;
 var was_owned : boolean;
 var rec : way_rec_t;
 var op : req_op_t;
+var found : boolean;
 begin
   undefine d;
   d.valid := true;
   d.kind := o.kind;
   d.core := o.core;
-  d.line := o.line;
+  if o.kind != OP_SWP then d.line := o.line; end;
   if o.kind = OP_REQ then d.note := o.note; end;
   d.park := false;
   d.park_bi := false;
   d.bi_valid := false;
+  d.bi_sweep := false;
   d.owner_snooped := false;
   for t : core_t do d.targets[t] := false; end;
   empty_write(d.wr);
+
+  -- sweep pass: the first way holding the scope core loses it, with one BI in a general entry
+  if o.kind = OP_SWP then
+    found := false;
+    for i : way_t do
+      if !found & v.way[i].valid then
+        if v.way[i].presence[o.core] then
+          found := true;
+          w := i;
+        end;
+      end;
+    end;
+    if !found | live_requests() = GENERAL_ENTRIES then
+      return;
+    end;
+    d.line := v.way[w].line;
+    assert sbi[d.line].state = FREE "second sweep BI for one line";
+    d.bi_valid := true;
+    d.bi_sweep := true;
+    d.bi_line := v.way[w].line;
+    for t : core_t do d.bi_targets[t] := (t = o.core); end;
+    d.bi_owner_snooped := v.way[w].owned;
+    d.bi_owner := o.core;
+    v.way[w].presence[o.core] := false;
+    v.way[w].owned := false;
+    if forall t : core_t do !v.way[w].presence[t] end then
+      invalidate_way(v, w);
+    end;
+    d.wr.mask[w] := true;
+    d.wr.way[w] := v.way[w];
+    return;
+  end;
 
   hit := false;
   hw := 0;
@@ -421,7 +487,7 @@ begin
       end;
     end;
   end;
-  if d.bi_valid then
+  if d.bi_valid & !d.bi_sweep then
     undefine golden[d.bi_line];
     golden[d.bi_line].tracked := false;
   end;
@@ -431,6 +497,9 @@ end;
 startstate
 begin
   undefine ram;
+  undefine scope_core;
+  pass_gap := false;
+  passes_left := SWEEP_PASSES;
   for i : way_t do ram.way[i].valid := false; end;
   ram.lru := 0;
   empty_write(lastwr);
@@ -442,6 +511,7 @@ begin
   for l : line_t do
     for c : core_t do rq[l][c].state := FREE; end;
     bi[l].state := FREE;
+    sbi[l].state := FREE;
     undefine golden[l];
     golden[l].tracked := false;
   end;
@@ -466,6 +536,15 @@ ruleset c : core_t; l : line_t do
 end;
 
 ruleset l : line_t do
+  rule "sweep BI completes"
+    sbi[l].state = ACTIVE & !active_request(l) & owner_answered(l, sbi[l])
+  ==>
+  begin
+    free_sweep_bi(l);
+  end;
+end;
+
+ruleset l : line_t do
   rule "BI completes"
     bi[l].state = ACTIVE & !active_request(l) & owner_answered(l, bi[l])
   ==>
@@ -484,6 +563,12 @@ begin
   end end;
 end;
 
+-- A sweep BI promised in S3 holds its general entry until it is born in S4.
+function credit() : boolean;
+begin
+  return live_requests() + ((s4.valid & s4.kind = OP_SWP & s4.bi_valid) ? 1 : 0) < GENERAL_ENTRIES;
+end;
+
 function may_request(c : core_t; l : line_t) : boolean;
 begin
   return !holds[c][l] & !rel_pend[c][l] & (forall m : line_t do rq[m][c].state = FREE end);
@@ -494,7 +579,7 @@ begin
   return holds[c][l] & (forall m : line_t do !rel_pend[c][m] end);
 end;
 
-procedure cycle(src : 0..2; pick : core_t; pl : line_t; pop : req_op_t);
+procedure cycle(src : 0..3; pick : core_t; pl : line_t; pop : req_op_t);
 var a : op_t;
 var n2 : op_t;
 var n3 : op_t;
@@ -526,6 +611,10 @@ begin
     a.kind := OP_REL;
     a.core := pick;
     a.line := pl;
+  elsif src = 3 then
+    a.valid := true;
+    a.kind := OP_SWP;
+    a.core := pick;
   elsif found then
     rq[rl][rc].state := WAITING;
     rq[rl][rc].ready := false;
@@ -536,7 +625,7 @@ begin
     a.note := false;
   elsif src = 2 then
     assert rq[pl][pick].state = FREE "second request of a core for a line";
-    rq[pl][pick].rank := live_requests();
+    rq[pl][pick].rank := live_request_entries();
     rq[pl][pick].state := WAITING;
     rq[pl][pick].op := pop;
     rq[pl][pick].ready := false;
@@ -550,8 +639,16 @@ begin
 
   -- S4: tracker update, seen by S3 in the same cycle
   if s4.valid then
-    l := s4.line;
-    if s4.kind = OP_REQ then
+    if s4.kind != OP_SWP | s4.bi_valid then l := s4.line; end;
+    if s4.kind = OP_SWP then
+      if s4.bi_valid then
+        sbi[s4.bi_line].state := ACTIVE;
+        sbi[s4.bi_line].targets := s4.bi_targets;
+        sbi[s4.bi_line].owner_snooped := s4.bi_owner_snooped;
+        if s4.bi_owner_snooped then sbi[s4.bi_line].owner := s4.bi_owner; end;
+        sbi[s4.bi_line].owner_relseen := false;
+      end;
+    elsif s4.kind = OP_REQ then
       assert rq[l][s4.core].state = WAITING "S4 update for an entry that is not in flight";
       if s4.park then
         rq[l][s4.core].state := PARKED;
@@ -593,6 +690,11 @@ begin
           if bi[l].owner = s4.core then bi[l].owner_relseen := true; end;
         end;
       end;
+      if sbi[l].state = ACTIVE then
+        if sbi[l].owner_snooped then
+          if sbi[l].owner = s4.core then sbi[l].owner_relseen := true; end;
+        end;
+      end;
     end;
   end;
 
@@ -628,6 +730,7 @@ begin
     empty_write(lastwr);
   end;
 
+  pass_gap := src = 3;
   s1 := a;
   s2 := n2;
   s3 := n3;
@@ -654,9 +757,22 @@ ruleset c : core_t; l : line_t do
   end;
 end;
 
+ruleset c : core_t do
+  rule "clock with a sweep pass"
+    passes_left > 0 & !pass_gap & (isundefined(scope_core) | scope_core = c)
+  ==>
+  var l : line_t;
+  begin
+    undefine l;
+    scope_core := c;
+    passes_left := passes_left - 1;
+    cycle(3, c, l, READ_SHARED);
+  end;
+end;
+
 ruleset c : core_t; l : line_t; op : req_op_t do
   rule "clock with a request"
-    !replay_ready() & may_request(c, l) & live_requests() < GENERAL_ENTRIES
+    !replay_ready() & may_request(c, l) & credit()
   ==>
   begin
     cycle(2, c, l, op);
@@ -669,9 +785,11 @@ invariant "inclusion"
     holds[c][l] ->
       ((golden[l].tracked & golden[l].presence[c]) |
        (bi[l].state = ACTIVE & bi[l].targets[c]) |
+       (sbi[l].state = ACTIVE & sbi[l].targets[c]) |
        (exists j : core_t do rq[l][j].state = ACTIVE & rq[l][j].targets[c] end) |
        (s4.valid & s4.kind = OP_REQ & !s4.park &
-        ((s4.line = l & s4.targets[c]) | (s4.bi_valid & s4.bi_line = l & s4.bi_targets[c]))))
+        ((s4.line = l & s4.targets[c]) | (s4.bi_valid & s4.bi_line = l & s4.bi_targets[c]))) |
+       (s4.valid & s4.kind = OP_SWP & s4.bi_valid & s4.bi_line = l & s4.bi_targets[c]))
   end end;
 
 invariant "RAM equals golden when the pipeline is empty"
@@ -717,3 +835,8 @@ invariant "every parked entry has a wake-up coming"
       (active_any(l) | older_pending(l, c) |
        (rq[l][c].wants_bi & (live_bis() = BI_ENTRIES | older_bi_waiter(l, c, false))))
   end end;
+
+-- Requests and sweep BIs share the general entries, so a credit given while a
+-- sweep BI is promised must not overrun them.
+invariant "general entries never overrun"
+  live_requests() <= GENERAL_ENTRIES;

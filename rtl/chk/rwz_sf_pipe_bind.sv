@@ -1,7 +1,2 @@
 // Binds the snoop-filter pipeline checker into every pipeline instance.
-bind rwz_sf_pipe rwz_sf_pipe_chk #(
-    .BANK(BANK)
-) u_chk (
-    .state_codeword_s4(state_s4_q.codeword),
-    .*
-);
+bind rwz_sf_pipe rwz_sf_pipe_chk #(.BANK(BANK)) u_chk (.*);

@@ -1,9 +1,10 @@
-// Assertions on the snoop-filter pipeline: stage A handshakes, one update per op, parking and forwarding.
+// Assertions on the snoop-filter pipeline: lane choice, one update per op, parking and forwarding.
 
 // The checker takes whole port structs and reads only the fields that its properties need.
 /* verilator lint_off UNUSEDSIGNAL */
 module rwz_sf_pipe_chk
   import rwz_pkg::*;
+  import rwz_sf_pkg::*;
 #(
     parameter logic [BANK_W-1:0] BANK = '0
 ) (
@@ -11,83 +12,134 @@ module rwz_sf_pipe_chk
     input logic rst_n,
 
     // PORTS
-    input logic         ing_pipe_req_valid,
-    input ing_req_t     ing_pipe_req,
-    input logic         pipe_ing_req_ready,
-    input logic         ing_pipe_rel_valid,
-    input ing_rel_t     ing_pipe_rel,
-    input logic         pipe_ing_rel_ready,
-    input logic         trk_pipe_replay_valid,
-    input logic         pipe_trk_replay_ready,
-    input logic         trk_pipe_credit,
-    input trk_idx_t     trk_pipe_alloc_entry,
-    input logic         pipe_trk_alloc_valid,
-    input trk_alloc_t   pipe_trk_alloc,
-    input logic         pipe_trk_search_valid_s1,
-    input trk_search_t  pipe_trk_search_s1,
-    input logic         pipe_trk_update_valid_s4,
-    input trk_update_t  pipe_trk_update_s4,
-    input logic         pipe_mem_rd_valid_s3,
-    input mem_rd_req_t  pipe_mem_rd_s3,
-    input logic         pipe_rtr_relcomp_valid_s4,
-    input rtr_relcomp_t pipe_rtr_relcomp_s4,
-    input logic         swp_pipe_init_valid,
-    input row_idx_t     swp_pipe_init_row,
-    input logic         pipe_ecc_err_valid,
-    input err_event_t   pipe_ecc_err,
-    input logic         pipe_policy_err_valid,
+    input logic                           ing_pipe_req_valid,
+    input ing_req_t                       ing_pipe_req,
+    input logic                           pipe_ing_req_ready,
+    input logic                           ing_pipe_rel_valid,
+    input ing_rel_t                       ing_pipe_rel,
+    input logic                           pipe_ing_rel_ready,
+    input logic                           trk_pipe_replay_valid,
+    input logic                           pipe_trk_replay_ready,
+    input logic                           trk_pipe_credit,
+    input trk_idx_t                       trk_pipe_alloc_entry,
+    input logic                           pipe_trk_alloc_valid,
+    input trk_alloc_t                     pipe_trk_alloc,
+    input logic                           pipe_trk_search_valid_s1,
+    input trk_search_t                    pipe_trk_search_s1,
+    input logic                           pipe_trk_search2_valid_s1,
+    input trk_search_t                    pipe_trk_search2_s1,
+    input logic                           trk_pipe_swp_bi_avail_s3,
+    input logic                           pipe_trk_update_valid_s4,
+    input trk_update_t                    pipe_trk_update_s4,
+    input logic                           pipe_trk_update2_valid_s4,
+    input trk_update_t                    pipe_trk_update2_s4,
+    input logic                           pipe_mem_rd_valid_s3,
+    input mem_rd_req_t                    pipe_mem_rd_s3,
+    input logic           [          1:0] pipe_rtr_relcomp_valid_s4,
+    input rtr_relcomp_t   [          1:0] pipe_rtr_relcomp_s4,
+    input logic                           swp_pipe_init_valid,
+    input row_idx_t                       swp_pipe_init_row,
+    input logic           [SUBARRAYS-1:0] swp_pipe_pass_valid,
+    input logic           [SUBARRAYS-1:0] pipe_swp_pass_ready,
+    input swp_scope_t                     swp_pipe_scope,
+    input logic                           pipe_swp_done_valid_s4,
+    input swp_pass_done_t                 pipe_swp_done_s4,
+    input logic                           reg_pipe_inj_arm,
+    input logic                           pipe_reg_inj_done,
+    input logic           [          4:0] pipe_err_valid,
+    input err_event_t     [          4:0] pipe_err,
 
     // INTERNALS
-    input logic                         init_done_q,
-    input logic                         valid_s3_q,
-    input logic                         request_s3,
-    input logic                         park_s3,
-    input logic                         merge_s3,
-    input logic                         valid_s4_q,
-    input logic                         park_s4_q,
-    input line_addr_t                   line_s4_q,
-    input core_idx_t                    core_s4_q,
-    input logic                         release_s4_q,
-    input sf_codeword_t [ NUM_WAYS-1:0] state_codeword_s4,
-    input logic         [SUBARRAYS-1:0] tag_wr_en,
-    input logic         [SUBARRAYS-1:0] plru_wr_en
+    input logic                       init_done_q,
+    input logic       [          1:0] lane_valid_a,
+    input sf_op_t     [          1:0] lane_op_a,
+    input logic       [          1:0] valid_s1,
+    input sf_op_t     [          1:0] op_s1,
+    input logic       [          1:0] valid_s3,
+    input logic       [          1:0] park_s3,
+    input logic                       request_s3,
+    input logic                       bypass_s3,
+    input logic       [          1:0] valid_s4,
+    input logic       [          1:0] park_s4,
+    input sf_op_t     [          1:0] op_s4,
+    input set_write_t [          1:0] write_s4,
+    input set_write_t [SUBARRAYS-1:0] fwd_s4,
+    input logic       [SUBARRAYS-1:0] tag_wr_en,
+    input logic       [SUBARRAYS-1:0] plru_wr_en
 );
 
   localparam row_idx_t LAST_ROW = row_idx_t'(ROWS_PER_SUBARRAY - 1);
+  localparam int unsigned TRAFFIC = 0;
+  localparam int unsigned SECOND = 1;
+  localparam int unsigned REL_WAIT_MAX = 2;
+  localparam int unsigned PASS_WAIT_MAX = 6;
 
   logic rel_xfer;
   logic replay_xfer;
   logic req_xfer;
-  sf_entry_t [NUM_WAYS-1:0] entry_s4;
-  logic tags_distinct_s4;
-  logic requester_present_s4;
-  logic releaser_gone_s4;
-  logic [TAG_W-1:0] tag_s4;
+  logic pass_xfer;
+  logic traffic_rel_a;
+  logic traffic_offer;
 
-  assign rel_xfer    = ing_pipe_rel_valid && pipe_ing_rel_ready;
+  assign rel_xfer = ing_pipe_rel_valid && pipe_ing_rel_ready;
   assign replay_xfer = trk_pipe_replay_valid && pipe_trk_replay_ready;
-  assign req_xfer    = ing_pipe_req_valid && pipe_ing_req_ready;
+  assign req_xfer = ing_pipe_req_valid && pipe_ing_req_ready;
+  assign pass_xfer = |(swp_pipe_pass_valid & pipe_swp_pass_ready);
+  assign traffic_rel_a = lane_valid_a[TRAFFIC] && (lane_op_a[TRAFFIC].kind == OP_REL);
+  assign traffic_offer = init_done_q && (trk_pipe_replay_valid || (ing_pipe_req_valid && trk_pipe_credit));
+
+  // WAIT COUNTERS
+  logic [1:0] rel_wait_q;
+  logic [2:0] pass_wait_q;
+  logic [1:0] traffic_rel_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_wait_q        <= '0;
+      pass_wait_q       <= '0;
+      traffic_rel_run_q <= '0;
+    end else begin
+      if (init_done_q && ing_pipe_rel_valid && !pipe_ing_rel_ready) begin
+        rel_wait_q <= (rel_wait_q == 2'd3) ? rel_wait_q : rel_wait_q + 1'b1;
+      end else begin
+        rel_wait_q <= '0;
+      end
+      if (init_done_q && (|swp_pipe_pass_valid) && !pass_xfer) begin
+        pass_wait_q <= (pass_wait_q == 3'd7) ? pass_wait_q : pass_wait_q + 1'b1;
+      end else begin
+        pass_wait_q <= '0;
+      end
+      if (traffic_rel_a) begin
+        traffic_rel_run_q <= (traffic_rel_run_q == 2'd3) ? traffic_rel_run_q : traffic_rel_run_q + 1'b1;
+      end else begin
+        traffic_rel_run_q <= '0;
+      end
+    end
+  end
 
   // S4 SET CONTENTS
-  assign tag_s4 = line_s4_q[LINE_ADDR_W-1:LINE_TAG_LSB];
+  sf_entry_t [1:0][NUM_WAYS-1:0] entry_s4;
+  logic [1:0] tags_distinct_s4;
+  logic [1:0] requester_present_s4;
 
   always_comb begin
-    tags_distinct_s4     = 1'b1;
-    requester_present_s4 = 1'b0;
-    releaser_gone_s4     = 1'b1;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      entry_s4[w] = sf_entry_t'(state_codeword_s4[w][SF_ENTRY_W-1:0]);
-    end
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      for (int v = w + 1; v < NUM_WAYS; v++) begin
-        if (entry_s4[w].valid && entry_s4[v].valid && (entry_s4[w].tag == entry_s4[v].tag)) begin
-          tags_distinct_s4 = 1'b0;
-        end
+    for (int lane = 0; lane < 2; lane++) begin
+      tags_distinct_s4[lane]     = 1'b1;
+      requester_present_s4[lane] = 1'b0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        entry_s4[lane][w] = sf_entry_t'(write_s4[lane].state.codeword[w][SF_ENTRY_W-1:0]);
       end
-      if (entry_s4[w].valid && (entry_s4[w].tag == tag_s4)) begin
-        if (entry_s4[w].presence[core_s4_q]) begin
-          requester_present_s4 = 1'b1;
-          releaser_gone_s4     = 1'b0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int v = w + 1; v < NUM_WAYS; v++) begin
+          if (entry_s4[lane][w].valid && entry_s4[lane][v].valid &&
+              (entry_s4[lane][w].tag == entry_s4[lane][v].tag)) begin
+            tags_distinct_s4[lane] = 1'b0;
+          end
+        end
+        if (entry_s4[lane][w].valid &&
+            (entry_s4[lane][w].tag == op_s4[lane].line[LINE_ADDR_W-1:LINE_TAG_LSB]) &&
+            entry_s4[lane][w].presence[op_s4[lane].core]) begin
+          requester_present_s4[lane] = 1'b1;
         end
       end
     end
@@ -97,12 +149,38 @@ module rwz_sf_pipe_chk
   /* verilator lint_off SYNCASYNCNET */
 
   // STAGE A
-  a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rel_xfer, replay_xfer, req_xfer}));
+  a_traffic_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(replay_xfer && req_xfer));
+
+  a_one_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pipe_swp_pass_ready));
+
+  a_pass_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (pipe_swp_pass_ready & ~swp_pipe_pass_valid) == '0);
+
+  a_ops_match_transfers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (2'(lane_valid_a[TRAFFIC]) + 2'(lane_valid_a[SECOND])) ==
+                   (2'(rel_xfer) + 2'(replay_xfer) + 2'(req_xfer) + 2'(pass_xfer)));
+
+  a_lanes_on_different_subarrays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (&lane_valid_a) |-> lane_op_a[TRAFFIC].line[LINE_SET_LSB] != lane_op_a[SECOND].line[LINE_SET_LSB]);
+
+  a_s1_reads_different_subarrays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (&valid_s1) |-> op_s1[TRAFFIC].line[LINE_SET_LSB] != op_s1[SECOND].line[LINE_SET_LSB]);
+
+  a_second_lane_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lane_valid_a[SECOND] |-> lane_op_a[SECOND].kind inside {OP_REL, OP_SWP});
+
+  a_traffic_lane_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   lane_valid_a[TRAFFIC] |-> lane_op_a[TRAFFIC].kind != OP_SWP);
 
   a_nothing_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   (rel_xfer || replay_xfer || req_xfer) |-> init_done_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (|lane_valid_a) |-> init_done_q);
 
   a_init_done_after_last_row :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -113,17 +191,25 @@ module rwz_sf_pipe_chk
 
   a_req_ready_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_ing_req_ready |-> trk_pipe_credit && !rel_xfer && !trk_pipe_replay_valid);
+                   pipe_ing_req_ready |-> trk_pipe_credit && !trk_pipe_replay_valid);
 
-  a_replay_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_replay_ready |-> !rel_xfer);
-
-  // a release waits at most one slot after two releases in a row
-  a_release_yields_once :
+  // DR18: at most two releases in a row in the traffic lane while a request or replay waits
+  a_release_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ing_pipe_rel_valid && !pipe_ing_rel_ready && $past(
-      rel_xfer
-  ) |-> ##1 pipe_ing_rel_ready);
+                   (traffic_rel_run_q >= 2'd2) && traffic_offer |-> !traffic_rel_a);
+
+  // a release offered is taken within three cycles whatever the traffic
+  a_release_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   init_done_q && ing_pipe_rel_valid && (rel_wait_q == 2'(REL_WAIT_MAX)) |-> pipe_ing_rel_ready);
+
+  // the walker gets a pass within seven cycles, and never two in consecutive cycles
+  a_pass_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   init_done_q && (|swp_pipe_pass_valid) && (pass_wait_q == 3'(PASS_WAIT_MAX)) |-> pass_xfer);
+
+  a_pass_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_xfer |=> !pass_xfer);
 
   a_alloc_is_grant :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_alloc_valid == req_xfer);
@@ -131,24 +217,36 @@ module rwz_sf_pipe_chk
   a_alloc_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pipe_trk_alloc_valid |-> (pipe_trk_alloc.entry == trk_pipe_alloc_entry) &&
-                   (pipe_trk_alloc.line == ing_pipe_req.line) && (pipe_trk_alloc.core == ing_pipe_req.core));
+                   (pipe_trk_alloc.line == ing_pipe_req.line) && (pipe_trk_alloc.core == ing_pipe_req.core) &&
+                   (pipe_trk_alloc.byp == ing_pipe_req.byp));
 
   a_release_enters :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rel_xfer |=> pipe_trk_search_valid_s1 && (pipe_trk_search_s1.kind == OP_REL) &&
-                   (pipe_trk_search_s1.line == $past(
+                   rel_xfer |=> (pipe_trk_search_valid_s1 && (pipe_trk_search_s1.kind == OP_REL) &&
+                                 (pipe_trk_search_s1.line == $past(
       ing_pipe_rel.line
-  )));
+  ))) || (pipe_trk_search2_valid_s1 && (pipe_trk_search2_s1.line == $past(
+      ing_pipe_rel.line
+  ))));
 
   // ONE UPDATE PER OP, THREE CYCLES AFTER ITS SEARCH
   a_search_follows_accept :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_search_valid_s1 == $past(
-      rel_xfer || replay_xfer || req_xfer
+      lane_valid_a[TRAFFIC]
   ));
+
+  a_search2_releases_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_search2_valid_s1 == (valid_s1[SECOND] && (op_s1[SECOND].kind == OP_REL)));
 
   a_update_per_search :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_update_valid_s4 == $past(
       pipe_trk_search_valid_s1, 3
+  ));
+
+  a_update2_per_op :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_update2_valid_s4 == $past(
+      valid_s1[SECOND], 3
   ));
 
   a_update_matches_search :
@@ -162,13 +260,50 @@ module rwz_sf_pipe_chk
       pipe_trk_search_s1.entry, 3
   )));
 
+  a_update2_release_matches_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_update2_valid_s4 && (pipe_trk_update2_s4.kind == OP_REL) |->
+                   $past(
+      pipe_trk_search2_valid_s1, 3
+  ) && (pipe_trk_update2_s4.line == $past(
+      pipe_trk_search2_s1.line, 3
+  )));
+
+  a_update2_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_update2_valid_s4 |-> (pipe_trk_update2_s4.kind inside {OP_REL, OP_SWP}) &&
+                   !pipe_trk_update2_s4.park && !pipe_trk_update2_s4.mem_read_s3);
+
   a_relcomp_with_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_rtr_relcomp_valid_s4 == (pipe_trk_update_valid_s4 && pipe_trk_update_s4.kind == OP_REL));
+                   (pipe_rtr_relcomp_valid_s4[TRAFFIC] == (pipe_trk_update_valid_s4 && pipe_trk_update_s4.kind == OP_REL)) &&
+                   (pipe_rtr_relcomp_valid_s4[SECOND] == (pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.kind == OP_REL)));
 
   a_relcomp_core :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_rtr_relcomp_valid_s4 |-> pipe_rtr_relcomp_s4.core == pipe_trk_update_s4.rel_core);
+                   (!pipe_rtr_relcomp_valid_s4[TRAFFIC] || (pipe_rtr_relcomp_s4[TRAFFIC].core == pipe_trk_update_s4.rel_core)) &&
+                   (!pipe_rtr_relcomp_valid_s4[SECOND] || (pipe_rtr_relcomp_s4[SECOND].core == pipe_trk_update2_s4.rel_core)));
+
+  a_done_per_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_swp_done_valid_s4 == (pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.kind == OP_SWP));
+
+  // SWEEP BIS
+  a_sweep_bi_had_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.bi_valid |->
+                   $past(
+      trk_pipe_swp_bi_avail_s3
+  ) && pipe_trk_update2_s4.bi_sweep && (pipe_trk_update2_s4.bi_targets != '0));
+
+  a_sweep_bi_opcode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.bi_valid |->
+                   pipe_trk_update2_s4.bi_snp_opcode == (swp_pipe_scope.clean_only ? SNP_SHARED : SNP_INVALID));
+
+  a_traffic_bi_not_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_update_valid_s4 && pipe_trk_update_s4.bi_valid |-> !pipe_trk_update_s4.bi_sweep);
 
   // PARKING
   a_release_never_parks :
@@ -177,15 +312,26 @@ module rwz_sf_pipe_chk
 
   a_park_for_bi_is_park :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_trk_update_valid_s4 && pipe_trk_update_s4.park_for_bi |-> pipe_trk_update_s4.park);
+                   pipe_trk_update_valid_s4 && pipe_trk_update_s4.park_for_bi |->
+                   pipe_trk_update_s4.park && (pipe_trk_update_s4.kind == OP_REQ));
 
   a_parked_writes_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_s4_q && park_s4_q |-> (tag_wr_en == '0) && (plru_wr_en == '0));
+                   valid_s4[TRAFFIC] && park_s4[TRAFFIC] |->
+                   !tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]] && !plru_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
+
+  a_bypass_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_s4[TRAFFIC] && (op_s4[TRAFFIC].kind == OP_BYP) |->
+                   !tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]] && !plru_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
+
+  a_second_lane_leaves_plru :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   valid_s4[SECOND] |-> !plru_wr_en[op_s4[SECOND].line[LINE_SET_LSB]]);
 
   a_parked_logs_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_s4_q && park_s4_q |-> !pipe_ecc_err_valid && !pipe_policy_err_valid);
+                   valid_s4[TRAFFIC] && park_s4[TRAFFIC] |-> !pipe_err_valid[0] && !pipe_err_valid[1] && !pipe_err_valid[4]);
 
   a_parked_no_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -194,18 +340,23 @@ module rwz_sf_pipe_chk
 
   a_park_registered :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_trk_update_valid_s4 |-> pipe_trk_update_s4.park == park_s4_q);
+                   pipe_trk_update_valid_s4 |-> pipe_trk_update_s4.park == park_s4[TRAFFIC]);
 
   a_read_never_parked :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_mem_rd_valid_s3 |-> valid_s3_q && request_s3 && !park_s3);
+                   pipe_mem_rd_valid_s3 |-> valid_s3[TRAFFIC] && (request_s3 || bypass_s3) && !park_s3[TRAFFIC]);
+
+  a_bypass_read_piece_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_mem_rd_valid_s3 |-> (pipe_mem_rd_s3.byp == bypass_s3));
 
   a_read_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
                    pipe_mem_rd_valid_s3 |=> pipe_trk_update_valid_s4 && pipe_trk_update_s4.mem_read_s3 &&
                    (pipe_trk_update_s4.entry == $past(
       pipe_mem_rd_s3.entry
-  )) && pipe_trk_update_s4.need_data && !pipe_trk_update_s4.owner_snooped);
+  )) && (pipe_trk_update_s4.kind == OP_BYP || pipe_trk_update_s4.need_data) &&
+      !pipe_trk_update_s4.owner_snooped);
 
   a_read_only_from_s3 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,30 +364,85 @@ module rwz_sf_pipe_chk
       pipe_mem_rd_valid_s3
   ));
 
+  a_write_piece_reads_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_trk_update_valid_s4 && (pipe_trk_update_s4.kind == OP_BYP) && op_s4[TRAFFIC].byp_write |->
+                   !pipe_trk_update_s4.mem_read_s3);
+
   // FORWARDING AND EAGER UPDATE
-  a_merge_not_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) merge_s3 |-> valid_s4_q && !park_s4_q);
+  a_one_source_per_subarray :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (write_s4[TRAFFIC].valid && write_s4[SECOND].valid) |->
+                   write_s4[TRAFFIC].set[0] != write_s4[SECOND].set[0]);
+
+  // the source chosen a cycle early is the lane op that is in S4 on the sub-array
+  a_source_matches_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (fwd_s4[0].valid == ((write_s4[TRAFFIC].valid && !write_s4[TRAFFIC].set[0]) ||
+                                        (write_s4[SECOND].valid && !write_s4[SECOND].set[0]))) &&
+                   (fwd_s4[1].valid == ((write_s4[TRAFFIC].valid && write_s4[TRAFFIC].set[0]) ||
+                                        (write_s4[SECOND].valid && write_s4[SECOND].set[0]))) &&
+                   (!fwd_s4[0].valid || !fwd_s4[0].set[0]) && (!fwd_s4[1].valid || fwd_s4[1].set[0]));
 
   a_tags_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_s4_q && !park_s4_q |-> tags_distinct_s4);
+                   (!write_s4[TRAFFIC].valid || tags_distinct_s4[TRAFFIC]) &&
+                   (!write_s4[SECOND].valid || tags_distinct_s4[SECOND]));
 
   a_requester_recorded :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_s4_q && !park_s4_q && !release_s4_q |-> requester_present_s4);
+                   write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ) |-> requester_present_s4[TRAFFIC]);
 
   a_releaser_removed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   valid_s4_q && release_s4_q |-> releaser_gone_s4);
+                   (!(valid_s4[TRAFFIC] && (op_s4[TRAFFIC].kind == OP_REL)) || !requester_present_s4[TRAFFIC]) &&
+                   (!(valid_s4[SECOND] && (op_s4[SECOND].kind == OP_REL)) || !requester_present_s4[SECOND]));
 
   a_init_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_pipe_init_valid |-> !valid_s4_q);
+  assert property (@(posedge clk) disable iff (!rst_n) swp_pipe_init_valid |-> !(|valid_s4));
 
   // ERRORS
-  a_ecc_bank :
+  a_ecc_classes :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pipe_ecc_err_valid |-> (pipe_ecc_err.bank == BANK) &&
-                   (pipe_ecc_err.cls inside {ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED}));
+                   (!pipe_err_valid[0] || (pipe_err[0].cls == ERR_ECC_CORRECTED)) &&
+                   (!pipe_err_valid[1] || (pipe_err[1].cls == ERR_ECC_UNCORRECTED)) &&
+                   (!pipe_err_valid[2] || (pipe_err[2].cls == ERR_ECC_CORRECTED)) &&
+                   (!pipe_err_valid[3] || (pipe_err[3].cls == ERR_ECC_UNCORRECTED)) &&
+                   (!pipe_err_valid[4] || (pipe_err[4].cls inside {ERR_DOMAIN, ERR_PROTOCOL})));
+
+  a_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (!pipe_err_valid[4] || (pipe_err[4].count == ERR_COUNT_W'(1))) &&
+                   (!pipe_err_valid[0] || ((pipe_err[0].count != '0) && (pipe_err[0].bank == BANK))) &&
+                   (!pipe_err_valid[1] || ((pipe_err[1].count != '0) && (pipe_err[1].bank == BANK))) &&
+                   (!pipe_err_valid[2] || ((pipe_err[2].count != '0) && (pipe_err[2].bank == BANK))) &&
+                   (!pipe_err_valid[3] || ((pipe_err[3].count != '0) && (pipe_err[3].bank == BANK))));
+
+  // ECC INJECTION
+  logic inj_arm_prev_q;
+  logic inj_armed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_arm_prev_q <= 1'b0;
+      inj_armed_q    <= 1'b0;
+    end else begin
+      inj_arm_prev_q <= reg_pipe_inj_arm;
+      if (reg_pipe_inj_arm && !inj_arm_prev_q) begin
+        inj_armed_q <= 1'b1;
+      end else if (pipe_reg_inj_done) begin
+        inj_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  a_inj_once_per_arm :
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_reg_inj_done |-> inj_armed_q);
+
+  a_inj_on_request_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pipe_reg_inj_done |-> write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ) &&
+                   tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
 
   /* verilator lint_on SYNCASYNCNET */
 

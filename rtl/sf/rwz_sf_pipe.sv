@@ -1,6 +1,7 @@
-// Snoop-filter pipeline of one bank: stage A select, tag and pLRU arrays, lookup and eager update.
+// Snoop-filter pipeline of one bank: stage A and two lookup lanes over the tag and pLRU arrays.
 module rwz_sf_pipe
   import rwz_pkg::*;
+  import rwz_sf_pkg::*;
 #(
     parameter logic [BANK_W-1:0] BANK = '0
 ) (
@@ -33,51 +34,43 @@ module rwz_sf_pipe
     output trk_search_t pipe_trk_search_s1,
     input  logic        trk_pipe_hazard_s3,
     input  logic        trk_pipe_bi_avail_s3,
+    output logic        pipe_trk_search2_valid_s1,
+    output trk_search_t pipe_trk_search2_s1,
+    input  logic        trk_pipe_swp_bi_avail_s3,
 
     // OUTCOME
-    output logic         pipe_trk_update_valid_s4,
-    output trk_update_t  pipe_trk_update_s4,
-    output logic         pipe_mem_rd_valid_s3,
-    output mem_rd_req_t  pipe_mem_rd_s3,
-    output logic         pipe_rtr_relcomp_valid_s4,
-    output rtr_relcomp_t pipe_rtr_relcomp_s4,
+    output logic               pipe_trk_update_valid_s4,
+    output trk_update_t        pipe_trk_update_s4,
+    output logic               pipe_trk_update2_valid_s4,
+    output trk_update_t        pipe_trk_update2_s4,
+    output logic               pipe_mem_rd_valid_s3,
+    output mem_rd_req_t        pipe_mem_rd_s3,
+    output logic         [1:0] pipe_rtr_relcomp_valid_s4,
+    output rtr_relcomp_t [1:0] pipe_rtr_relcomp_s4,
 
-    // INIT WALK
-    input logic     swp_pipe_init_valid,
-    input row_idx_t swp_pipe_init_row,
+    // SWEEP WALKER
+    input  logic                           swp_pipe_init_valid,
+    input  row_idx_t                       swp_pipe_init_row,
+    input  logic           [SUBARRAYS-1:0] swp_pipe_pass_valid,
+    input  row_idx_t       [SUBARRAYS-1:0] swp_pipe_pass_row,
+    output logic           [SUBARRAYS-1:0] pipe_swp_pass_ready,
+    input  swp_scope_t                     swp_pipe_scope,
+    output logic                           pipe_swp_done_valid_s4,
+    output swp_pass_done_t                 pipe_swp_done_s4,
 
-    // ERRORS
-    output logic       pipe_ecc_err_valid,
-    output err_event_t pipe_ecc_err,
-    output logic       pipe_policy_err_valid,
-    output err_event_t pipe_policy_err
+    // ECC INJECTION
+    input  logic         reg_pipe_inj_arm,
+    input  sf_codeword_t reg_pipe_inj_mask,
+    output logic         pipe_reg_inj_done,
+
+    // ERRORS, tag errors of the traffic lane and of the second lane, then policy
+    output logic       [4:0] pipe_err_valid,
+    output err_event_t [4:0] pipe_err
 );
 
-  typedef logic [SHARER_CNT_W-1:0] sharer_cnt_t;
-
-  // latest contents of one set, as read, corrected and forwarded
-  typedef struct packed {
-    sf_codeword_t [NUM_WAYS-1:0] codeword;
-    sharer_cnt_t [NUM_WAYS-1:0]  sharers;
-    plru_t                       plru;
-  } set_state_t;
-
-  typedef struct packed {
-    logic                valid;
-    err_class_e          cls;
-    way_idx_t            way;
-    tag_t                tag;
-    logic [SF_ECC_W-1:0] syndrome;
-  } ecc_note_t;
-
-  // an older write to a set, visible to younger reads
-  typedef struct packed {
-    logic       valid;  // made by an op that did not park
-    set_idx_t   set;
-    set_state_t state;
-  } set_write_t;
-
-  localparam int unsigned FWD_SOURCES = 2;  // S4 now, S4 in the previous cycle
+  localparam int unsigned LANES = 2;
+  localparam int unsigned TRAFFIC = 0;
+  localparam int unsigned SECOND = 1;
   localparam row_idx_t LAST_ROW = row_idx_t'(ROWS_PER_SUBARRAY - 1);
 
   // INIT STATE
@@ -92,131 +85,199 @@ module rwz_sf_pipe
   end
 
   // STAGE A
-  localparam logic [1:0] REL_RUN_MAX = 2'd2;
+  logic   [LANES-1:0] lane_valid_a;
+  sf_op_t [LANES-1:0] lane_op_a;
 
-  logic rel_take_a;
-  logic replay_take_a;
-  logic req_take_a;
-  logic valid_a;
-  sf_op_t op_a;
-  core_idx_t core_a;
+  rwz_sf_stage_a #(
+      .BANK(BANK)
+  ) u_stage_a (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_done            (init_done_q),
+      .ing_pipe_req_valid   (ing_pipe_req_valid),
+      .ing_pipe_req         (ing_pipe_req),
+      .pipe_ing_req_ready   (pipe_ing_req_ready),
+      .ing_pipe_rel_valid   (ing_pipe_rel_valid),
+      .ing_pipe_rel         (ing_pipe_rel),
+      .pipe_ing_rel_ready   (pipe_ing_rel_ready),
+      .trk_pipe_replay_valid(trk_pipe_replay_valid),
+      .trk_pipe_replay      (trk_pipe_replay),
+      .pipe_trk_replay_ready(pipe_trk_replay_ready),
+      .swp_pipe_pass_valid  (swp_pipe_pass_valid),
+      .swp_pipe_pass_row    (swp_pipe_pass_row),
+      .pipe_swp_pass_ready  (pipe_swp_pass_ready),
+      .trk_pipe_credit      (trk_pipe_credit),
+      .trk_pipe_alloc_entry (trk_pipe_alloc_entry),
+      .pipe_trk_alloc_valid (pipe_trk_alloc_valid),
+      .pipe_trk_alloc       (pipe_trk_alloc),
+      .dec_pipe_core_dmask  (dec_pipe_core_dmask),
+      .dec_pipe_strict      (dec_pipe_strict),
+      .lane_valid_a         (lane_valid_a),
+      .lane_op_a            (lane_op_a)
+  );
 
-  logic [1:0] rel_run_q;
-  logic rel_yield_a;
-  logic rel_blocks_a;
+  // LANES
+  logic         [    LANES-1:0]               valid_s1;
+  sf_op_t       [    LANES-1:0]               op_s1;
+  logic         [    LANES-1:0]               read_s1;
+  logic         [    LANES-1:0]               valid_s3;
+  sf_op_t       [    LANES-1:0]               op_s3;
+  set_state_t   [    LANES-1:0]               merged_s3;
+  logic         [    LANES-1:0]               way_write_s3;
+  way_idx_t     [    LANES-1:0]               way_s3;
+  sf_codeword_t [    LANES-1:0]               way_codeword_s3;
+  sharer_cnt_t  [    LANES-1:0]               way_sharers_s3;
+  logic         [    LANES-1:0]               plru_write_s3;
+  plru_t        [    LANES-1:0]               plru_next_s3;
+  logic         [    LANES-1:0]               park_s3;
+  logic         [    LANES-1:0]               valid_s4;
+  logic         [    LANES-1:0]               park_s4;
+  sf_op_t       [    LANES-1:0]               op_s4;
+  set_write_t   [    LANES-1:0]               write_s4;
+  way_vec_t     [    LANES-1:0]               wr_mask_s4;
+  logic         [    LANES-1:0]               plru_write_s4;
+  way_idx_t     [    LANES-1:0]               way_s4;
+  logic         [    LANES-1:0][         1:0] ecc_valid_s4;
+  err_event_t   [    LANES-1:0][         1:0] ecc_s4;
 
-  // Releases go first, but after two in a row a waiting replay or request gets the next slot, so
-  // that a core flushing its cache cannot hold back every other core's lookups.
-  assign rel_yield_a = (rel_run_q == REL_RUN_MAX) &&
-                       (trk_pipe_replay_valid || (ing_pipe_req_valid && trk_pipe_credit));
-  assign rel_blocks_a = ing_pipe_rel_valid && !rel_yield_a;
+  sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data;
+  plru_t        [SUBARRAYS-1:0]               plru_rd_data;
+  set_write_t   [SUBARRAYS-1:0]               fwd_s4;
+  set_write_t   [SUBARRAYS-1:0]               fwd_s5;
+  sub_slot_t    [SUBARRAYS-1:0]               occupant_s3;
 
-  assign pipe_ing_rel_ready = init_done_q && !rel_yield_a;
-  assign pipe_trk_replay_ready = init_done_q && !rel_blocks_a;
-  assign pipe_ing_req_ready    = init_done_q && !rel_blocks_a && !trk_pipe_replay_valid &&
-                                 trk_pipe_credit;
-
-  assign rel_take_a = ing_pipe_rel_valid && pipe_ing_rel_ready;
-  assign replay_take_a = trk_pipe_replay_valid && pipe_trk_replay_ready;
-  assign req_take_a = ing_pipe_req_valid && pipe_ing_req_ready;
-  assign valid_a = rel_take_a || replay_take_a || req_take_a;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rel_run_q <= '0;
-    end else if (rel_take_a) begin
-      rel_run_q <= (rel_run_q == REL_RUN_MAX) ? REL_RUN_MAX : rel_run_q + 1'b1;
-    end else begin
-      rel_run_q <= '0;
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    rwz_sf_lane u_lane (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .valid_a        (lane_valid_a[lane]),
+        .op_a           (lane_op_a[lane]),
+        .valid_s1       (valid_s1[lane]),
+        .op_s1          (op_s1[lane]),
+        .read_s1        (read_s1[lane]),
+        .tag_rd_data    (tag_rd_data),
+        .plru_rd_data   (plru_rd_data),
+        .fwd_s4         (fwd_s4),
+        .fwd_s5         (fwd_s5),
+        .occupant_s3    (occupant_s3),
+        .valid_s3       (valid_s3[lane]),
+        .op_s3          (op_s3[lane]),
+        .merged_s3      (merged_s3[lane]),
+        .way_write_s3   (way_write_s3[lane]),
+        .way_s3         (way_s3[lane]),
+        .way_codeword_s3(way_codeword_s3[lane]),
+        .way_sharers_s3 (way_sharers_s3[lane]),
+        .plru_write_s3  (plru_write_s3[lane]),
+        .plru_next_s3   (plru_next_s3[lane]),
+        .park_s3        (park_s3[lane]),
+        .valid_s4       (valid_s4[lane]),
+        .park_s4        (park_s4[lane]),
+        .op_s4          (op_s4[lane]),
+        .write_s4       (write_s4[lane]),
+        .wr_mask_s4     (wr_mask_s4[lane]),
+        .plru_write_s4  (plru_write_s4[lane]),
+        .way_s4         (way_s4[lane]),
+        .ecc_valid_s4   (ecc_valid_s4[lane]),
+        .ecc_s4         (ecc_s4[lane])
+    );
   end
 
-  assign core_a = rel_take_a ? ing_pipe_rel.core :
-                  replay_take_a ? trk_pipe_replay.core : ing_pipe_req.core;
+  // S1 SEARCHES
+  assign pipe_trk_search_valid_s1  = valid_s1[TRAFFIC];
+  assign pipe_trk_search_s1.kind   = op_s1[TRAFFIC].kind;
+  assign pipe_trk_search_s1.entry  = op_s1[TRAFFIC].entry;
+  assign pipe_trk_search_s1.line   = op_s1[TRAFFIC].line;
+
+  // the second lane searches for its releases only, since a sweep pass learns its line in S3
+  assign pipe_trk_search2_valid_s1 = valid_s1[SECOND] && (op_s1[SECOND].kind == OP_REL);
+  assign pipe_trk_search2_s1.kind  = op_s1[SECOND].kind;
+  assign pipe_trk_search2_s1.entry = '0;
+  assign pipe_trk_search2_s1.line  = op_s1[SECOND].line;
+
+  // PER SUB-ARRAY VIEW
+  // Each sub-array takes at most one op per cycle, so every stage holds at most one op of it and
+  // the lanes' S3 and S4 registers can be regrouped by sub-array.
+  logic       [SUBARRAYS-1:0] tag_rd_en;
+  row_idx_t   [SUBARRAYS-1:0] tag_rd_row;
+  logic       [SUBARRAYS-1:0] fwd_valid_s5_q;
+  set_idx_t   [SUBARRAYS-1:0] fwd_set_s5_q;
+  set_state_t [SUBARRAYS-1:0] fwd_state_s5_q;
+  logic       [SUBARRAYS-1:0] sub_source_s3;  // an op of the sub-array leaves S3 as a source
+  logic       [SUBARRAYS-1:0] sub_lane_s3;
+  logic       [SUBARRAYS-1:0] fwd_valid_s4_q;
+  logic       [SUBARRAYS-1:0] sub_write_lane;  // lane of the forwarding source in S4
 
   always_comb begin
-    op_a             = '0;
-    op_a.core        = core_a;
-    op_a.domain_mask = dec_pipe_core_dmask[core_a];
-    op_a.strict      = dec_pipe_strict;
-    if (rel_take_a) begin
-      op_a.kind       = OP_REL;
-      op_a.rel_opcode = ing_pipe_rel.opcode;
-      op_a.id         = req_id_t'(ing_pipe_rel.id);
-      op_a.line       = ing_pipe_rel.line;
-    end else if (replay_take_a) begin
-      op_a.kind       = OP_REQ;
-      op_a.replay     = 1'b1;
-      op_a.entry      = trk_pipe_replay.entry;
-      op_a.req_opcode = trk_pipe_replay.opcode;
-      op_a.id         = trk_pipe_replay.id;
-      op_a.line       = trk_pipe_replay.line;
-    end else begin
-      op_a.kind       = OP_REQ;
-      op_a.entry      = trk_pipe_alloc_entry;
-      op_a.req_opcode = ing_pipe_req.opcode;
-      op_a.id         = ing_pipe_req.id;
-      op_a.line       = ing_pipe_req.line;
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      tag_rd_en[sub]     = 1'b0;
+      tag_rd_row[sub]    = '0;
+      occupant_s3[sub]   = '0;
+      sub_source_s3[sub] = 1'b0;
+      sub_lane_s3[sub]   = 1'b0;
+      for (int lane = LANES - 1; lane >= 0; lane--) begin
+        if (read_s1[lane] && (op_s1[lane].line[LINE_SET_LSB] == 1'(sub))) begin
+          tag_rd_en[sub]  = 1'b1;
+          tag_rd_row[sub] = op_s1[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB+1];
+        end
+        if (valid_s3[lane] && (op_s3[lane].line[LINE_SET_LSB] == 1'(sub))) begin
+          occupant_s3[sub].valid = 1'b1;
+          occupant_s3[sub].set   = op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB];
+          sub_source_s3[sub]     = !park_s3[lane] && (op_s3[lane].kind != OP_BYP);
+          sub_lane_s3[sub]       = 1'(lane);
+        end
+      end
     end
   end
 
-  // ADMISSION
-  assign pipe_trk_alloc_valid  = req_take_a;
-  assign pipe_trk_alloc.entry  = trk_pipe_alloc_entry;
-  assign pipe_trk_alloc.core   = ing_pipe_req.core;
-  assign pipe_trk_alloc.opcode = ing_pipe_req.opcode;
-  assign pipe_trk_alloc.id     = ing_pipe_req.id;
-  assign pipe_trk_alloc.line   = ing_pipe_req.line;
-
-  // STAGE S1
-  logic valid_s1_q;
-  sf_op_t op_s1_q;
-  set_idx_t set_s1;
-
+  // The source of each sub-array in S4 is chosen a cycle early, so the merge in S3 and the
+  // forwarding in S2 see a two-way select driven by flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1_q <= 1'b0;
+      fwd_valid_s4_q <= '0;
+      sub_write_lane <= '0;
     end else begin
-      valid_s1_q <= valid_a;
+      fwd_valid_s4_q <= sub_source_s3;
+      sub_write_lane <= sub_lane_s3;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_a) begin
-      op_s1_q <= op_a;
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      fwd_s4[sub].valid = fwd_valid_s4_q[sub];
+      fwd_s4[sub].set   = write_s4[sub_write_lane[sub]].set;
+      fwd_s4[sub].state = write_s4[sub_write_lane[sub]].state;
     end
   end
 
-  assign set_s1 = op_s1_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_fwd
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fwd_valid_s5_q[sub] <= 1'b0;
+      end else begin
+        fwd_valid_s5_q[sub] <= fwd_s4[sub].valid;
+      end
+    end
 
-  assign pipe_trk_search_valid_s1 = valid_s1_q;
-  assign pipe_trk_search_s1.kind = op_s1_q.kind;
-  assign pipe_trk_search_s1.entry = op_s1_q.entry;
-  assign pipe_trk_search_s1.line = op_s1_q.line;
+    always_ff @(posedge clk) begin
+      if (fwd_s4[sub].valid) begin
+        fwd_set_s5_q[sub]   <= fwd_s4[sub].set;
+        fwd_state_s5_q[sub] <= fwd_s4[sub].state;
+      end
+    end
+
+    assign fwd_s5[sub].valid = fwd_valid_s5_q[sub];
+    assign fwd_s5[sub].set   = fwd_set_s5_q[sub];
+    assign fwd_s5[sub].state = fwd_state_s5_q[sub];
+  end
 
   // ARRAYS
-  logic         [SUBARRAYS-1:0]               tag_rd_en;
-  row_idx_t     [SUBARRAYS-1:0]               tag_rd_row;
-  sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data;
   logic         [SUBARRAYS-1:0]               tag_wr_en;
   row_idx_t     [SUBARRAYS-1:0]               tag_wr_row;
   sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_wr_data;
   way_vec_t     [SUBARRAYS-1:0]               tag_wr_way_mask;
-  logic         [SUBARRAYS-1:0]               plru_rd_en;
-  plru_t        [SUBARRAYS-1:0]               plru_rd_data;
   logic         [SUBARRAYS-1:0]               plru_wr_en;
   row_idx_t     [SUBARRAYS-1:0]               plru_wr_row;
   plru_t        [SUBARRAYS-1:0]               plru_wr_data;
-
-  // the traffic lane reads only the sub-array of its set
-  always_comb begin
-    for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      tag_rd_en[sub]  = valid_s1_q && (set_s1[0] == 1'(sub));
-      tag_rd_row[sub] = set_s1[SET_W-1:1];
-    end
-  end
-
-  assign plru_rd_en = tag_rd_en;
 
   rwz_sf_tag_array u_tag_array (
       .clk        (clk),
@@ -231,7 +292,7 @@ module rwz_sf_pipe
 
   rwz_sf_plru_array u_plru_array (
       .clk    (clk),
-      .rd_en  (plru_rd_en),
+      .rd_en  (tag_rd_en),
       .rd_row (tag_rd_row),
       .rd_plru(plru_rd_data),
       .wr_en  (plru_wr_en),
@@ -239,277 +300,176 @@ module rwz_sf_pipe
       .wr_plru(plru_wr_data)
   );
 
-  // STAGE S2
-  logic valid_s2_q;
-  sf_op_t op_s2_q;
-  set_idx_t set_s2;
-  sf_codeword_t [NUM_WAYS-1:0] fixed_s2;
-  way_vec_t corrected_s2;
-  way_vec_t uncorrectable_s2;
-  logic [NUM_WAYS-1:0][SF_ECC_W-1:0] syndrome_s2;
-  sf_codeword_t [NUM_WAYS-1:0] clean_s2;
-  sharer_cnt_t [NUM_WAYS-1:0] ram_sharers_s2;
-  set_state_t ram_state_s2;
-  set_state_t state_s2;
-  set_write_t [FWD_SOURCES-1:0] fwd_src;
-  logic forwarded_s2;
-  way_vec_t scrub_s2;
-  ecc_note_t ecc_s2;
-  way_idx_t ecc_way_s2;
-  logic merge_next_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2_q <= 1'b0;
-    end else begin
-      valid_s2_q <= valid_s1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1_q) begin
-      op_s2_q <= op_s1_q;
-    end
-  end
-
-  assign set_s2 = op_s2_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
-
-  // check and correct every way
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_s2
-    core_vec_t fixed_presence;
-
-    rwz_sf_secded_dec #(
-        .DATA_W(SF_ENTRY_W)
-    ) u_dec (
-        .codeword_in  (tag_rd_data[set_s2[0]][w]),
-        .codeword_out (fixed_s2[w]),
-        .corrected    (corrected_s2[w]),
-        .uncorrectable(uncorrectable_s2[w]),
-        .syndrome     (syndrome_s2[w])
-    );
-
-    // an uncorrectable way reads as invalid and is written back that way
-    assign clean_s2[w] = uncorrectable_s2[w] ? '0 : fixed_s2[w];
-    assign fixed_presence = clean_s2[w][NUM_CORES-1:0];  // low field of an entry
-
-    rwz_sf_sharer_count u_count (
-        .presence(fixed_presence),
-        .sharers (ram_sharers_s2[w])
-    );
-  end
-
-  assign ram_state_s2.codeword = clean_s2;
-  assign ram_state_s2.sharers  = ram_sharers_s2;
-  assign ram_state_s2.plru     = plru_rd_data[set_s2[0]];
-
-  // The RAM misses the writes of the three ops ahead. The newest same-set write among the two that
-  // have left S3 replaces the whole set, and S3 merges the third one.
-  always_comb begin
-    state_s2     = ram_state_s2;
-    forwarded_s2 = 1'b0;
-    for (int source = FWD_SOURCES - 1; source >= 0; source--) begin
-      if (fwd_src[source].valid && (fwd_src[source].set == set_s2)) begin
-        state_s2     = fwd_src[source].state;
-        forwarded_s2 = 1'b1;
-      end
-    end
-  end
-
-  assign scrub_s2 = forwarded_s2 ? '0 : (corrected_s2 | uncorrectable_s2);
-
-  // one error is logged per lookup, uncorrectable ahead of corrected, lowest way first
-  always_comb begin
-    ecc_way_s2 = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (uncorrectable_s2[w] || (!(|uncorrectable_s2) && corrected_s2[w])) begin
-        ecc_way_s2 = WAY_W'(w);
-      end
-    end
-  end
-
-  always_comb begin
-    ecc_s2.valid    = !forwarded_s2 && ((|corrected_s2) || (|uncorrectable_s2));
-    ecc_s2.cls      = (|uncorrectable_s2) ? ERR_ECC_UNCORRECTED : ERR_ECC_CORRECTED;
-    ecc_s2.way      = ecc_way_s2;
-    ecc_s2.tag      = fixed_s2[ecc_way_s2][NUM_CORES+:TAG_W];
-    ecc_s2.syndrome = syndrome_s2[ecc_way_s2];
-  end
-
-  // STAGE S3
-  logic valid_s3_q;
-  // The replay flag and release opcode of the op are not needed by the lookup.
-  /* verilator lint_off UNUSEDSIGNAL */
-  sf_op_t op_s3_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  set_state_t state_s3_q;
-  way_vec_t scrub_s3_q;
-  ecc_note_t ecc_s3_q;
-  logic merge_s3_q;
-
-  logic merge_s3;
-  set_state_t merged_s3;
-  way_vec_t scrub_s3;
-  ecc_note_t ecc_s3;
-  logic way_write_s3;
-  way_idx_t way_s3;
-  sf_codeword_t way_codeword_s3;
-  sharer_cnt_t way_sharers_s3;
-  logic plru_write_s3;
-  plru_t plru_next_s3;
+  // TRAFFIC LANE DECISION
+  logic lookup_way_write_s3;
+  logic lookup_plru_write_s3;
+  logic lookup_policy_err_s3;
   logic need_victim_s3;
   trk_update_t lookup_s3;
   logic policy_err_valid_s3;
   err_class_e policy_err_cls_s3;
   logic request_s3;
-  logic park_s3;
+  logic bypass_s3;
   logic park_for_bi_s3;
-  set_state_t state_next_s3;
-  way_vec_t wr_mask_s3;
   trk_update_t update_s3;
-
-  // the op now in S3 moves to S4 with the S2 op behind it, so same-set is known a cycle early
-  assign merge_next_s2 = valid_s3_q && (op_s3_q.line[LINE_TAG_LSB-1:LINE_SET_LSB] == set_s2);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s3_q <= 1'b0;
-      merge_s3_q <= 1'b0;
-    end else begin
-      valid_s3_q <= valid_s2_q;
-      merge_s3_q <= valid_s2_q && merge_next_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s2_q) begin
-      op_s3_q    <= op_s2_q;
-      state_s3_q <= state_s2;
-      scrub_s3_q <= scrub_s2;
-      ecc_s3_q   <= ecc_s2;
-    end
-  end
-
-  // MERGE OF THE OP AHEAD
-  logic fwd_ok_s4;
-
-  assign merge_s3  = merge_s3_q && fwd_ok_s4;
-  assign merged_s3 = merge_s3 ? fwd_src[0].state : state_s3_q;
-  assign scrub_s3  = merge_s3 ? '0 : scrub_s3_q;
-
-  always_comb begin
-    ecc_s3 = ecc_s3_q;
-    if (merge_s3) begin
-      ecc_s3.valid = 1'b0;
-    end
-  end
 
   rwz_sf_lookup #(
       .BANK(BANK)
   ) u_lookup (
-      .op_kind         (op_s3_q.kind),
-      .op_entry        (op_s3_q.entry),
-      .op_core         (op_s3_q.core),
-      .op_opcode       (op_s3_q.req_opcode),
-      .op_line         (op_s3_q.line),
-      .op_domain_mask  (op_s3_q.domain_mask),
-      .op_strict       (op_s3_q.strict),
-      .codeword        (merged_s3.codeword),
-      .sharers         (merged_s3.sharers),
-      .plru            (merged_s3.plru),
-      .way_write       (way_write_s3),
-      .way             (way_s3),
-      .way_codeword    (way_codeword_s3),
-      .way_sharers     (way_sharers_s3),
-      .plru_write      (plru_write_s3),
-      .plru_next       (plru_next_s3),
+      .op_kind         (op_s3[TRAFFIC].kind),
+      .op_entry        (op_s3[TRAFFIC].entry),
+      .op_core         (op_s3[TRAFFIC].core),
+      .op_opcode       (op_s3[TRAFFIC].req_opcode),
+      .op_line         (op_s3[TRAFFIC].line),
+      .op_domain_mask  (op_s3[TRAFFIC].domain_mask),
+      .op_strict       (op_s3[TRAFFIC].strict),
+      .codeword        (merged_s3[TRAFFIC].codeword),
+      .sharers         (merged_s3[TRAFFIC].sharers),
+      .plru            (merged_s3[TRAFFIC].plru),
+      .way_write       (lookup_way_write_s3),
+      .way             (way_s3[TRAFFIC]),
+      .way_codeword    (way_codeword_s3[TRAFFIC]),
+      .way_sharers     (way_sharers_s3[TRAFFIC]),
+      .plru_write      (lookup_plru_write_s3),
+      .plru_next       (plru_next_s3[TRAFFIC]),
       .need_victim     (need_victim_s3),
       .update          (lookup_s3),
-      .policy_err_valid(policy_err_valid_s3),
+      .policy_err_valid(lookup_policy_err_s3),
       .policy_err_cls  (policy_err_cls_s3)
   );
 
   // PARK
-  assign request_s3 = (op_s3_q.kind == OP_REQ);
-  assign park_s3 = request_s3 && (trk_pipe_hazard_s3 || (need_victim_s3 && !trk_pipe_bi_avail_s3));
+  assign request_s3 = (op_s3[TRAFFIC].kind == OP_REQ);
+  assign bypass_s3 = (op_s3[TRAFFIC].kind == OP_BYP);
+  assign park_s3[TRAFFIC] = ((request_s3 || bypass_s3) && trk_pipe_hazard_s3) ||
+                            (request_s3 && need_victim_s3 && !trk_pipe_bi_avail_s3);
   assign park_for_bi_s3 = request_s3 && !trk_pipe_hazard_s3 && need_victim_s3 &&
                           !trk_pipe_bi_avail_s3;
 
+  // A bypass piece passes the CAM only. It leaves the filter and pLRU alone, and a read piece
+  // reads memory like a clean miss.
+  assign way_write_s3[TRAFFIC] = lookup_way_write_s3 && !bypass_s3;
+  assign plru_write_s3[TRAFFIC] = lookup_plru_write_s3 && !bypass_s3;
+  assign policy_err_valid_s3 = lookup_policy_err_s3 && !bypass_s3;
+
   always_comb begin
-    update_s3             = lookup_s3;
-    update_s3.park        = park_s3;
+    if (bypass_s3) begin
+      update_s3             = '0;
+      update_s3.kind        = OP_BYP;
+      update_s3.entry       = op_s3[TRAFFIC].entry;
+      update_s3.line        = op_s3[TRAFFIC].line;
+      update_s3.mem_read_s3 = !op_s3[TRAFFIC].byp_write;
+    end else begin
+      update_s3 = lookup_s3;
+    end
+    update_s3.park        = park_s3[TRAFFIC];
     update_s3.park_for_bi = park_for_bi_s3;
-    update_s3.mem_read_s3 = lookup_s3.mem_read_s3 && !park_s3;
-    update_s3.bi_valid    = lookup_s3.bi_valid && !park_s3;
+    update_s3.mem_read_s3 = update_s3.mem_read_s3 && !park_s3[TRAFFIC];
+    update_s3.bi_valid    = update_s3.bi_valid && !park_s3[TRAFFIC];
   end
 
-  assign pipe_mem_rd_valid_s3 = valid_s3_q && request_s3 && update_s3.mem_read_s3;
-  assign pipe_mem_rd_s3.entry = op_s3_q.entry;
-  assign pipe_mem_rd_s3.line  = op_s3_q.line;
+  assign pipe_mem_rd_valid_s3 = valid_s3[TRAFFIC] && (request_s3 || bypass_s3) &&
+                                update_s3.mem_read_s3;
+  assign pipe_mem_rd_s3.entry = op_s3[TRAFFIC].entry;
+  assign pipe_mem_rd_s3.byp = bypass_s3;
+  assign pipe_mem_rd_s3.piece = op_s3[TRAFFIC].piece;
+  assign pipe_mem_rd_s3.line = op_s3[TRAFFIC].line;
 
-  // NEW SET STATE
-  always_comb begin
-    state_next_s3 = merged_s3;
-    wr_mask_s3    = scrub_s3;
-    if (way_write_s3) begin
-      state_next_s3.codeword[way_s3] = way_codeword_s3;
-      state_next_s3.sharers[way_s3]  = way_sharers_s3;
-      wr_mask_s3[way_s3]             = 1'b1;
-    end
-    if (plru_write_s3) begin
-      state_next_s3.plru = plru_next_s3;
-    end
-  end
+  // SECOND LANE DECISION
+  trk_update_t update2_s3;
+  logic revisit_s3;
+  swp_scope_t scope_q;
 
-  // STAGE S4
-  logic valid_s4_q;
-  logic park_s4_q;
-  line_addr_t line_s4_q;
-  core_idx_t core_s4_q;
-  logic release_s4_q;
-  rel_id_t rel_id_s4_q;
-  trk_update_t update_s4_q;
-  set_state_t state_s4_q;
-  way_vec_t wr_mask_s4_q;
-  logic plru_write_s4_q;
-  ecc_note_t ecc_s4_q;
-  logic policy_err_s4_q;
-  err_class_e policy_err_cls_s4_q;
-  set_idx_t set_s4;
-  logic tag_write_s4;
-  logic plru_write_s4;
-
+  // The scope is stable during a sweep and a pass needs three cycles to reach S3, so a registered
+  // copy is current for every pass and keeps the input off the S3 path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s4_q <= 1'b0;
-      park_s4_q  <= 1'b0;
+      scope_q <= '0;
     end else begin
-      valid_s4_q <= valid_s3_q;
-      park_s4_q  <= valid_s3_q && park_s3;
+      scope_q <= swp_pipe_scope;
     end
   end
 
+  rwz_sf_second_lookup #(
+      .BANK(BANK)
+  ) u_second_lookup (
+      .op_kind     (op_s3[SECOND].kind),
+      .op_core     (op_s3[SECOND].core),
+      .op_line     (op_s3[SECOND].line),
+      .scope       (scope_q),
+      .swp_bi_avail(trk_pipe_swp_bi_avail_s3),
+      .codeword    (merged_s3[SECOND].codeword),
+      .way_write   (way_write_s3[SECOND]),
+      .way         (way_s3[SECOND]),
+      .way_codeword(way_codeword_s3[SECOND]),
+      .way_sharers (way_sharers_s3[SECOND]),
+      .update      (update2_s3),
+      .revisit     (revisit_s3)
+  );
+
+  // releases and sweeps leave pLRU alone and never park
+  assign plru_write_s3[SECOND] = 1'b0;
+  assign plru_next_s3[SECOND]  = merged_s3[SECOND].plru;
+  assign park_s3[SECOND]       = 1'b0;
+
+  // S4 OUTCOME REGISTERS
+  trk_update_t update_s4_q;
+  trk_update_t update2_s4_q;
+  logic policy_err_s4_q;
+  err_class_e policy_err_cls_s4_q;
+  logic revisit_s4_q;
+
   always_ff @(posedge clk) begin
-    if (valid_s3_q) begin
-      line_s4_q           <= op_s3_q.line;
-      core_s4_q           <= op_s3_q.core;
-      release_s4_q        <= (op_s3_q.kind == OP_REL);
-      rel_id_s4_q         <= rel_id_t'(op_s3_q.id);
+    if (valid_s3[TRAFFIC]) begin
       update_s4_q         <= update_s3;
-      state_s4_q          <= state_next_s3;
-      wr_mask_s4_q        <= wr_mask_s3;
-      plru_write_s4_q     <= plru_write_s3;
-      ecc_s4_q            <= ecc_s3;
       policy_err_s4_q     <= policy_err_valid_s3;
       policy_err_cls_s4_q <= policy_err_cls_s3;
     end
   end
 
-  assign set_s4        = line_s4_q[LINE_TAG_LSB-1:LINE_SET_LSB];
-  assign fwd_ok_s4     = valid_s4_q && !park_s4_q;
-  assign tag_write_s4  = fwd_ok_s4 && (wr_mask_s4_q != '0);
-  assign plru_write_s4 = fwd_ok_s4 && plru_write_s4_q;
+  always_ff @(posedge clk) begin
+    if (valid_s3[SECOND]) begin
+      update2_s4_q <= update2_s3;
+      revisit_s4_q <= revisit_s3;
+    end
+  end
 
-  // write ports, the init walk clears a row of both sub-arrays
+  // ECC INJECTION
+  // The flip goes into the RAM write only. Forwarded copies stay clean, so the ops right behind
+  // see the intended entry and the error shows at the next read of the RAM.
+  logic inj_arm_prev_q;
+  logic inj_armed_q;
+  sf_codeword_t inj_mask_q;
+  logic inj_arm_rise;
+  logic inj_apply_s4;
+
+  assign inj_arm_rise = reg_pipe_inj_arm && !inj_arm_prev_q;
+  assign inj_apply_s4 = inj_armed_q && write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inj_arm_prev_q <= 1'b0;
+      inj_armed_q    <= 1'b0;
+    end else begin
+      inj_arm_prev_q <= reg_pipe_inj_arm;
+      if (inj_arm_rise) begin
+        inj_armed_q <= 1'b1;
+      end else if (inj_apply_s4) begin
+        inj_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inj_arm_rise) begin
+      inj_mask_q <= reg_pipe_inj_mask;
+    end
+  end
+
+  assign pipe_reg_inj_done = inj_apply_s4;
+
+  // WRITE PORTS
+  // The init walk clears a row of both sub-arrays and runs before any op is taken.
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       if (swp_pipe_init_valid) begin
@@ -521,67 +481,56 @@ module rwz_sf_pipe
         plru_wr_row[sub]     = swp_pipe_init_row;
         plru_wr_data[sub]    = '0;
       end else begin
-        tag_wr_en[sub]       = tag_write_s4 && (set_s4[0] == 1'(sub));
-        tag_wr_row[sub]      = set_s4[SET_W-1:1];
-        tag_wr_data[sub]     = state_s4_q.codeword;
-        tag_wr_way_mask[sub] = wr_mask_s4_q;
-        plru_wr_en[sub]      = plru_write_s4 && (set_s4[0] == 1'(sub));
-        plru_wr_row[sub]     = set_s4[SET_W-1:1];
-        plru_wr_data[sub]    = state_s4_q.plru;
+        tag_wr_en[sub]       = fwd_s4[sub].valid && (wr_mask_s4[sub_write_lane[sub]] != '0);
+        tag_wr_row[sub]      = fwd_s4[sub].set[SET_W-1:1];
+        tag_wr_data[sub]     = fwd_s4[sub].state.codeword;
+        tag_wr_way_mask[sub] = wr_mask_s4[sub_write_lane[sub]];
+        plru_wr_en[sub]      = fwd_s4[sub].valid && plru_write_s4[sub_write_lane[sub]];
+        plru_wr_row[sub]     = fwd_s4[sub].set[SET_W-1:1];
+        plru_wr_data[sub]    = fwd_s4[sub].state.plru;
+        if (inj_apply_s4 && (sub_write_lane[sub] == 1'(TRAFFIC)) &&
+            (write_s4[TRAFFIC].set[0] == 1'(sub))) begin
+          tag_wr_data[sub][way_s4[TRAFFIC]] = fwd_s4[sub].state.codeword[way_s4[TRAFFIC]] ^
+                                              inj_mask_q;
+        end
       end
     end
   end
 
-  // tracker update and RelComp
-  assign pipe_trk_update_valid_s4  = valid_s4_q;
+  // TRACKER UPDATES, RELCOMP AND SWEEP REPORT
+  assign pipe_trk_update_valid_s4  = valid_s4[TRAFFIC];
   assign pipe_trk_update_s4        = update_s4_q;
-  assign pipe_rtr_relcomp_valid_s4 = valid_s4_q && release_s4_q;
-  assign pipe_rtr_relcomp_s4.core  = core_s4_q;
-  assign pipe_rtr_relcomp_s4.id    = rel_id_s4_q;
+  assign pipe_trk_update2_valid_s4 = valid_s4[SECOND];
+  assign pipe_trk_update2_s4       = update2_s4_q;
 
-  // errors of ops that did not park
-  assign pipe_ecc_err_valid        = fwd_ok_s4 && ecc_s4_q.valid;
-  assign pipe_ecc_err.cls          = ecc_s4_q.cls;
-  assign pipe_ecc_err.bank         = BANK;
-  assign pipe_ecc_err.line         = {ecc_s4_q.tag, set_s4, BANK};
-  assign pipe_ecc_err.core         = '0;
-  assign pipe_ecc_err.way          = ecc_s4_q.way;
-  assign pipe_ecc_err.syndrome     = ecc_s4_q.syndrome;
-
-  assign pipe_policy_err_valid     = fwd_ok_s4 && policy_err_s4_q;
-  assign pipe_policy_err.cls       = policy_err_cls_s4_q;
-  assign pipe_policy_err.bank      = BANK;
-  assign pipe_policy_err.line      = line_s4_q;
-  assign pipe_policy_err.core      = core_s4_q;
-  assign pipe_policy_err.way       = '0;
-  assign pipe_policy_err.syndrome  = '0;
-
-  // STAGE S4 OF THE PREVIOUS CYCLE
-  logic fwd_ok_s5_q;
-  set_idx_t set_s5_q;
-  set_state_t state_s5_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fwd_ok_s5_q <= 1'b0;
-    end else begin
-      fwd_ok_s5_q <= fwd_ok_s4;
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_relcomp
+    assign pipe_rtr_relcomp_valid_s4[lane] = valid_s4[lane] && (op_s4[lane].kind == OP_REL);
+    assign pipe_rtr_relcomp_s4[lane].core  = op_s4[lane].core;
+    assign pipe_rtr_relcomp_s4[lane].id    = rel_id_t'(op_s4[lane].id);
   end
 
-  always_ff @(posedge clk) begin
-    if (fwd_ok_s4) begin
-      set_s5_q   <= set_s4;
-      state_s5_q <= state_s4_q;
-    end
-  end
+  assign pipe_swp_done_valid_s4   = valid_s4[SECOND] && (op_s4[SECOND].kind == OP_SWP);
+  assign pipe_swp_done_s4.set     = op_s4[SECOND].line[LINE_TAG_LSB-1:LINE_SET_LSB];
+  assign pipe_swp_done_s4.revisit = revisit_s4_q;
 
-  // FORWARDING SOURCES, newest first
-  assign fwd_src[0].valid = fwd_ok_s4;
-  assign fwd_src[0].set   = set_s4;
-  assign fwd_src[0].state = state_s4_q;
-  assign fwd_src[1].valid = fwd_ok_s5_q;
-  assign fwd_src[1].set   = set_s5_q;
-  assign fwd_src[1].state = state_s5_q;
+  // ERRORS
+  assign pipe_err_valid[0]        = ecc_valid_s4[TRAFFIC][0];
+  assign pipe_err[0]              = ecc_s4[TRAFFIC][0];
+  assign pipe_err_valid[1]        = ecc_valid_s4[TRAFFIC][1];
+  assign pipe_err[1]              = ecc_s4[TRAFFIC][1];
+  assign pipe_err_valid[2]        = ecc_valid_s4[SECOND][0];
+  assign pipe_err[2]              = ecc_s4[SECOND][0];
+  assign pipe_err_valid[3]        = ecc_valid_s4[SECOND][1];
+  assign pipe_err[3]              = ecc_s4[SECOND][1];
+
+  // one policy error per lookup that did not park
+  assign pipe_err_valid[4]        = valid_s4[TRAFFIC] && !park_s4[TRAFFIC] && policy_err_s4_q;
+  assign pipe_err[4].cls          = policy_err_cls_s4_q;
+  assign pipe_err[4].count        = ERR_COUNT_W'(1);
+  assign pipe_err[4].bank         = BANK;
+  assign pipe_err[4].line         = op_s4[TRAFFIC].line;
+  assign pipe_err[4].core         = op_s4[TRAFFIC].core;
+  assign pipe_err[4].way          = '0;
+  assign pipe_err[4].syndrome     = '0;
 
 endmodule

@@ -16,7 +16,7 @@ REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_RESERVED = range(4)
 REL_WRITE_BACK, REL_EVICT = range(2)
 RSP_DATA_E, RSP_DATA_S, RSP_COMP_E = range(3)
 SNP_SHARED, SNP_INVALID = range(2)
-OP_REQ, OP_REL = range(2)
+OP_REQ, OP_REL, OP_BYP, OP_SWP = range(4)
 ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_DOMAIN, ERR_PROTOCOL = range(4)
 
 
@@ -67,24 +67,36 @@ class Struct:
         return values
 
 
+PAGE_W = 28
+PIECE_W = 4
+ERR_COUNT_W = 5
+
+
 def structs(cfg):
     c, t, line = cfg.core_w, cfg.trk_w, LINE_ADDR_W
     return {
-        "ing_req": Struct([("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
+        "ing_req": Struct([("byp", 1), ("byp_write", 1), ("piece", PIECE_W), ("core", c),
+                           ("opcode", 2), ("id", 4), ("line", line)]),
         "ing_rel": Struct([("core", c), ("opcode", 1), ("id", 2), ("line", line)]),
-        "replay": Struct([("entry", t), ("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
-        "alloc": Struct([("entry", t), ("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
+        "replay": Struct([("entry", t), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W),
+                          ("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
+        "alloc": Struct([("entry", t), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W),
+                         ("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
         "search": Struct([("kind", 2), ("entry", t), ("line", line)]),
         "update": Struct([
             ("kind", 2), ("entry", t), ("line", line), ("park", 1), ("park_for_bi", 1),
             ("core", c), ("rsp_opcode", 2), ("need_data", 1), ("mem_read_s3", 1),
             ("owner_snooped", 1), ("owner", c), ("snp_opcode", 1), ("snp_targets", cfg.cores),
             ("bi_valid", 1), ("bi_line", line), ("bi_targets", cfg.cores), ("bi_owned", 1),
-            ("bi_owner", c), ("rel_core", c), ("rel_hit", 1)]),
-        "mem_rd": Struct([("entry", t), ("line", line)]),
+            ("bi_owner", c), ("bi_sweep", 1), ("bi_snp_opcode", 1), ("rel_core", c),
+            ("rel_hit", 1)]),
+        "mem_rd": Struct([("entry", t), ("byp", 1), ("piece", PIECE_W), ("line", line)]),
         "relcomp": Struct([("core", c), ("id", 2)]),
-        "err": Struct([("cls", 3), ("bank", 1), ("line", line), ("core", c), ("way", 4),
-                       ("syndrome", 7)]),
+        "err": Struct([("cls", 3), ("count", ERR_COUNT_W), ("bank", 1), ("line", line),
+                       ("core", c), ("way", 4), ("syndrome", 7)]),
+        "scope": Struct([("clean_only", 1), ("by_range", 1), ("base", PAGE_W),
+                         ("limit", PAGE_W), ("cores", cfg.cores)]),
+        "done": Struct([("set", cfg.set_w), ("revisit", 1)]),
     }
 
 
@@ -190,11 +202,74 @@ class SnoopFilterModel:
         return lo, True
 
     # OPS
-    def lookup(self, op, hazard=False, bi_avail=True):
-        """Applies one op in pipeline order. Returns the expected S4 update, S3 read and policy error."""
+    def lookup(self, op, hazard=False, bi_avail=True, scope=None):
+        """Applies one op in pipeline order. Returns the expected S4 update, S3 read and policy error.
+
+        For a sweep pass bi_avail is the tracker's answer for sweep BIs and scope its scope."""
         if op["kind"] == OP_REL:
             return self._release(op)
+        if op["kind"] == OP_BYP:
+            return self._bypass(op, hazard)
+        if op["kind"] == OP_SWP:
+            return self._sweep(op, scope, bi_avail)
         return self._request(op, hazard, bi_avail)
+
+    def _bypass(self, op, hazard):
+        update = {"kind": OP_BYP, "entry": op["entry"], "line": op["line"], "park": int(hazard),
+                  "mem_read_s3": int(not hazard and not op["byp_write"])}
+        read = None
+        if update["mem_read_s3"]:
+            read = {"entry": op["entry"], "byp": 1, "piece": op["piece"], "line": op["line"]}
+        return {"update": update, "mem_read": read, "policy": None}
+
+    def in_scope(self, scope, set_index, entry):
+        if not entry.valid:
+            return False
+        if scope["by_range"]:
+            page = self.cfg.line(entry.tag, set_index, self.bank) >> 6
+            hit = scope["base"] <= page <= scope["limit"]
+        else:
+            hit = bool(entry.presence & scope["cores"])
+        return hit and (entry.owned or not scope["clean_only"])
+
+    def _sweep(self, op, scope, bi_avail):
+        """One pass: handles the lowest selected way, with one BI, if a BI entry is free."""
+        cfg = self.cfg
+        _, set_index = cfg.split(op["line"])
+        state = self.state(set_index)
+        selected = [w for w in range(WAYS) if self.in_scope(scope, set_index, state.ways[w])]
+        update = {"kind": OP_SWP, "line": op["line"], "park": 0}
+        done = {"set": set_index, "revisit": 0}
+        if not selected:
+            return {"update": update, "mem_read": None, "policy": None, "done": done}
+        way = selected[0]
+        entry = state.ways[way]
+        line = cfg.line(entry.tag, set_index, self.bank)
+        update["line"] = line
+        owner = lowest(entry.presence)
+        if scope["clean_only"]:
+            targets = entry.presence
+            new = Entry(True, False, entry.tag, entry.presence)
+            bi_owned = int(entry.owned)
+            opcode = SNP_SHARED
+        else:
+            removed = entry.presence if scope["by_range"] else entry.presence & scope["cores"]
+            targets = removed
+            owner_lost = entry.owned and bool(removed >> owner & 1)
+            remaining = entry.presence & ~removed
+            new = Entry(True, entry.owned and not owner_lost, entry.tag, remaining)
+            if remaining == 0:
+                new = Entry()
+            bi_owned = int(owner_lost)
+            opcode = SNP_INVALID
+        write = targets == 0 or bi_avail
+        done["revisit"] = int(len(selected) > 1 or not write)
+        if write:
+            state.ways[way] = new
+            if targets:
+                update.update(bi_valid=1, bi_line=line, bi_targets=targets, bi_owned=bi_owned,
+                              bi_owner=owner, bi_sweep=1, bi_snp_opcode=opcode)
+        return {"update": update, "mem_read": None, "policy": None, "done": done}
 
     def _find(self, state, tag):
         for way, entry in enumerate(state.ways):
@@ -288,5 +363,5 @@ class SnoopFilterModel:
         if targets:
             update["snp_opcode"] = SNP_SHARED if opcode == REQ_READ_SHARED else SNP_INVALID
         policy = ERR_DOMAIN if domain_err else (ERR_PROTOCOL if protocol_err else None)
-        read = {"entry": op["entry"], "line": op["line"]} if mem_read else None
-        return {"update": update, "mem_read": read, "policy": policy}
+        read = {"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"]} if mem_read else None
+        return {"update": update, "mem_read": read, "policy": policy, "way": touched}

@@ -8,17 +8,31 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, OP_REL, OP_REQ, REQ_CLEAN_UNIQUE,
-                      REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, WAYS, Config,
-                      SnoopFilterModel, secded_check, secded_encode, structs)
+from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, OP_BYP,
+                      OP_REL, OP_REQ, OP_SWP, REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE,
+                      REQ_RESERVED, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
+                      Entry, SnoopFilterModel, secded_check, secded_encode, structs)
 
 BUILD = os.environ.get("RWZ_BUILD", "full")
 SEED_OFFSET = int(os.environ.get("SF_SEED_OFFSET", "0"))
 BI_RESERVED = 4
+TRAFFIC, SECOND = 0, 1
+REL_WAIT_MAX = 2    # cycles a release may wait once offered
+PASS_WAIT_MAX = 6   # cycles a sweep pass may wait once offered
 
 REQUEST_FIELDS = ("kind", "entry", "line", "park", "park_for_bi", "core", "rsp_opcode",
-                  "need_data", "mem_read_s3", "owner_snooped", "snp_targets", "bi_valid")
+                  "need_data", "mem_read_s3", "owner_snooped", "snp_targets", "bi_valid",
+                  "bi_sweep")
 BI_FIELDS = ("bi_line", "bi_targets", "bi_owned", "bi_owner")
+SWEEP_BI_FIELDS = BI_FIELDS + ("bi_sweep", "bi_snp_opcode")
+RELEASE_FIELDS = ("kind", "line", "park", "rel_core", "rel_hit")
+BYPASS_FIELDS = ("kind", "entry", "line", "park", "park_for_bi", "mem_read_s3", "need_data",
+                 "bi_valid")
+OP_NAMES = {OP_REQ: "REQ", OP_REL: "REL", OP_BYP: "BYP", OP_SWP: "SWP"}
+
+
+def subarray(line):
+    return (line >> 1) & 1
 
 
 class Bench:
@@ -35,15 +49,29 @@ class Bench:
         self.parked = []
         self.free = deque(range(self.cfg.trk_entries - BI_RESERVED))
         self.release = None
+        self.release_since = 0
+        self.passes = [None, None]
+        self.pass_since = None
+        self.scope = dict(clean_only=0, by_range=0, base=0, limit=0, cores=0)
         self.masks = [(1 << self.cfg.cores) - 1] * self.cfg.cores
         self.strict = 0
         self.hazard_rate = 0.1
         self.bi_rate = 0.8
+        self.swp_bi_rate = 0.8
         self.ecc_events = []
         self.read_cycles = []
         self.ecc_expected = False
-        self.policy_events = 0
-        self.counts = {"req": 0, "rel": 0, "replay": 0, "park": 0, "evict": 0, "read": 0}
+        self.policy_events = []
+        self.done_reports = []
+        self.inj_done = []
+        self.s4_results = []
+        self.rel_waits = []
+        self.pass_waits = []
+        self.lane_pairs = 0
+        self.last_on_set = {}
+        self.meetings = {}   # (distance, older lane, younger lane) of ops on one set
+        self.counts = {"req": 0, "rel": 0, "rel2": 0, "replay": 0, "park": 0, "evict": 0,
+                       "read": 0, "byp": 0, "pass": 0, "sweep_bi": 0, "revisit": 0}
         self.errors = []
 
     def fail(self, text):
@@ -58,10 +86,13 @@ class Bench:
         dut.rst_n.value = 0
         for name in ("ing_pipe_req_valid", "ing_pipe_rel_valid", "trk_pipe_replay_valid",
                      "trk_pipe_credit", "trk_pipe_hazard_s3", "trk_pipe_bi_avail_s3",
-                     "swp_pipe_init_valid", "ing_pipe_req", "ing_pipe_rel", "trk_pipe_replay",
-                     "trk_pipe_alloc_entry", "swp_pipe_init_row", "dec_pipe_strict"):
+                     "trk_pipe_swp_bi_avail_s3", "swp_pipe_init_valid", "ing_pipe_req",
+                     "ing_pipe_rel", "trk_pipe_replay", "trk_pipe_alloc_entry",
+                     "swp_pipe_init_row", "dec_pipe_strict", "swp_pipe_pass_valid",
+                     "swp_pipe_pass_row", "reg_pipe_inj_arm", "reg_pipe_inj_mask"):
             getattr(dut, name).value = 0
         self.drive_masks()
+        self.drive_scope()
         for _ in range(4):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -70,12 +101,15 @@ class Bench:
             dut.swp_pipe_init_valid.value = 1
             dut.swp_pipe_init_row.value = row
             dut.ing_pipe_rel_valid.value = 1
+            dut.swp_pipe_pass_valid.value = 3
             await ReadOnly()
-            if int(dut.pipe_ing_rel_ready.value) or int(dut.pipe_ing_req_ready.value):
+            if (int(dut.pipe_ing_rel_ready.value) or int(dut.pipe_ing_req_ready.value)
+                    or int(dut.pipe_swp_pass_ready.value)):
                 self.fail("ready during init")
             await RisingEdge(dut.clk)
         dut.swp_pipe_init_valid.value = 0
         dut.ing_pipe_rel_valid.value = 0
+        dut.swp_pipe_pass_valid.value = 0
 
     def drive_masks(self):
         word = 0
@@ -84,6 +118,14 @@ class Bench:
         self.dut.dec_pipe_core_dmask.value = word
         self.dut.dec_pipe_strict.value = self.strict
 
+    def drive_scope(self):
+        self.dut.swp_pipe_scope.value = self.st["scope"].pack(**self.scope)
+
+    def set_scope(self, **scope):
+        self.scope = dict(clean_only=0, by_range=0, base=0, limit=0, cores=0)
+        self.scope.update(scope)
+        self.drive_scope()
+
     def set_domains(self, domain_of_core, strict):
         cores = self.cfg.cores
         self.masks = [sum(1 << c for c in range(cores) if domain_of_core[c] == domain_of_core[core])
@@ -91,26 +133,37 @@ class Bench:
         self.strict = strict
         self.drive_masks()
 
+    def element(self, signal, index, width):
+        return (int(signal.value) >> (index * width)) & ((1 << width) - 1)
+
     # ONE CYCLE
-    async def tick(self, release=None, request=None, replay=None, credit=True, hazard=None,
-                   bi_avail=None):
+    async def tick(self, release=None, request=None, replay=None, passes=None, credit=True,
+                   hazard=None, bi_avail=None, swp_bi_avail=None):
         dut, st = self.dut, self.st
 
-        # op in S3 now
-        s3_op = self.accepted.get(self.cycle - 3)
+        # ops in S3 now, in both lanes
         hazard_now = self.rng.random() < self.hazard_rate if hazard is None else hazard
         bi_now = self.rng.random() < self.bi_rate if bi_avail is None else bi_avail
+        swp_bi_now = self.rng.random() < self.swp_bi_rate if swp_bi_avail is None else swp_bi_avail
         dut.trk_pipe_hazard_s3.value = int(hazard_now)
         dut.trk_pipe_bi_avail_s3.value = int(bi_now)
-        if s3_op is not None:
-            result = self.model.lookup(s3_op, hazard_now, bi_now)
-            result["op"] = s3_op
-            self.expect_read[self.cycle] = result["mem_read"]
-            self.expect_s4[self.cycle + 1] = result
+        dut.trk_pipe_swp_bi_avail_s3.value = int(swp_bi_now)
+        results = []
+        for lane, op in self.accepted.get(self.cycle - 3, []):
+            if lane == TRAFFIC:
+                result = self.model.lookup(op, hazard_now, bi_now)
+                self.expect_read[self.cycle] = result["mem_read"]
+            else:
+                result = self.model.lookup(op, bi_avail=swp_bi_now, scope=dict(self.scope))
+            result["op"] = op
+            result["lane"] = lane
+            results.append(result)
+        self.expect_s4[self.cycle + 1] = results
 
         # stage A offers
         if release is not None and self.release is None:
             self.release = release
+            self.release_since = self.cycle
         dut.ing_pipe_rel_valid.value = int(self.release is not None)
         if self.release is not None:
             dut.ing_pipe_rel.value = st["ing_rel"].pack(**self.release)
@@ -123,41 +176,115 @@ class Bench:
         has_credit = credit and bool(self.free)
         dut.trk_pipe_credit.value = int(has_credit)
         dut.trk_pipe_alloc_entry.value = self.free[0] if self.free else 0
+        for sub, row in (passes or {}).items():
+            if self.passes[sub] is None:
+                self.passes[sub] = row
+        if self.pass_since is None and any(row is not None for row in self.passes):
+            self.pass_since = self.cycle
+        dut.swp_pipe_pass_valid.value = sum(1 << s for s in range(2) if self.passes[s] is not None)
+        dut.swp_pipe_pass_row.value = sum((self.passes[s] or 0) << (s * self.cfg.row_w)
+                                          for s in range(2))
 
         await ReadOnly()
         self.check_outputs()
 
         # transfers
-        op = None
+        traffic = None
+        second = None
+        if replay is not None and int(dut.pipe_trk_replay_ready.value):
+            kind = OP_BYP if replay.get("byp") else OP_REQ
+            traffic = dict(kind=kind, **replay)
+            self.parked.remove(replay)
+            self.counts["replay"] += 1
+        if request is not None and int(dut.pipe_ing_req_ready.value):
+            if traffic is not None:
+                self.fail("request and replay taken together")
+            if not has_credit:
+                self.fail("request taken without credit")
+            kind = OP_BYP if request.get("byp") else OP_REQ
+            traffic = dict(kind=kind, entry=self.free.popleft(), **request)
+            self.counts["byp" if request.get("byp") else "req"] += 1
+            alloc = st["alloc"].unpack(int(dut.pipe_trk_alloc.value))
+            if not int(dut.pipe_trk_alloc_valid.value) or alloc["entry"] != traffic["entry"]:
+                self.fail(f"admission {alloc} for {traffic}")
+            elif alloc["byp"] != request.get("byp", 0) or alloc["piece"] != request.get("piece", 0):
+                self.fail(f"admission {alloc} for {traffic}")
+        elif int(dut.pipe_trk_alloc_valid.value):
+            self.fail("admission without a request transfer")
+        ready = int(dut.pipe_swp_pass_ready.value)
+        for sub in range(2):
+            if ready >> sub & 1:
+                if self.passes[sub] is None or second is not None:
+                    self.fail(f"pass ready {ready:#x} for offers {self.passes}")
+                    continue
+                row = self.passes[sub]
+                second = dict(kind=OP_SWP, core=0, line=self.cfg.line(0, (row << 1) | sub))
+                self.passes[sub] = None
+                self.counts["pass"] += 1
+                self.pass_waits.append(self.cycle - self.pass_since)
+                self.pass_since = None
+        if self.pass_since is not None and all(row is None for row in self.passes):
+            self.pass_since = None
         if self.release is not None and int(dut.pipe_ing_rel_ready.value):
             op = dict(kind=OP_REL, core=self.release["core"], id=self.release["id"],
                       line=self.release["line"], opcode=self.release["opcode"])
+            self.rel_waits.append(self.cycle - self.release_since)
             self.release = None
             self.counts["rel"] += 1
-        elif replay is not None and int(dut.pipe_trk_replay_ready.value):
-            op = dict(kind=OP_REQ, **replay)
-            self.parked.remove(replay)
-            self.counts["replay"] += 1
-        elif request is not None and int(dut.pipe_ing_req_ready.value):
-            if not has_credit:
-                self.fail("request taken without credit")
-            op = dict(kind=OP_REQ, entry=self.free.popleft(), **request)
-            self.counts["req"] += 1
-            alloc = st["alloc"].unpack(int(dut.pipe_trk_alloc.value))
-            if not int(dut.pipe_trk_alloc_valid.value) or alloc["entry"] != op["entry"]:
-                self.fail(f"admission {alloc} for {op}")
-        elif int(dut.pipe_trk_alloc_valid.value):
-            self.fail("admission without a request transfer")
-        if op is not None:
-            op["domain_mask"] = self.masks[op["core"]]
-            op["strict"] = self.strict
-            self.accepted[self.cycle] = op
+            # the release takes the lane that the other ops of this cycle leave free
+            if second is None and traffic is not None:
+                second = op
+                self.counts["rel2"] += 1
+            elif traffic is None:
+                traffic = op
+            else:
+                self.fail("release taken with both lanes busy")
+        if traffic is not None and second is not None:
+            self.lane_pairs += 1
+            if subarray(traffic["line"]) == subarray(second["line"]):
+                self.fail(f"both lanes on one sub-array: {traffic} {second}")
+        ops = []
+        for lane, op in ((TRAFFIC, traffic), (SECOND, second)):
+            if op is not None:
+                op["domain_mask"] = self.masks[op.get("core", 0)]
+                op["strict"] = self.strict
+                ops.append((lane, op))
+        self.accepted[self.cycle] = ops
+        for lane, op in ops:
+            set_index = (op["line"] >> 1) & (self.cfg.sets - 1)
+            older = self.last_on_set.get(set_index)
+            if older is not None and self.cycle - older[0] <= 3:
+                key = (self.cycle - older[0], older[1], lane)
+                self.meetings[key] = self.meetings.get(key, 0) + 1
+            self.last_on_set[set_index] = (self.cycle, lane)
 
         await RisingEdge(dut.clk)
         self.cycle += 1
 
+    def check_searches(self):
+        dut, st = self.dut, self.st
+        lanes = dict(self.accepted.get(self.cycle - 1, []))
+        valid = int(dut.pipe_trk_search_valid_s1.value)
+        op = lanes.get(TRAFFIC)
+        if valid != (op is not None):
+            self.fail(f"search valid {valid} for {op}")
+        elif op is not None:
+            got = st["search"].unpack(int(dut.pipe_trk_search_s1.value))
+            if got["kind"] != op["kind"] or got["line"] != op["line"]:
+                self.fail(f"search {got} for {op}")
+        valid = int(dut.pipe_trk_search2_valid_s1.value)
+        op = lanes.get(SECOND)
+        want = op is not None and op["kind"] == OP_REL
+        if valid != want:
+            self.fail(f"second search valid {valid} for {op}")
+        elif want:
+            got = st["search"].unpack(int(dut.pipe_trk_search2_s1.value))
+            if got["kind"] != OP_REL or got["line"] != op["line"]:
+                self.fail(f"second search {got} for {op}")
+
     def check_outputs(self):
         dut, st = self.dut, self.st
+        self.check_searches()
 
         # S3 read
         read = self.expect_read.pop(self.cycle, None)
@@ -171,59 +298,106 @@ class Bench:
             if got != read:
                 self.fail(f"S3 read {got}, expected {read}")
 
-        # S4 update and RelComp
-        result = self.expect_s4.pop(self.cycle, None)
-        valid = int(dut.pipe_trk_update_valid_s4.value)
-        relcomp = int(dut.pipe_rtr_relcomp_valid_s4.value)
-        if valid != (result is not None):
-            self.fail(f"update valid {valid}, expected {result}")
-            return
-        if result is None:
-            if relcomp:
-                self.fail("RelComp without a release")
-            return
-        got = st["update"].unpack(int(dut.pipe_trk_update_s4.value))
-        want = result["update"]
-        op = result["op"]
-        if op["kind"] == OP_REL:
-            fields = ("kind", "line", "park", "rel_core", "rel_hit")
-            comp = st["relcomp"].unpack(int(dut.pipe_rtr_relcomp_s4.value))
-            if not relcomp or comp != {"core": op["core"], "id": op["id"]}:
-                self.fail(f"RelComp {relcomp} {comp} for {op}")
-        elif want["park"]:
-            fields = ("kind", "entry", "line", "park", "park_for_bi")
-            self.parked.append({k: op[k] for k in ("entry", "core", "opcode", "id", "line")})
-            self.counts["park"] += 1
-        else:
-            fields = REQUEST_FIELDS
-            if want.get("owner_snooped"):
-                fields += ("owner",)
-            if want.get("snp_targets"):
-                fields += ("snp_opcode",)
-            if want.get("bi_valid"):
-                fields += BI_FIELDS
-                self.counts["evict"] += 1
-            self.free.append(op["entry"])
-        if op["kind"] == OP_REQ and relcomp:
-            self.fail("RelComp for a request")
-        for name in fields:
-            if got[name] != want.get(name, 0):
-                self.fail(f"update.{name} {got[name]:#x}, expected {want.get(name, 0):#x} for {op}")
+        # S4 updates, RelComp and sweep reports
+        results = {r["lane"]: r for r in self.expect_s4.pop(self.cycle, [])}
+        relcomp_w = st["relcomp"].width
+        for lane, valid_name, port in ((TRAFFIC, "pipe_trk_update_valid_s4", "pipe_trk_update_s4"),
+                                       (SECOND, "pipe_trk_update2_valid_s4", "pipe_trk_update2_s4")):
+            result = results.get(lane)
+            valid = int(getattr(dut, valid_name).value)
+            relcomp = (int(dut.pipe_rtr_relcomp_valid_s4.value) >> lane) & 1
+            if valid != (result is not None):
+                self.fail(f"lane {lane} update valid {valid}, expected {result}")
+                continue
+            if result is None:
+                if relcomp:
+                    self.fail(f"lane {lane} RelComp without a release")
+                continue
+            self.s4_results.append(result)
+            got = st["update"].unpack(int(getattr(dut, port).value))
+            self.check_update(lane, result, got, relcomp,
+                              st["relcomp"].unpack(self.element(dut.pipe_rtr_relcomp_s4, lane,
+                                                                relcomp_w)))
 
-        # policy error
-        valid = int(dut.pipe_policy_err_valid.value)
-        policy = result["policy"]
+        second = results.get(SECOND)
+        done_valid = int(dut.pipe_swp_done_valid_s4.value)
+        want_done = second is not None and second["op"]["kind"] == OP_SWP
+        if done_valid != want_done:
+            self.fail(f"sweep done valid {done_valid} for {second}")
+        elif want_done:
+            done = st["done"].unpack(int(dut.pipe_swp_done_s4.value))
+            self.done_reports.append(done)
+            self.counts["revisit"] += done["revisit"]
+            if done != second["done"]:
+                self.fail(f"sweep done {done}, expected {second['done']}")
+
+        # policy error of the traffic lane
+        traffic = results.get(TRAFFIC)
+        policy = traffic["policy"] if traffic is not None else None
+        err_w = st["err"].width
+        valid = (int(dut.pipe_err_valid.value) >> 4) & 1
         if valid != (policy is not None):
-            self.fail(f"policy error valid {valid}, expected {policy} for {op}")
+            self.fail(f"policy error valid {valid}, expected {policy} for {traffic}")
         elif policy is not None:
-            self.policy_events += 1
-            event = st["err"].unpack(int(dut.pipe_policy_err.value))
-            if (event["cls"], event["line"], event["core"]) != (policy, op["line"], op["core"]):
+            event = st["err"].unpack(self.element(dut.pipe_err, 4, err_w))
+            self.policy_events.append(event)
+            op = traffic["op"]
+            if ((event["cls"], event["line"], event["core"], event["count"])
+                    != (policy, op["line"], op["core"], 1)):
                 self.fail(f"policy error {event}, expected class {policy} for {op}")
 
         # ECC errors are checked by the tests that inject them
-        if int(dut.pipe_ecc_err_valid.value):
-            self.ecc_events.append(st["err"].unpack(int(dut.pipe_ecc_err.value)))
+        valid = int(dut.pipe_err_valid.value)
+        for index in range(4):
+            if valid >> index & 1:
+                event = st["err"].unpack(self.element(dut.pipe_err, index, err_w))
+                event["index"] = index
+                event["cycle"] = self.cycle
+                self.ecc_events.append(event)
+        if int(dut.pipe_reg_inj_done.value):
+            self.inj_done.append((self.cycle, traffic))
+
+    def check_update(self, lane, result, got, relcomp, comp):
+        want = result["update"]
+        op = result["op"]
+        if op["kind"] == OP_REL:
+            fields = RELEASE_FIELDS
+            if not relcomp or comp != {"core": op["core"], "id": op["id"]}:
+                self.fail(f"RelComp {relcomp} {comp} for {op}")
+        elif relcomp:
+            self.fail(f"RelComp for {op}")
+        if op["kind"] == OP_SWP:
+            if lane != SECOND:
+                self.fail(f"sweep pass in lane {lane}")
+            fields = ("kind", "line", "park", "bi_valid")
+            if want.get("bi_valid"):
+                fields += SWEEP_BI_FIELDS
+                self.counts["sweep_bi"] += 1
+        elif op["kind"] in (OP_REQ, OP_BYP):
+            if lane != TRAFFIC:
+                self.fail(f"request in lane {lane}")
+            if want["park"]:
+                fields = ("kind", "entry", "line", "park", "park_for_bi")
+                keys = ("entry", "core", "opcode", "id", "line", "byp", "byp_write", "piece")
+                self.parked.append({k: op.get(k, 0) for k in keys})
+                self.counts["park"] += 1
+            else:
+                if op["kind"] == OP_BYP:
+                    fields = BYPASS_FIELDS
+                else:
+                    fields = REQUEST_FIELDS
+                    if want.get("owner_snooped"):
+                        fields += ("owner",)
+                    if want.get("snp_targets"):
+                        fields += ("snp_opcode",)
+                    if want.get("bi_valid"):
+                        fields += BI_FIELDS
+                        self.counts["evict"] += 1
+                self.free.append(op["entry"])
+        for name in fields:
+            if got[name] != want.get(name, 0):
+                self.fail(f"lane {lane} update.{name} {got[name]:#x}, expected "
+                          f"{want.get(name, 0):#x} for {OP_NAMES[op['kind']]} {op}")
 
     async def drain(self, cycles=6):
         for _ in range(cycles):
@@ -233,7 +407,10 @@ class Bench:
     def random_line(self, sets, tags):
         return self.cfg.line(self.rng.choice(tags), self.rng.choice(sets))
 
-    def random_request(self, sets, tags):
+    def random_request(self, sets, tags, byp_rate=0.0):
+        if self.rng.random() < byp_rate:
+            return dict(byp=1, byp_write=self.rng.randrange(2), piece=self.rng.randrange(16),
+                        core=0, opcode=0, id=0, line=self.random_line(sets, tags))
         opcode = self.rng.choices([REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_RESERVED],
                                   [45, 35, 17, 3])[0]
         return dict(core=self.rng.randrange(self.cfg.cores), opcode=opcode,
@@ -243,25 +420,59 @@ class Bench:
         return dict(core=self.rng.randrange(self.cfg.cores), opcode=self.rng.randrange(2),
                     id=self.rng.randrange(4), line=self.random_line(sets, tags))
 
+    def random_scope(self, tags):
+        cores = self.cfg.cores
+        if self.rng.random() < 0.4:
+            lines = [self.cfg.line(tag, 0) >> 6 for tag in tags]
+            base = self.rng.choice(lines)
+            return dict(clean_only=self.rng.randrange(2), by_range=1, base=base,
+                        limit=base + self.rng.randrange(3))
+        return dict(clean_only=self.rng.randrange(2), by_range=0, base=0, limit=0,
+                    cores=self.rng.randrange(1, 1 << cores) & self.rng.randrange(1, 1 << cores) or 1)
+
     async def random_traffic(self, cycles, sets, tags, rel_rate=0.3, req_rate=0.8, replay_rate=0.4,
-                             domain_changes=True):
+                             domain_changes=True, pass_rate=0.0, byp_rate=0.0):
         for n in range(cycles):
             if domain_changes and n % 97 == 0:
                 domains = [self.rng.randrange(3) for _ in range(self.cfg.cores)]
                 self.set_domains(domains, self.rng.randrange(2))
+            if pass_rate and n % 211 == 0:
+                await self.quiet_sweep()
+                self.set_scope(**self.random_scope(tags))
             release = self.random_release(sets, tags) if self.rng.random() < rel_rate else None
-            request = self.random_request(sets, tags) if self.rng.random() < req_rate else None
+            request = (self.random_request(sets, tags, byp_rate) if self.rng.random() < req_rate
+                       else None)
             replay = None
             if self.parked and self.rng.random() < replay_rate:
                 replay = self.rng.choice(self.parked)
-            await self.tick(release=release, request=request, replay=replay,
+            passes = {}
+            if self.rng.random() < pass_rate:
+                set_index = self.rng.choice(sets)
+                passes[set_index & 1] = set_index >> 1
+            await self.tick(release=release, request=request, replay=replay, passes=passes,
                             credit=self.rng.random() < 0.9)
+        await self.quiet_sweep()
         await self.drain()
 
+    async def quiet_sweep(self):
+        """Lets the offered passes go and the pipeline empty before the scope changes."""
+        for _ in range(40):
+            if all(row is None for row in self.passes):
+                break
+            await self.tick()
+        await self.drain(5)
+
     def finish(self):
-        self.dut._log.info(f"{self.counts}, policy errors {self.policy_events}")
+        self.dut._log.info(f"{self.counts}, pairs {self.lane_pairs}, policy errors "
+                           f"{len(self.policy_events)}, release wait max "
+                           f"{max(self.rel_waits, default=0)}, pass wait max "
+                           f"{max(self.pass_waits, default=0)}")
         if not self.ecc_expected and self.ecc_events:
             self.fail(f"unexpected ECC events {self.ecc_events}")
+        if max(self.rel_waits, default=0) > REL_WAIT_MAX:
+            self.fail(f"a release waited {max(self.rel_waits)} cycles")
+        if max(self.pass_waits, default=0) > PASS_WAIT_MAX:
+            self.fail(f"a sweep pass waited {max(self.pass_waits)} cycles")
         assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[0]}"
 
 
@@ -275,6 +486,7 @@ async def test_random_collisions(dut):
     bench = Bench(dut, seed=1)
     await bench.start()
     await bench.random_traffic(4000, sets=pick_sets(bench.cfg, 3), tags=list(range(24)))
+    assert bench.counts["rel2"] > 100, bench.counts
     bench.finish()
 
 
@@ -287,6 +499,20 @@ async def test_random_wide(dut):
     await bench.start()
     await bench.random_traffic(4000, sets=pick_sets(bench.cfg, 8), tags=list(range(40)),
                                rel_rate=0.2)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_random_all_ops(dut):
+    """Requests, bypass pieces, releases and sweep passes of random scopes on a few sets."""
+    bench = Bench(dut, seed=11)
+    bench.hazard_rate = 0.05
+    bench.swp_bi_rate = 0.7
+    await bench.start()
+    await bench.random_traffic(6000, sets=pick_sets(bench.cfg, 4), tags=list(range(20)),
+                               rel_rate=0.4, pass_rate=0.4, byp_rate=0.1)
+    assert bench.counts["sweep_bi"] > 50 and bench.counts["revisit"] > 10, bench.counts
+    assert bench.counts["byp"] > 100, bench.counts
     bench.finish()
 
 
@@ -314,6 +540,114 @@ async def test_back_to_back_same_set(dut):
 
 
 @cocotb.test()
+async def test_two_lanes_same_cycle(dut):
+    """A request and a release, or a request and a sweep pass, on the two sub-arrays in one cycle."""
+    bench = Bench(dut, seed=12)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    bench.swp_bi_rate = 1.0
+    await bench.start()
+    cfg = bench.cfg
+    even, odd = 2 % cfg.sets, 3 % cfg.sets
+    bench.set_scope(cores=1 << 1)
+    for tag in range(6):
+        await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0, line=cfg.line(tag, odd)))
+        await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=0, line=cfg.line(tag, even)))
+    await bench.drain()
+    pairs = bench.lane_pairs
+    for tag in range(6):
+        # request to the even set, release of the odd set in the same cycle
+        await bench.tick(request=dict(core=3, opcode=REQ_READ_UNIQUE, id=1, line=cfg.line(tag, even)),
+                         release=dict(core=1, opcode=1, id=tag % 4, line=cfg.line(tag, odd)))
+        # request to the odd set, sweep pass of the even set
+        await bench.tick(request=dict(core=0, opcode=REQ_READ_SHARED, id=2, line=cfg.line(tag + 8, odd)),
+                         passes={0: even >> 1})
+        await bench.tick()
+    await bench.drain()
+    assert bench.lane_pairs - pairs == 12, f"{bench.lane_pairs - pairs} paired cycles"
+    assert bench.counts["rel2"] == 6 and bench.counts["pass"] == 6, bench.counts
+    assert max(bench.rel_waits) == 0 and max(bench.pass_waits) == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_back_to_back_lanes_one_set(dut):
+    """Traffic, release and sweep ops on one set in consecutive cycles, both lanes, every order."""
+    bench = Bench(dut, seed=13)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    bench.swp_bi_rate = 0.8
+    await bench.start()
+    cfg = bench.cfg
+    target, other = 4 % cfg.sets, 5 % cfg.sets
+    tags = list(range(18))
+    holders = {}
+    for round_index in range(120):
+        if round_index % 30 == 0:
+            await bench.quiet_sweep()
+            bench.set_scope(**bench.random_scope(tags))
+        # each cycle does one thing on the target set, in a random lane, with gaps of 0 to 2
+        for _ in range(6):
+            what = bench.rng.choice(["req", "rel", "pass", "req_other_rel", "req_other_pass"])
+            tag = bench.rng.choice(tags)
+            core = bench.rng.randrange(cfg.cores)
+            req_target = dict(core=core, opcode=bench.rng.choice([REQ_READ_SHARED, REQ_READ_UNIQUE]),
+                              id=0, line=cfg.line(tag, target))
+            req_other = dict(core=core, opcode=REQ_READ_SHARED, id=1,
+                             line=cfg.line(bench.rng.choice(tags), other))
+            release = dict(core=bench.rng.choice(list(holders.get(tag, {core}))), opcode=1, id=0,
+                           line=cfg.line(tag, target))
+            if what == "req":
+                holders.setdefault(tag, set()).add(core)
+                await bench.tick(request=req_target)
+            elif what == "rel":
+                await bench.tick(release=release)
+            elif what == "pass":
+                await bench.tick(passes={target & 1: target >> 1})
+            elif what == "req_other_rel":
+                await bench.tick(request=req_other, release=release)
+            else:
+                await bench.tick(request=req_other, passes={target & 1: target >> 1})
+            for _ in range(bench.rng.randrange(3)):
+                await bench.tick()
+    await bench.quiet_sweep()
+    assert bench.counts["rel2"] > 50 and bench.counts["pass"] > 100, bench.counts
+    missing = [(d, a, b) for d in (1, 2, 3) for a in (TRAFFIC, SECOND) for b in (TRAFFIC, SECOND)
+               if not bench.meetings.get((d, a, b))]
+    assert not missing, f"lane meetings on one set never seen: {missing}"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_release_starvation_bound(dut):
+    """A request stream held on the even sub-array: even releases and passes still get slots."""
+    bench = Bench(dut, seed=14)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    bench.swp_bi_rate = 1.0
+    await bench.start()
+    cfg = bench.cfg
+    even_sets = [s for s in pick_sets(cfg, 8) if s % 2 == 0]
+    bench.set_scope(cores=1)
+    taken_requests = 0
+    for n in range(2000):
+        request = dict(core=bench.rng.randrange(cfg.cores), opcode=REQ_READ_SHARED, id=n % 16,
+                       line=cfg.line(bench.rng.randrange(12), bench.rng.choice(even_sets)))
+        release = bench.random_release(even_sets, list(range(12)))
+        set_index = bench.rng.choice(even_sets)
+        before = bench.counts["req"]
+        await bench.tick(request=request, release=release, passes={0: set_index >> 1})
+        taken_requests += bench.counts["req"] - before
+    await bench.quiet_sweep()
+    await bench.drain()
+    bench.dut._log.info(f"requests {taken_requests} of 2000 cycles")
+    assert max(bench.rel_waits) <= REL_WAIT_MAX and max(bench.pass_waits) <= PASS_WAIT_MAX
+    assert taken_requests > 2000 // 4, taken_requests
+    assert bench.counts["rel"] > 2000 // 3, bench.counts
+    bench.finish()
+
+
+@cocotb.test()
 async def test_read_latency(dut):
     """A miss taken by stage A in cycle 1 issues its memory read in cycle 4."""
     bench = Bench(dut, seed=4)
@@ -337,7 +671,35 @@ async def test_domains(dut):
     for strict in (0, 1, 0):
         bench.set_domains([core % 2 for core in range(cores)], strict)
         await bench.random_traffic(600, sets=[0, 1], tags=list(range(6)), domain_changes=False)
-    assert bench.policy_events > 0
+    assert bench.policy_events
+    bench.finish()
+
+
+@cocotb.test()
+async def test_request_with_bit_set(dut):
+    """ReadShared and ReadUnique from a core whose bit is set, owner included: logged, served as clear."""
+    bench = Bench(dut, seed=15)
+    bench.hazard_rate = 0.0
+    await bench.start()
+    cfg = bench.cfg
+    set_index = 6 % cfg.sets
+    owned, shared = cfg.line(1, set_index), cfg.line(2, set_index)
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_UNIQUE, id=0, line=owned))
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=1, line=shared))
+    await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=1, line=shared))
+    await bench.drain()
+    for opcode, line in ((REQ_READ_SHARED, owned), (REQ_READ_UNIQUE, owned),
+                         (REQ_READ_SHARED, shared), (REQ_READ_UNIQUE, shared)):
+        events = len(bench.policy_events)
+        await bench.tick(request=dict(core=1, opcode=opcode, id=2, line=line))
+        await bench.drain()
+        result = bench.s4_results[-1]
+        update = result["update"]
+        assert len(bench.policy_events) == events + 1, bench.policy_events
+        assert bench.policy_events[-1]["cls"] == ERR_PROTOCOL
+        assert not update["snp_targets"] & 2, f"requester snooped: {update}"
+        assert update["rsp_opcode"] in (RSP_DATA_E, RSP_DATA_S) and update["need_data"], update
+        assert update["mem_read_s3"] or update["owner_snooped"], update
     bench.finish()
 
 
@@ -365,6 +727,10 @@ def tag_row_write(dut, cfg, sub, row, word):
         ram.g_flops.mem_q[row].value = word
 
 
+def codeword_of(cfg, word, way):
+    return (word >> (way * cfg.codeword_w)) & ((1 << cfg.codeword_w) - 1)
+
+
 @cocotb.test()
 async def test_ecc(dut):
     """Single-bit errors are corrected and scrubbed, double-bit errors drop the way."""
@@ -380,43 +746,205 @@ async def test_ecc(dut):
         await bench.tick(request=dict(core=n, opcode=REQ_READ_SHARED, id=0, line=line))
     await bench.drain()
 
-    def codeword(word, way):
-        return (word >> (way * cfg.codeword_w)) & ((1 << cfg.codeword_w) - 1)
-
     word = tag_row_read(dut, cfg, sub, row)
     for way in range(3):
-        data, status, _ = secded_check(codeword(word, way), cfg.entry_w)
+        data, status, _ = secded_check(codeword_of(cfg, word, way), cfg.entry_w)
         assert status == "ok" and data == bench.model.state(set_index).ways[way].pack(cfg)
     assert secded_encode(0, cfg.entry_w) == 0
 
-    # one flipped bit in way 1, two in way 2
+    # one flipped bit in way 1, two in way 2: both kinds are reported by the one lookup
     flipped = word ^ (1 << (cfg.codeword_w + 5)) ^ (3 << (2 * cfg.codeword_w + 7))
     tag_row_write(dut, cfg, sub, row, flipped)
-    want_syndrome = [secded_check(codeword(flipped, way), cfg.entry_w)[2] for way in range(3)]
-    bench.model.state(set_index).ways[2] = bench.model.state(set_index).ways[2].__class__()
+    want_syndrome = [secded_check(codeword_of(cfg, flipped, way), cfg.entry_w)[2] for way in range(3)]
+    bench.model.state(set_index).ways[2] = Entry()
     await bench.tick(request=dict(core=3 % cfg.cores, opcode=REQ_READ_SHARED, id=1, line=lines[1]))
     await bench.drain()
-    assert len(bench.ecc_events) == 1, bench.ecc_events
-    event = bench.ecc_events[0]
-    assert event["cls"] == ERR_ECC_UNCORRECTED and event["way"] == 2, event
-    assert event["syndrome"] == want_syndrome[2], event
-    assert (event["line"] >> 1) & (cfg.sets - 1) == set_index
+    assert len(bench.ecc_events) == 2, bench.ecc_events
+    corrected, uncorrected = sorted(bench.ecc_events, key=lambda e: e["index"])
+    assert corrected["index"] == 0 and corrected["cls"] == ERR_ECC_CORRECTED, corrected
+    assert corrected["way"] == 1 and corrected["count"] == 1, corrected
+    assert corrected["syndrome"] == want_syndrome[1], corrected
+    assert uncorrected["index"] == 1 and uncorrected["cls"] == ERR_ECC_UNCORRECTED, uncorrected
+    assert uncorrected["way"] == 2 and uncorrected["count"] == 1, uncorrected
+    assert uncorrected["syndrome"] == want_syndrome[2], uncorrected
+    assert (uncorrected["line"] >> 1) & (cfg.sets - 1) == set_index
 
     # the corrected way was scrubbed and the dropped way written back invalid
     word = tag_row_read(dut, cfg, sub, row)
-    assert secded_check(codeword(word, 1), cfg.entry_w)[1] == "ok"
-    assert codeword(word, 2) == 0
-    assert codeword(word, 1) & ((1 << cfg.entry_w) - 1) == bench.model.state(set_index).ways[1].pack(cfg)
+    assert secded_check(codeword_of(cfg, word, 1), cfg.entry_w)[1] == "ok"
+    assert codeword_of(cfg, word, 2) == 0
+    assert codeword_of(cfg, word, 1) & ((1 << cfg.entry_w) - 1) == bench.model.state(set_index).ways[1].pack(cfg)
 
     # a lone corrected error is logged as such
     tag_row_write(dut, cfg, sub, row, word ^ (1 << 4))
-    want = secded_check(codeword(word ^ (1 << 4), 0), cfg.entry_w)[2]
+    want = secded_check(codeword_of(cfg, word ^ (1 << 4), 0), cfg.entry_w)[2]
     await bench.tick(release=dict(core=2 % cfg.cores, opcode=1, id=0, line=cfg.line(9, set_index)))
     await bench.drain()
     event = bench.ecc_events[-1]
-    assert len(bench.ecc_events) == 2 and event["cls"] == ERR_ECC_CORRECTED, bench.ecc_events
+    assert len(bench.ecc_events) == 3 and event["cls"] == ERR_ECC_CORRECTED, bench.ecc_events
     assert event["way"] == 0 and event["syndrome"] == want, event
-    assert secded_check(codeword(tag_row_read(dut, cfg, sub, row), 0), cfg.entry_w)[1] == "ok"
+    assert secded_check(codeword_of(cfg, tag_row_read(dut, cfg, sub, row), 0), cfg.entry_w)[1] == "ok"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ecc_counts(dut):
+    """Several erring ways in one lookup are all counted, the lowest captured, in either lane."""
+    bench = Bench(dut, seed=16)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    bench.swp_bi_rate = 1.0
+    await bench.start()
+    cfg = bench.cfg
+    set_index, other = 8 % cfg.sets, 9 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    for tag in range(8):
+        await bench.tick(request=dict(core=tag % cfg.cores, opcode=REQ_READ_SHARED, id=0,
+                                      line=cfg.line(tag, set_index)))
+    await bench.drain()
+    clean = tag_row_read(dut, cfg, sub, row)
+    bench.set_scope(cores=0)
+    for lane in (TRAFFIC, SECOND, "pass"):
+        # single-bit errors in ways 2, 5 and 6, double-bit errors in ways 3 and 7
+        word = clean
+        for way in (2, 5, 6):
+            word ^= 1 << (way * cfg.codeword_w + 9)
+        for way in (3, 7):
+            word ^= 3 << (way * cfg.codeword_w + 1)
+        tag_row_write(dut, cfg, sub, row, word)
+        for way in (3, 7):
+            bench.model.state(set_index).ways[way] = Entry()
+        first = len(bench.ecc_events)
+        if lane == TRAFFIC:
+            await bench.tick(release=dict(core=0, opcode=1, id=0, line=cfg.line(30, set_index)))
+        elif lane == SECOND:
+            # a request to the other sub-array puts the release into the second lane
+            await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=1,
+                                          line=cfg.line(0, other)),
+                             release=dict(core=0, opcode=1, id=0, line=cfg.line(30, set_index)))
+        else:
+            # a sweep pass that selects nothing still drops the uncorrectable ways
+            await bench.tick(passes={sub: row})
+        await bench.drain()
+        events = sorted(bench.ecc_events[first:], key=lambda e: e["index"])
+        base = 0 if lane == TRAFFIC else 2
+        assert [e["index"] for e in events] == [base, base + 1], events
+        assert events[0]["count"] == 3 and events[0]["way"] == 2, events[0]
+        assert events[1]["count"] == 2 and events[1]["way"] == 3, events[1]
+        assert all(e["cycle"] == events[0]["cycle"] for e in events)
+        word = tag_row_read(dut, cfg, sub, row)
+        for way in (3, 7):
+            assert codeword_of(cfg, word, way) == 0
+        for way in (2, 5, 6):
+            assert codeword_of(cfg, word, way) == codeword_of(cfg, clean, way)
+        clean = word
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ecc_injection(dut):
+    """An armed flip lands once, in the codeword of the next request's own way, and nowhere else."""
+    bench = Bench(dut, seed=17)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    cfg = bench.cfg
+    set_index, other = 10 % cfg.sets, 11 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    for tag in range(3):
+        await bench.tick(request=dict(core=tag, opcode=REQ_READ_SHARED, id=0,
+                                      line=cfg.line(tag, set_index)))
+    await bench.drain()
+    mask = (1 << 3) | (1 << (cfg.codeword_w - 1))
+    dut.reg_pipe_inj_mask.value = mask
+    dut.reg_pipe_inj_arm.value = 1
+    await bench.tick()
+    dut.reg_pipe_inj_arm.value = 0
+    # a release and a parked request first: neither takes the flip
+    await bench.tick(release=dict(core=0, opcode=1, id=0, line=cfg.line(0, set_index)))
+    bench.hazard_rate = 1.0
+    await bench.tick(request=dict(core=3, opcode=REQ_READ_SHARED, id=1,
+                                  line=cfg.line(2, set_index)))
+    await bench.drain()
+    bench.hazard_rate = 0.0
+    assert bench.s4_results[-1]["update"]["park"] and not bench.inj_done
+    await bench.tick(request=dict(core=3, opcode=REQ_READ_UNIQUE, id=2, line=cfg.line(1, set_index)))
+    await bench.drain()
+    await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=3, line=cfg.line(5, other)))
+    await bench.drain()
+    assert len(bench.inj_done) == 1, bench.inj_done
+    done_cycle, done_result = bench.inj_done[0]
+    assert done_result["op"]["kind"] == OP_REQ and done_result["op"]["id"] == 2, done_result
+    flipped_way = None
+    after = tag_row_read(dut, cfg, sub, row)
+    state = bench.model.state(set_index)
+    for way in range(WAYS):
+        want = secded_encode(state.ways[way].pack(cfg), cfg.entry_w) if state.ways[way].valid else 0
+        got = codeword_of(cfg, after, way)
+        if got != want:
+            assert got == want ^ mask and flipped_way is None, f"way {way}: {got:#x} {want:#x}"
+            flipped_way = way
+    assert flipped_way == done_result["way"], (flipped_way, done_result)
+    assert not bench.ecc_events, bench.ecc_events
+
+    # the next read of the set finds it
+    bench.model.state(set_index).ways[flipped_way] = Entry()
+    await bench.tick(release=dict(core=3, opcode=1, id=1, line=cfg.line(40, set_index)))
+    await bench.drain()
+    assert len(bench.ecc_events) == 1 and bench.ecc_events[0]["cls"] == ERR_ECC_UNCORRECTED
+    assert bench.ecc_events[0]["way"] == flipped_way, bench.ecc_events
+    bench.finish()
+
+
+@cocotb.test()
+async def test_sweep_scopes(dut):
+    """Sweep passes over full sets for every scope kind, with revisits until nothing is left."""
+    bench = Bench(dut, seed=18)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    bench.swp_bi_rate = 0.6
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 4)
+    tags = list(range(20))
+    await bench.random_traffic(600, sets=sets, tags=tags, rel_rate=0.1, domain_changes=False)
+    scopes = [dict(cores=0b11), dict(clean_only=1, cores=0b101),
+              dict(by_range=1, base=cfg.line(3, 0) >> 6, limit=(cfg.line(12, 0) >> 6)),
+              dict(clean_only=1, by_range=1, base=0, limit=(1 << 28) - 1)]
+    for scope in scopes:
+        await bench.quiet_sweep()
+        bench.set_scope(**scope)
+        pending = list(sets)
+        rounds = 0
+        while pending and rounds < 60:
+            rounds += 1
+            reports = len(bench.done_reports)
+            for set_index in pending:
+                await bench.tick(passes={set_index & 1: set_index >> 1})
+                while bench.passes[set_index & 1] is not None:
+                    await bench.tick()
+            await bench.drain()
+            pending = [r["set"] for r in bench.done_reports[reports:] if r["revisit"]]
+        assert not pending, f"scope {scope}: sets {pending} still need passes"
+        full = dict(clean_only=0, by_range=0, base=0, limit=0, cores=0)
+        full.update(scope)
+        for set_index in sets:
+            ways = bench.model.state(set_index).ways
+            assert not any(bench.model.in_scope(full, set_index, e) for e in ways), (scope, set_index)
+    assert bench.counts["sweep_bi"] > 20 and bench.counts["revisit"] > 5, bench.counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_bypass_pieces(dut):
+    """Bypass pieces take entries, park on a hazard, read memory from S3 and leave the filter alone."""
+    bench = Bench(dut, seed=19)
+    bench.hazard_rate = 0.2
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 3)
+    await bench.random_traffic(1500, sets=sets, tags=list(range(10)), byp_rate=0.4, rel_rate=0.2)
+    assert bench.counts["byp"] > 200, bench.counts
     bench.finish()
 
 
@@ -441,7 +969,6 @@ async def test_full_set_replacement(dut):
     bench.finish()
 
 
-
 @cocotb.test()
 async def test_ecc_every_bit(dut):
     """A single flipped bit anywhere in a codeword is corrected, logged with its syndrome and scrubbed."""
@@ -460,7 +987,7 @@ async def test_ecc_every_bit(dut):
     for bit in range(cfg.codeword_w):
         flipped = clean ^ (1 << (way * cfg.codeword_w + bit))
         tag_row_write(dut, cfg, sub, row, flipped)
-        codeword = (flipped >> (way * cfg.codeword_w)) & ((1 << cfg.codeword_w) - 1)
+        codeword = codeword_of(cfg, flipped, way)
         _, status, syndrome = secded_check(codeword, cfg.entry_w)
         assert status == "corrected"
         events = len(bench.ecc_events)
@@ -471,4 +998,26 @@ async def test_ecc_every_bit(dut):
         assert event["cls"] == ERR_ECC_CORRECTED and event["way"] == way, f"bit {bit}: {event}"
         assert event["syndrome"] == syndrome, f"bit {bit}: {event}"
         assert tag_row_read(dut, cfg, sub, row) == clean, f"bit {bit} not scrubbed"
+    bench.finish()
+
+
+@cocotb.test()
+async def test_lane_capacity(dut):
+    """Releases at 0.45 per cycle beside a request offered every cycle, random sets and sub-arrays."""
+    bench = Bench(dut, seed=20)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 16)
+    cycles = 3000
+    for _ in range(cycles):
+        request = dict(core=bench.rng.randrange(cfg.cores), opcode=REQ_READ_SHARED, id=0,
+                       line=bench.random_line(sets, list(range(64))))
+        release = bench.random_release(sets, list(range(64))) if bench.rng.random() < 0.45 else None
+        await bench.tick(request=request, release=release)
+    await bench.drain()
+    requests, releases = bench.counts["req"] / cycles, bench.counts["rel"] / cycles
+    bench.dut._log.info(f"requests {requests:.3f} and releases {releases:.3f} per cycle")
+    assert requests >= 0.7 and releases >= 0.4, (requests, releases)
     bench.finish()

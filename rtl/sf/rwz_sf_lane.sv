@@ -1,0 +1,285 @@
+// One lookup lane from S1 to S4: read, SECDED check, forwarding and merge, and the S4 set state.
+module rwz_sf_lane
+  import rwz_pkg::*;
+  import rwz_sf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // STAGE A
+    input logic   valid_a,
+    input sf_op_t op_a,
+
+    // S1
+    output logic   valid_s1,
+    output sf_op_t op_s1,
+    output logic   read_s1,   // the op reads its set
+
+    // S2, both sub-arrays as read, and the sub-array ops ahead
+    input sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data,
+    input plru_t        [SUBARRAYS-1:0]               plru_rd_data,
+    input set_write_t   [SUBARRAYS-1:0]               fwd_s4,
+    input set_write_t   [SUBARRAYS-1:0]               fwd_s5,
+    input sub_slot_t    [SUBARRAYS-1:0]               occupant_s3,
+
+    // S3 decision from the lane's lookup
+    output logic         valid_s3,
+    output sf_op_t       op_s3,
+    output set_state_t   merged_s3,
+    input  logic         way_write_s3,
+    input  way_idx_t     way_s3,
+    input  sf_codeword_t way_codeword_s3,
+    input  sharer_cnt_t  way_sharers_s3,
+    input  logic         plru_write_s3,
+    input  plru_t        plru_next_s3,
+    input  logic         park_s3,
+
+    // S4
+    output logic       valid_s4,
+    output logic       park_s4,
+    output sf_op_t     op_s4,
+    output set_write_t write_s4,       // valid when the op is a forwarding source
+    output way_vec_t   wr_mask_s4,
+    output logic       plru_write_s4,
+    output way_idx_t   way_s4,
+
+    // ERRORS of ops that did not park, [0] corrected, [1] uncorrected
+    output logic       [1:0] ecc_valid_s4,
+    output err_event_t [1:0] ecc_s4
+);
+
+  // S1
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= valid_a;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_a) begin
+      op_s1 <= op_a;
+    end
+  end
+
+  // bypass pieces skip the filter read
+  assign read_s1 = valid_s1 && (op_s1.kind != OP_BYP);
+
+  // S2
+  logic valid_s2_q;
+  sf_op_t op_s2_q;
+  set_idx_t set_s2;
+  logic sub_s2;
+  logic read_s2;
+  sf_codeword_t [NUM_WAYS-1:0] fixed_s2;
+  sf_codeword_t [NUM_WAYS-1:0] clean_s2;
+  way_vec_t corrected_s2;
+  way_vec_t uncorrectable_s2;
+  logic [NUM_WAYS-1:0][SF_ECC_W-1:0] syndrome_s2;
+  sharer_cnt_t [NUM_WAYS-1:0] ram_sharers_s2;
+  set_state_t ram_state_s2;
+  set_state_t state_s2;
+  logic forwarded_s2;
+  way_vec_t scrub_s2;
+  ecc_note_t [1:0] ecc_s2;
+  logic merge_next_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2_q <= 1'b0;
+    end else begin
+      valid_s2_q <= valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s1) begin
+      op_s2_q <= op_s1;
+    end
+  end
+
+  assign set_s2  = op_s2_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
+  assign sub_s2  = set_s2[0];
+  assign read_s2 = op_s2_q.kind != OP_BYP;
+
+  // check and correct every way
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_s2
+    core_vec_t fixed_presence;
+
+    rwz_sf_secded_dec #(
+        .DATA_W(SF_ENTRY_W)
+    ) u_dec (
+        .codeword_in  (tag_rd_data[sub_s2][w]),
+        .codeword_out (fixed_s2[w]),
+        .corrected    (corrected_s2[w]),
+        .uncorrectable(uncorrectable_s2[w]),
+        .syndrome     (syndrome_s2[w])
+    );
+
+    // an uncorrectable way reads as invalid and is written back that way
+    assign clean_s2[w] = uncorrectable_s2[w] ? '0 : fixed_s2[w];
+    assign fixed_presence = clean_s2[w][NUM_CORES-1:0];  // low field of an entry
+
+    rwz_sf_sharer_count u_count (
+        .presence(fixed_presence),
+        .sharers (ram_sharers_s2[w])
+    );
+  end
+
+  assign ram_state_s2.codeword = clean_s2;
+  assign ram_state_s2.sharers  = ram_sharers_s2;
+  assign ram_state_s2.plru     = plru_rd_data[sub_s2];
+
+  // The RAM misses the writes of the three ops ahead on the sub-array. The op in S4 replaces the
+  // whole set, else the op that wrote in the cycle before, and S3 merges the third one.
+  always_comb begin
+    state_s2     = ram_state_s2;
+    forwarded_s2 = 1'b0;
+    if (fwd_s4[sub_s2].valid && (fwd_s4[sub_s2].set == set_s2)) begin
+      state_s2     = fwd_s4[sub_s2].state;
+      forwarded_s2 = 1'b1;
+    end else if (fwd_s5[sub_s2].valid && (fwd_s5[sub_s2].set == set_s2)) begin
+      state_s2     = fwd_s5[sub_s2].state;
+      forwarded_s2 = 1'b1;
+    end
+  end
+
+  assign scrub_s2 = (forwarded_s2 || !read_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
+
+  // every erring way is counted, the lowest one of each kind is captured
+  rwz_sf_ecc_note u_note_corrected (
+      .enable  (read_s2 && !forwarded_s2),
+      .cls     (ERR_ECC_CORRECTED),
+      .ways    (corrected_s2),
+      .fixed   (fixed_s2),
+      .syndrome(syndrome_s2),
+      .note    (ecc_s2[0])
+  );
+
+  rwz_sf_ecc_note u_note_uncorrected (
+      .enable  (read_s2 && !forwarded_s2),
+      .cls     (ERR_ECC_UNCORRECTED),
+      .ways    (uncorrectable_s2),
+      .fixed   (fixed_s2),
+      .syndrome(syndrome_s2),
+      .note    (ecc_s2[1])
+  );
+
+  // the op now in S3 on this sub-array reaches S4 as this op reaches S3
+  assign merge_next_s2 = occupant_s3[sub_s2].valid && (occupant_s3[sub_s2].set == set_s2);
+
+  // S3
+  logic valid_s3_q;
+  set_state_t state_s3_q;
+  way_vec_t scrub_s3_q;
+  ecc_note_t [1:0] ecc_s3_q;
+  logic merge_s3_q;
+  logic merge_s3;
+  logic sub_s3;
+  way_vec_t scrub_s3;
+  ecc_note_t [1:0] ecc_s3;
+  set_state_t state_next_s3;
+  way_vec_t wr_mask_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s3_q <= 1'b0;
+      merge_s3_q <= 1'b0;
+    end else begin
+      valid_s3_q <= valid_s2_q;
+      merge_s3_q <= valid_s2_q && read_s2 && merge_next_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s2_q) begin
+      op_s3      <= op_s2_q;
+      state_s3_q <= state_s2;
+      scrub_s3_q <= scrub_s2;
+      ecc_s3_q   <= ecc_s2;
+    end
+  end
+
+  assign valid_s3 = valid_s3_q;
+  assign sub_s3 = op_s3.line[LINE_SET_LSB];
+
+  // MERGE OF THE OP AHEAD
+  // The S4 source of this sub-array is the op that was in S3 beside this one's S2, and it only
+  // counts when it did not park.
+  assign merge_s3 = merge_s3_q && fwd_s4[sub_s3].valid;
+  assign merged_s3 = merge_s3 ? fwd_s4[sub_s3].state : state_s3_q;
+  assign scrub_s3 = merge_s3 ? '0 : scrub_s3_q;
+
+  always_comb begin
+    ecc_s3 = ecc_s3_q;
+    if (merge_s3) begin
+      ecc_s3[0].valid = 1'b0;
+      ecc_s3[1].valid = 1'b0;
+    end
+  end
+
+  // NEW SET STATE
+  always_comb begin
+    state_next_s3 = merged_s3;
+    wr_mask_s3    = scrub_s3;
+    if (way_write_s3) begin
+      state_next_s3.codeword[way_s3] = way_codeword_s3;
+      state_next_s3.sharers[way_s3]  = way_sharers_s3;
+      wr_mask_s3[way_s3]             = 1'b1;
+    end
+    if (plru_write_s3) begin
+      state_next_s3.plru = plru_next_s3;
+    end
+  end
+
+  // S4
+  logic valid_s4_q;
+  logic park_s4_q;
+  set_state_t state_s4_q;
+  ecc_note_t [1:0] ecc_s4_q;
+  set_idx_t set_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4_q <= 1'b0;
+      park_s4_q  <= 1'b0;
+    end else begin
+      valid_s4_q <= valid_s3_q;
+      park_s4_q  <= valid_s3_q && park_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s3_q) begin
+      op_s4         <= op_s3;
+      state_s4_q    <= state_next_s3;
+      wr_mask_s4    <= wr_mask_s3;
+      plru_write_s4 <= plru_write_s3;
+      way_s4        <= way_s3;
+      ecc_s4_q      <= ecc_s3;
+    end
+  end
+
+  assign valid_s4 = valid_s4_q;
+  assign park_s4 = park_s4_q;
+  assign set_s4 = op_s4.line[LINE_TAG_LSB-1:LINE_SET_LSB];
+
+  // parked ops and bypass pieces write nothing and are never forwarded
+  assign write_s4.valid = valid_s4_q && !park_s4_q && (op_s4.kind != OP_BYP);
+  assign write_s4.set = set_s4;
+  assign write_s4.state = state_s4_q;
+
+  // ERRORS
+  for (genvar kind = 0; kind < 2; kind++) begin : g_ecc
+    assign ecc_valid_s4[kind]    = write_s4.valid && ecc_s4_q[kind].valid;
+    assign ecc_s4[kind].cls      = ecc_s4_q[kind].cls;
+    assign ecc_s4[kind].count    = ecc_s4_q[kind].count;
+    assign ecc_s4[kind].bank     = op_s4.line[LINE_BANK_LSB+:BANK_W];
+    assign ecc_s4[kind].line     = {ecc_s4_q[kind].tag, set_s4, op_s4.line[LINE_BANK_LSB+:BANK_W]};
+    assign ecc_s4[kind].core     = '0;
+    assign ecc_s4[kind].way      = ecc_s4_q[kind].way;
+    assign ecc_s4[kind].syndrome = ecc_s4_q[kind].syndrome;
+  end
+
+endmodule

@@ -1,0 +1,250 @@
+// Stage A of one bank: picks the traffic-lane op and the second-lane op on the other sub-array.
+module rwz_sf_stage_a
+  import rwz_pkg::*;
+#(
+    parameter logic [BANK_W-1:0] BANK = '0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // SOURCES
+    input  logic                        ing_pipe_req_valid,
+    input  ing_req_t                    ing_pipe_req,
+    output logic                        pipe_ing_req_ready,
+    input  logic                        ing_pipe_rel_valid,
+    input  ing_rel_t                    ing_pipe_rel,
+    output logic                        pipe_ing_rel_ready,
+    input  logic                        trk_pipe_replay_valid,
+    input  trk_replay_t                 trk_pipe_replay,
+    output logic                        pipe_trk_replay_ready,
+    input  logic        [SUBARRAYS-1:0] swp_pipe_pass_valid,
+    input  row_idx_t    [SUBARRAYS-1:0] swp_pipe_pass_row,
+    output logic        [SUBARRAYS-1:0] pipe_swp_pass_ready,
+
+    // ADMISSION
+    input  logic       trk_pipe_credit,
+    input  trk_idx_t   trk_pipe_alloc_entry,
+    output logic       pipe_trk_alloc_valid,
+    output trk_alloc_t pipe_trk_alloc,
+
+    // DOMAIN POLICY
+    input core_vec_t [NUM_CORES-1:0] dec_pipe_core_dmask,
+    input logic                      dec_pipe_strict,
+
+    // OPS INTO S1, traffic lane first
+    output logic   [1:0] lane_valid_a,
+    output sf_op_t [1:0] lane_op_a
+);
+
+  localparam logic [1:0] REL_RUN_MAX = 2'd2;
+  localparam logic [2:0] PASS_WAIT_MAX = 3'd6;
+  localparam int unsigned TRAFFIC = 0;
+  localparam int unsigned SECOND = 1;
+
+  typedef enum logic [1:0] {
+    PICK_NONE  = 2'd0,
+    PICK_REL   = 2'd1,
+    PICK_OTHER = 2'd2   // a replay or request in the traffic lane, a pass in the second
+  } pick_e;
+
+  // CANDIDATES
+  logic rel_offer;
+  logic replay_offer;
+  logic req_offer;
+  logic traffic_offer;
+  logic [SUBARRAYS-1:0] pass_offer;
+  logic rel_sub;
+  logic traffic_sub;
+  logic any_pass;
+
+  logic [1:0] rel_run_q;
+  logic [2:0] pass_wait_q;
+  logic pass_gap_q;
+  logic pass_turn_q;
+  logic rel_yield;
+  logic pass_force;
+
+  pick_e traffic_pick;
+  pick_e second_pick;
+  logic pass_sub;
+
+  assign rel_offer = init_done && ing_pipe_rel_valid;
+  assign replay_offer = init_done && trk_pipe_replay_valid;
+  assign req_offer = init_done && ing_pipe_req_valid && trk_pipe_credit;
+  assign traffic_offer = replay_offer || req_offer;
+  assign rel_sub = ing_pipe_rel.line[LINE_SET_LSB];
+  assign traffic_sub   = replay_offer ? trk_pipe_replay.line[LINE_SET_LSB] :
+                                        ing_pipe_req.line[LINE_SET_LSB];
+
+  // The walker issues at most one set every two cycles, and the gap also bounds a release's wait.
+  assign pass_offer = (init_done && !pass_gap_q) ? swp_pipe_pass_valid : '0;
+  assign any_pass = |pass_offer;
+
+  // after two releases in a row in the traffic lane, a waiting replay or request goes next
+  assign rel_yield = (rel_run_q == REL_RUN_MAX) && traffic_offer;
+
+  // a pass that has waited too long takes the traffic lane's sub-array
+  assign pass_force = (pass_wait_q >= PASS_WAIT_MAX) && traffic_offer &&
+                      pass_offer[traffic_sub] && !pass_offer[!traffic_sub];
+
+  // LANE CHOICE
+  // Sub-arrays are single-ported, so the two lanes always work on different ones. A release goes to
+  // the second lane when its sub-array is free there, else to the traffic lane ahead of requests.
+  always_comb begin
+    traffic_pick = PICK_NONE;
+    second_pick  = PICK_NONE;
+    pass_sub     = 1'b0;
+    if (pass_force) begin
+      second_pick = PICK_OTHER;
+      pass_sub    = traffic_sub;
+      if (rel_offer && (rel_sub != traffic_sub) && !rel_yield) begin
+        traffic_pick = PICK_REL;
+      end
+    end else if (traffic_offer) begin
+      if (rel_offer && (rel_sub == traffic_sub) && !rel_yield) begin
+        traffic_pick = PICK_REL;
+      end else begin
+        traffic_pick = PICK_OTHER;
+      end
+      pass_sub = !traffic_sub;
+      if (pass_offer[!traffic_sub]) begin
+        second_pick = PICK_OTHER;
+      end else if (rel_offer && (rel_sub != traffic_sub)) begin
+        second_pick = PICK_REL;
+      end
+    end else if (any_pass) begin
+      // with the traffic lane free, the pass avoids the release's sub-array where it can
+      if (rel_offer) begin
+        pass_sub = pass_offer[!rel_sub] ? !rel_sub : rel_sub;
+      end else begin
+        pass_sub = pass_offer[pass_turn_q] ? pass_turn_q : !pass_turn_q;
+      end
+      second_pick = PICK_OTHER;
+      if (rel_offer && (rel_sub != pass_sub)) begin
+        traffic_pick = PICK_REL;
+      end
+    end else if (rel_offer) begin
+      traffic_pick = PICK_REL;
+    end
+  end
+
+  // HANDSHAKES
+  logic rel_take;
+  logic replay_take;
+  logic req_take;
+  logic pass_take;
+
+  assign rel_take    = (traffic_pick == PICK_REL) || (second_pick == PICK_REL);
+  assign replay_take = (traffic_pick == PICK_OTHER) && replay_offer;
+  assign req_take    = (traffic_pick == PICK_OTHER) && !replay_offer;
+  assign pass_take   = (second_pick == PICK_OTHER);
+
+  assign pipe_ing_rel_ready    = rel_take;
+  assign pipe_trk_replay_ready = replay_take;
+  assign pipe_ing_req_ready    = req_take;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      pipe_swp_pass_ready[sub] = pass_take && (pass_sub == 1'(sub));
+    end
+  end
+
+  // STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_run_q <= '0;
+    end else if (traffic_pick == PICK_REL) begin
+      rel_run_q <= (rel_run_q == REL_RUN_MAX) ? REL_RUN_MAX : rel_run_q + 1'b1;
+    end else begin
+      rel_run_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_wait_q <= '0;
+      pass_gap_q  <= 1'b0;
+      pass_turn_q <= 1'b0;
+    end else begin
+      pass_gap_q <= pass_take;
+      if (pass_take || !init_done || !(|swp_pipe_pass_valid)) begin
+        pass_wait_q <= '0;
+      end else if (pass_wait_q != PASS_WAIT_MAX) begin
+        pass_wait_q <= pass_wait_q + 1'b1;
+      end
+      if (pass_take) begin
+        pass_turn_q <= !pass_sub;
+      end
+    end
+  end
+
+  // OPS
+  sf_op_t rel_op;
+  sf_op_t traffic_op;
+  sf_op_t pass_op;
+
+  always_comb begin
+    rel_op             = '0;
+    rel_op.kind        = OP_REL;
+    rel_op.core        = ing_pipe_rel.core;
+    rel_op.rel_opcode  = ing_pipe_rel.opcode;
+    rel_op.id          = req_id_t'(ing_pipe_rel.id);
+    rel_op.line        = ing_pipe_rel.line;
+    rel_op.domain_mask = dec_pipe_core_dmask[ing_pipe_rel.core];
+    rel_op.strict      = dec_pipe_strict;
+  end
+
+  always_comb begin
+    traffic_op        = '0;
+    traffic_op.strict = dec_pipe_strict;
+    if (replay_offer) begin
+      traffic_op.kind        = trk_pipe_replay.byp ? OP_BYP : OP_REQ;
+      traffic_op.byp_write   = trk_pipe_replay.byp_write;
+      traffic_op.piece       = trk_pipe_replay.piece;
+      traffic_op.replay      = 1'b1;
+      traffic_op.entry       = trk_pipe_replay.entry;
+      traffic_op.core        = trk_pipe_replay.core;
+      traffic_op.req_opcode  = trk_pipe_replay.opcode;
+      traffic_op.id          = trk_pipe_replay.id;
+      traffic_op.line        = trk_pipe_replay.line;
+      traffic_op.domain_mask = dec_pipe_core_dmask[trk_pipe_replay.core];
+    end else begin
+      traffic_op.kind        = ing_pipe_req.byp ? OP_BYP : OP_REQ;
+      traffic_op.byp_write   = ing_pipe_req.byp_write;
+      traffic_op.piece       = ing_pipe_req.piece;
+      traffic_op.entry       = trk_pipe_alloc_entry;
+      traffic_op.core        = ing_pipe_req.core;
+      traffic_op.req_opcode  = ing_pipe_req.opcode;
+      traffic_op.id          = ing_pipe_req.id;
+      traffic_op.line        = ing_pipe_req.line;
+      traffic_op.domain_mask = dec_pipe_core_dmask[ing_pipe_req.core];
+    end
+  end
+
+  always_comb begin
+    pass_op      = '0;
+    pass_op.kind = OP_SWP;
+    pass_op.line = line_addr_t'({swp_pipe_pass_row[pass_sub], pass_sub, BANK});
+  end
+
+  assign lane_valid_a[TRAFFIC] = (traffic_pick != PICK_NONE);
+  assign lane_op_a[TRAFFIC]    = (traffic_pick == PICK_REL) ? rel_op : traffic_op;
+  assign lane_valid_a[SECOND]  = (second_pick != PICK_NONE);
+  assign lane_op_a[SECOND]     = (second_pick == PICK_REL) ? rel_op : pass_op;
+
+  // ADMISSION
+  always_comb begin
+    pipe_trk_alloc_valid     = req_take;
+    pipe_trk_alloc           = '0;
+    pipe_trk_alloc.entry     = trk_pipe_alloc_entry;
+    pipe_trk_alloc.byp       = ing_pipe_req.byp;
+    pipe_trk_alloc.byp_write = ing_pipe_req.byp_write;
+    pipe_trk_alloc.piece     = ing_pipe_req.piece;
+    pipe_trk_alloc.core      = ing_pipe_req.core;
+    pipe_trk_alloc.opcode    = ing_pipe_req.opcode;
+    pipe_trk_alloc.id        = ing_pipe_req.id;
+    pipe_trk_alloc.line      = ing_pipe_req.line;
+  end
+
+endmodule
