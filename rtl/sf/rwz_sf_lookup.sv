@@ -141,6 +141,7 @@ module rwz_sf_lookup
     update.rel_core   = op_core;
     update.rsp_opcode = RSP_DATA_E;
     update.snp_opcode = (opcode == REQ_READ_SHARED) ? SNP_SHARED : SNP_INVALID;
+    update.bi_snp_opcode = SNP_INVALID;
 
     if (op_kind == OP_REL) begin
       // release: drop the releaser, the entry goes when nobody is left
