@@ -8,116 +8,235 @@ module rwz_trk_chk
     // PORTS
     // The checker reads only the fields that its properties need.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic         trk_pipe_credit,
-    input trk_idx_t     trk_pipe_alloc_entry,
-    input logic         pipe_trk_alloc_valid,
-    input trk_alloc_t   pipe_trk_alloc,
-    input logic         trk_pipe_replay_valid,
-    input trk_replay_t  trk_pipe_replay,
-    input logic         pipe_trk_replay_ready,
-    input logic         pipe_trk_search_valid_s1,
-    input trk_search_t  pipe_trk_search_s1,
-    input logic         pipe_trk_update_valid_s4,
-    input trk_update_t  pipe_trk_update_s4,
-    input logic         trk_snp_start_valid,
-    input snp_start_t   trk_snp_start,
-    input logic         trk_snp_relseen_valid,
-    input trk_vec_t     trk_snp_relseen_entries,
-    input logic         snp_trk_done_valid,
-    input snp_done_t    snp_trk_done,
-    input logic         trk_mem_rd_valid,
-    input mem_rd_req_t  trk_mem_rd,
-    input logic         mem_trk_rd_ready,
-    input logic         mem_trk_rd_done_valid,
-    input mem_rd_done_t mem_trk_rd_done,
-    input logic         trk_rtr_rsp_valid,
-    input rtr_rsp_req_t trk_rtr_rsp,
-    input logic         rtr_trk_rsp_ready,
-    input logic         rtr_trk_done_valid,
-    input trk_idx_t     rtr_trk_done_entry,
+    input logic               trk_pipe_credit,
+    input trk_idx_t           trk_pipe_alloc_entry,
+    input logic               pipe_trk_alloc_valid,
+    input trk_alloc_t         pipe_trk_alloc,
+    input logic               trk_pipe_replay_valid,
+    input trk_replay_t        trk_pipe_replay,
+    input logic               pipe_trk_replay_ready,
+    input logic               pipe_trk_search_valid_s1,
+    input trk_search_t        pipe_trk_search_s1,
+    input logic               pipe_trk_update_valid_s4,
+    input trk_update_t        pipe_trk_update_s4,
+    input logic               pipe_trk_search2_valid_s1,
+    input trk_search_t        pipe_trk_search2_s1,
+    input logic               pipe_trk_update2_valid_s4,
+    input trk_update_t        pipe_trk_update2_s4,
+    input logic               trk_pipe_swp_bi_avail_s3,
+    input logic               trk_snp_alloc_valid,
+    input trk_idx_t           trk_snp_alloc_entry,
+    input logic               trk_snp_start_valid,
+    input snp_start_t         trk_snp_start,
+    input logic         [1:0] trk_snp_relseen_valid,
+    input trk_vec_t     [1:0] trk_snp_relseen_entries,
+    input logic               snp_trk_done_valid,
+    input snp_done_t          snp_trk_done,
+    input logic               trk_mem_rd_valid,
+    input mem_rd_req_t        trk_mem_rd,
+    input logic               mem_trk_rd_ready,
+    input logic               mem_trk_rd_done_valid,
+    input mem_rd_done_t       mem_trk_rd_done,
+    input logic               mem_trk_byp_wr_done_valid,
+    input trk_idx_t           mem_trk_byp_wr_done_entry,
+    input logic               trk_byp_wr_go_valid,
+    input byp_go_t            trk_byp_wr_go,
+    input logic               trk_rtr_rsp_valid,
+    input rtr_rsp_req_t       trk_rtr_rsp,
+    input logic               rtr_trk_rsp_ready,
+    input logic               rtr_trk_done_valid,
+    input trk_idx_t           rtr_trk_done_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ENTRY STATE
     input logic       [    TRK_GENERAL-1:0] free_entries,
+    input logic       [    TRK_GENERAL-1:0] kept_entries,
     input logic       [    TRK_GENERAL-1:0] waiting_entries,
     input logic       [    TRK_GENERAL-1:0] parked_entries,
     input logic       [    TRK_GENERAL-1:0] request_active,
+    input logic       [    TRK_GENERAL-1:0] sweep_bi_entries,
+    input logic       [    TRK_GENERAL-1:0] byp_q,
+    input logic       [    TRK_GENERAL-1:0] byp_write_q,
     input logic       [    TRK_GENERAL-1:0] ready_q,
+    input logic       [    TRK_GENERAL-1:0] bi_wait_q,
     input logic       [    TRK_GENERAL-1:0] snp_busy_q,
     input logic       [    TRK_GENERAL-1:0] mem_busy_q,
     input logic       [    TRK_GENERAL-1:0] data_ok_q,
     input logic       [    TRK_GENERAL-1:0] need_data_q,
     input logic       [    TRK_GENERAL-1:0] rsp_taken_q,
+    input logic       [    TRK_GENERAL-1:0] free_onehot,
+    input logic       [    TRK_GENERAL-1:0] replay_onehot,
     input logic       [TRK_BI_RESERVED-1:0] bi_active,
     input logic       [TRK_BI_RESERVED-1:0] bi_free_clean,
     input logic                             birth_valid,
-    input line_addr_t                       entry_line     [TRK_ENTRIES]
+    input logic                             sweep_birth,
+    input logic                             kept_ready,
+    input line_addr_t                       entry_line      [TRK_ENTRIES]
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
   localparam int unsigned COUNT_W = $clog2(TRK_ENTRIES + 1);
   localparam int unsigned BI_W = $clog2(TRK_BI_RESERVED);
+  // A reserved BI entry that is free reaches the oldest entry parked for one within this many
+  // cycles: the wake, then every older ready entry replaying ahead of it with stage A stalls.
+  localparam int unsigned BI_WAKE_BOUND = 4 * TRK_ENTRIES + 16;
+  localparam int unsigned BOUND_W = $clog2(BI_WAKE_BOUND + 1);
+
+  typedef logic [GENERAL-1:0] gen_vec_t;
 
   logic checks_off;
-  logic update_request;
+  logic update_lookup;
   logic update_activate;
+  logic update2_birth;
   logic [COUNT_W-1:0] allocated_q;
-  logic [COUNT_W-1:0] free_count;
   logic [COUNT_W-1:0] state_count;
+  logic [COUNT_W-1:0] held_count;
+  logic two_states;
   logic duplicate_request;
   logic duplicate_bi;
   logic bi_start_early;
-  logic relseen_inactive;
+  logic [1:0] relseen_inactive;
+  logic [BOUND_W-1:0] bi_wake_wait_q;
+  gen_vec_t request_free;
 
   // Lint takes a disable on rst_n itself for a synchronous use of the asynchronous reset.
   assign checks_off = !rst_n;
-  assign update_request = pipe_trk_update_valid_s4 && (pipe_trk_update_s4.kind != OP_REL);
-  assign update_activate = update_request && !pipe_trk_update_s4.park;
+  assign update_lookup = pipe_trk_update_valid_s4
+                      && ((pipe_trk_update_s4.kind == OP_REQ) || (pipe_trk_update_s4.kind == OP_BYP));
+  assign update_activate = update_lookup && !pipe_trk_update_s4.park;
+  assign update2_birth = pipe_trk_update2_valid_s4 && (pipe_trk_update2_s4.kind == OP_SWP)
+                      && pipe_trk_update2_s4.bi_valid;
 
   // CREDITS
-  // Entries are counted here from admissions and frees, apart from the tracker's own state.
+  // Admitted entries are counted here from admissions and frees, apart from the tracker's state.
+  assign request_free = free_onehot & request_active;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
-    end else if (pipe_trk_alloc_valid != rtr_trk_done_valid) begin
-      allocated_q <= pipe_trk_alloc_valid ? allocated_q + 1'b1 : allocated_q - 1'b1;
+    end else begin
+      allocated_q <= allocated_q + COUNT_W'(pipe_trk_alloc_valid) - COUNT_W'(request_free != '0);
     end
   end
 
-  assign free_count = COUNT_W'($countones(free_entries));
+  assign held_count = COUNT_W'($countones(
+      free_entries
+  )) + COUNT_W'($countones(
+      kept_entries
+  )) + COUNT_W'($countones(
+      sweep_bi_entries
+  ));
   assign state_count = COUNT_W'($countones(
       free_entries
-  ) + $countones(
+  )) + COUNT_W'($countones(
+      kept_entries
+  )) + COUNT_W'($countones(
       waiting_entries
-  ) + $countones(
+  )) + COUNT_W'($countones(
       parked_entries
-  ) + $countones(
+  )) + COUNT_W'($countones(
       request_active
+  )) + COUNT_W'($countones(
+      sweep_bi_entries
   ));
 
+  always_comb begin
+    two_states = 1'b0;
+    for (int i = 0; i < GENERAL; i++) begin
+      two_states |= !$onehot(
+          {
+            free_entries[i],
+            kept_entries[i],
+            waiting_entries[i],
+            parked_entries[i],
+            request_active[i],
+            sweep_bi_entries[i]
+          }
+      );
+    end
+  end
+
   credits_conserved :
-  assert property (@(posedge clk) disable iff (checks_off) free_count + allocated_q == COUNT_W'(GENERAL));
+  assert property (@(posedge clk) disable iff (checks_off) held_count + allocated_q == COUNT_W'(GENERAL));
 
   one_state_per_entry :
-  assert property (@(posedge clk) disable iff (checks_off) state_count == COUNT_W'(GENERAL));
+  assert property (@(posedge clk) disable iff (checks_off) !two_states && (state_count == COUNT_W'(GENERAL)));
 
-  credit_matches_free :
-  assert property (@(posedge clk) disable iff (checks_off) trk_pipe_credit == (free_entries != '0));
+  never_active_and_waiting :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ((request_active | sweep_bi_entries) & (waiting_entries | parked_entries)) == '0);
+
+  // One free entry may be withheld for the next sweep BI, never more.
+  credit_only_with_free_entry :
+  assert property (@(posedge clk) disable iff (checks_off) trk_pipe_credit |-> free_entries != '0);
+
+  credit_with_two_free_entries :
+  assert property (@(posedge clk) disable iff (checks_off) $countones(
+      free_entries
+  ) >= 2 |-> trk_pipe_credit);
 
   alloc_of_offered_free_entry :
   assert property (@(posedge clk) disable iff (checks_off)
     pipe_trk_alloc_valid |-> trk_pipe_credit && (pipe_trk_alloc.entry == trk_pipe_alloc_entry)
         && free_entries[pipe_trk_alloc.entry]);
 
+  one_free_per_cycle :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(free_onehot));
+
+  // SWEEP BIS
+  sweep_bi_count_bounded :
+  assert property (@(posedge clk) disable iff (checks_off) $countones(
+      sweep_bi_entries
+  ) <= TRK_SWEEP_BI_MAX);
+
+  one_kept_entry :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(kept_entries));
+
+  kept_entry_plus_sweep_bis_bounded :
+  assert property (@(posedge clk) disable iff (checks_off) $countones(
+      sweep_bi_entries
+  ) + $countones(
+      kept_entries
+  ) <= TRK_SWEEP_BI_MAX + 1);
+
+  sweep_birth_after_avail :
+  assert property (@(posedge clk) disable iff (checks_off) update2_birth |-> $past(
+      trk_pipe_swp_bi_avail_s3
+  ) && sweep_birth && kept_ready);
+
+  sweep_birth_marked :
+  assert property (@(posedge clk) disable iff (checks_off)
+    update2_birth |-> pipe_trk_update2_s4.bi_sweep);
+
+  traffic_birth_not_sweep :
+  assert property (@(posedge clk) disable iff (checks_off)
+    birth_valid |-> !pipe_trk_update_s4.bi_sweep);
+
+  second_lane_kinds :
+  assert property (@(posedge clk) disable iff (checks_off)
+    pipe_trk_update2_valid_s4 |-> (pipe_trk_update2_s4.kind == OP_REL)
+        || (pipe_trk_update2_s4.kind == OP_SWP));
+
   // LOOKUPS
   search_of_waiting_entry :
   assert property (@(posedge clk) disable iff (checks_off)
-    pipe_trk_search_valid_s1 && (pipe_trk_search_s1.kind != OP_REL)
+    pipe_trk_search_valid_s1
+        && ((pipe_trk_search_s1.kind == OP_REQ) || (pipe_trk_search_s1.kind == OP_BYP))
         |-> waiting_entries[pipe_trk_search_s1.entry]);
 
   update_of_waiting_entry :
   assert property (@(posedge clk) disable iff (checks_off)
-    update_request |-> waiting_entries[pipe_trk_update_s4.entry]);
+    update_lookup |-> waiting_entries[pipe_trk_update_s4.entry]);
+
+  update_kind_matches_entry :
+  assert property (@(posedge clk) disable iff (checks_off)
+    update_lookup |-> byp_q[pipe_trk_update_s4.entry] == (pipe_trk_update_s4.kind == OP_BYP));
+
+  piece_needs_no_victim :
+  assert property (@(posedge clk) disable iff (checks_off)
+    update_lookup && (pipe_trk_update_s4.kind == OP_BYP)
+        |-> !pipe_trk_update_s4.bi_valid && !pipe_trk_update_s4.park_for_bi
+        && (pipe_trk_update_s4.snp_targets == '0));
 
   birth_has_free_bi_entry :
   assert property (@(posedge clk) disable iff (checks_off) birth_valid |-> bi_free_clean != '0);
@@ -129,7 +248,7 @@ module rwz_trk_chk
     bi_start_early = 1'b0;
     for (int i = 0; i < GENERAL; i++) begin
       if (update_activate && request_active[i] && (entry_line[i] == pipe_trk_update_s4.line)
-          && !(rtr_trk_done_valid && (rtr_trk_done_entry == TRK_W'(i)))) begin
+          && !free_onehot[i]) begin
         duplicate_request = 1'b1;
       end
       if (trk_snp_start_valid && trk_snp_start.is_bi && request_active[i]
@@ -137,10 +256,11 @@ module rwz_trk_chk
         bi_start_early = 1'b1;
       end
     end
+    // A clean sweep leaves its line in the filter, so a victim or a later sweep may take a second
+    // BI of that line. Victim lines leave the filter at their lookup and are checked alone.
     for (int i = 0; i < TRK_BI_RESERVED; i++) begin
-      if (birth_valid && bi_active[i]
-          && (entry_line[GENERAL+i] == pipe_trk_update_s4.bi_line)) begin
-        duplicate_bi = 1'b1;
+      if (bi_active[i]) begin
+        duplicate_bi |= birth_valid && (entry_line[GENERAL+i] == pipe_trk_update_s4.bi_line);
       end
     end
   end
@@ -155,18 +275,28 @@ module rwz_trk_chk
   assert property (@(posedge clk) disable iff (checks_off) !bi_start_early);
 
   always_comb begin
-    relseen_inactive = 1'b0;
-    for (int i = 0; i < GENERAL; i++) begin
-      relseen_inactive |= trk_snp_relseen_entries[i] && !request_active[i];
-    end
-    for (int i = 0; i < TRK_BI_RESERVED; i++) begin
-      relseen_inactive |= trk_snp_relseen_entries[GENERAL+i] && !bi_active[i];
+    relseen_inactive = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int i = 0; i < GENERAL; i++) begin
+        relseen_inactive[lane] |= trk_snp_relseen_entries[lane][i]
+            && !((request_active[i] && !byp_q[i]) || sweep_bi_entries[i]);
+      end
+      for (int i = 0; i < TRK_BI_RESERVED; i++) begin
+        relseen_inactive[lane] |= trk_snp_relseen_entries[lane][GENERAL+i] && !bi_active[i];
+      end
     end
   end
 
   relseen_only_active :
   assert property (@(posedge clk) disable iff (checks_off)
-    trk_snp_relseen_valid |-> !relseen_inactive);
+    (trk_snp_relseen_valid[0] |-> !relseen_inactive[0])
+        and (trk_snp_relseen_valid[1] |-> !relseen_inactive[1]));
+
+  relseen_only_for_releases :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (trk_snp_relseen_valid[0] |-> pipe_trk_update_valid_s4 && (pipe_trk_update_s4.kind == OP_REL))
+        and (trk_snp_relseen_valid[1] |-> pipe_trk_update2_valid_s4
+        && (pipe_trk_update2_s4.kind == OP_REL)));
 
   // REPLAY
   replay_only_parked :
@@ -174,23 +304,46 @@ module rwz_trk_chk
     trk_pipe_replay_valid |-> parked_entries[trk_pipe_replay.entry]
         && ready_q[trk_pipe_replay.entry]);
 
+  bi_wait_only_lookups :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (bi_wait_q & ~(waiting_entries | parked_entries)) == '0);
+
+  // While a reserved BI entry is free and an entry is parked for one, an entry in line for a BI
+  // must replay within the bound. The count restarts on each such replay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bi_wake_wait_q <= '0;
+    end else if ((bi_free_clean == '0) || ((parked_entries & bi_wait_q) == '0)
+                 || ((replay_onehot & bi_wait_q) != '0)) begin
+      bi_wake_wait_q <= '0;
+    end else if (bi_wake_wait_q != BOUND_W'(BI_WAKE_BOUND)) begin
+      bi_wake_wait_q <= bi_wake_wait_q + 1'b1;
+    end
+  end
+
+  parked_for_bi_woken_in_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+    bi_wake_wait_q < BOUND_W'(BI_WAKE_BOUND));
+
   // COMPLETION
   response_after_snoop_and_data :
   assert property (@(posedge clk) disable iff (checks_off)
-    trk_rtr_rsp_valid |-> request_active[trk_rtr_rsp.entry] && !snp_busy_q[trk_rtr_rsp.entry]
-        && !mem_busy_q[trk_rtr_rsp.entry]
+    trk_rtr_rsp_valid |-> request_active[trk_rtr_rsp.entry] && !byp_q[trk_rtr_rsp.entry]
+        && !snp_busy_q[trk_rtr_rsp.entry] && !mem_busy_q[trk_rtr_rsp.entry]
         && (data_ok_q[trk_rtr_rsp.entry] || !need_data_q[trk_rtr_rsp.entry]));
 
   free_of_answered_request :
   assert property (@(posedge clk) disable iff (checks_off)
     rtr_trk_done_valid |-> (rtr_trk_done_entry < TRK_W'(GENERAL))
-        && request_active[rtr_trk_done_entry] && rsp_taken_q[rtr_trk_done_entry]
+        && request_active[rtr_trk_done_entry] && !byp_q[rtr_trk_done_entry]
+        && rsp_taken_q[rtr_trk_done_entry]
         && !(trk_rtr_rsp_valid && (trk_rtr_rsp.entry == rtr_trk_done_entry)));
 
   snoop_done_of_busy_entry :
   assert property (@(posedge clk) disable iff (checks_off)
     snp_trk_done_valid && (snp_trk_done.entry < TRK_W'(GENERAL))
-        |-> request_active[snp_trk_done.entry] && snp_busy_q[snp_trk_done.entry]);
+        |-> (request_active[snp_trk_done.entry] && snp_busy_q[snp_trk_done.entry])
+        || sweep_bi_entries[snp_trk_done.entry]);
 
   snoop_done_of_active_bi :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -201,6 +354,20 @@ module rwz_trk_chk
   assert property (@(posedge clk) disable iff (checks_off)
     mem_trk_rd_done_valid |-> (mem_trk_rd_done.entry < TRK_W'(GENERAL))
         && request_active[mem_trk_rd_done.entry] && mem_busy_q[mem_trk_rd_done.entry]);
+
+  memory_read_of_piece_kind :
+  assert property (@(posedge clk) disable iff (checks_off)
+    trk_mem_rd_valid |-> trk_mem_rd.byp == byp_q[trk_mem_rd.entry]);
+
+  // BYPASS PIECES
+  write_go_of_active_write_piece :
+  assert property (@(posedge clk) disable iff (checks_off)
+    trk_byp_wr_go_valid |-> request_active[trk_byp_wr_go.entry] && byp_write_q[trk_byp_wr_go.entry]);
+
+  write_done_of_active_write_piece :
+  assert property (@(posedge clk) disable iff (checks_off)
+    mem_trk_byp_wr_done_valid |-> (mem_trk_byp_wr_done_entry < TRK_W'(GENERAL))
+        && request_active[mem_trk_byp_wr_done_entry] && byp_write_q[mem_trk_byp_wr_done_entry]);
 
   // HANDSHAKES
   replay_held :

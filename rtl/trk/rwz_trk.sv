@@ -14,7 +14,7 @@ module rwz_trk
     output trk_replay_t trk_pipe_replay,
     input  logic        pipe_trk_replay_ready,
 
-    // PIPELINE
+    // TRAFFIC LANE
     input  logic        pipe_trk_search_valid_s1,
     input  trk_search_t pipe_trk_search_s1,
     output logic        trk_pipe_hazard_s3,
@@ -22,18 +22,25 @@ module rwz_trk
     input  logic        pipe_trk_update_valid_s4,
     input  trk_update_t pipe_trk_update_s4,
 
+    // SECOND LANE
+    input  logic        pipe_trk_search2_valid_s1,
+    input  trk_search_t pipe_trk_search2_s1,
+    input  logic        pipe_trk_update2_valid_s4,
+    input  trk_update_t pipe_trk_update2_s4,
+    output logic        trk_pipe_swp_bi_avail_s3,
+
     // SNOOP ENGINE
-    output logic       trk_snp_alloc_valid,
-    output trk_idx_t   trk_snp_alloc_entry,
-    output logic       trk_snp_start_valid,
-    output snp_start_t trk_snp_start,
-    output logic       trk_snp_relseen_valid,
-    output trk_vec_t   trk_snp_relseen_entries,
-    output core_idx_t  trk_snp_relseen_core,
-    input  logic       snp_trk_done_valid,
+    output logic             trk_snp_alloc_valid,
+    output trk_idx_t         trk_snp_alloc_entry,
+    output logic             trk_snp_start_valid,
+    output snp_start_t       trk_snp_start,
+    output logic       [1:0] trk_snp_relseen_valid,
+    output trk_vec_t   [1:0] trk_snp_relseen_entries,
+    output core_idx_t  [1:0] trk_snp_relseen_core,
+    input  logic             snp_trk_done_valid,
     // The dirty flag only matters to the writeback buffer, which the snoop engine already fed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  snp_done_t  snp_trk_done,
+    input  snp_done_t        snp_trk_done,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // MEMORY MASTER
@@ -42,6 +49,12 @@ module rwz_trk
     input  logic         mem_trk_rd_ready,
     input  logic         mem_trk_rd_done_valid,
     input  mem_rd_done_t mem_trk_rd_done,
+    input  logic         mem_trk_byp_wr_done_valid,
+    input  trk_idx_t     mem_trk_byp_wr_done_entry,
+
+    // BYPASS
+    output logic    trk_byp_wr_go_valid,
+    output byp_go_t trk_byp_wr_go,
 
     // RESPONSE ROUTER
     output logic         trk_rtr_rsp_valid,
@@ -50,6 +63,12 @@ module rwz_trk
     input  core_vec_t    rtr_trk_core_ready,
     input  logic         rtr_trk_done_valid,
     input  trk_idx_t     rtr_trk_done_entry,
+
+    // RECONFIGURATION
+    input  page_range_t [1:0] rcfg_trk_range,
+    output logic              trk_rcfg_range_busy,
+    output core_vec_t         trk_rcfg_req_cores,
+    output core_vec_t         trk_rcfg_snp_cores,
 
     // STATUS
     output logic trk_idle
@@ -61,11 +80,13 @@ module rwz_trk
   typedef logic [GENERAL-1:0] gen_vec_t;
   typedef logic [RESERVED-1:0] bi_vec_t;
 
-  typedef enum logic [1:0] {
-    ENTRY_FREE    = 2'd0,
-    ENTRY_WAITING = 2'd1,  // lookup in flight
-    ENTRY_PARKED  = 2'd2,
-    ENTRY_ACTIVE  = 2'd3
+  typedef enum logic [2:0] {
+    ENTRY_FREE     = 3'd0,
+    ENTRY_KEPT     = 3'd1,  // free, kept for the next sweep BI
+    ENTRY_WAITING  = 3'd2,  // lookup in flight
+    ENTRY_PARKED   = 3'd3,
+    ENTRY_ACTIVE   = 3'd4,  // request or bypass piece
+    ENTRY_SWEEP_BI = 3'd5
   } entry_state_e;
 
   function automatic gen_vec_t decode(input logic valid, input trk_idx_t entry);
@@ -93,11 +114,30 @@ module rwz_trk
     return onehot;
   endfunction
 
+  // Bit i of the prefix is the OR of bits 0 to i, built as a tree.
+  function automatic logic two_or_more(input gen_vec_t bits);
+    gen_vec_t prefix;
+    prefix = bits;
+    for (int shift = 1; shift < GENERAL; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return (bits & (prefix << 1)) != '0;
+  endfunction
+
+  // Each bit looks at all bits below it at once, so the pick is a tree rather than a chain.
+  function automatic gen_vec_t lowest(input gen_vec_t candidates);
+    gen_vec_t pick;
+    for (int i = 0; i < GENERAL; i++) begin
+      pick[i] = candidates[i] && ((candidates & gen_vec_t'((64'(1) << i) - 64'(1))) == '0);
+    end
+    return pick;
+  endfunction
+
+
   // GENERAL ENTRIES
   entry_state_e state_q[GENERAL];
   gen_vec_t ready_q;  // parked and queued for replay
   gen_vec_t bi_wait_q;  // in line for the next free BI entry
-  gen_vec_t park_bi_q;  // last park was for want of a BI entry
   gen_vec_t snp_busy_q;
   gen_vec_t mem_busy_q;
   gen_vec_t read_wanted_q;  // deferred memory read not yet offered
@@ -106,16 +146,23 @@ module rwz_trk
   gen_vec_t read_s3_q;
   gen_vec_t read_err_q;
   gen_vec_t rsp_taken_q;  // loaded into the response offer
-  core_idx_t core_q[GENERAL];
+  gen_vec_t byp_q;
+  gen_vec_t byp_write_q;
+  core_idx_t core_q[GENERAL];  // requester, or owner of a sweep BI
   req_opcode_e opcode_q[GENERAL];
   req_id_t id_q[GENERAL];
   rsp_opcode_e rsp_opcode_q[GENERAL];
+  byp_piece_idx_t piece_q[GENERAL];
+  core_vec_t targets_q[GENERAL];
 
   gen_vec_t free_entries;
+  gen_vec_t kept_entries;
   gen_vec_t waiting_entries;
   gen_vec_t parked_entries;
-  gen_vec_t request_active;
+  gen_vec_t request_active;  // ACTIVE requests and bypass pieces
+  gen_vec_t sweep_bi_entries;
   trk_vec_t active_entries;
+  trk_vec_t notify_entries;
   trk_vec_t freed_entries;
   bi_vec_t bi_active;
 
@@ -123,23 +170,39 @@ module rwz_trk
   // The requester's core comes from admission, so the copy in the update is not read.
   /* verilator lint_off UNUSEDSIGNAL */
   trk_update_t update;
+  trk_update_t update2;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic update_request;
+  logic update_lookup;
   logic update_activate;
   logic update_park;
-  logic update_release;
+  logic request_activate;
+  logic piece_activate;
   logic request_snoop;
   logic birth_valid;
+  logic sweep_birth;
+  logic [1:0] release_s4;
   gen_vec_t alloc_onehot;
   gen_vec_t activate_onehot;
   gen_vec_t park_onehot;
   gen_vec_t replay_onehot;
-  gen_vec_t request_free_onehot;
   gen_vec_t snoop_done_onehot;
   gen_vec_t read_done_onehot;
   gen_vec_t read_load_onehot;
   gen_vec_t rsp_load_onehot;
-  logic replay_fire;
+
+  // FREES AND SWEEP BIS
+  gen_vec_t free_events;
+  gen_vec_t free_onehot;
+  logic sweep_pass;
+  logic kept_want;
+  gen_vec_t kept_pick;
+  logic kept_release;
+  logic kept_clean;
+  trk_idx_t kept_entry;
+  logic kept_ready;
+  gen_vec_t sweep_empty_onehot;
+  logic sweep_start_valid;
+  snp_start_t sweep_start;
 
   // CAM AND AGE
   line_addr_t entry_line[TRK_ENTRIES];
@@ -147,15 +210,18 @@ module rwz_trk
   logic [GENERAL-1:0] older_s3;
   logic note_s4;
   trk_vec_t match_s4;
-  trk_vec_t request_free_match;
+  trk_vec_t match2_s4;
+  trk_vec_t free_match;
   gen_vec_t bi_free_match;
-  gen_vec_t birth_match;
+  logic [GENERAL-1:0] birth_match[2];
 
-  // BI ENTRIES
+  // RESERVED BI ENTRIES
   trk_idx_t birth_entry;
   bi_vec_t birth_onehot;
   bi_vec_t bi_free_clean;
+  logic bi_available;
   line_addr_t bi_line[RESERVED];
+  core_vec_t bi_targets[RESERVED];
   logic bi_clean_valid;
   trk_idx_t bi_clean_entry;
   logic bi_start_valid;
@@ -164,32 +230,7 @@ module rwz_trk
   trk_idx_t bi_free_entry;
 
   // WAKE AND REPLAY
-  gen_vec_t wake_request_line;
-  gen_vec_t wake_bi_line;
-  gen_vec_t oldest_bi_waiter;
-  gen_vec_t wake_bi_entry;
   gen_vec_t wake;
-  gen_vec_t replay_candidates;
-  gen_vec_t replay_oldest;
-  gen_vec_t replay_offer;
-  logic replay_hold_q;
-  gen_vec_t replay_hold_entry_q;
-
-  // RESPONSE AND DEFERRED READ OFFERS
-  core_vec_t core_free;
-  gen_vec_t rsp_candidates;
-  gen_vec_t rsp_grant;
-  trk_idx_t rsp_grant_index;
-  logic rsp_grant_valid;
-  logic rsp_load;
-  logic rsp_valid_q;
-  rtr_rsp_req_t rsp_q;
-  gen_vec_t read_grant;
-  trk_idx_t read_grant_index;
-  logic read_grant_valid;
-  logic read_load;
-  logic read_valid_q;
-  mem_rd_req_t read_q;
 
   // NEXT ENTRY FLAGS
   gen_vec_t ready_d;
@@ -201,83 +242,111 @@ module rwz_trk
   gen_vec_t read_err_d;
   gen_vec_t rsp_taken_d;
 
-
   // STATE VECTORS
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
       free_entries[i] = (state_q[i] == ENTRY_FREE);
+      kept_entries[i] = (state_q[i] == ENTRY_KEPT);
       waiting_entries[i] = (state_q[i] == ENTRY_WAITING);
       parked_entries[i] = (state_q[i] == ENTRY_PARKED);
       request_active[i] = (state_q[i] == ENTRY_ACTIVE);
+      sweep_bi_entries[i] = (state_q[i] == ENTRY_SWEEP_BI);
     end
   end
 
-  assign active_entries = {bi_active, request_active};
-  assign freed_entries = {
-    bi_free_valid ? bi_decode(bi_free_entry) : bi_vec_t'('0), request_free_onehot
-  };
+  assign active_entries = {bi_active, request_active | sweep_bi_entries};
+  assign notify_entries = {bi_active, (request_active & ~byp_q) | sweep_bi_entries};
+  assign freed_entries = {bi_free_valid ? bi_decode(bi_free_entry) : bi_vec_t'('0), free_onehot};
 
   // EVENTS
   assign update = pipe_trk_update_s4;
-  assign update_request = pipe_trk_update_valid_s4 && (update.kind != OP_REL);
-  assign update_activate = update_request && !update.park;
-  assign update_park = update_request && update.park;
-  assign update_release = pipe_trk_update_valid_s4 && (update.kind == OP_REL);
-  assign request_snoop = update_activate && (update.snp_targets != '0);
-  assign birth_valid = update_activate && update.bi_valid;
+  assign update2 = pipe_trk_update2_s4;
+  assign update_lookup = pipe_trk_update_valid_s4
+                      && ((update.kind == OP_REQ) || (update.kind == OP_BYP));
+  assign update_activate = update_lookup && !update.park;
+  assign update_park = update_lookup && update.park;
+  assign request_activate = update_activate && (update.kind == OP_REQ);
+  assign piece_activate = update_activate && (update.kind == OP_BYP);
+  assign request_snoop = request_activate && (update.snp_targets != '0);
+  assign birth_valid = request_activate && update.bi_valid;
+  // a birth with no kept entry is a pipeline fault, flagged by the checker, and writes nothing
+  assign sweep_birth = pipe_trk_update2_valid_s4 && (update2.kind == OP_SWP) && update2.bi_valid
+                    && (kept_entries != '0);
+  assign release_s4[0] = pipe_trk_update_valid_s4 && (update.kind == OP_REL);
+  assign release_s4[1] = pipe_trk_update2_valid_s4 && (update2.kind == OP_REL);
 
   assign alloc_onehot = decode(pipe_trk_alloc_valid, pipe_trk_alloc.entry);
   assign activate_onehot = decode(update_activate, update.entry);
   assign park_onehot = decode(update_park, update.entry);
-  assign replay_fire = trk_pipe_replay_valid && pipe_trk_replay_ready;
-  assign replay_onehot = replay_fire ? replay_offer : '0;
-  assign request_free_onehot = decode(rtr_trk_done_valid, rtr_trk_done_entry);
   assign snoop_done_onehot = decode(snp_trk_done_valid, snp_trk_done.entry);
   assign read_done_onehot = decode(mem_trk_rd_done_valid, mem_trk_rd_done.entry);
-  assign read_load_onehot = (read_load && read_grant_valid) ? read_grant : '0;
-  assign rsp_load_onehot = (rsp_load && rsp_grant_valid) ? rsp_grant : '0;
 
   // ADMISSION
-  // Each bit looks at all bits below it at once, so the pick is a tree rather than a chain.
-  always_comb begin
-    gen_vec_t lowest_free;
-    for (int i = 0; i < GENERAL; i++) begin
-      lowest_free[i] = free_entries[i]
-                    && ((free_entries & gen_vec_t'((64'(1) << i) - 64'(1))) == '0);
-    end
-    trk_pipe_alloc_entry = encode(lowest_free);
-  end
+  assign trk_pipe_alloc_entry = encode(lowest(free_entries));
+  assign trk_pipe_credit = kept_want ? two_or_more(free_entries) : (free_entries != '0);
 
-  assign trk_pipe_credit = (free_entries != '0);
+  // FREE PICK AND THE ENTRY KEPT FOR SWEEP BIS
+  assign free_events = decode(
+      rtr_trk_done_valid, rtr_trk_done_entry
+  ) | decode(
+      mem_trk_byp_wr_done_valid, mem_trk_byp_wr_done_entry
+  ) | (read_done_onehot & byp_q) | (snoop_done_onehot & sweep_bi_entries) | sweep_empty_onehot;
+
+  // A sweep pass shows itself by its S4 update, and by its S1 search where the pipeline makes one.
+  assign sweep_pass = (pipe_trk_search2_valid_s1 && (pipe_trk_search2_s1.kind == OP_SWP))
+                   || (pipe_trk_update2_valid_s4 && (update2.kind == OP_SWP));
+
+  rwz_trk_free u_free (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .free_events     (free_events),
+      .free_onehot     (free_onehot),
+      .free_entries    (free_entries),
+      .kept_entries    (kept_entries),
+      .sweep_bi_entries(sweep_bi_entries),
+      .alloc_onehot    (alloc_onehot),
+      .sweep_pass      (sweep_pass),
+      .sweep_birth     (sweep_birth),
+      .clean_port_idle (!request_activate && !bi_clean_valid),
+      .kept_want       (kept_want),
+      .kept_pick       (kept_pick),
+      .kept_release    (kept_release),
+      .kept_clean      (kept_clean),
+      .kept_entry      (kept_entry),
+      .kept_ready      (kept_ready),
+      .swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3)
+  );
 
   // CAM
   rwz_trk_cam u_cam (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .alloc_valid       (pipe_trk_alloc_valid),
-      .alloc_entry       (pipe_trk_alloc.entry),
-      .alloc_line        (pipe_trk_alloc.line),
-      .birth_valid       (birth_valid),
-      .birth_entry       (birth_entry),
-      .birth_line        (update.bi_line),
-      .entry_line        (entry_line),
-      .active_entries    (active_entries),
-      .pending_entries   (waiting_entries | parked_entries),
-      .older             (older),
-      .freed_entries     (freed_entries),
-      .bi_free_valid     (bi_free_valid),
-      .bi_free_entry     (bi_free_entry),
-      .request_free_valid(rtr_trk_done_valid),
-      .request_free_entry(rtr_trk_done_entry),
-      .search_valid_s1   (pipe_trk_search_valid_s1),
-      .search_s1         (pipe_trk_search_s1),
-      .hazard_s3         (trk_pipe_hazard_s3),
-      .older_s3          (older_s3),
-      .note_s4           (note_s4),
-      .match_s4          (match_s4),
-      .request_free_match(request_free_match),
-      .bi_free_match     (bi_free_match),
-      .birth_match       (birth_match)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc_valid     (pipe_trk_alloc_valid),
+      .alloc_entry     (pipe_trk_alloc.entry),
+      .alloc_line      (pipe_trk_alloc.line),
+      .birth_valid     ({sweep_birth, birth_valid}),
+      .birth_entry     ({kept_entry, birth_entry}),
+      .birth_line      ({update2.bi_line, update.bi_line}),
+      .entry_line      (entry_line),
+      .active_entries  (active_entries),
+      .pending_entries (waiting_entries | parked_entries),
+      .older           (older),
+      .freed_entries   (freed_entries),
+      .free_onehot     (free_onehot),
+      .bi_free_valid   (bi_free_valid),
+      .bi_free_entry   (bi_free_entry),
+      .search_valid_s1 (pipe_trk_search_valid_s1),
+      .search_s1       (pipe_trk_search_s1),
+      .hazard_s3       (trk_pipe_hazard_s3),
+      .older_s3        (older_s3),
+      .note_s4         (note_s4),
+      .match_s4        (match_s4),
+      .search2_valid_s1(pipe_trk_search2_valid_s1),
+      .search2_s1      (pipe_trk_search2_s1),
+      .match2_s4       (match2_s4),
+      .free_match      (free_match),
+      .bi_free_match   (bi_free_match),
+      .birth_match     (birth_match)
   );
 
   rwz_trk_age #(
@@ -290,7 +359,7 @@ module rwz_trk
       .older      (older)
   );
 
-  // BI ENTRIES
+  // RESERVED BI ENTRIES
   always_comb begin
     for (int i = 0; i < RESERVED; i++) begin
       bi_line[i] = entry_line[GENERAL+i];
@@ -301,16 +370,17 @@ module rwz_trk
       .clk          (clk),
       .rst_n        (rst_n),
       .birth_valid  (birth_valid),
-      .birth_blocked((birth_match & request_active) != '0),
+      .birth_blocked((birth_match[0] & request_active) != '0),
       .birth_targets(update.bi_targets),
       .birth_owned  (update.bi_owned),
       .birth_owner  (update.bi_owner),
+      .birth_opcode (update.bi_snp_opcode),
       .birth_entry  (birth_entry),
       .birth_onehot (birth_onehot),
       .free_clean   (bi_free_clean),
       .bi_line      (bi_line),
-      .unblock      (request_free_match[TRK_ENTRIES-1:GENERAL]),
-      .alloc_busy   (update_activate),
+      .unblock      (free_match[TRK_ENTRIES-1:GENERAL]),
+      .alloc_busy   (request_activate),
       .start_busy   (request_snoop),
       .clean_valid  (bi_clean_valid),
       .clean_entry  (bi_clean_entry),
@@ -319,120 +389,95 @@ module rwz_trk
       .done_valid   (snp_trk_done_valid),
       .done_entry   (snp_trk_done.entry),
       .active       (bi_active),
+      .targets      (bi_targets),
       .free_valid   (bi_free_valid),
       .free_entry   (bi_free_entry)
   );
 
   // BI entries go out in age order, so a lookup gets one only when no older entry is in line.
+  assign bi_available = (bi_free_clean & ~birth_onehot) != '0;
+
   always_comb begin
     logic older_waiter;
     older_waiter = (bi_wait_d & older_s3) != '0;
-    trk_pipe_bi_avail_s3 = ((bi_free_clean & ~birth_onehot) != '0) && !older_waiter;
+    trk_pipe_bi_avail_s3 = bi_available && !older_waiter;
   end
 
-  // WAKE
-  rwz_trk_oldest #(
-      .ENTRIES(GENERAL)
-  ) u_wake_request_line (
-      .candidates(parked_entries & request_free_match[GENERAL-1:0]),
-      .older     (older),
-      .oldest    (wake_request_line)
+  // SWEEP BIS
+  rwz_trk_sweep_bi u_sweep_bi (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .birth_valid  (sweep_birth),
+      .birth_onehot (kept_entries),
+      .birth_blocked((birth_match[1] & request_active) != '0),
+      .birth_owned  (update2.bi_owned),
+      .birth_opcode (update2.bi_snp_opcode),
+      .sweep_bi     (sweep_bi_entries),
+      .unblock      (free_match[GENERAL-1:0]),
+      .entry_line   (entry_line),
+      .targets      (targets_q),
+      .owner        (core_q),
+      .start_busy   (request_snoop || bi_start_valid),
+      .start_valid  (sweep_start_valid),
+      .start        (sweep_start),
+      .empty_onehot (sweep_empty_onehot)
   );
 
-  rwz_trk_oldest #(
-      .ENTRIES(GENERAL)
-  ) u_wake_bi_line (
-      .candidates(parked_entries & bi_free_match),
-      .older     (older),
-      .oldest    (wake_bi_line)
+  // WAKE AND REPLAY
+  rwz_trk_replay u_replay (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .parked       (parked_entries),
+      .ready        (ready_q),
+      .older        (older),
+      .free_match   (free_match[GENERAL-1:0]),
+      .bi_free_match(bi_free_match),
+      .bi_wait      (bi_wait_q),
+      .bi_available (bi_available),
+      .wake         (wake),
+      .entry_line   (entry_line),
+      .core         (core_q),
+      .opcode       (opcode_q),
+      .id           (id_q),
+      .byp          (byp_q),
+      .byp_write    (byp_write_q),
+      .piece        (piece_q),
+      .replay_valid (trk_pipe_replay_valid),
+      .replay       (trk_pipe_replay),
+      .replay_ready (pipe_trk_replay_ready),
+      .replay_onehot(replay_onehot)
   );
-
-  rwz_trk_oldest #(
-      .ENTRIES(GENERAL)
-  ) u_oldest_bi_waiter (
-      .candidates(bi_wait_q),
-      .older     (older),
-      .oldest    (oldest_bi_waiter)
-  );
-
-  // The oldest entry in line for a BI entry is requeued while one is free. It is a level, not
-  // an event, because a younger lookup never takes the entry kept for it.
-  assign wake_bi_entry = ((bi_free_clean & ~birth_onehot) != '0) ?
-      (oldest_bi_waiter & parked_entries & park_bi_q & ~ready_q) : '0;
-  assign wake = wake_request_line | wake_bi_line | wake_bi_entry;
-
-  // REPLAY OFFER
-  assign replay_candidates = parked_entries & ready_q;
-
-  rwz_trk_oldest #(
-      .ENTRIES(GENERAL)
-  ) u_replay_oldest (
-      .candidates(replay_candidates),
-      .older     (older),
-      .oldest    (replay_oldest)
-  );
-
-  assign replay_offer = replay_hold_q ? replay_hold_entry_q : replay_oldest;
-  assign trk_pipe_replay_valid = replay_hold_q || (replay_candidates != '0);
-
-  always_comb begin
-    core_idx_t core;
-    logic [$bits(req_opcode_e)-1:0] opcode;
-    req_id_t id;
-    line_addr_t line;
-    core = '0;
-    opcode = '0;
-    id = '0;
-    line = '0;
-    for (int i = 0; i < GENERAL; i++) begin
-      core |= core_q[i] & {CORE_W{replay_offer[i]}};
-      opcode |= opcode_q[i] & {$bits(req_opcode_e) {replay_offer[i]}};
-      id |= id_q[i] & {REQ_ID_W{replay_offer[i]}};
-      line |= entry_line[i] & {LINE_ADDR_W{replay_offer[i]}};
-    end
-    trk_pipe_replay.entry = encode(replay_offer);
-    trk_pipe_replay.core = core;
-    trk_pipe_replay.opcode = req_opcode_e'(opcode);
-    trk_pipe_replay.id = id;
-    trk_pipe_replay.line = line;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_hold_q <= 1'b0;
-      replay_hold_entry_q <= '0;
-    end else begin
-      replay_hold_q <= trk_pipe_replay_valid && !pipe_trk_replay_ready;
-      if (trk_pipe_replay_valid && !pipe_trk_replay_ready) begin
-        replay_hold_entry_q <= replay_offer;
-      end
-    end
-  end
 
   // ENTRY FLAGS
   always_comb begin
     ready_d = (park_onehot & {GENERAL{note_s4}})
             | (parked_entries & ~replay_onehot & (ready_q | wake));
-    bi_wait_d = (bi_wait_q & ~activate_onehot) | (park_onehot & {GENERAL{update.park_for_bi}});
+    // any park records whether it was for want of a BI entry, so only such entries stay in line
+    bi_wait_d = (bi_wait_q & ~activate_onehot & ~park_onehot)
+              | (park_onehot & {GENERAL{update.park_for_bi}});
 
     snp_busy_d = snp_busy_q & ~snoop_done_onehot;
     mem_busy_d = (mem_busy_q | read_load_onehot) & ~read_done_onehot;
     data_ok_d = data_ok_q | read_done_onehot
               | (snoop_done_onehot & {GENERAL{snp_trk_done.data_in_slot}});
     read_wanted_d = (read_wanted_q
-                  | (snoop_done_onehot & need_data_q & ~read_s3_q
+                  | (snoop_done_onehot & request_active & need_data_q & ~read_s3_q
                      & {GENERAL{!snp_trk_done.data_in_slot}})) & ~read_load_onehot;
     read_err_d = read_err_q | (read_done_onehot & {GENERAL{mem_trk_rd_done.err}});
     rsp_taken_d = rsp_taken_q | rsp_load_onehot;
 
-    // a request that proceeds starts its completion afresh
+    // a lookup that proceeds starts its completion afresh
     for (int i = 0; i < GENERAL; i++) begin
       if (activate_onehot[i]) begin
-        snp_busy_d[i] = (update.snp_targets != '0);
+        snp_busy_d[i] = request_activate && (update.snp_targets != '0);
         mem_busy_d[i] = update.mem_read_s3;
-        data_ok_d[i] = 1'b0;
-        read_wanted_d[i] = update.need_data && !update.mem_read_s3 && (update.snp_targets == '0);
-        read_err_d[i] = 1'b0;
+        data_ok_d[i]  = 1'b0;
+        if (piece_activate) begin
+          read_wanted_d[i] = !byp_write_q[i] && !update.mem_read_s3;
+        end else begin
+          read_wanted_d[i] = update.need_data && !update.mem_read_s3 && (update.snp_targets == '0);
+        end
+        read_err_d[i]  = 1'b0;
         rsp_taken_d[i] = 1'b0;
       end
     end
@@ -445,7 +490,6 @@ module rwz_trk
       end
       ready_q <= '0;
       bi_wait_q <= '0;
-      park_bi_q <= '0;
       snp_busy_q <= '0;
       mem_busy_q <= '0;
       read_wanted_q <= '0;
@@ -454,12 +498,23 @@ module rwz_trk
       read_s3_q <= '0;
       read_err_q <= '0;
       rsp_taken_q <= '0;
+      byp_q <= '0;
+      byp_write_q <= '0;
     end else begin
       for (int i = 0; i < GENERAL; i++) begin
         unique case (state_q[i])
           ENTRY_FREE: begin
             if (alloc_onehot[i]) begin
               state_q[i] <= ENTRY_WAITING;
+            end else if (kept_pick[i]) begin
+              state_q[i] <= ENTRY_KEPT;
+            end
+          end
+          ENTRY_KEPT: begin
+            if (sweep_birth) begin
+              state_q[i] <= ENTRY_SWEEP_BI;
+            end else if (kept_release) begin
+              state_q[i] <= ENTRY_FREE;
             end
           end
           ENTRY_WAITING: begin
@@ -474,18 +529,25 @@ module rwz_trk
               state_q[i] <= ENTRY_WAITING;
             end
           end
-          ENTRY_ACTIVE: begin
-            if (request_free_onehot[i]) begin
+          ENTRY_ACTIVE, ENTRY_SWEEP_BI: begin
+            if (free_onehot[i]) begin
               state_q[i] <= ENTRY_FREE;
             end
           end
+          default: begin
+            state_q[i] <= ENTRY_FREE;
+          end
         endcase
 
-        if (park_onehot[i]) begin
-          park_bi_q[i] <= update.park_for_bi;
+        if (alloc_onehot[i]) begin
+          byp_q[i] <= pipe_trk_alloc.byp;
+          byp_write_q[i] <= pipe_trk_alloc.byp && pipe_trk_alloc.byp_write;
+        end else if (kept_pick[i]) begin
+          byp_q[i] <= 1'b0;
+          byp_write_q[i] <= 1'b0;
         end
         if (activate_onehot[i]) begin
-          need_data_q[i] <= update.need_data;
+          need_data_q[i] <= update.need_data && request_activate;
           read_s3_q[i]   <= update.mem_read_s3;
         end
       end
@@ -506,18 +568,34 @@ module rwz_trk
         core_q[i]   <= pipe_trk_alloc.core;
         opcode_q[i] <= pipe_trk_alloc.opcode;
         id_q[i]     <= pipe_trk_alloc.id;
+        piece_q[i]  <= pipe_trk_alloc.piece;
+      end else if (sweep_birth && kept_entries[i]) begin
+        core_q[i] <= update2.bi_owner;
       end
       if (activate_onehot[i]) begin
         rsp_opcode_q[i] <= update.rsp_opcode;
+        targets_q[i] <= request_activate ? update.snp_targets : core_vec_t'('0);
+      end else if (sweep_birth && kept_entries[i]) begin
+        targets_q[i] <= update2.bi_targets;
       end
     end
   end
 
   // SNOOP ENGINE
-  assign trk_snp_alloc_valid = update_activate || bi_clean_valid;
-  assign trk_snp_alloc_entry = update_activate ? update.entry : bi_clean_entry;
+  // The alloc port clears an entry's snoop state. A request takes it when it activates, and a
+  // BI entry is cleared before it is handed out, in a cycle where the port is idle.
+  assign trk_snp_alloc_valid = request_activate || bi_clean_valid || kept_clean;
+  always_comb begin
+    if (request_activate) begin
+      trk_snp_alloc_entry = update.entry;
+    end else if (bi_clean_valid) begin
+      trk_snp_alloc_entry = bi_clean_entry;
+    end else begin
+      trk_snp_alloc_entry = kept_entry;
+    end
+  end
 
-  assign trk_snp_start_valid = request_snoop || bi_start_valid;
+  assign trk_snp_start_valid = request_snoop || bi_start_valid || sweep_start_valid;
   always_comb begin
     if (request_snoop) begin
       trk_snp_start = '0;
@@ -529,107 +607,112 @@ module rwz_trk
       trk_snp_start.owner_snooped = update.owner_snooped;
       trk_snp_start.owner = update.owner;
       trk_snp_start.want_data = update.need_data && !update.mem_read_s3;
-    end else begin
+    end else if (bi_start_valid) begin
       trk_snp_start = bi_start;
+    end else begin
+      trk_snp_start = sweep_start;
     end
   end
 
-  // RELEASE NOTIFICATION
-  assign trk_snp_relseen_entries = match_s4 & active_entries;
-  assign trk_snp_relseen_valid = update_release && (trk_snp_relseen_entries != '0);
-  assign trk_snp_relseen_core = update.rel_core;
+  // RELEASE NOTIFICATION, one per lane
+  assign trk_snp_relseen_entries[0] = match_s4 & notify_entries;
+  assign trk_snp_relseen_entries[1] = match2_s4 & notify_entries;
+  assign trk_snp_relseen_valid[0] = release_s4[0] && (trk_snp_relseen_entries[0] != '0);
+  assign trk_snp_relseen_valid[1] = release_s4[1] && (trk_snp_relseen_entries[1] != '0);
+  assign trk_snp_relseen_core[0] = update.rel_core;
+  assign trk_snp_relseen_core[1] = update2.rel_core;
 
-  // DEFERRED MEMORY READ
-  assign read_load = !read_valid_q || mem_trk_rd_ready;
-
-  rwz_trk_oldest #(
-      .ENTRIES(GENERAL)
-  ) u_read_oldest (
-      .candidates(read_wanted_q),
-      .older     (older),
-      .oldest    (read_grant)
-  );
-
-  assign read_grant_index = encode(read_grant);
-  assign read_grant_valid = (read_wanted_q != '0);
-
+  // BYPASS WRITE GO
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-    end else if (read_load) begin
-      read_valid_q <= read_grant_valid;
+      trk_byp_wr_go_valid <= 1'b0;
+    end else begin
+      trk_byp_wr_go_valid <= piece_activate && ((activate_onehot & byp_write_q) != '0);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_load && read_grant_valid) begin
-      read_q.entry <= read_grant_index;
-      read_q.line  <= entry_line[read_grant_index];
+    if (piece_activate) begin
+      byp_piece_idx_t piece;
+      piece = '0;
+      for (int i = 0; i < GENERAL; i++) begin
+        piece |= piece_q[i] & {BYP_PIECE_W{activate_onehot[i]}};
+      end
+      trk_byp_wr_go.piece <= piece;
+      trk_byp_wr_go.entry <= update.entry;
     end
   end
 
-  assign trk_mem_rd_valid = read_valid_q;
-  assign trk_mem_rd = read_q;
+  // RESPONSE OFFER AND DEFERRED READS
+  gen_vec_t rsp_ready;
+  assign rsp_ready = request_active & ~byp_q & ~snp_busy_q & ~mem_busy_q & ~read_wanted_q
+                   & (data_ok_q | ~need_data_q) & ~rsp_taken_q;
 
-  // RESPONSE OFFER
-  // The offer is chosen a cycle ahead from the cores that are free now, and the core just
-  // served is left out because its buffer fills at the end of this cycle.
-  assign core_free = rtr_trk_core_ready
-                   & ~((rsp_valid_q ? core_vec_t'(1) : core_vec_t'(0)) << rsp_q.core);
-  assign rsp_load = !rsp_valid_q || rtr_trk_rsp_ready;
-
-  always_comb begin
-    for (int i = 0; i < GENERAL; i++) begin
-      rsp_candidates[i] = request_active[i] && !snp_busy_q[i] && !mem_busy_q[i]
-                       && !read_wanted_q[i] && (data_ok_q[i] || !need_data_q[i])
-                       && !rsp_taken_q[i] && core_free[core_q[i]];
-    end
-  end
-
-  rwz_trk_oldest #(
-      .ENTRIES(GENERAL)
-  ) u_rsp_oldest (
-      .candidates(rsp_candidates),
-      .older     (older),
-      .oldest    (rsp_grant)
+  rwz_trk_offer u_offer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .rsp_ready       (rsp_ready),
+      .read_wanted     (read_wanted_q),
+      .older           (older),
+      .entry_line      (entry_line),
+      .core            (core_q),
+      .rsp_opcode      (rsp_opcode_q),
+      .id              (id_q),
+      .read_err        (read_err_q),
+      .byp             (byp_q),
+      .piece           (piece_q),
+      .mem_rd_valid    (trk_mem_rd_valid),
+      .mem_rd          (trk_mem_rd),
+      .mem_rd_ready    (mem_trk_rd_ready),
+      .read_load_onehot(read_load_onehot),
+      .rsp_valid       (trk_rtr_rsp_valid),
+      .rsp             (trk_rtr_rsp),
+      .rtr_rsp_ready   (rtr_trk_rsp_ready),
+      .rtr_core_ready  (rtr_trk_core_ready),
+      .rsp_load_onehot (rsp_load_onehot)
   );
 
-  assign rsp_grant_index = encode(rsp_grant);
-  assign rsp_grant_valid = (rsp_candidates != '0);
+  // RECONFIGURATION STATUS
+  trk_vec_t write_entries;
+  core_vec_t snooped[TRK_ENTRIES];
 
-  // The grant is one-hot, so the fields are gathered by AND-OR rather than by index.
-  rtr_rsp_req_t rsp_grant_fields;
+  assign write_entries = {
+    birth_valid ? birth_onehot : bi_vec_t'('0),
+    alloc_onehot | (sweep_birth ? kept_entries : gen_vec_t'('0))
+  };
 
   always_comb begin
-    logic [$bits(rsp_opcode_e)-1:0] opcode;
-    rsp_grant_fields = '0;
-    opcode = '0;
     for (int i = 0; i < GENERAL; i++) begin
-      rsp_grant_fields.core |= core_q[i] & {CORE_W{rsp_grant[i]}};
-      opcode |= rsp_opcode_q[i] & {$bits(rsp_opcode_e) {rsp_grant[i]}};
-      rsp_grant_fields.id |= id_q[i] & {REQ_ID_W{rsp_grant[i]}};
-      rsp_grant_fields.err |= read_err_q[i] && rsp_grant[i];
+      snooped[i] = targets_q[i] & {NUM_CORES{(request_active[i] && snp_busy_q[i])
+                                               || sweep_bi_entries[i]}};
     end
-    rsp_grant_fields.entry  = rsp_grant_index;
-    rsp_grant_fields.opcode = rsp_opcode_e'(opcode);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q <= '0;
-    end else if (rsp_load) begin
-      rsp_valid_q <= rsp_grant_valid;
-      if (rsp_grant_valid) begin
-        rsp_q <= rsp_grant_fields;
-      end
+    for (int i = 0; i < RESERVED; i++) begin
+      snooped[GENERAL+i] = bi_targets[i];
     end
   end
 
-  assign trk_rtr_rsp_valid = rsp_valid_q;
-  assign trk_rtr_rsp = rsp_q;
+  rwz_trk_status u_status (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .alloc_valid        (pipe_trk_alloc_valid),
+      .alloc_entry        (pipe_trk_alloc.entry),
+      .alloc_line         (pipe_trk_alloc.line),
+      .birth_valid        ({sweep_birth, birth_valid}),
+      .birth_entry        ({kept_entry, birth_entry}),
+      .birth_line         ({update2.bi_line, update.bi_line}),
+      .entry_line         (entry_line),
+      .write_entries      (write_entries),
+      .live               ({bi_active, ~(free_entries | kept_entries)}),
+      .request            ((waiting_entries | parked_entries | request_active) & ~byp_q),
+      .core               (core_q),
+      .snooped            (snooped),
+      .rcfg_trk_range     (rcfg_trk_range),
+      .trk_rcfg_range_busy(trk_rcfg_range_busy),
+      .trk_rcfg_req_cores (trk_rcfg_req_cores),
+      .trk_rcfg_snp_cores (trk_rcfg_snp_cores)
+  );
 
   // STATUS
-  assign trk_idle = (free_entries == '1) && (bi_active == '0);
+  assign trk_idle = ((free_entries | kept_entries) == '1) && (bi_active == '0);
 
 endmodule

@@ -11,6 +11,7 @@ module rwz_trk_bi
     input core_vec_t birth_targets,
     input logic birth_owned,
     input core_idx_t birth_owner,
+    input snp_opcode_e birth_opcode,
     output trk_idx_t birth_entry,
     output logic [TRK_BI_RESERVED-1:0] birth_onehot,
     output logic [TRK_BI_RESERVED-1:0] free_clean,  // ready to be handed out
@@ -30,9 +31,10 @@ module rwz_trk_bi
     input  trk_idx_t   done_entry,
 
     // STATE
-    output logic     [TRK_BI_RESERVED-1:0] active,
-    output logic                           free_valid,
-    output trk_idx_t                       free_entry
+    output logic      [TRK_BI_RESERVED-1:0] active,
+    output core_vec_t                       targets   [TRK_BI_RESERVED],  // of active entries
+    output logic                            free_valid,
+    output trk_idx_t                        free_entry
 );
 
   localparam int unsigned RESERVED = TRK_BI_RESERVED;
@@ -46,6 +48,7 @@ module rwz_trk_bi
   core_vec_t targets_q[RESERVED];
   logic [RESERVED-1:0] owned_q;
   core_idx_t owner_q[RESERVED];
+  snp_opcode_e opcode_q[RESERVED];
 
   bi_vec_t done_onehot;
   bi_vec_t start_candidates;
@@ -58,6 +61,7 @@ module rwz_trk_bi
   logic empty_fire;
   core_vec_t pick_targets;
   logic pick_owned;
+  logic pick_opcode;
   core_idx_t pick_owner;
   line_addr_t pick_line;
 
@@ -102,11 +106,13 @@ module rwz_trk_bi
   always_comb begin
     pick_targets = '0;
     pick_owned = 1'b0;
+    pick_opcode = 1'b0;
     pick_owner = '0;
     pick_line = '0;
     for (int i = 0; i < RESERVED; i++) begin
       pick_targets |= targets_q[i] & {NUM_CORES{start_pick[i]}};
       pick_owned |= owned_q[i] && start_pick[i];
+      pick_opcode |= (opcode_q[i] == SNP_INVALID) && start_pick[i];
       pick_owner |= owner_q[i] & {CORE_W{start_pick[i]}};
       pick_line |= bi_line[i] & {LINE_ADDR_W{start_pick[i]}};
     end
@@ -122,7 +128,7 @@ module rwz_trk_bi
     start.entry = entry_of(start_pick);
     start.is_bi = 1'b1;
     start.line = pick_line;
-    start.opcode = SNP_INVALID;
+    start.opcode = pick_opcode ? SNP_INVALID : SNP_SHARED;
     start.targets = pick_targets;
     start.owner_snooped = pick_owned;
     start.owner = pick_owner;
@@ -179,10 +185,17 @@ module rwz_trk_bi
         targets_q[i] <= birth_targets;
         owned_q[i]   <= birth_owned;
         owner_q[i]   <= birth_owner;
+        opcode_q[i]  <= birth_opcode;
       end
     end
   end
 
   assign active = active_q;
+
+  always_comb begin
+    for (int i = 0; i < RESERVED; i++) begin
+      targets[i] = targets_q[i] & {NUM_CORES{active_q[i]}};
+    end
+  end
 
 endmodule

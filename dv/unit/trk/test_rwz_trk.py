@@ -7,40 +7,64 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from trk_model import (
-    CONFIGS, OP_REL, OP_REQ, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, TrackerModel, layouts, pack,
-    unpack,
+    CONFIGS, OP_BYP, OP_REL, OP_REQ, OP_SWP, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, SWEEP_BI_MAX,
+    TrackerModel, layouts, pack, page_of, unpack,
 )
 
 REQ_CLEAN_UNIQUE = 2
+RANGE_W = 57
+
+
+def sub_array(line):
+    return (line >> 1) & 1
 
 
 class Bench:
-    def __init__(self, dut, cfg, seed, lines, requests, release_rate, victim_rate):
+    def __init__(self, dut, cfg, seed, lines, requests, release_rate, victim_rate, piece_rate=0.0,
+                 release2_rate=0.0, sweep_rate=0.0, sweep_bi_rate=0.0, range_period=0,
+                 sweep_snoop_delay=(2, 30)):
         self.dut = dut
         self.cfg = cfg
         self.layout = layouts(cfg)
+        self.layout["update_names"] = [name for name, _ in self.layout["update"]]
         self.rng = random.Random(seed)
         self.model = TrackerModel(cfg)
         self.lines = lines
         self.to_send = requests
         self.release_rate = release_rate
         self.victim_rate = victim_rate
+        self.piece_rate = piece_rate
+        self.release2_rate = release2_rate
+        self.sweep_rate = sweep_rate
+        self.sweep_bi_rate = sweep_bi_rate
+        self.range_period = range_period
+        self.sweep_snoop_delay = sweep_snoop_delay
         self.cycle = 0
         self.stages = {"s1": None, "s2": None, "s3": None, "s4": None}
+        self.stages2 = {"s1": None, "s2": None, "s3": None, "s4": None}
         self.chosen = None
+        self.chosen2 = None
+        self.decided = None
+        self.decided2 = None
         self.snoop_queue = []
         self.memory_queue = []
         self.router_queue = []
+        self.write_queue = []
         self.snoop_clean = {i: True for i in range(cfg.entries)}
         self.force_alloc = False
-        self.decided = None
+        self.replay_ready = 1
         self.core_ready = 0
         self.last_core_ready = 0
         self.offer_open = False
+        self.ranges = [{"valid": 0, "base": 0, "limit": 0}, {"valid": 0, "base": 0, "limit": 0}]
+        self.range_changed = 0
+        self.expect_prev = None
         self.count = dict.fromkeys(
             ["parks", "bi_parks", "replays", "births", "bi_blocked", "deferred_reads",
-             "releases", "release_misses", "responses", "read_errors", "hazards",
-             "hazards_from_birth_ahead"], 0)
+             "releases", "releases2", "relseen2", "release_misses", "responses", "read_errors",
+             "hazards", "hazards_from_birth_ahead", "pieces", "piece_writes", "sweep_passes",
+             "sweep_births", "sweep_blocked", "sweep_full", "sweep_avail", "range_busy",
+             "range_checks", "late_frees"], 0)
 
     def get(self, name):
         return int(getattr(self.dut, name).value)
@@ -48,8 +72,9 @@ class Bench:
     def put(self, name, value):
         getattr(self.dut, name).value = value
 
-    def rand_line(self):
-        return self.rng.choice(self.lines)
+    def rand_line(self, sub=None):
+        pool = self.lines if sub is None else [x for x in self.lines if sub_array(x) == sub]
+        return self.rng.choice(pool) if pool else None
 
     # PEERS
     def pop_due(self, queue):
@@ -59,17 +84,28 @@ class Bench:
                 return item
         return None
 
-    def drive_inputs(self):
-        search = self.stages["s1"]
-        self.put("pipe_trk_search_valid_s1", int(search is not None))
-        if search is not None:
-            self.put("pipe_trk_search_s1", pack(self.layout["search"], search))
-        update = self.stages["s4"]
-        self.put("pipe_trk_update_valid_s4", int(update is not None))
-        if update is not None:
-            self.put("pipe_trk_update_s4", pack(self.layout["update"], update))
+    def hold_snoop_done(self, entry):
+        return False
 
-        self.snoop_done = self.pop_due(self.snoop_queue)
+    def drive_inputs(self):
+        for lane, stages, suffix in ((0, self.stages, ""), (1, self.stages2, "2")):
+            search = stages["s1"]
+            # the second lane searches for its releases only
+            valid = search is not None and (lane == 0 or search["kind"] == OP_REL)
+            self.put(f"pipe_trk_search{suffix}_valid_s1", int(valid))
+            if valid:
+                self.put(f"pipe_trk_search{suffix}_s1", pack(self.layout["search"], search))
+            update = stages["s4"]
+            self.put(f"pipe_trk_update{suffix}_valid_s4", int(update is not None))
+            if update is not None:
+                self.put(f"pipe_trk_update{suffix}_s4", pack(self.layout["update"], update))
+
+        self.snoop_done = None
+        for item in sorted(self.snoop_queue, key=lambda x: x[0]):
+            if item[0] <= self.cycle and not self.hold_snoop_done(item[1]):
+                self.snoop_queue.remove(item)
+                self.snoop_done = item
+                break
         self.put("snp_trk_done_valid", int(self.snoop_done is not None))
         if self.snoop_done is not None:
             _, entry, data = self.snoop_done
@@ -80,6 +116,10 @@ class Bench:
         if self.read_done is not None:
             _, entry, err = self.read_done
             self.put("mem_trk_rd_done", pack(self.layout["mem_done"], {"entry": entry, "err": err}))
+        self.write_done = self.pop_due(self.write_queue)
+        self.put("mem_trk_byp_wr_done_valid", int(self.write_done is not None))
+        if self.write_done is not None:
+            self.put("mem_trk_byp_wr_done_entry", self.write_done[1])
         self.router_done = self.pop_due(self.router_queue)
         self.put("rtr_trk_done_valid", int(self.router_done is not None))
         if self.router_done is not None:
@@ -90,7 +130,37 @@ class Bench:
         self.put("rtr_trk_rsp_ready", int(self.rng.random() < 0.6))
         self.put("mem_trk_rd_ready", int(self.rng.random() < 0.5))
 
-    # S3 OUTCOME OF THE EMULATED PIPELINE
+        if self.range_period and self.cycle % self.range_period == 1:
+            self.new_ranges()
+        word = (pack(self.layout["range"], self.ranges[1]) << RANGE_W) | pack(
+            self.layout["range"], self.ranges[0])
+        self.put("rcfg_trk_range", word)
+
+    def new_ranges(self):
+        for r in range(2):
+            line = self.rand_line()
+            page = page_of(line)
+            span = self.rng.choice([0, 0, 1, 4])
+            self.ranges[r] = {"valid": int(self.rng.random() < 0.7),
+                              "base": max(0, page - span),
+                              "limit": min(page + span, (1 << 28) - 1)}
+        self.range_changed = self.cycle
+
+    # S3 OUTCOME OF THE EMULATED TRAFFIC LANE
+    def need_victim(self, op):
+        return self.rng.random() < self.victim_rate
+
+    def victim_line(self, op):
+        sub = sub_array(op["line"])
+        # half of the victims are lines of ops still in flight behind this one
+        behind = [self.stages[s]["line"] for s in ("s1", "s2") if self.stages[s] is not None]
+        pool = behind if behind and self.rng.random() < 0.5 else self.lines
+        victims = [line for line in pool
+                   if line != op["line"] and sub_array(line) == sub and not self.model.bi_of(line)
+                   and not (self.stages["s4"] is not None and self.stages["s4"].get("bi_valid")
+                            and self.stages["s4"]["bi_line"] == line)]
+        return self.rng.choice(victims) if victims else None
+
     def decide_s3(self, hazard, bi_avail):
         op = self.stages["s3"]
         if op is None:
@@ -99,10 +169,16 @@ class Bench:
         if op["kind"] == OP_REL:
             update.update(rel_core=op["core"], rel_hit=int(self.rng.random() < 0.8))
             return update
-        need_victim = self.rng.random() < self.victim_rate
         if hazard:
             update.update(park=1)
             return update
+        if op["kind"] == OP_BYP:
+            read_s3 = int(not op["byp_write"] and self.rng.random() < 0.7)
+            update.update(mem_read_s3=read_s3)
+            if read_s3:
+                self.memory_queue.append((self.cycle + self.rng.randrange(3, 25), op["entry"], 0))
+            return update
+        need_victim = self.need_victim(op)
         if need_victim and not bi_avail:
             update.update(park=1, park_for_bi=1)
             return update
@@ -118,21 +194,38 @@ class Bench:
             owner_snooped=owner_snooped, owner=self.rng.randrange(self.cfg.cores),
             snp_opcode=self.rng.getrandbits(1), snp_targets=targets)
         if need_victim:
-            # half of the victims are lines of ops still in flight behind this one
-            behind = [self.stages[s]["line"] for s in ("s1", "s2") if self.stages[s] is not None]
-            pool = behind if behind and self.rng.random() < 0.5 else self.lines
-            victims = [line for line in pool
-                       if line != op["line"] and not self.model.bi_of(line)
-                       and not (self.stages["s4"] is not None and self.stages["s4"].get("bi_valid")
-                                and self.stages["s4"]["bi_line"] == line)]
-            if victims:
-                update.update(bi_valid=1, bi_line=self.rng.choice(victims),
+            victim = self.victim_line(op)
+            if victim is not None:
+                update.update(bi_valid=1, bi_line=victim,
                               bi_targets=self.rng.randrange(1, 1 << self.cfg.cores),
                               bi_owned=self.rng.getrandbits(1),
-                              bi_owner=self.rng.randrange(self.cfg.cores))
+                              bi_owner=self.rng.randrange(self.cfg.cores), bi_snp_opcode=1)
         if update["mem_read_s3"]:
             self.memory_queue.append((self.cycle + self.rng.randrange(3, 25), op["entry"],
                                       int(self.rng.random() < 0.1)))
+        return update
+
+    # S3 OUTCOME OF THE EMULATED SECOND LANE
+    def decide2_s3(self, swp_avail):
+        op = self.stages2["s3"]
+        if op is None:
+            return None
+        if op["kind"] == OP_REL:
+            return {"kind": OP_REL, "line": op["line"], "rel_core": op["core"],
+                    "rel_hit": int(self.rng.random() < 0.8)}
+        update = {"kind": OP_SWP, "line": op["line"]}
+        if not swp_avail or self.rng.random() >= self.sweep_bi_rate:
+            return update
+        s4 = self.stages["s4"]
+        lines = [line for line in self.lines
+                 if sub_array(line) == op["sub"] and not self.model.bi_of(line)
+                 and not (s4 is not None and s4.get("bi_valid") and s4["bi_line"] == line)]
+        if not lines:
+            return update
+        update.update(bi_valid=1, bi_line=self.rng.choice(lines),
+                      bi_targets=self.rng.randrange(1, 1 << self.cfg.cores),
+                      bi_owned=self.rng.getrandbits(1), bi_owner=self.rng.randrange(self.cfg.cores),
+                      bi_sweep=1, bi_snp_opcode=self.rng.getrandbits(1))
         return update
 
     # STAGE A OF THE EMULATED PIPELINE
@@ -146,25 +239,56 @@ class Bench:
             self.count["releases"] += 1
             return {"kind": OP_REL, "entry": 0, "line": self.rand_line(),
                     "core": self.rng.randrange(self.cfg.cores)}, None, None
-        self.put("pipe_trk_replay_ready", 1)
-        if replay_valid:
+        self.put("pipe_trk_replay_ready", self.replay_ready)
+        if replay_valid and self.replay_ready:
             self.put("pipe_trk_alloc_valid", 0)
             replay = unpack(self.layout["alloc"], self.get("trk_pipe_replay"))
             self.count["replays"] += 1
-            return ({"kind": OP_REQ, "entry": replay["entry"], "line": replay["line"],
-                     "opcode": replay["opcode"]}, replay["entry"], None)
+            return (self.op_of(replay), replay["entry"], None)
         wanted = force or self.rng.random() < 0.7
         if self.to_send > 0 and self.get("trk_pipe_credit") and wanted:
-            alloc = {"entry": self.get("trk_pipe_alloc_entry"),
-                     "core": self.rng.randrange(self.cfg.cores), "opcode": self.rng.randrange(3),
-                     "id": self.rng.randrange(16), "line": self.rand_line()}
+            alloc = self.new_alloc()
             self.put("pipe_trk_alloc_valid", 1)
             self.put("pipe_trk_alloc", pack(self.layout["alloc"], alloc))
             self.to_send -= 1
-            return ({"kind": OP_REQ, "entry": alloc["entry"], "line": alloc["line"],
-                     "opcode": alloc["opcode"]}, None, alloc)
+            return (self.op_of(alloc), None, alloc)
         self.put("pipe_trk_alloc_valid", 0)
         return None, None, None
+
+    def op_of(self, fields):
+        return {"kind": OP_BYP if fields["byp"] else OP_REQ, "entry": fields["entry"],
+                "line": fields["line"], "opcode": fields["opcode"],
+                "byp_write": fields["byp_write"]}
+
+    def new_alloc(self):
+        entry = self.get("trk_pipe_alloc_entry")
+        if self.rng.random() < self.piece_rate:
+            self.count["pieces"] += 1
+            write = self.rng.getrandbits(1)
+            self.count["piece_writes"] += write
+            return {"entry": entry, "byp": 1, "byp_write": write,
+                    "piece": self.rng.randrange(16), "core": 0, "opcode": 0, "id": 0,
+                    "line": self.rand_line()}
+        return {"entry": entry, "byp": 0, "byp_write": 0, "piece": 0,
+                "core": self.rng.randrange(self.cfg.cores), "opcode": self.rng.randrange(3),
+                "id": self.rng.randrange(16), "line": self.rand_line()}
+
+    def choose_a2(self):
+        # the second lane takes the sub-array that the traffic lane leaves idle
+        busy = self.chosen
+        sub = 1 - sub_array(busy["line"]) if busy is not None else self.rng.getrandbits(1)
+        last_sweep = self.stages2["s1"] is not None and self.stages2["s1"]["kind"] == OP_SWP
+        draw = self.rng.random()
+        if draw < self.release2_rate and self.to_send > 0:
+            line = self.rand_line(sub)
+            if line is not None:
+                self.count["releases2"] += 1
+                return {"kind": OP_REL, "entry": 0, "line": line,
+                        "core": self.rng.randrange(self.cfg.cores)}
+        elif draw < self.release2_rate + self.sweep_rate and not last_sweep and self.to_send > 0:
+            self.count["sweep_passes"] += 1
+            return {"kind": OP_SWP, "entry": 0, "line": 0, "sub": sub}
+        return None
 
     # ONE CYCLE
     async def step(self):
@@ -174,36 +298,65 @@ class Bench:
         self.stages["s3"] = self.stages["s2"]
         self.stages["s2"] = self.stages["s1"]
         self.stages["s1"] = self.chosen
+        self.stages2["s4"] = self.decided2
+        self.stages2["s3"] = self.stages2["s2"]
+        self.stages2["s2"] = self.stages2["s1"]
+        self.stages2["s1"] = self.chosen2
         self.drive_inputs()
         await Timer(1, "ns")
 
         model = self.model
         update = self.stages["s4"]
+        update2 = self.stages2["s4"]
         op = self.stages["s3"]
         hazard = self.get("trk_pipe_hazard_s3")
         bi_avail = self.get("trk_pipe_bi_avail_s3")
+        swp_avail = self.get("trk_pipe_swp_bi_avail_s3")
         if op is not None and op["kind"] != OP_REL:
-            expected = model.hazard(op["entry"], op["line"], update)
-            if expected and not model.hazard(op["entry"], op["line"], None):
+            expected = model.hazard(op["entry"], op["line"], update, update2)
+            if expected and not model.hazard(op["entry"], op["line"], None, None):
                 self.count["hazards_from_birth_ahead"] += 1
             assert hazard == expected, f"cycle {self.cycle}: hazard {hazard}, model {expected}"
             self.count["hazards"] += hazard
             if bi_avail:
                 assert model.bi_allowed(op["entry"], update), f"cycle {self.cycle}: BI handed out"
+        sweep_birth = update2 is not None and update2.get("bi_valid", 0) == 1
+        if swp_avail:
+            self.count["sweep_avail"] += 1
+            assert model.sweep_count() + int(sweep_birth) < SWEEP_BI_MAX, \
+                f"cycle {self.cycle}: sweep BI offered past the limit"
         decided = self.decide_s3(hazard, bi_avail)
         if decided is not None:
-            decided = {name: decided.get(name, 0) for name, _ in self.layout["update"]}
+            decided = {name: decided.get(name, 0) for name in self.layout["update_names"]}
         self.decided = decided
+        decided2 = self.decide2_s3(swp_avail)
+        if decided2 is not None:
+            decided2 = {name: decided2.get(name, 0) for name in self.layout["update_names"]}
+        self.decided2 = decided2
 
         # observations of this cycle
-        if update is not None and update["kind"] == OP_REL:
-            general, bi_count = model.relseen(update["line"])
-            mask = self.get("trk_snp_relseen_entries") if self.get("trk_snp_relseen_valid") else 0
-            seen_general = {i for i in range(self.cfg.general) if mask >> i & 1}
-            assert seen_general == general, f"cycle {self.cycle}: relseen {seen_general}, {general}"
-            assert bin(mask >> self.cfg.general).count("1") == bi_count
-            if not update["rel_hit"] and not general and not bi_count:
-                self.count["release_misses"] += 1
+        relseen_valid = self.get("trk_snp_relseen_valid")
+        relseen = self.get("trk_snp_relseen_entries")
+        relseen_core = self.get("trk_snp_relseen_core")
+        entries_w = self.cfg.entries
+        for lane, upd in ((0, update), (1, update2)):
+            mask = (relseen >> (lane * entries_w)) & ((1 << entries_w) - 1)
+            valid = relseen_valid >> lane & 1
+            if upd is not None and upd["kind"] == OP_REL:
+                general, bi_count = model.relseen(upd["line"])
+                mask = mask if valid else 0
+                seen_general = {i for i in range(self.cfg.general) if mask >> i & 1}
+                assert seen_general == general, \
+                    f"cycle {self.cycle}: lane {lane} relseen {seen_general}, model {general}"
+                assert bin(mask >> self.cfg.general).count("1") == bi_count
+                if valid:
+                    core = (relseen_core >> (lane * self.cfg.core_w)) & ((1 << self.cfg.core_w) - 1)
+                    assert core == upd["rel_core"], f"cycle {self.cycle}: relseen core"
+                    self.count["relseen2"] += lane
+                if not upd["rel_hit"] and not general and not bi_count:
+                    self.count["release_misses"] += 1
+            else:
+                assert not valid, f"cycle {self.cycle}: lane {lane} relseen without a release"
         if self.get("trk_snp_alloc_valid"):
             self.snoop_clean[self.get("trk_snp_alloc_entry")] = True
         starts = []
@@ -213,13 +366,20 @@ class Bench:
             self.snoop_clean[start["entry"]] = False
             starts.append(start)
             data = int(bool(start["want_data"]) and self.rng.random() < 0.6)
-            self.snoop_queue.append((self.cycle + self.rng.randrange(2, 30), start["entry"], data))
+            delay = (2, 30)
+            if start["is_bi"] and start["entry"] < self.cfg.general:
+                delay = self.sweep_snoop_delay
+            self.snoop_queue.append((self.cycle + self.rng.randrange(*delay), start["entry"], data))
         read = None
         if self.get("trk_mem_rd_valid") and self.get("mem_trk_rd_ready"):
             read = unpack(self.layout["mem_rd"], self.get("trk_mem_rd"))
             self.memory_queue.append((self.cycle + self.rng.randrange(3, 25), read["entry"],
                                       int(self.rng.random() < 0.1)))
             self.count["deferred_reads"] += 1
+        go = None
+        if self.get("trk_byp_wr_go_valid"):
+            go = unpack(self.layout["go"], self.get("trk_byp_wr_go"))
+            self.write_queue.append((self.cycle + self.rng.randrange(2, 20), go["entry"]))
         # an offer is chosen only for a core that could take it in the cycle it was chosen
         if self.get("trk_rtr_rsp_valid") and self.offer_open:
             core = unpack(self.layout["rsp"], self.get("trk_rtr_rsp"))["core"]
@@ -232,39 +392,96 @@ class Bench:
             self.router_queue.append((self.cycle + self.rng.randrange(1, 5), rsp["entry"]))
             self.count["responses"] += 1
             self.count["read_errors"] += rsp["err"]
+        self.check_status()
+        freed = self.get("free_onehot")
+        kept = self.get("kept_entries")
 
         self.chosen, replayed, alloc = self.choose_a()
+        self.chosen2 = self.choose_a2()
 
         # model state at the end of the cycle
         for start in starts:
             if start["is_bi"]:
-                model.bi_started(start["entry"], start["line"])
+                model.bi_started(start)
         if self.router_done is not None:
-            model.free(self.router_done[1])
+            model.router_done(self.router_done[1], self.cycle)
         if self.snoop_done is not None:
-            model.snoop_done(self.snoop_done[1], self.snoop_done[2])
+            model.snoop_done(self.snoop_done[1], self.snoop_done[2], self.cycle)
         if self.read_done is not None:
-            model.read_done(self.read_done[1], self.read_done[2])
+            model.read_done(self.read_done[1], self.read_done[2], self.cycle)
+        if self.write_done is not None:
+            model.write_done(self.write_done[1], self.cycle)
         if read is not None:
-            model.read_issued(read["entry"], read["line"])
+            model.read_issued(read)
+        if go is not None:
+            model.write_go(go)
         if rsp is not None:
             model.response(rsp)
-        if update is not None and update["kind"] != OP_REL:
+        for i in range(self.cfg.general):
+            if freed >> i & 1:
+                if self.cycle > model.entries[i].done:
+                    self.count["late_frees"] += 1
+                model.free(i, self.cycle)
+        model.check_frees(self.cycle)
+        if update is not None and update["kind"] in (OP_REQ, OP_BYP):
             if update.get("park"):
                 self.count["parks"] += 1
                 self.count["bi_parks"] += update.get("park_for_bi", 0)
             if update.get("bi_valid"):
                 self.count["births"] += 1
                 self.count["bi_blocked"] += bool(model.line_holders(update["bi_line"]))
-            model.update({k: update.get(k, 0) for k in self.layout["update_names"]})
+            model.update({k: update.get(k, 0) for k in self.layout["update_names"]}, self.cycle)
+        if sweep_birth:
+            assert bin(kept).count("1") == 1, f"cycle {self.cycle}: sweep birth without kept entry"
+            entry = kept.bit_length() - 1
+            self.count["sweep_births"] += 1
+            self.count["sweep_blocked"] += bool(model.line_holders(update2["bi_line"]))
+            model.sweep_birth(entry, update2)
+            self.count["sweep_full"] += model.sweep_count() == SWEEP_BI_MAX
         if replayed is not None:
             model.replay(replayed)
         if alloc is not None:
-            model.alloc(alloc["entry"], alloc["core"], alloc["opcode"], alloc["id"], alloc["line"])
+            model.alloc(alloc["entry"], alloc["core"], alloc["opcode"], alloc["id"], alloc["line"],
+                        alloc["byp"], alloc["byp_write"], alloc["piece"])
+
+    def check_status(self):
+        """Registered statuses reflect the model state of the cycle before."""
+        req_cores = self.get("trk_rcfg_req_cores")
+        snp_cores = self.get("trk_rcfg_snp_cores")
+        busy = self.get("trk_rcfg_range_busy")
+        self.count["range_busy"] += busy
+        if self.expect_prev is not None:
+            exp_req, exp_snp, exp_busy = self.expect_prev
+            assert req_cores == exp_req, f"cycle {self.cycle}: req cores {req_cores:#x}, {exp_req:#x}"
+            assert snp_cores == exp_snp, f"cycle {self.cycle}: snp cores {snp_cores:#x}, {exp_snp:#x}"
+            # after a range change the tracker walks its entries before the answer is exact
+            if self.cycle - self.range_changed > self.cfg.entries + 4:
+                self.count["range_checks"] += 1
+                assert busy == exp_busy, (
+                    f"cycle {self.cycle}: range busy {busy}, model {exp_busy}, ranges "
+                    f"{self.ranges}, live pages {[hex(page_of(x)) for x in self.expect_lines]} "
+                    f"in_range {self.dut.u_status.in_range_q.value} live {self.dut.u_status.live.value} "
+                    f"wh {self.dut.u_status.write_hit.value} scan {self.dut.u_status.scan_q.value} {self.trace}")
+            elif exp_busy:
+                assert busy, f"cycle {self.cycle}: range busy low during a range change"
+        self.expect_lines = self.model.live_lines()
+        st = self.dut.u_status
+        self.trace = getattr(self, "trace", [])[-3:] + [(self.cycle, str(st.in_range_q.value), str(st.live.value), str(st.write_hit.value), str(st.scan_q.value), str(st.range_changed.value), [(i, e.state, hex(page_of(e.line))) for i, e in self.model.entries.items() if e.state != "free"], [hex(page_of(b.line)) for b in self.model.bis])]
+        in_range = any(r["valid"] and r["base"] <= page_of(line) <= r["limit"]
+                       for line in self.expect_lines for r in self.ranges)
+        self.expect_prev = (self.model.req_cores(), self.model.snp_cores(), int(in_range))
 
     async def run(self, limit):
         while self.to_send > 0 or model_busy(self):
-            assert self.cycle < limit, f"no progress: {self.to_send} requests unsent, model busy"
+            if self.cycle >= limit:
+                live = {i: (e.state, hex(e.line), e.done, e.started, e.bi_wait)
+                        for i, e in self.model.entries.items() if e.state != "free"}
+                raise AssertionError(
+                    f"no progress: {self.to_send} requests unsent, entries {live}, BIs "
+                    f"{[(hex(b.line), b.entry) for b in self.model.bis]}, snoops "
+                    f"{self.snoop_queue}, reads {self.memory_queue}, writes {self.write_queue}, "
+                    f"router {self.router_queue}, ready {self.dut.ready_q.value}, "
+                    f"kept {self.dut.kept_entries.value} count {self.dut.u_free.sweep_count_q.value}")
             await self.step()
         for _ in range(8):
             await self.step()
@@ -275,17 +492,20 @@ class Bench:
 
 def model_busy(bench):
     pending = any(bench.stages.values()) or bench.chosen is not None
+    pending = pending or any(bench.stages2.values()) or bench.chosen2 is not None
     return pending or bench.model.busy()
 
 
 def quiet_inputs(dut):
     for name in ["pipe_trk_alloc_valid", "pipe_trk_replay_ready", "pipe_trk_search_valid_s1",
-                 "pipe_trk_update_valid_s4", "snp_trk_done_valid", "mem_trk_rd_ready",
-                 "mem_trk_rd_done_valid", "rtr_trk_rsp_ready", "rtr_trk_core_ready",
-                 "rtr_trk_done_valid"]:
+                 "pipe_trk_update_valid_s4", "pipe_trk_search2_valid_s1",
+                 "pipe_trk_update2_valid_s4", "snp_trk_done_valid", "mem_trk_rd_ready",
+                 "mem_trk_rd_done_valid", "mem_trk_byp_wr_done_valid", "rtr_trk_rsp_ready",
+                 "rtr_trk_core_ready", "rtr_trk_done_valid"]:
         getattr(dut, name).value = 0
-    for name in ["pipe_trk_alloc", "pipe_trk_search_s1", "pipe_trk_update_s4", "snp_trk_done",
-                 "mem_trk_rd_done", "rtr_trk_done_entry"]:
+    for name in ["pipe_trk_alloc", "pipe_trk_search_s1", "pipe_trk_update_s4",
+                 "pipe_trk_search2_s1", "pipe_trk_update2_s4", "snp_trk_done", "mem_trk_rd_done",
+                 "mem_trk_byp_wr_done_entry", "rtr_trk_done_entry", "rcfg_trk_range"]:
         getattr(dut, name).value = 0
 
 
@@ -299,13 +519,14 @@ async def reset(dut):
     await RisingEdge(dut.clk)
 
 
-def make_bench(dut, seed, line_count, requests, release_rate, victim_rate):
+def make_bench(dut, seed, line_count, requests, release_rate, victim_rate, **rates):
     cfg = CONFIGS[os.environ.get("RWZ_CFG", "formal")]
     rng = random.Random(seed)
     lines = [rng.getrandbits(34) for _ in range(line_count)]
-    bench = Bench(dut, cfg, seed, lines, requests, release_rate, victim_rate)
-    bench.layout["update_names"] = [name for name, _ in bench.layout["update"]]
-    return bench
+    # both sub-arrays are needed so that the second lane always finds a line
+    lines[0] &= ~2
+    lines[-1] |= 2
+    return Bench(dut, cfg, seed, lines, requests, release_rate, victim_rate, **rates)
 
 
 @cocotb.test()
@@ -336,11 +557,66 @@ async def wide_traffic(dut):
 
 
 @cocotb.test()
+async def second_lane_releases(dut):
+    """Releases in both lanes notify the same entries, with births and frees in flight."""
+    await reset(dut)
+    bench = make_bench(dut, seed=6, line_count=4, requests=1500, release_rate=0.1,
+                       victim_rate=0.4, release2_rate=0.6)
+    await bench.run(limit=60000)
+    assert bench.count["relseen2"] > 50, "second-lane notifications not exercised"
+
+
+@cocotb.test()
+async def sweep_bis(dut):
+    """Sweep passes create BIs in general entries up to their limit, beside traffic and releases."""
+    await reset(dut)
+    bench = make_bench(dut, seed=7, line_count=12, requests=2500, release_rate=0.05,
+                       victim_rate=0.3, release2_rate=0.2, sweep_rate=0.6, sweep_bi_rate=0.9,
+                       sweep_snoop_delay=(20, 90))
+    await bench.run(limit=80000)
+    assert bench.count["sweep_births"] > 100, "too few sweep BIs"
+    assert bench.count["sweep_blocked"] > 0, "no sweep BI waited for a request"
+    assert bench.count["sweep_full"] > 50, "sweep BIs seldom reached their limit"
+
+
+@cocotb.test()
+async def bypass_pieces(dut):
+    """Bypass read and write pieces share lines with requests and park in CAM order."""
+    await reset(dut)
+    bench = make_bench(dut, seed=8, line_count=4, requests=2000, release_rate=0.1,
+                       victim_rate=0.2, piece_rate=0.4, release2_rate=0.2)
+    await bench.run(limit=80000)
+    assert bench.count["piece_writes"] > 100 and bench.count["pieces"] > 300
+
+
+@cocotb.test()
+async def reconfiguration_status(dut):
+    """Range busy, requesting and snooped cores follow the entries while ranges change."""
+    await reset(dut)
+    bench = make_bench(dut, seed=9, line_count=10, requests=3000, release_rate=0.1,
+                       victim_rate=0.3, piece_rate=0.2, release2_rate=0.2, sweep_rate=0.3,
+                       sweep_bi_rate=0.5, range_period=150)
+    await bench.run(limit=80000)
+    assert bench.count["range_checks"] > 1000 and bench.count["range_busy"] > 100
+
+
+@cocotb.test()
+async def everything_mixed(dut):
+    """All kinds of ops in both lanes on few lines."""
+    await reset(dut)
+    bench = make_bench(dut, seed=10, line_count=5, requests=3000, release_rate=0.1,
+                       victim_rate=0.5, piece_rate=0.3, release2_rate=0.3, sweep_rate=0.4,
+                       sweep_bi_rate=0.6, range_period=97)
+    await bench.run(limit=100000)
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with entries in every state, then a request in the first cycle after reset."""
     await reset(dut)
     bench = make_bench(dut, seed=4, line_count=4, requests=400, release_rate=0.1,
-                       victim_rate=0.3)
+                       victim_rate=0.3, piece_rate=0.2, release2_rate=0.2, sweep_rate=0.3,
+                       sweep_bi_rate=0.5, range_period=50)
     for _ in range(300):
         await bench.step()
     assert not dut.trk_idle.value, "traffic did not build up before the reset"
@@ -352,7 +628,8 @@ async def reset_mid_traffic(dut):
         await Timer(1, "ns")
         for name in ["trk_pipe_replay_valid", "trk_snp_alloc_valid", "trk_snp_start_valid",
                      "trk_snp_relseen_valid", "trk_mem_rd_valid", "trk_rtr_rsp_valid",
-                     "trk_pipe_hazard_s3"]:
+                     "trk_pipe_hazard_s3", "trk_byp_wr_go_valid", "trk_pipe_swp_bi_avail_s3",
+                     "trk_rcfg_range_busy", "trk_rcfg_req_cores", "trk_rcfg_snp_cores"]:
             assert int(getattr(dut, name).value) == 0, f"{name} raised during reset"
         assert dut.trk_idle.value, "tracker busy during reset"
         await FallingEdge(dut.clk)
@@ -361,11 +638,186 @@ async def reset_mid_traffic(dut):
     dut.rst_n.value = 1
 
     bench = make_bench(dut, seed=5, line_count=4, requests=400, release_rate=0.1,
-                       victim_rate=0.3)
+                       victim_rate=0.3, piece_rate=0.2, release2_rate=0.2, sweep_rate=0.3,
+                       sweep_bi_rate=0.5)
     bench.force_alloc = True
     await bench.step()
     assert bench.to_send == 399, "no admission in the first cycle"
     await bench.run(limit=30000)
+
+
+# DIRECTED: BI WAKE-UP (review case DR13)
+class ScriptBench(Bench):
+    """Traffic lane driven from a script: named requests, chosen victims, held snoops."""
+
+    def __init__(self, dut, cfg, lines):
+        super().__init__(dut, cfg, 11, lines, 0, 0.0, 0.0)
+        self.script = []
+        self.names = {}
+        self.victims = {}
+        self.victim_pool = []
+        self.hold_bis = True
+        self.hold_sweep = False
+        self.sweep_line = None
+        self.lookups = []
+
+    def hold_snoop_done(self, entry):
+        if entry >= self.cfg.general:
+            return self.hold_bis
+        return self.hold_sweep and self.model.entries[entry].state == "sweep"
+
+    def choose_a2(self):
+        last_sweep = self.stages2["s1"] is not None
+        if self.sweep_line is None or last_sweep or self.chosen is not None:
+            return None
+        return {"kind": OP_SWP, "entry": 0, "line": 0, "sub": sub_array(self.sweep_line)}
+
+    def decide2_s3(self, swp_avail):
+        op = self.stages2["s3"]
+        if op is None:
+            return None
+        update = {"kind": OP_SWP, "line": 0}
+        if swp_avail and self.sweep_line is not None:
+            update.update(bi_valid=1, bi_line=self.sweep_line, bi_targets=1, bi_owner=0,
+                          bi_sweep=1, bi_snp_opcode=1)
+            self.sweep_line = None
+        return update
+
+    def need_victim(self, op):
+        name = self.names.get(op["entry"])
+        policy = self.victims.get(name, False)
+        return policy(op) if callable(policy) else policy
+
+    def victim_line(self, op):
+        return self.victim_pool.pop(0)
+
+    def decide_s3(self, hazard, bi_avail):
+        op = self.stages["s3"]
+        update = super().decide_s3(hazard, bi_avail)
+        if op is not None and op["kind"] == OP_REQ:
+            self.lookups.append((self.cycle, self.names.get(op["entry"]), update.get("park", 0),
+                                 update.get("park_for_bi", 0), bi_avail))
+        return update
+
+    def choose_a(self):
+        self.put("pipe_trk_replay_ready", self.replay_ready)
+        if self.get("trk_pipe_replay_valid") and self.replay_ready:
+            self.put("pipe_trk_alloc_valid", 0)
+            replay = unpack(self.layout["alloc"], self.get("trk_pipe_replay"))
+            return (self.op_of(replay), replay["entry"], None)
+        if self.script and self.get("trk_pipe_credit"):
+            name, line = self.script.pop(0)
+            alloc = {"entry": self.get("trk_pipe_alloc_entry"), "byp": 0, "byp_write": 0,
+                     "piece": 0, "core": 1, "opcode": 0, "id": 0, "line": line}
+            self.names[alloc["entry"]] = name
+            self.put("pipe_trk_alloc_valid", 1)
+            self.put("pipe_trk_alloc", pack(self.layout["alloc"], alloc))
+            return (self.op_of(alloc), None, alloc)
+        self.put("pipe_trk_alloc_valid", 0)
+        return None, None, None
+
+    def entry_of(self, name):
+        return next(e for e, n in self.names.items() if n == name)
+
+    def state_of(self, name):
+        return self.model.entries[self.entry_of(name)].state
+
+    async def until(self, condition, limit, what):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        assert condition(), f"cycle {self.cycle}: {what} not seen within {limit} cycles"
+
+
+async def bi_wake_scenario(dut, order):
+    await reset(dut)
+    cfg = CONFIGS[os.environ.get("RWZ_CFG", "formal")]
+    rng = random.Random(12)
+    lines = [(rng.getrandbits(32) << 2) for _ in range(12)]  # all on sub-array 0
+    bench = ScriptBench(dut, cfg, lines)
+    line_p, line_q = lines[0], lines[1]
+    bench.victim_pool = lines[4:12]
+
+    # every reserved BI entry busy, its snoop held
+    for n in range(4):
+        bench.victims[f"A{n}"] = True
+        bench.script.append((f"A{n}", lines[2] + (n << 8)))
+    await bench.until(lambda: len(bench.model.bis) == 4, 40, "four BIs")
+    bench.replay_ready = 0
+
+    # P parks for a BI; on its replay it needs none, since an Evict emptied a way of its set
+    first = {"done": False}
+
+    def p_victim(op):
+        if first["done"]:
+            return False
+        first["done"] = True
+        return True
+
+    def parked(name):
+        return name in bench.names.values() and bench.state_of(name) == "parked"
+
+    bench.victims["P"] = p_victim
+    bench.victims["Q"] = True
+    bench.script.append(("P", line_p))
+    await bench.until(lambda: parked("P"), 20, "P parked")
+    assert bench.model.entries[bench.entry_of("P")].bi_wait, "P did not park for a BI"
+
+    if order == "q_before_free":
+        # Q parks while no BI entry is free at all, then the BIs finish
+        bench.script.append(("Q", line_q))
+        await bench.until(lambda: parked("Q"), 20, "Q parked")
+        bench.hold_bis = False
+        await bench.until(lambda: not bench.model.bis and bench.get("trk_pipe_replay_valid"), 200,
+                          "P queued for replay")
+    else:
+        # the BIs finish and P is queued; Q then parks behind P, which is older and in line
+        bench.hold_bis = False
+        await bench.until(lambda: not bench.model.bis and bench.get("trk_pipe_replay_valid"), 200,
+                          "P queued for replay")
+        bench.script.append(("Q", line_q))
+        await bench.until(lambda: parked("Q"), 20, "Q parked")
+    replay = unpack(bench.layout["alloc"], bench.get("trk_pipe_replay"))
+    assert replay["entry"] == bench.entry_of("P"), "P is not the entry offered for replay"
+    q_lookup = [x for x in bench.lookups if x[1] == "Q"][-1]
+    assert q_lookup[2:] == (1, 1, 0), f"Q lookup {q_lookup}: expected a park for a BI"
+
+    if order == "p_parks_on_line":
+        # a sweep BI takes P's line, so P's replay parks on the line and leaves the BI line
+        bench.sweep_line = line_p
+        bench.hold_sweep = True
+        await bench.until(lambda: bench.model.sweep_bis(line_p), 200, "sweep BI on P's line")
+    bench.replay_ready = 1
+    await bench.until(lambda: bench.state_of("P") in ("active", "parked") and
+                      bench.model.entries[bench.entry_of("P")].replays == 1, 20, "P replayed")
+    start = bench.cycle
+    # watchdog: Q is woken, replays and takes the free BI entry within a bound
+    await bench.until(lambda: bench.state_of("Q") == "active", 40, "Q woken and active")
+    dut._log.info("Q active %d cycles after P's replay", bench.cycle - start)
+    if order == "p_parks_on_line":
+        assert bench.state_of("P") == "parked", "P took the line past the sweep BI"
+        bench.hold_sweep = False
+    bench.victim_pool += lines[2:4]
+    await bench.run(limit=bench.cycle + 2000)
+
+
+@cocotb.test()
+async def bi_wake_after_waiter_needs_none(dut):
+    """DR13: P parked for a BI replays and needs none; Q, parked behind it, is still woken."""
+    await bi_wake_scenario(dut, "q_after_free")
+
+
+@cocotb.test()
+async def bi_wake_when_both_parked_before_free(dut):
+    """DR13 with both parked while every BI is busy: the free wakes P only, then Q by level."""
+    await bi_wake_scenario(dut, "q_before_free")
+
+
+@cocotb.test()
+async def bi_wake_after_waiter_parks_on_line(dut):
+    """P's replay parks on a line hazard, so it leaves the BI line and Q takes the free BI."""
+    await bi_wake_scenario(dut, "p_parks_on_line")
 
 
 def test_rwz_trk():
@@ -375,19 +827,17 @@ def test_rwz_trk():
     config = os.environ.get("RWZ_CFG", "formal")
     here = Path(__file__).resolve().parent
     rtl = here.parents[2] / "rtl"
-    listed = [rtl / line.strip() for line in (rtl / f"rwz_{config}.f").read_text().splitlines()
-              if line.strip()]
-    listed += [rtl / line.strip() for line in (rtl / "rwz_sim.f").read_text().splitlines()
-               if line.strip()]
-    extra = ["trk/rwz_trk_age.sv", "trk/rwz_trk_oldest.sv", "trk/rwz_trk_cam.sv",
-             "trk/rwz_trk_bi.sv", "chk/rwz_trk_chk.sv", "chk/rwz_trk_bind.sv"]
-    sources = listed + [rtl / name for name in extra if rtl / name not in listed]
+    # the tracker alone, so the unit builds while other units change
+    sources = [rtl / "pkg" / f"rwz_cfg_{config}_pkg.sv", rtl / "pkg" / "rwz_pkg.sv"]
+    sources += sorted((rtl / "lib").glob("*.sv")) + sorted((rtl / "trk").glob("*.sv"))
+    sources += [rtl / "chk" / "rwz_trk_chk.sv", rtl / "chk" / "rwz_trk_bind.sv"]
     build_dir = Path(os.environ.get("RWZ_BUILD_DIR", "sim_build")) / f"trk_{config}"
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="rwz_trk", build_dir=build_dir,
                  build_args=["--assert", "-Wno-fatal"], timescale=("1ns", "1ps"))
     results = runner.test(hdl_toplevel="rwz_trk", test_module="test_rwz_trk",
                           build_dir=build_dir, test_dir=build_dir,
+                          test_filter=os.environ.get("RWZ_TRK_TESTS"),
                           extra_env={"RWZ_CFG": config, "PYTHONPATH": str(here)})
     from cocotb_tools.check_results import get_results
     _, failed = get_results(results)

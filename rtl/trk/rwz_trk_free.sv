@@ -1,0 +1,139 @@
+// Free pick of the general tracker entries and the entry kept for the next sweep BI.
+module rwz_trk_free
+  import rwz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // COMPLETIONS
+    input  logic [TRK_GENERAL-1:0] free_events,  // entries that complete this cycle
+    output logic [TRK_GENERAL-1:0] free_onehot,  // the entry freed this cycle
+
+    // ENTRIES
+    input logic [TRK_GENERAL-1:0] free_entries,
+    input logic [TRK_GENERAL-1:0] kept_entries,
+    input logic [TRK_GENERAL-1:0] sweep_bi_entries,
+    input logic [TRK_GENERAL-1:0] alloc_onehot,
+
+    // SWEEP BIS
+    input logic sweep_pass,  // a sweep pass is seen in the second lane
+    input logic sweep_birth,  // the kept entry becomes a sweep BI
+    input logic clean_port_idle,  // the snoop engine's alloc port is free
+    output logic kept_want,  // an entry is wanted for the sweep
+    output logic [TRK_GENERAL-1:0] kept_pick,  // becomes the kept entry
+    output logic kept_release,  // the kept entry returns to the credits
+    output logic kept_clean,  // the kept entry is cleared in the snoop engine
+    output trk_idx_t kept_entry,
+    output logic kept_ready,  // kept and cleared
+    output logic swp_bi_avail_s3
+);
+
+  localparam int unsigned GENERAL = TRK_GENERAL;
+  localparam int unsigned SWEEP_HOLD = 64;  // cycles a sweep counts as running after its last pass
+  localparam int unsigned SWEEP_HOLD_W = $clog2(SWEEP_HOLD + 1);
+  localparam int unsigned SWEEP_COUNT_W = $clog2(TRK_SWEEP_BI_MAX + 1);
+
+  typedef logic [GENERAL-1:0] gen_vec_t;
+
+  gen_vec_t done_q;  // complete, waiting for the free pick
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(GENERAL)-1:0] free_index;
+  logic free_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [SWEEP_HOLD_W-1:0] sweep_timer_q;
+  logic [SWEEP_COUNT_W-1:0] sweep_count_q;
+  logic [SWEEP_COUNT_W-1:0] sweep_count_d;
+  logic sweep_running;
+  logic sweep_free;
+  logic kept_any;
+  logic kept_clean_q;
+
+  function automatic gen_vec_t highest(input gen_vec_t bits);
+    gen_vec_t pick;
+    for (int i = 0; i < GENERAL; i++) begin
+      pick[i] = bits[i] && ((bits >> (i + 1)) == '0);
+    end
+    return pick;
+  endfunction
+
+  // FREE PICK
+  // Requests, pieces and sweep BIs can complete in the same cycle, yet the CAM compares one freed
+  // general line per cycle. Completions are registered first and one entry is freed per cycle,
+  // which also keeps the completion ports off the path into the CAM.
+  rwz_rr_arb #(
+      .N(GENERAL)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_q),
+      .advance    (1'b1),
+      .grant      (free_onehot),
+      .grant_idx  (free_index),
+      .grant_valid(free_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else begin
+      done_q <= (done_q & ~free_onehot) | free_events;
+    end
+  end
+
+  // SWEEP ACTIVITY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_timer_q <= '0;
+    end else if (sweep_pass) begin
+      sweep_timer_q <= SWEEP_HOLD_W'(SWEEP_HOLD);
+    end else if (sweep_timer_q != '0) begin
+      sweep_timer_q <= sweep_timer_q - 1'b1;
+    end
+  end
+
+  assign sweep_running = sweep_timer_q != '0;
+  assign sweep_free = (free_onehot & sweep_bi_entries) != '0;
+  assign sweep_count_d = sweep_count_q + SWEEP_COUNT_W'(sweep_birth) - SWEEP_COUNT_W'(sweep_free);
+
+  // KEPT ENTRY
+  // While a sweep runs, one general entry is kept out of the credits for its next BI. It is taken
+  // from the free entries, and while one is wanted the credit is withheld from the last free entry,
+  // so the next entry to free goes to the sweep ahead of new requests. The pick looks at registered
+  // state only, which keeps it off the path of the free pick.
+  assign kept_any = kept_entries != '0;
+  assign kept_want = sweep_running && !(kept_any && !sweep_birth)
+                  && ((sweep_count_q + SWEEP_COUNT_W'(sweep_birth)) < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
+  assign kept_pick = kept_want ? highest(free_entries & ~alloc_onehot) : '0;
+  assign kept_release = kept_any && !sweep_running && !sweep_birth;
+  assign kept_clean = kept_any && !kept_clean_q && clean_port_idle;
+
+  always_comb begin
+    kept_entry = '0;
+    for (int i = 0; i < GENERAL; i++) begin
+      kept_entry |= TRK_W'(i) & {TRK_W{kept_entries[i]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_count_q <= '0;
+      kept_clean_q  <= 1'b0;
+    end else begin
+      sweep_count_q <= sweep_count_d;
+      if (kept_pick != '0) begin
+        kept_clean_q <= 1'b0;
+      end else if (kept_clean) begin
+        kept_clean_q <= 1'b1;
+      end
+    end
+  end
+
+  assign kept_ready = kept_any && kept_clean_q;
+
+  // A sweep pass in S3 gets a BI if the kept entry is ready and this cycle's birth did not take
+  // it. The timer is checked too, since the entry returns to the credits when it runs out.
+  assign swp_bi_avail_s3 = kept_ready && !sweep_birth && sweep_running
+                        && (sweep_count_q < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
+
+endmodule

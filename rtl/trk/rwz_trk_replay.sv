@@ -1,0 +1,125 @@
+// Wake-up of parked tracker entries and the replay offer to stage A.
+module rwz_trk_replay
+  import rwz_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // WAKE SOURCES
+    input logic [TRK_GENERAL-1:0] parked,
+    input logic [TRK_GENERAL-1:0] ready,  // parked and queued for replay
+    input logic [TRK_GENERAL-1:0] older[TRK_GENERAL],
+    input logic [TRK_GENERAL-1:0] free_match,  // line of the general entry freed last cycle
+    input logic [TRK_GENERAL-1:0] bi_free_match,  // line of the reserved BI freed last cycle
+    input logic [TRK_GENERAL-1:0] bi_wait,  // last park was for want of a BI entry
+    input logic bi_available,  // a reserved BI entry is free and not taken now
+    output logic [TRK_GENERAL-1:0] wake,
+
+    // ENTRY FIELDS
+    input line_addr_t                       entry_line[TRK_ENTRIES],
+    input core_idx_t                        core      [TRK_GENERAL],
+    input req_opcode_e                      opcode    [TRK_GENERAL],
+    input req_id_t                          id        [TRK_GENERAL],
+    input logic           [TRK_GENERAL-1:0] byp,
+    input logic           [TRK_GENERAL-1:0] byp_write,
+    input byp_piece_idx_t                   piece     [TRK_GENERAL],
+
+    // OFFER
+    output logic                          replay_valid,
+    output trk_replay_t                   replay,
+    input  logic                          replay_ready,
+    output logic        [TRK_GENERAL-1:0] replay_onehot  // taken this cycle
+);
+
+  localparam int unsigned GENERAL = TRK_GENERAL;
+
+  typedef logic [GENERAL-1:0] gen_vec_t;
+
+  gen_vec_t wake_line;
+  gen_vec_t wake_bi_line;
+  gen_vec_t oldest_bi_waiter;
+  gen_vec_t wake_bi_entry;
+  gen_vec_t candidates;
+  gen_vec_t oldest;
+  gen_vec_t offer;
+  logic hold_q;
+  gen_vec_t hold_entry_q;
+
+  // LINE WAKES
+  rwz_trk_oldest #(
+      .ENTRIES(GENERAL)
+  ) u_wake_line (
+      .candidates(parked & free_match),
+      .older     (older),
+      .oldest    (wake_line)
+  );
+
+  rwz_trk_oldest #(
+      .ENTRIES(GENERAL)
+  ) u_wake_bi_line (
+      .candidates(parked & bi_free_match),
+      .older     (older),
+      .oldest    (wake_bi_line)
+  );
+
+  // BI ENTRY WAKE
+  // A level, not an event: while a reserved BI entry is free, the oldest entry in line for one
+  // is requeued. An entry in line that is in flight will take it itself, and one that no longer
+  // needs it leaves the line when it activates, so the next waiter is woken the cycle after.
+  rwz_trk_oldest #(
+      .ENTRIES(GENERAL)
+  ) u_oldest_bi_waiter (
+      .candidates(bi_wait),
+      .older     (older),
+      .oldest    (oldest_bi_waiter)
+  );
+
+  assign wake_bi_entry = bi_available ? (oldest_bi_waiter & parked & ~ready) : '0;
+  assign wake = wake_line | wake_bi_line | wake_bi_entry;
+
+  // OFFER
+  assign candidates = parked & ready;
+
+  rwz_trk_oldest #(
+      .ENTRIES(GENERAL)
+  ) u_oldest (
+      .candidates(candidates),
+      .older     (older),
+      .oldest    (oldest)
+  );
+
+  assign offer = hold_q ? hold_entry_q : oldest;
+  assign replay_valid = hold_q || (candidates != '0);
+  assign replay_onehot = (replay_valid && replay_ready) ? offer : '0;
+
+  // The offer is one-hot, so the fields are gathered by AND-OR rather than by index.
+  always_comb begin
+    logic [$bits(req_opcode_e)-1:0] opcode_bits;
+    replay = '0;
+    opcode_bits = '0;
+    for (int i = 0; i < GENERAL; i++) begin
+      replay.entry |= TRK_W'(i) & {TRK_W{offer[i]}};
+      replay.byp |= byp[i] && offer[i];
+      replay.byp_write |= byp_write[i] && offer[i];
+      replay.piece |= piece[i] & {BYP_PIECE_W{offer[i]}};
+      replay.core |= core[i] & {CORE_W{offer[i]}};
+      opcode_bits |= opcode[i] & {$bits(req_opcode_e) {offer[i]}};
+      replay.id |= id[i] & {REQ_ID_W{offer[i]}};
+      replay.line |= entry_line[i] & {LINE_ADDR_W{offer[i]}};
+    end
+    replay.opcode = req_opcode_e'(opcode_bits);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+      hold_entry_q <= '0;
+    end else begin
+      hold_q <= replay_valid && !replay_ready;
+      if (replay_valid && !replay_ready) begin
+        hold_entry_q <= offer;
+      end
+    end
+  end
+
+endmodule
