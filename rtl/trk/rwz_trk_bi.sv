@@ -65,7 +65,7 @@ module rwz_trk_bi
   core_idx_t pick_owner;
   line_addr_t pick_line;
 
-  function automatic bi_vec_t lowest(input bi_vec_t candidates);
+  function automatic bi_vec_t lowest_bi(input bi_vec_t candidates);
     bi_vec_t pick;
     pick = '0;
     for (int i = RESERVED - 1; i >= 0; i--) begin
@@ -88,8 +88,8 @@ module rwz_trk_bi
 
   // HAND-OUT
   assign free_clean   = ~active_q & clean_q;
-  assign birth_onehot = birth_valid ? lowest(free_clean) : '0;
-  assign birth_entry  = entry_of(lowest(free_clean));
+  assign birth_onehot = birth_valid ? lowest_bi(free_clean) : '0;
+  assign birth_entry  = entry_of(lowest_bi(free_clean));
 
   // SNOOP START
   // A BI with no target has nothing to snoop and frees at once, but never in a cycle where
@@ -101,7 +101,7 @@ module rwz_trk_bi
   end
 
   assign start_candidates = active_q & start_q & ~blocked_q;
-  assign start_pick = lowest(start_candidates);
+  assign start_pick = lowest_bi(start_candidates);
 
   always_comb begin
     pick_targets = '0;
@@ -144,7 +144,7 @@ module rwz_trk_bi
   // The snoop engine has one alloc port, taken by the request that activates in S4, so a BI
   // entry is cleared after it frees, in a cycle where that port is idle.
   assign clean_candidates = ~active_q & ~clean_q;
-  assign clean_pick = lowest(clean_candidates);
+  assign clean_pick = lowest_bi(clean_candidates);
   assign clean_valid = (clean_candidates != '0) && !alloc_busy;
   assign clean_entry = entry_of(clean_pick);
 
