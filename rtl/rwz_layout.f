@@ -1,6 +1,7 @@
 pkg/rwz_cfg_layout_pkg.sv
 pkg/rwz_pkg.sv
 byp/rwz_byp_pkg.sv
+sf/rwz_sf_pkg.sv
 lib/rwz_reset_sync.sv
 lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
@@ -22,11 +23,21 @@ sf/rwz_sf_replace.sv
 sf/rwz_sf_lookup.sv
 sf/rwz_sf_tag_array.sv
 sf/rwz_sf_plru_array.sv
+sf/rwz_sf_second_lookup.sv
+sf/rwz_sf_ecc_note.sv
+sf/rwz_sf_lane.sv
+sf/rwz_sf_stage_a.sv
 sf/rwz_sf_pipe.sv
 trk/rwz_trk_age.sv
 trk/rwz_trk_oldest.sv
 trk/rwz_trk_bi.sv
 trk/rwz_trk_cam.sv
+trk/rwz_trk_search.sv
+trk/rwz_trk_free.sv
+trk/rwz_trk_offer.sv
+trk/rwz_trk_replay.sv
+trk/rwz_trk_status.sv
+trk/rwz_trk_sweep_bi.sv
 trk/rwz_trk.sv
 snp/rwz_snp_wb_queue.sv
 snp/rwz_snp_send.sv

@@ -25,9 +25,37 @@ module rwz_bank
     input core_vec_t [NUM_CORES-1:0] dec_pipe_core_dmask,
     input logic                      dec_pipe_strict,
 
-    // INIT WALK
-    input logic     swp_pipe_init_valid,
-    input row_idx_t swp_pipe_init_row,
+    // SWEEP WALKER
+    input  logic                           swp_pipe_init_valid,
+    input  row_idx_t                       swp_pipe_init_row,
+    input  logic           [SUBARRAYS-1:0] swp_pipe_pass_valid,
+    input  row_idx_t       [SUBARRAYS-1:0] swp_pipe_pass_row,
+    output logic           [SUBARRAYS-1:0] pipe_swp_pass_ready,
+    input  swp_scope_t                     swp_pipe_scope,
+    output logic                           pipe_swp_done_valid_s4,
+    output swp_pass_done_t                 pipe_swp_done_s4,
+
+    // RECONFIGURATION STATUS
+    input  page_range_t [1:0] rcfg_trk_range,
+    output logic              trk_rcfg_range_busy,
+    output core_vec_t         trk_rcfg_req_cores,
+    output core_vec_t         trk_rcfg_snp_cores,
+
+    // ECC INJECTION
+    input  logic         reg_pipe_inj_arm,
+    input  sf_codeword_t reg_pipe_inj_mask,
+    output logic         pipe_reg_inj_done,
+
+    // BYPASS PIECES
+    output logic         trk_byp_wr_go_valid,
+    output byp_go_t      trk_byp_wr_go,
+    input  logic         byp_mem_wb_valid,
+    input  byp_wb_beat_t byp_mem_wb,
+    output logic         mem_byp_wb_ready,
+    output logic         mem_byp_b_valid,
+    output byp_bresp_t   mem_byp_b,
+    output logic         mem_byp_r_valid,
+    output byp_rbeat_t   mem_byp_r,
 
     // RESPONSE ROUTER
     output logic                         trk_rtr_rsp_valid,
@@ -39,8 +67,8 @@ module rwz_bank
     input  logic                         rtr_mem_ldb_rd_valid,
     input  trk_idx_t                     rtr_mem_ldb_rd_entry,
     output line_data_t                   mem_rtr_ldb_rdata,
-    output logic                         pipe_rtr_relcomp_valid_s4,
-    output rtr_relcomp_t                 pipe_rtr_relcomp_s4,
+    output logic         [          1:0] pipe_rtr_relcomp_valid_s4,
+    output rtr_relcomp_t [          1:0] pipe_rtr_relcomp_s4,
     output logic         [NUM_CORES-1:0] snp_rtr_snp_valid,
     output core_snp_t    [NUM_CORES-1:0] snp_rtr_snp,
     input  logic         [NUM_CORES-1:0] rtr_snp_snp_ready,
@@ -77,9 +105,9 @@ module rwz_bank
     output logic                  m_axi_rready,
 
     // STATUS AND ERRORS
-    output logic             bank_idle,
-    output logic       [3:0] bank_err_valid,
-    output err_event_t [3:0] bank_err
+    output logic                              bank_idle,
+    output logic       [BANK_ERR_SOURCES-1:0] bank_err_valid,
+    output err_event_t [BANK_ERR_SOURCES-1:0] bank_err
 );
 
   // PIPELINE AND TRACKER
@@ -96,15 +124,20 @@ module rwz_bank
   logic         trk_pipe_bi_avail_s3;
   logic         pipe_trk_update_valid_s4;
   trk_update_t  pipe_trk_update_s4;
+  logic         pipe_trk_search2_valid_s1;
+  trk_search_t  pipe_trk_search2_s1;
+  logic         pipe_trk_update2_valid_s4;
+  trk_update_t  pipe_trk_update2_s4;
+  logic         trk_pipe_swp_bi_avail_s3;
 
   // TRACKER AND SNOOP ENGINE
   logic         trk_snp_alloc_valid;
   trk_idx_t     trk_snp_alloc_entry;
   logic         trk_snp_start_valid;
   snp_start_t   trk_snp_start;
-  logic         trk_snp_relseen_valid;
-  trk_vec_t     trk_snp_relseen_entries;
-  core_idx_t    trk_snp_relseen_core;
+  logic      [1:0] trk_snp_relseen_valid;
+  trk_vec_t  [1:0] trk_snp_relseen_entries;
+  core_idx_t [1:0] trk_snp_relseen_core;
   logic         snp_trk_done_valid;
   snp_done_t    snp_trk_done;
 
@@ -121,6 +154,8 @@ module rwz_bank
   logic         snp_mem_wb_valid;
   wb_beat_t     snp_mem_wb;
   logic         mem_snp_wb_ready;
+  logic         mem_trk_byp_wr_done_valid;
+  trk_idx_t     mem_trk_byp_wr_done_entry;
 
   logic         trk_idle;
   logic         mem_idle;
@@ -155,12 +190,24 @@ module rwz_bank
       .pipe_mem_rd_s3           (pipe_mem_rd_s3),
       .pipe_rtr_relcomp_valid_s4(pipe_rtr_relcomp_valid_s4),
       .pipe_rtr_relcomp_s4      (pipe_rtr_relcomp_s4),
+      .pipe_trk_search2_valid_s1(pipe_trk_search2_valid_s1),
+      .pipe_trk_search2_s1      (pipe_trk_search2_s1),
+      .pipe_trk_update2_valid_s4(pipe_trk_update2_valid_s4),
+      .pipe_trk_update2_s4      (pipe_trk_update2_s4),
+      .trk_pipe_swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3),
       .swp_pipe_init_valid      (swp_pipe_init_valid),
       .swp_pipe_init_row        (swp_pipe_init_row),
-      .pipe_ecc_err_valid       (bank_err_valid[0]),
-      .pipe_ecc_err             (bank_err[0]),
-      .pipe_policy_err_valid    (bank_err_valid[1]),
-      .pipe_policy_err          (bank_err[1])
+      .swp_pipe_pass_valid      (swp_pipe_pass_valid),
+      .swp_pipe_pass_row        (swp_pipe_pass_row),
+      .pipe_swp_pass_ready      (pipe_swp_pass_ready),
+      .swp_pipe_scope           (swp_pipe_scope),
+      .pipe_swp_done_valid_s4   (pipe_swp_done_valid_s4),
+      .pipe_swp_done_s4         (pipe_swp_done_s4),
+      .reg_pipe_inj_arm         (reg_pipe_inj_arm),
+      .reg_pipe_inj_mask        (reg_pipe_inj_mask),
+      .pipe_reg_inj_done        (pipe_reg_inj_done),
+      .pipe_err_valid           (bank_err_valid[4:0]),
+      .pipe_err                 (bank_err[4:0])
   );
 
   rwz_trk u_trk (
@@ -179,6 +226,11 @@ module rwz_bank
       .trk_pipe_bi_avail_s3    (trk_pipe_bi_avail_s3),
       .pipe_trk_update_valid_s4(pipe_trk_update_valid_s4),
       .pipe_trk_update_s4      (pipe_trk_update_s4),
+      .pipe_trk_search2_valid_s1(pipe_trk_search2_valid_s1),
+      .pipe_trk_search2_s1      (pipe_trk_search2_s1),
+      .pipe_trk_update2_valid_s4(pipe_trk_update2_valid_s4),
+      .pipe_trk_update2_s4      (pipe_trk_update2_s4),
+      .trk_pipe_swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3),
       .trk_snp_alloc_valid     (trk_snp_alloc_valid),
       .trk_snp_alloc_entry     (trk_snp_alloc_entry),
       .trk_snp_start_valid     (trk_snp_start_valid),
@@ -199,6 +251,14 @@ module rwz_bank
       .rtr_trk_core_ready      (rtr_trk_core_ready),
       .rtr_trk_done_valid      (rtr_trk_done_valid),
       .rtr_trk_done_entry      (rtr_trk_done_entry),
+      .trk_byp_wr_go_valid     (trk_byp_wr_go_valid),
+      .trk_byp_wr_go           (trk_byp_wr_go),
+      .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
+      .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
+      .rcfg_trk_range          (rcfg_trk_range),
+      .trk_rcfg_range_busy     (trk_rcfg_range_busy),
+      .trk_rcfg_req_cores      (trk_rcfg_req_cores),
+      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores),
       .trk_idle                (trk_idle)
   );
 
@@ -227,8 +287,8 @@ module rwz_bank
       .snp_mem_wb_valid       (snp_mem_wb_valid),
       .snp_mem_wb             (snp_mem_wb),
       .mem_snp_wb_ready       (mem_snp_wb_ready),
-      .snp_err_valid          (bank_err_valid[2]),
-      .snp_err                (bank_err[2])
+      .snp_err_valid          (bank_err_valid[5]),
+      .snp_err                (bank_err[5])
   );
 
   rwz_mem_master #(
@@ -249,6 +309,15 @@ module rwz_bank
       .snp_mem_wb_valid     (snp_mem_wb_valid),
       .snp_mem_wb           (snp_mem_wb),
       .mem_snp_wb_ready     (mem_snp_wb_ready),
+      .byp_mem_wb_valid     (byp_mem_wb_valid),
+      .byp_mem_wb           (byp_mem_wb),
+      .mem_byp_wb_ready     (mem_byp_wb_ready),
+      .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
+      .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
+      .mem_byp_b_valid      (mem_byp_b_valid),
+      .mem_byp_b            (mem_byp_b),
+      .mem_byp_r_valid      (mem_byp_r_valid),
+      .mem_byp_r            (mem_byp_r),
       .snp_mem_ldb_valid    (snp_mem_ldb_valid),
       .snp_mem_ldb          (snp_mem_ldb),
       .rtr_mem_ldb_rd_valid (rtr_mem_ldb_rd_valid),
@@ -284,8 +353,8 @@ module rwz_bank
       .m_axi_rvalid         (m_axi_rvalid),
       .m_axi_rready         (m_axi_rready),
       .mem_idle             (mem_idle),
-      .mem_err_valid        (bank_err_valid[3]),
-      .mem_err              (bank_err[3])
+      .mem_err_valid        (bank_err_valid[7:6]),
+      .mem_err              (bank_err[7:6])
   );
 
   assign bank_idle = trk_idle && mem_idle;

@@ -131,18 +131,55 @@ module rwz_top
     output logic node_irq
 );
 
+  localparam int unsigned NUM_ERR_SOURCES = NUM_BANKS * BANK_ERR_SOURCES + 3;
+
   logic                                           rst_sync_n;
 
-  // RESET AND INIT
+  // SWEEP WALKER
   logic                                           swp_pipe_init_valid;
   row_idx_t                                       swp_pipe_init_row;
   logic                                           swp_init_done;
+  logic         [  NUM_BANKS-1:0][ SUBARRAYS-1:0] swp_pipe_pass_valid;
+  row_idx_t     [  NUM_BANKS-1:0][ SUBARRAYS-1:0] swp_pipe_pass_row;
+  logic         [  NUM_BANKS-1:0][ SUBARRAYS-1:0] pipe_swp_pass_ready;
+  swp_scope_t                                     swp_pipe_scope;
+  logic         [  NUM_BANKS-1:0]                 pipe_swp_done_valid_s4;
+  swp_pass_done_t [NUM_BANKS-1:0]                 pipe_swp_done_s4;
 
-  // DOMAIN POLICY
+  // REGISTERS, DOMAIN POLICY AND RECONFIGURATION
+  core_vec_t    [NUM_DOMAINS-1:0]                 reg_dec_shadow_dmask;
+  win_t         [NUM_WINDOWS-1:0]                 reg_dec_shadow_win;
+  logic                                           reg_dec_strict;
   core_vec_t    [NUM_DOMAINS-1:0]                 dec_reg_active_dmask;
+  win_t         [NUM_WINDOWS-1:0]                 dec_active_win;
   domain_idx_t  [  NUM_CORES-1:0]                 dec_core_domain;
   core_vec_t    [  NUM_CORES-1:0]                 dec_pipe_core_dmask;
   logic                                           dec_pipe_strict;
+  logic                                           reg_rcfg_cmd_valid;
+  rcfg_cmd_t                                      reg_rcfg_cmd;
+  logic                                           rcfg_reg_busy;
+  rcfg_op_e                                       rcfg_reg_op;
+  logic         [    EPOCH_W-1:0]                 rcfg_reg_epoch;
+  logic                                           rcfg_reg_done;
+  logic                                           rcfg_dec_swap_dmask;
+  logic                                           rcfg_dec_win_copy_valid;
+  window_idx_t                                    rcfg_dec_win_copy_idx;
+  logic                                           rcfg_swp_start;
+  swp_scope_t                                     rcfg_swp_scope;
+  logic                                           swp_rcfg_done;
+  core_vec_t                                      rcfg_ing_req_close;
+  core_vec_t                                      rcfg_ing_drain_prio;
+  page_range_t  [            1:0]                 rcfg_ing_hold;
+  core_vec_t                                      ing_rcfg_queued_cores;
+  page_range_t  [            1:0]                 rcfg_trk_range;
+  logic         [  NUM_BANKS-1:0]                 trk_rcfg_range_busy;
+  core_vec_t    [  NUM_BANKS-1:0]                 trk_rcfg_req_cores;
+  core_vec_t    [  NUM_BANKS-1:0]                 trk_rcfg_snp_cores;
+  page_range_t  [            1:0]                 rcfg_byp_hold;
+  logic         [NUM_WINDOWS-1:0]                 byp_rcfg_win_busy;
+  logic         [  NUM_BANKS-1:0]                 reg_pipe_inj_arm;
+  sf_codeword_t                                   reg_pipe_inj_mask;
+  logic         [  NUM_BANKS-1:0]                 pipe_reg_inj_done;
 
   // INGRESS TO BANKS
   logic         [  NUM_BANKS-1:0]                 ing_pipe_req_valid;
@@ -158,6 +195,21 @@ module rwz_top
   ing_srsp_t    [  NUM_BANKS-1:0]                 ing_snp_srsp;
   logic         [  NUM_BANKS-1:0]                 snp_ing_srsp_ready;
 
+  // BYPASS UNIT TO BANKS
+  logic         [  NUM_BANKS-1:0]                 byp_ing_piece_valid;
+  byp_piece_t   [  NUM_BANKS-1:0]                 byp_ing_piece;
+  logic         [  NUM_BANKS-1:0]                 ing_byp_piece_ready;
+  logic         [  NUM_BANKS-1:0]                 trk_byp_wr_go_valid;
+  byp_go_t      [  NUM_BANKS-1:0]                 trk_byp_wr_go;
+  logic         [  NUM_BANKS-1:0]                 byp_mem_wb_valid;
+  byp_wb_beat_t [  NUM_BANKS-1:0]                 byp_mem_wb;
+  logic         [  NUM_BANKS-1:0]                 mem_byp_wb_ready;
+  logic         [  NUM_BANKS-1:0]                 mem_byp_b_valid;
+  byp_bresp_t   [  NUM_BANKS-1:0]                 mem_byp_b;
+  logic         [  NUM_BANKS-1:0]                 mem_byp_r_valid;
+  byp_rbeat_t   [  NUM_BANKS-1:0]                 mem_byp_r;
+  logic                                           byp_idle;
+
   // BANKS TO ROUTER
   logic         [  NUM_BANKS-1:0]                 trk_rtr_rsp_valid;
   rtr_rsp_req_t [  NUM_BANKS-1:0]                 trk_rtr_rsp;
@@ -168,8 +220,11 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd_valid;
   trk_idx_t     [  NUM_BANKS-1:0]                 rtr_mem_ldb_rd_entry;
   line_data_t   [  NUM_BANKS-1:0]                 mem_rtr_ldb_rdata;
-  logic         [  NUM_BANKS-1:0]                 pipe_rtr_relcomp_valid;
-  rtr_relcomp_t [  NUM_BANKS-1:0]                 pipe_rtr_relcomp;
+  logic         [  NUM_BANKS-1:0][           1:0] pipe_rtr_relcomp_valid;
+  rtr_relcomp_t [  NUM_BANKS-1:0][           1:0] pipe_rtr_relcomp;
+  core_vec_t                                      rtr_ing_relcomp_space;
+  core_vec_t                                      ing_rtr_rel_accept;
+  core_vec_t                                      rtr_ing_rel_over;
   logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp_valid;
   core_snp_t    [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp;
   logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] rtr_snp_snp_ready;
@@ -209,9 +264,15 @@ module rwz_top
   // STATUS AND ERROR EVENTS
   logic                                           ing_err_valid;
   err_event_t                                     ing_err;
+  logic                                           byp_err_valid;
+  err_event_t                                     byp_err;
+  logic                                           rcfg_err_valid;
+  err_event_t                                     rcfg_err;
   logic         [  NUM_BANKS-1:0]                 bank_idle;
-  logic         [  NUM_BANKS-1:0][           3:0] bank_err_valid;
-  err_event_t   [  NUM_BANKS-1:0][           3:0] bank_err;
+  logic         [  NUM_BANKS-1:0][BANK_ERR_SOURCES-1:0] bank_err_valid;
+  err_event_t   [  NUM_BANKS-1:0][BANK_ERR_SOURCES-1:0] bank_err;
+  logic         [NUM_ERR_SOURCES-1:0]             src_reg_err_valid;
+  err_event_t   [NUM_ERR_SOURCES-1:0]             src_reg_err;
 
   rwz_reset_sync u_reset_sync (
       .clk      (clk),
@@ -219,54 +280,219 @@ module rwz_top
       .rst_out_n(rst_sync_n)
   );
 
+  // REGISTERS
+  rwz_regs #(
+      .NUM_ERR_SOURCES(NUM_ERR_SOURCES)
+  ) u_regs (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_pprot           (apb_pprot),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pready          (apb_pready),
+      .apb_prdata          (apb_prdata),
+      .apb_pslverr         (apb_pslverr),
+      .node_irq            (node_irq),
+      .reg_dec_shadow_dmask(reg_dec_shadow_dmask),
+      .reg_dec_shadow_win  (reg_dec_shadow_win),
+      .reg_dec_strict      (reg_dec_strict),
+      .dec_reg_active_dmask(dec_reg_active_dmask),
+      .dec_active_win      (dec_active_win),
+      .reg_rcfg_cmd_valid  (reg_rcfg_cmd_valid),
+      .reg_rcfg_cmd        (reg_rcfg_cmd),
+      .rcfg_reg_busy       (rcfg_reg_busy),
+      .rcfg_reg_op         (rcfg_reg_op),
+      .rcfg_reg_epoch      (rcfg_reg_epoch),
+      .rcfg_reg_done       (rcfg_reg_done),
+      .swp_reg_init_busy   (!swp_init_done),
+      .src_reg_err_valid   (src_reg_err_valid),
+      .src_reg_err         (src_reg_err),
+      .reg_pipe_inj_arm    (reg_pipe_inj_arm),
+      .reg_pipe_inj_mask   (reg_pipe_inj_mask),
+      .pipe_reg_inj_done   (pipe_reg_inj_done)
+  );
+
+  // ERROR SOURCES
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int unsigned src = 0; src < BANK_ERR_SOURCES; src++) begin
+        src_reg_err_valid[bank*BANK_ERR_SOURCES+src] = bank_err_valid[bank][src];
+        src_reg_err[bank*BANK_ERR_SOURCES+src] = bank_err[bank][src];
+      end
+    end
+    src_reg_err_valid[NUM_BANKS*BANK_ERR_SOURCES] = ing_err_valid;
+    src_reg_err[NUM_BANKS*BANK_ERR_SOURCES] = ing_err;
+    src_reg_err_valid[NUM_BANKS*BANK_ERR_SOURCES+1] = byp_err_valid;
+    src_reg_err[NUM_BANKS*BANK_ERR_SOURCES+1] = byp_err;
+    src_reg_err_valid[NUM_BANKS*BANK_ERR_SOURCES+2] = rcfg_err_valid;
+    src_reg_err[NUM_BANKS*BANK_ERR_SOURCES+2] = rcfg_err;
+  end
+
+  // DECODE AND POLICY
+  rwz_decode u_decode (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .reg_dec_shadow_dmask   (reg_dec_shadow_dmask),
+      .reg_dec_shadow_win     (reg_dec_shadow_win),
+      .reg_dec_strict         (reg_dec_strict),
+      .rcfg_dec_swap_dmask    (rcfg_dec_swap_dmask),
+      .rcfg_dec_win_copy_valid(rcfg_dec_win_copy_valid),
+      .rcfg_dec_win_copy_idx  (rcfg_dec_win_copy_idx),
+      .dec_reg_active_dmask   (dec_reg_active_dmask),
+      .dec_active_win         (dec_active_win),
+      .dec_core_domain        (dec_core_domain),
+      .dec_pipe_core_dmask    (dec_pipe_core_dmask),
+      .dec_pipe_strict        (dec_pipe_strict)
+  );
+
+  // RECONFIGURATION
+  rwz_rcfg u_rcfg (
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .reg_rcfg_cmd_valid     (reg_rcfg_cmd_valid),
+      .reg_rcfg_cmd           (reg_rcfg_cmd),
+      .reg_dec_shadow_dmask   (reg_dec_shadow_dmask),
+      .reg_dec_shadow_win     (reg_dec_shadow_win),
+      .dec_reg_active_dmask   (dec_reg_active_dmask),
+      .dec_active_win         (dec_active_win),
+      .swp_init_done          (swp_init_done),
+      .rcfg_reg_busy          (rcfg_reg_busy),
+      .rcfg_reg_op            (rcfg_reg_op),
+      .rcfg_reg_epoch         (rcfg_reg_epoch),
+      .rcfg_reg_done          (rcfg_reg_done),
+      .rcfg_dec_swap_dmask    (rcfg_dec_swap_dmask),
+      .rcfg_dec_win_copy_valid(rcfg_dec_win_copy_valid),
+      .rcfg_dec_win_copy_idx  (rcfg_dec_win_copy_idx),
+      .rcfg_swp_start         (rcfg_swp_start),
+      .rcfg_swp_scope         (rcfg_swp_scope),
+      .swp_rcfg_done          (swp_rcfg_done),
+      .rcfg_ing_req_close     (rcfg_ing_req_close),
+      .rcfg_ing_drain_prio    (rcfg_ing_drain_prio),
+      .rcfg_ing_hold          (rcfg_ing_hold),
+      .ing_rcfg_queued_cores  (ing_rcfg_queued_cores),
+      .rcfg_trk_range         (rcfg_trk_range),
+      .trk_rcfg_range_busy    (trk_rcfg_range_busy),
+      .trk_rcfg_req_cores     (trk_rcfg_req_cores),
+      .trk_rcfg_snp_cores     (trk_rcfg_snp_cores),
+      .rcfg_byp_hold          (rcfg_byp_hold),
+      .byp_rcfg_win_busy      (byp_rcfg_win_busy),
+      .rcfg_err_valid         (rcfg_err_valid),
+      .rcfg_err               (rcfg_err)
+  );
+
   rwz_sweep u_sweep (
+      .clk                   (clk),
+      .rst_n                 (rst_sync_n),
+      .swp_pipe_init_valid   (swp_pipe_init_valid),
+      .swp_pipe_init_row     (swp_pipe_init_row),
+      .swp_init_done         (swp_init_done),
+      .swp_pipe_pass_valid   (swp_pipe_pass_valid),
+      .swp_pipe_pass_row     (swp_pipe_pass_row),
+      .pipe_swp_pass_ready   (pipe_swp_pass_ready),
+      .swp_pipe_scope        (swp_pipe_scope),
+      .pipe_swp_done_valid_s4(pipe_swp_done_valid_s4),
+      .pipe_swp_done_s4      (pipe_swp_done_s4),
+      .rcfg_swp_start        (rcfg_swp_start),
+      .rcfg_swp_scope        (rcfg_swp_scope),
+      .swp_rcfg_done         (swp_rcfg_done)
+  );
+
+  // INGRESS
+  rwz_ingress u_ingress (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .swp_ing_init_done    (swp_init_done),
+      .core_node_req_valid  (core_node_req_valid),
+      .node_core_req_ready  (node_core_req_ready),
+      .core_node_req        (core_node_req),
+      .core_node_rel_valid  (core_node_rel_valid),
+      .node_core_rel_ready  (node_core_rel_ready),
+      .core_node_rel        (core_node_rel),
+      .core_node_srsp_valid (core_node_srsp_valid),
+      .node_core_srsp_ready (node_core_srsp_ready),
+      .core_node_srsp       (core_node_srsp),
+      .ing_pipe_req_valid   (ing_pipe_req_valid),
+      .ing_pipe_req         (ing_pipe_req),
+      .pipe_ing_req_ready   (pipe_ing_req_ready),
+      .ing_pipe_rel_valid   (ing_pipe_rel_valid),
+      .ing_pipe_rel         (ing_pipe_rel),
+      .pipe_ing_rel_ready   (pipe_ing_rel_ready),
+      .ing_mem_wb_valid     (ing_mem_wb_valid),
+      .ing_mem_wb           (ing_mem_wb),
+      .mem_ing_wb_ready     (mem_ing_wb_ready),
+      .ing_snp_srsp_valid   (ing_snp_srsp_valid),
+      .ing_snp_srsp         (ing_snp_srsp),
+      .snp_ing_srsp_ready   (snp_ing_srsp_ready),
+      .rcfg_ing_req_close   (rcfg_ing_req_close),
+      .rcfg_ing_drain_prio  (rcfg_ing_drain_prio),
+      .rcfg_ing_hold        (rcfg_ing_hold),
+      .ing_rcfg_queued_cores(ing_rcfg_queued_cores),
+      .byp_ing_piece_valid  (byp_ing_piece_valid),
+      .byp_ing_piece        (byp_ing_piece),
+      .ing_byp_piece_ready  (ing_byp_piece_ready),
+      .rtr_ing_relcomp_space(rtr_ing_relcomp_space),
+      .ing_rtr_rel_accept   (ing_rtr_rel_accept),
+      .rtr_ing_rel_over     (rtr_ing_rel_over),
+      .ing_err_valid        (ing_err_valid),
+      .ing_err              (ing_err)
+  );
+
+  // BYPASS
+  rwz_byp u_byp (
       .clk                (clk),
       .rst_n              (rst_sync_n),
-      .swp_pipe_init_valid(swp_pipe_init_valid),
-      .swp_pipe_init_row  (swp_pipe_init_row),
-      .swp_init_done      (swp_init_done)
-  );
-
-  // The register block and the reconfiguration engine land later, so the shadow set is never swapped.
-  rwz_decode u_decode (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .reg_dec_shadow_dmask('0),
-      .reg_dec_strict      (1'b0),
-      .rcfg_dec_swap       (1'b0),
-      .dec_reg_active_dmask(dec_reg_active_dmask),
-      .dec_core_domain     (dec_core_domain),
-      .dec_pipe_core_dmask (dec_pipe_core_dmask),
-      .dec_pipe_strict     (dec_pipe_strict)
-  );
-
-  rwz_ingress u_ingress (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .swp_ing_init_done   (swp_init_done),
-      .core_node_req_valid (core_node_req_valid),
-      .node_core_req_ready (node_core_req_ready),
-      .core_node_req       (core_node_req),
-      .core_node_rel_valid (core_node_rel_valid),
-      .node_core_rel_ready (node_core_rel_ready),
-      .core_node_rel       (core_node_rel),
-      .core_node_srsp_valid(core_node_srsp_valid),
-      .node_core_srsp_ready(node_core_srsp_ready),
-      .core_node_srsp      (core_node_srsp),
-      .ing_pipe_req_valid  (ing_pipe_req_valid),
-      .ing_pipe_req        (ing_pipe_req),
-      .pipe_ing_req_ready  (pipe_ing_req_ready),
-      .ing_pipe_rel_valid  (ing_pipe_rel_valid),
-      .ing_pipe_rel        (ing_pipe_rel),
-      .pipe_ing_rel_ready  (pipe_ing_rel_ready),
-      .ing_mem_wb_valid    (ing_mem_wb_valid),
-      .ing_mem_wb          (ing_mem_wb),
-      .mem_ing_wb_ready    (mem_ing_wb_ready),
-      .ing_snp_srsp_valid  (ing_snp_srsp_valid),
-      .ing_snp_srsp        (ing_snp_srsp),
-      .snp_ing_srsp_ready  (snp_ing_srsp_ready),
-      .ing_err_valid       (ing_err_valid),
-      .ing_err             (ing_err)
+      .swp_byp_init_done  (swp_init_done),
+      .byp_awid           (byp_awid),
+      .byp_awaddr         (byp_awaddr),
+      .byp_awlen          (byp_awlen),
+      .byp_awsize         (byp_awsize),
+      .byp_awburst        (byp_awburst),
+      .byp_awvalid        (byp_awvalid),
+      .byp_awready        (byp_awready),
+      .byp_wdata          (byp_wdata),
+      .byp_wstrb          (byp_wstrb),
+      .byp_wlast          (byp_wlast),
+      .byp_wvalid         (byp_wvalid),
+      .byp_wready         (byp_wready),
+      .byp_bid            (byp_bid),
+      .byp_bresp          (byp_bresp),
+      .byp_bvalid         (byp_bvalid),
+      .byp_bready         (byp_bready),
+      .byp_arid           (byp_arid),
+      .byp_araddr         (byp_araddr),
+      .byp_arlen          (byp_arlen),
+      .byp_arsize         (byp_arsize),
+      .byp_arburst        (byp_arburst),
+      .byp_arvalid        (byp_arvalid),
+      .byp_arready        (byp_arready),
+      .byp_rid            (byp_rid),
+      .byp_rdata          (byp_rdata),
+      .byp_rresp          (byp_rresp),
+      .byp_rlast          (byp_rlast),
+      .byp_rvalid         (byp_rvalid),
+      .byp_rready         (byp_rready),
+      .dec_byp_win        (dec_active_win),
+      .rcfg_byp_hold      (rcfg_byp_hold),
+      .byp_rcfg_win_busy  (byp_rcfg_win_busy),
+      .byp_ing_piece_valid(byp_ing_piece_valid),
+      .byp_ing_piece      (byp_ing_piece),
+      .ing_byp_piece_ready(ing_byp_piece_ready),
+      .trk_byp_wr_go_valid(trk_byp_wr_go_valid),
+      .trk_byp_wr_go      (trk_byp_wr_go),
+      .byp_mem_wb_valid   (byp_mem_wb_valid),
+      .byp_mem_wb         (byp_mem_wb),
+      .mem_byp_wb_ready   (mem_byp_wb_ready),
+      .mem_byp_b_valid    (mem_byp_b_valid),
+      .mem_byp_b          (mem_byp_b),
+      .mem_byp_r_valid    (mem_byp_r_valid),
+      .mem_byp_r          (mem_byp_r),
+      .byp_err_valid      (byp_err_valid),
+      .byp_err            (byp_err),
+      .byp_idle           (byp_idle)
   );
 
   // BANKS
@@ -292,6 +518,28 @@ module rwz_top
         .dec_pipe_strict          (dec_pipe_strict),
         .swp_pipe_init_valid      (swp_pipe_init_valid),
         .swp_pipe_init_row        (swp_pipe_init_row),
+        .swp_pipe_pass_valid      (swp_pipe_pass_valid[bank]),
+        .swp_pipe_pass_row        (swp_pipe_pass_row[bank]),
+        .pipe_swp_pass_ready      (pipe_swp_pass_ready[bank]),
+        .swp_pipe_scope           (swp_pipe_scope),
+        .pipe_swp_done_valid_s4   (pipe_swp_done_valid_s4[bank]),
+        .pipe_swp_done_s4         (pipe_swp_done_s4[bank]),
+        .rcfg_trk_range           (rcfg_trk_range),
+        .trk_rcfg_range_busy      (trk_rcfg_range_busy[bank]),
+        .trk_rcfg_req_cores       (trk_rcfg_req_cores[bank]),
+        .trk_rcfg_snp_cores       (trk_rcfg_snp_cores[bank]),
+        .reg_pipe_inj_arm         (reg_pipe_inj_arm[bank]),
+        .reg_pipe_inj_mask        (reg_pipe_inj_mask),
+        .pipe_reg_inj_done        (pipe_reg_inj_done[bank]),
+        .trk_byp_wr_go_valid      (trk_byp_wr_go_valid[bank]),
+        .trk_byp_wr_go            (trk_byp_wr_go[bank]),
+        .byp_mem_wb_valid         (byp_mem_wb_valid[bank]),
+        .byp_mem_wb               (byp_mem_wb[bank]),
+        .mem_byp_wb_ready         (mem_byp_wb_ready[bank]),
+        .mem_byp_b_valid          (mem_byp_b_valid[bank]),
+        .mem_byp_b                (mem_byp_b[bank]),
+        .mem_byp_r_valid          (mem_byp_r_valid[bank]),
+        .mem_byp_r                (mem_byp_r[bank]),
         .trk_rtr_rsp_valid        (trk_rtr_rsp_valid[bank]),
         .trk_rtr_rsp              (trk_rtr_rsp[bank]),
         .rtr_trk_rsp_ready        (rtr_trk_rsp_ready[bank]),
@@ -355,6 +603,9 @@ module rwz_top
       .mem_rtr_ldb_rdata     (mem_rtr_ldb_rdata),
       .pipe_rtr_relcomp_valid(pipe_rtr_relcomp_valid),
       .pipe_rtr_relcomp      (pipe_rtr_relcomp),
+      .rtr_ing_relcomp_space (rtr_ing_relcomp_space),
+      .ing_rtr_rel_accept    (ing_rtr_rel_accept),
+      .rtr_ing_rel_over      (rtr_ing_rel_over),
       .snp_rtr_snp_valid     (snp_rtr_snp_valid),
       .snp_rtr_snp           (snp_rtr_snp),
       .rtr_snp_snp_ready     (rtr_snp_snp_ready),
@@ -427,27 +678,5 @@ module rwz_top
   assign m_axi_rlast[1] = mem1_rlast;
   assign m_axi_rvalid[1] = mem1_rvalid;
   assign mem1_rready = m_axi_rready[1];
-
-  // BYPASS PORT
-  // The bypass unit lands later. Until then the slave never raises ready or valid.
-  assign byp_awready = 1'b0;
-  assign byp_wready = 1'b0;
-  assign byp_bid = '0;
-  assign byp_bresp = AXI_RESP_OKAY;
-  assign byp_bvalid = 1'b0;
-  assign byp_arready = 1'b0;
-  assign byp_rid = '0;
-  assign byp_rdata = '0;
-  assign byp_rresp = AXI_RESP_OKAY;
-  assign byp_rlast = 1'b0;
-  assign byp_rvalid = 1'b0;
-
-  // APB
-  // The register block lands later. Until then every access completes at once with PSLVERR.
-  assign apb_pready = rst_sync_n && apb_psel && apb_penable;
-  assign apb_pslverr = rst_sync_n && apb_psel && apb_penable;
-  assign apb_prdata = '0;
-
-  assign node_irq = 1'b0;
 
 endmodule
