@@ -115,6 +115,7 @@ module rwz_mem_wb_buf
 
   // WRITER PORT
   logic [WRITERS-1:0] writer_valid;
+  logic [WRITERS:0] writer_valid_padded;  // four entries, so a two-bit writer index never reads past the end
   logic [WRITERS-1:0] writer_ready;
   logic open_q;
   writer_e open_writer_q;
@@ -216,11 +217,12 @@ module rwz_mem_wb_buf
   end
 
   assign start_any = (writer_valid != '0);
+  assign writer_valid_padded = {1'b0, writer_valid};
 
   always_comb begin
-    if (writer_valid[first_writer]) begin
+    if (writer_valid_padded[first_writer]) begin
       start_writer = first_writer;
-    end else if (writer_valid[second_writer]) begin
+    end else if (writer_valid_padded[second_writer]) begin
       start_writer = second_writer;
     end else begin
       start_writer = last_writer_q;
