@@ -10,6 +10,14 @@ of one set with one way, so a miss to one line evicts the other and starts a
 back-invalidation (BI). Lookups, release ops and snoop-response handling are
 atomic steps, taken in any order the rules allow.
 
+A bypass agent (the DMA side) makes one line access at a time, a read or a
+write, into a line of an active window. Its piece takes a general tracker
+entry and passes the hazard rule like a request, and leaves the filter alone.
+A read takes memory's value at its lookup, and a write reaches memory when the
+piece completes. One WINDOW command moves the bypass window from line 1 (the
+old range) to line 0 (the new range), or opens a window on line 0 when no
+window was active.
+
 What it covers
 --------------
 
@@ -30,6 +38,16 @@ What it covers
   tracker entries drain, the sweep clears its presence bits and starts a sweep
   BI for each line, settle waits for every snoop to core 1, and the swap moves
   it to domain 1.
+* One WINDOW at any time, before or after the MOVE but never beside it. Core
+  requests into either range are held at admission, those already queued
+  included, and bypass accesses into either range wait at decode. The
+  command then waits until no tracker entry of either range is live, sweeps
+  the new range with clean-invalidate (a sweep BI that snoops every holder
+  with SnpInvalid and writes dirty data to memory), waits for the bypass
+  access decoded under the old window and for the range entries to drain
+  again, and makes the window live.
+* Bypass reads and writes in the old window while the command runs, and in
+  the new window after it.
 
 Every message that a state does not expect stops the run with an error, on the
 core side (a DataE with no request, a CompE after the copy was lost) and on the
@@ -49,8 +67,15 @@ Checks
   awaits that core's snoop response.
 * An owned filter entry has exactly one holder.
 * One ACTIVE request per line, older than every other request of the line.
-* Deadlock (stuttering) and two liveness properties: from every state the
-  tracker and all channels can drain, and a started MOVE can finish.
+* As the window goes live, no core holds the new range's line in S, E or M,
+  and memory holds its latest data. In the ``window`` run no core holds it
+  or has a request for it outstanding after that either. Every bypass read
+  returns the latest written value, before and after the command.
+* A bypass piece is ACTIVE only when no request of its line is ACTIVE, and
+  only ahead of the line's waiting requests.
+* Deadlock (stuttering) and three liveness properties: from every state the
+  tracker, the bypass agent and all channels can drain, and a started MOVE or
+  WINDOW can finish.
 
 Sizes and results
 -----------------
@@ -58,16 +83,41 @@ Sizes and results
 Two cores and two lines share the one-way set. Line 1 is used by core 0 only,
 to force BIs of line 0 and to give core 0 traffic in another line during a move.
 The tracker has four general entries, one traffic BI entry and one sweep BI
-entry per line. Each channel holds two messages, which no legal run exceeds.
+entry per line, and one entry key for the bypass piece. Each channel holds two
+messages, which no legal run exceeds.
 
-================================  ==============  ==================
-run                               states          time (8 threads)
-================================  ==============  ==================
-``make model``, messages          1,795,425       63 s to 84 s
-================================  ==============  ==================
+``make model`` runs the same source four times, with constants changed by the
+run's sed expressions in ``model/Makefile.inc``:
 
-The time is the checker alone. Generating and compiling the C takes about
-another 40 seconds.
+* ``messages`` has the MOVE and no window. The bypass agent stays idle,
+  because no window is active.
+* ``window`` moves the window from line 1 to line 0, with the MOVE before or
+  after it. Firmware writes WINDOW only once no core request into line 0 is
+  outstanding, and the range is checked after the window is live, with bypass
+  reads and writes into it. Both cores may use line 1 once it has left the
+  window.
+* ``window_queued`` is the same command with requests into line 0 queued or
+  admitted when it starts. The range is checked as it goes live, and no
+  bypass access enters the new window afterwards (see the counterexample
+  below).
+* ``window_open`` opens a window on line 0 with no window active before, and
+  no MOVE. Core 0 keeps using line 1 during the command, so its misses evict
+  line 0 and start traffic BIs in the range while the holds are on. The checks
+  are those of ``window_queued``.
+
+=================  ==========  ===================  =====================
+run                states      checker time         ``make`` wall time
+=================  ==========  ===================  =====================
+``messages``       1,795,425   63 s to 121 s        95 s
+``window``         782,207     32 s to 53 s         54 s
+``window_queued``  664,241     32 s to 52 s         57 s
+``window_open``    1,104,403   59 s to 84 s         81 s
+=================  ==========  ===================  =====================
+
+The checker runs eight threads on a machine shared with other jobs, so its
+time varies from run to run, and the table gives the range seen over several
+runs. The wall time is one run of ``make model`` with ``MODEL_RUNS`` set to
+that run alone, C generation and compilation included.
 
 What it leaves out
 ------------------
@@ -86,11 +136,37 @@ What it leaves out
   by hand with two general entries, in which requests and the sweep compete
   for entries, found no error in 1,373,993 states (47 s). ``make model`` does
   not repeat it.
-* Data beats, error flags, bypass pieces and the memory master's queues. A
-  memory read or write is one step at the node, which matches the memory
-  master's rule that accesses to one line leave in arrival order.
+* Data beats, error flags, the memory master's queues and the bypass unit's
+  bursts. A memory read or write is one step at the node, which matches the
+  memory master's rule that accesses to one line leave in arrival order. A
+  bypass access is one line piece, one at a time, and a burst that misses
+  every window (DECERR) is not issued, since it reaches neither memory nor
+  the filter.
 * Silent E to M is the only store; repeated stores to an M line change nothing
   in the model.
+* The other seven windows and overlapping windows. The model has one window,
+  so the copy of only the named window (DR14) is left to directed tests.
+* MAINT, and a second WINDOW.
+* The statuses that reach the reconfiguration engine one or two cycles late.
+  Each wait in the model sees the tracker and the bypass agent as they are.
+
+Each run leaves out more:
+
+* ``messages``: the WINDOW and every bypass access.
+* ``window``: core requests into line 0 that are outstanding when the command
+  starts, and traffic BIs during the command, since line 1 is in the window
+  until the copy and no lookup of it can evict line 0 before then.
+* ``window_queued``: everything after the window goes live in line 0, because
+  a held request is served then and caches the line.
+* ``window_open``: the MOVE, an old window with a bypass access decoded under
+  it, and every bypass access, since line 0 is the only window and nothing is
+  checked after it goes live.
+
+The hazard rule for bypass pieces is in every window run, but no run depends
+on it. The holds, the two drains and the wait for the old window's accesses
+keep bypass pieces and core requests of one line apart, so a run in which the
+piece skips the hazard rule still passes (see the model checks below). The
+order of bypass and coherent accesses of one line is left to directed tests.
 
 Decisions made for the model
 ----------------------------
@@ -104,6 +180,23 @@ Decisions made for the model
   in S or better, except CleanUnique from S.
 * A core that sent CleanUnique and then lost its copy to a snoop waits for
   DataE, and a CompE in that state is an error.
+* Firmware keeps the cores out of an active window. It stops their requests
+  into the new range when it writes WINDOW, and a core may send a request
+  into the old range while the command runs, which waits at admission until
+  the window has moved.
+* A bypass access is decoded under the old window when it was decoded before
+  the command started. A burst into either range that arrives later waits
+  at decode, and after the copy it either falls in the new window or gets
+  DECERR.
+* The REQ channel of a core stands for its ingress queue. A held request at
+  its head holds the requests behind it, as a per-core bank queue does.
+* "Holds a line" means a copy in S, E or M, or a request outstanding. A
+  release still in flight when the window goes live (an Evict whose op has
+  not run, or a WriteBack waiting for its RelComp) is allowed, because memory
+  must already hold its data.
+* A MOVE and a WINDOW never run together. A MOVE can end while one of its
+  sweep BIs still waits for a moving core's WriteBack (step 4 waits only for
+  snoops), and the WINDOW's first drain then waits for that BI.
 
 Counterexamples
 ---------------
@@ -128,6 +221,27 @@ of the line as usual, sends RelComp and logs no error. The model runs with this
 rule (``RELEASE_MISS_CHECK`` at 0). Setting it to 1 or 2 reproduces the two
 traces.
 
+**Queued request served after the window goes live.** With requests into the
+new range still outstanding when WINDOW is written (``WINDOW_CORE_RULE`` at 0)
+and the checks after the copy on, the model fails:
+
+1. Core 0 sends ReadShared of line 0, which waits in its ingress queue.
+2. WINDOW starts and holds it at admission. Nothing of the ranges is in the
+   tracker or the filter, so the drains and the sweep pass at once.
+3. The window goes live with no copy of line 0 anywhere, and the hold
+   releases.
+4. Core 0's ReadShared is admitted, misses and gets DataE.
+5. A bypass write of line 0 reaches memory, and core 0's copy is now stale.
+
+The hold does what the specification asks: the request is admitted after the
+sweep, never between the drain and the copy. The line is clean at the moment
+the window goes live and is cached right after it, which the specification
+allows for a core that caches a line of an active window. Firmware that needs
+the range to stay uncached must see every core access to it complete before
+it writes WINDOW. The ``window`` run keeps that rule, and the
+``window_queued`` and ``window_open`` runs check the range only as it goes
+live.
+
 Model checks
 ------------
 
@@ -142,6 +256,57 @@ response sent before every snoop response is in (no DR3)     two E/M holders
 BI snoops while an ACTIVE request holds its line             inclusion fails
 ==========================================================  ==============================
 
+The same was done for the window runs, each change on all three:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - ``window``
+     - ``window_queued``
+     - ``window_open``
+   * - no hold at admission
+     - stale copy
+     - copy at the copy step
+     - copy at the copy step
+   * - no drain before the sweep
+     - second sweep BI on a line
+     - copy at the copy step
+     - copy at the copy step
+   * - no sweep
+     - copy at the copy step
+     - copy at the copy step
+     - copy at the copy step
+   * - sweep BI not told that the line is owned
+     - unexpected data
+     - unexpected data
+     - unexpected data
+   * - no drain after the sweep
+     - copy at the copy step
+     - copy at the copy step
+     - copy at the copy step
+   * - no wait for the old window's bypass access
+     - stale copy
+     - stale copy
+     - passes (no old window)
+   * - no hold at bypass decode
+     - stale copy
+     - stale copy
+     - passes (no old window)
+   * - bypass piece skips the hazard rule
+     - passes
+     - passes
+     - passes
+
+"Copy at the copy step" is the assertion that no core holds the line as the
+window goes live. "Stale copy" is a core read of line 1, sent during the
+command, that looks up ahead of a bypass write of line 1 decoded before the
+copy and keeps the old value. With no drain before the sweep, the ``window`` run
+fails on a sweep BI left by the MOVE, which the model keys once per line.
+Hand runs of ``window_queued`` and ``window_open`` with one and two general
+entries, in which the sweep BI, the bypass piece and requests compete for
+entries, found no error (165,757 and 497,390 states, and 465,372 and 962,227).
+
 Directed tests
 --------------
 
@@ -154,3 +319,23 @@ Directed tests
    in one run, and before it in a second run.
 4. Both runs end with core 1 in E, RelComp at core 0, and no protocol error in
    the error log or its counter.
+
+``test_model_window_queued_request``
+
+1. Window 1 is staged with NC over a range R, and no window is active. Core 0
+   holds line A of R in M after a store.
+2. WINDOW naming window 1 is written, and core 1 sends ReadShared of line B
+   of R a few cycles later, while the sweep runs.
+3. Core 1 gets no response for B before CMD_DONE, and gets DataE with
+   memory's data after it.
+4. A bypass read of A after CMD_DONE returns core 0's stored data, and core 0
+   holds no copy of A from its SnpInvalid on.
+
+``test_model_window_old_range_read``
+
+1. Window 0 is active with NC over page P, and window 0 is staged over another
+   page. A 64-beat bypass write into P starts, with its W beats slowed.
+2. WINDOW naming window 0 is written, and core 0 sends ReadShared of a line A
+   that the write covers while its beats still trickle in.
+3. The write gets OKAY. Core 0 gets no response for A before CMD_DONE, and
+   its DataE after it carries the written data.

@@ -1,20 +1,27 @@
 const
   NUM_CORES : 2;
   NUM_LINES : 2;
-  GENERAL_ENTRIES : 4;          -- requests and sweep BIs
+  GENERAL_ENTRIES : 4;          -- requests, sweep BIs and bypass pieces
   MOVE_ENABLED : true;          -- one MOVE of the last core to domain 1
+  WINDOW_ENABLED : false;       -- one WINDOW moving the bypass window from OLD_LINE to NEW_LINE
+  OLD_LINE : 1;                 -- line of the active window before WINDOW, NUM_LINES for none
+  NEW_LINE : 0;                 -- line of the staged window
+  WINDOW_CORE_RULE : 1;         -- 0: core requests into the new range may be outstanding at WINDOW
+  LIVE_CHECKS : true;           -- check the new range after the copy, with bypass accesses
   STRICT : true;
   RELEASE_MISS_CHECK : 0;       -- 1: a missing release with no ACTIVE BI is an error, 2: with no ACTIVE entry
   TRAFFIC_BI : NUM_CORES;       -- entry keys of the two BIs of a line
   SWEEP_BI : NUM_CORES + 1;
+  BYPASS_KEY : NUM_CORES + 2;
   MOVER : NUM_CORES - 1;
   SIDE_LINE : NUM_LINES - 1;    -- used by core 0 alone, to force BIs of line 0
+  SIDE_LINE_SHARED : false;     -- both cores use it (window run, where it starts in the window)
 
 type
   core_t : 0..NUM_CORES-1;
   line_t : 0..NUM_LINES-1;
-  key_t : 0..NUM_CORES+1;       -- request of core k, then traffic BI, then sweep BI
-  rank_t : 0..NUM_CORES+1;
+  key_t : 0..NUM_CORES+2;       -- request of core k, then traffic BI, sweep BI, bypass piece
+  rank_t : 0..NUM_CORES+2;
   depth_t : 0..NUM_LINES;
   slot_t : 0..NUM_LINES-1;
   domain_t : 0..1;
@@ -28,6 +35,8 @@ type
   rsp_op_t : enum { DATA_E, DATA_S, COMP_E, REL_COMP };
   entry_state_t : enum { FREE, WAITING, PARKED, ACTIVE };
   phase_t : enum { MOVE_IDLE, MOVE_DRAIN, MOVE_SWEEP, MOVE_SETTLE, MOVE_DONE };
+  window_phase_t : enum { WIN_IDLE, WIN_DRAIN, WIN_SWEEP, WIN_SETTLE, WIN_LIVE };
+  bypass_stage_t : enum { BYP_IDLE, BYP_DECODED, BYP_ADMITTED };
 
   -- MESSAGES
   req_msg_t : record
@@ -94,6 +103,13 @@ type
     presence : cvec_t;
   end;
 
+  bypass_t : record
+    stage : bypass_stage_t;
+    line : line_t;
+    write : boolean;
+    old_window : boolean;       -- decoded before WINDOW started
+  end;
+
   entry_t : record
     state : entry_state_t;
     rank : rank_t;              -- age among the live entries of the line, 0 oldest
@@ -127,11 +143,13 @@ var
   mem_fresh : array[line_t] of boolean;
   phase : phase_t;
   domain : array[core_t] of domain_t;
+  window_phase : window_phase_t;
+  bypass : bypass_t;
 
 -- HELPERS
 function is_bi(k : key_t) : boolean;
 begin
-  return k >= NUM_CORES;
+  return k = TRAFFIC_BI | k = SWEEP_BI;
 end;
 
 function holds_copy(s : l1_t) : boolean;
@@ -160,18 +178,18 @@ begin
 end;
 
 function count_live(l : line_t) : rank_t;
-var n : 0..NUM_CORES+2;
+var n : 0..NUM_CORES+3;
 begin
   n := 0;
   for k : key_t do
     if trk[l][k].state != FREE then n := n + 1; end;
   end;
-  assert n <= NUM_CORES + 1 "too many entries on one line";
+  assert n <= NUM_CORES + 2 "too many entries on one line";
   return n;
 end;
 
-function general_used() : 0..NUM_LINES*(NUM_CORES+1);
-var n : 0..NUM_LINES*(NUM_CORES+1);
+function general_used() : 0..NUM_LINES*(NUM_CORES+2);
+var n : 0..NUM_LINES*(NUM_CORES+2);
 begin
   n := 0;
   for l : line_t do
@@ -206,12 +224,66 @@ end;
 
 function uses_line(c : core_t; l : line_t) : boolean;
 begin
-  return l != SIDE_LINE | c = 0;
+  return l != SIDE_LINE | c = 0 | SIDE_LINE_SHARED;
 end;
 
 function move_closed(c : core_t) : boolean;
 begin
   return c = MOVER & (phase = MOVE_DRAIN | phase = MOVE_SWEEP | phase = MOVE_SETTLE);
+end;
+
+function move_running() : boolean;
+begin
+  return phase = MOVE_DRAIN | phase = MOVE_SWEEP | phase = MOVE_SETTLE;
+end;
+
+-- WINDOWS
+function in_old_range(l : line_t) : boolean;
+begin
+  return WINDOW_ENABLED & l = OLD_LINE;
+end;
+
+function in_new_range(l : line_t) : boolean;
+begin
+  return WINDOW_ENABLED & l = NEW_LINE;
+end;
+
+function window_running() : boolean;
+begin
+  return window_phase = WIN_DRAIN | window_phase = WIN_SWEEP | window_phase = WIN_SETTLE;
+end;
+
+function window_live(l : line_t) : boolean;
+begin
+  if window_phase = WIN_LIVE then return in_new_range(l); end;
+  return in_old_range(l);
+end;
+
+function window_held(l : line_t) : boolean;
+begin
+  return window_running() & (in_old_range(l) | in_new_range(l));
+end;
+
+function range_busy() : boolean;
+begin
+  return exists l : line_t do exists k : key_t do
+    (in_old_range(l) | in_new_range(l)) & trk[l][k].state != FREE
+  end end;
+end;
+
+-- Firmware keeps cores out of an active window and stops their requests into
+-- the new range when it writes WINDOW. Requests into the old range may be sent
+-- during the command, and wait at the arbiter.
+function core_may_request(c : core_t; l : line_t) : boolean;
+begin
+  return uses_line(c, l) &
+    !(window_phase = WIN_IDLE & in_old_range(l)) &
+    !(window_phase != WIN_IDLE & in_new_range(l));
+end;
+
+function request_outstanding(s : l1_t) : boolean;
+begin
+  return s = L1_IS | s = L1_IM | s = L1_SM;
 end;
 
 -- CHANNELS
@@ -297,11 +369,11 @@ end;
 
 -- DATA
 -- A store makes every other copy of the line stale, wherever it sits.
-procedure make_stale(l : line_t; writer : core_t);
+procedure make_stale(l : line_t; writer : core_t; by_core : boolean);
 begin
   mem_fresh[l] := false;
   for c : core_t do
-    if c != writer & !isundefined(l1_fresh[c][l]) then l1_fresh[c][l] := false; end;
+    if (c != writer | !by_core) & !isundefined(l1_fresh[c][l]) then l1_fresh[c][l] := false; end;
     for i : slot_t do
       if i < rel_ch[c].count then
         if rel_ch[c].msg[i].line = l & rel_ch[c].msg[i].op = WRITE_BACK then
@@ -542,13 +614,16 @@ begin
     end;
   end;
   phase := MOVE_IDLE;
+  window_phase := WIN_IDLE;
+  undefine bypass;
+  bypass.stage := BYP_IDLE;
 end;
 
 -- CORE RULES
 ruleset c : core_t; l : line_t do
 
   rule "core read shared"
-    l1[c][l] = L1_I & uses_line(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES
+    l1[c][l] = L1_I & core_may_request(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES
   ==>
   var m : req_msg_t;
   begin
@@ -559,7 +634,7 @@ ruleset c : core_t; l : line_t do
   end;
 
   rule "core read unique"
-    l1[c][l] = L1_I & uses_line(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES
+    l1[c][l] = L1_I & core_may_request(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES
   ==>
   var m : req_msg_t;
   begin
@@ -570,7 +645,7 @@ ruleset c : core_t; l : line_t do
   end;
 
   rule "core clean unique"
-    l1[c][l] = L1_S & !move_closed(c) & req_ch[c].count < NUM_LINES
+    l1[c][l] = L1_S & core_may_request(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES
   ==>
   var m : req_msg_t;
   begin
@@ -585,7 +660,7 @@ ruleset c : core_t; l : line_t do
   ==>
   begin
     assert l1_fresh[c][l] "store to a stale copy";
-    make_stale(l, c);
+    make_stale(l, c, true);
     l1[c][l] := L1_M;
   end;
 
@@ -711,7 +786,7 @@ end;
 ruleset c : core_t do
 
   rule "node admits request"
-    req_ch[c].count > 0 & general_used() < GENERAL_ENTRIES
+    req_ch[c].count > 0 & general_used() < GENERAL_ENTRIES & !window_held(req_ch[c].msg[0].line)
   ==>
   var m : req_msg_t;
   begin
@@ -849,7 +924,7 @@ end;
 
 -- RECONFIGURATION
 rule "move starts"
-  MOVE_ENABLED & phase = MOVE_IDLE
+  MOVE_ENABLED & phase = MOVE_IDLE & !window_running()
 ==>
 begin
   phase := MOVE_DRAIN;
@@ -902,6 +977,116 @@ begin
   phase := MOVE_DONE;
 end;
 
+rule "window starts"
+  WINDOW_ENABLED & window_phase = WIN_IDLE & !move_running() &
+  (WINDOW_CORE_RULE = 0 |
+   forall c : core_t do !request_outstanding(l1[c][NEW_LINE]) end)
+==>
+begin
+  window_phase := WIN_DRAIN;
+end;
+
+rule "window drained"
+  window_phase = WIN_DRAIN & !range_busy()
+==>
+begin
+  window_phase := WIN_SWEEP;
+end;
+
+-- Clean-invalidate: a BI snoops every holder, and dirty data goes to memory.
+rule "window sweeps line"
+  window_phase = WIN_SWEEP & filter_hit(NEW_LINE) & general_used() < GENERAL_ENTRIES
+==>
+begin
+  create_bi(NEW_LINE, SWEEP_BI, filter.presence, filter.owned, filter_owner());
+  undefine filter;
+  filter.valid := false;
+end;
+
+rule "window sweep done"
+  window_phase = WIN_SWEEP & !filter_hit(NEW_LINE)
+==>
+begin
+  window_phase := WIN_SETTLE;
+end;
+
+rule "window goes live"
+  window_phase = WIN_SETTLE & !range_busy() &
+  !(bypass.stage != BYP_IDLE & bypass.old_window)
+==>
+begin
+  for c : core_t do
+    assert !holds_copy(l1[c][NEW_LINE])
+      "a core holds a line of the window as it goes live";
+  end;
+  assert mem_fresh[NEW_LINE] "memory is stale as the window goes live";
+  window_phase := WIN_LIVE;
+end;
+
+-- BYPASS
+-- One access of one line at a time. A burst into a held range waits at decode.
+ruleset l : line_t; write : boolean do
+  rule "bypass decodes access"
+    bypass.stage = BYP_IDLE & window_live(l) & !window_held(l) &
+    (LIVE_CHECKS | window_phase != WIN_LIVE)
+  ==>
+  begin
+    bypass.stage := BYP_DECODED;
+    bypass.line := l;
+    bypass.write := write;
+    bypass.old_window := window_phase = WIN_IDLE;
+  end;
+end;
+
+rule "node admits bypass piece"
+  bypass.stage = BYP_DECODED & general_used() < GENERAL_ENTRIES
+==>
+var l : line_t;
+begin
+  l := bypass.line;
+  assert trk[l][BYPASS_KEY].state = FREE "two bypass pieces of one line";
+  trk[l][BYPASS_KEY].rank := count_live(l);
+  trk[l][BYPASS_KEY].state := WAITING;
+  clear_entry_flags(l, BYPASS_KEY);
+  bypass.stage := BYP_ADMITTED;
+end;
+
+ruleset l : line_t do
+
+  -- The piece passes the hazard CAM like a request and leaves the filter alone.
+  rule "node bypass lookup"
+    trk[l][BYPASS_KEY].state = WAITING
+  ==>
+  begin
+    if active_any(l) | older_pending(l, BYPASS_KEY) then
+      trk[l][BYPASS_KEY].state := PARKED;
+    else
+      trk[l][BYPASS_KEY].state := ACTIVE;
+      if !bypass.write then
+        trk[l][BYPASS_KEY].have_data := true;
+        trk[l][BYPASS_KEY].fresh := mem_fresh[l];
+      end;
+    end;
+  end;
+
+  rule "node completes bypass piece"
+    trk[l][BYPASS_KEY].state = ACTIVE
+  ==>
+  begin
+    assert bypass.stage = BYP_ADMITTED & bypass.line = l "bypass piece with no access";
+    if bypass.write then
+      make_stale(l, 0, false);
+      mem_fresh[l] := true;
+    else
+      assert trk[l][BYPASS_KEY].fresh "bypass read returns stale data";
+    end;
+    free_entry(l, BYPASS_KEY);
+    undefine bypass;
+    bypass.stage := BYP_IDLE;
+  end;
+
+end;
+
 -- INVARIANTS
 invariant "at most one E or M holder"
   forall l : line_t do forall a : core_t do forall b : core_t do
@@ -949,12 +1134,32 @@ invariant "one ACTIVE request per line and it is the oldest request"
       end
   end end;
 
+invariant "no core holds a line of the live window"
+  (LIVE_CHECKS & window_phase = WIN_LIVE) ->
+    forall c : core_t do
+      !holds_copy(l1[c][NEW_LINE]) & !request_outstanding(l1[c][NEW_LINE])
+    end;
+
+invariant "a bypass piece is ACTIVE alone among the requests of its line"
+  forall l : line_t do
+    trk[l][BYPASS_KEY].state = ACTIVE ->
+      forall c : core_t do
+        trk[l][c].state != ACTIVE &
+        (trk[l][c].state != FREE -> trk[l][c].rank > trk[l][BYPASS_KEY].rank)
+      end
+  end;
+
 liveness "tracker and channels drain"
   (forall l : line_t do forall k : key_t do trk[l][k].state = FREE end end) &
   (forall c : core_t do
      req_ch[c].count = 0 & rel_ch[c].count = 0 & snp_ch[c].count = 0 &
      srsp_ch[c].count = 0 & rsp_ch[c].count = 0
-   end);
+   end) &
+  bypass.stage = BYP_IDLE;
 
 liveness "move completes"
   phase = MOVE_IDLE | phase = MOVE_DONE;
+
+liveness "window completes"
+  window_phase = WIN_IDLE | window_phase = WIN_LIVE;
+
