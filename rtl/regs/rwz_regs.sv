@@ -208,7 +208,7 @@ module rwz_regs
           ADDR_STATUS: begin
             read_data[0] = busy;
             read_data[1] = swp_reg_init_busy;
-            read_data[5:4] = rcfg_reg_op;
+            read_data[5:4] = cmd_valid_q ? cmd_q.op : rcfg_reg_op;  // the engine shows the op a cycle later
             read_data[31:16] = rcfg_reg_epoch;
             addr_writable = 1'b0;
           end
