@@ -1529,7 +1529,9 @@ responses and IDs that the node has forgotten.
 - The init walk then writes all filter entries invalid, one row of each
   sub-array per cycle in both banks. It takes 512 cycles in the full build,
   128 in the layout build and 2 in the formal build.
-- Core and bypass ports are not ready until the init walk has finished. A core
+- Core and bypass ports are not ready until the init walk has finished. Core
+  REQ ready, which comes from a register, rises at most two cycles after the
+  walk's last row. A core
   or DMA master may raise valid in the first cycle after reset and holds it
   until ready. The first request is then served as on an idle node.
 - A command written during the init walk is refused.

@@ -36,6 +36,7 @@ async def test_dr7_reset_mid_traffic(dut):
 
 INIT_WALK_CYCLES = 512
 RESET_SYNC_CYCLES = 2
+READY_DELAY_CYCLES = 2  # the specification's Reset section
 
 
 @cocotb.test()
@@ -47,8 +48,9 @@ async def test_reset_first_access(dut):
         await bench.wait_done([record], 8000)
         wait = record.accepted - bench.reset_release
         bench.log.info("first request accepted %d cycles after rst_n rose", wait)
-        # one cycle of slack for the testbench sampling rst_n at a falling edge
-        expect(INIT_WALK_CYCLES <= wait <= RESET_SYNC_CYCLES + INIT_WALK_CYCLES + 2,
+        # REQ ready rises in the second cycle after the walk's last row, plus one cycle of slack for
+        # the testbench sampling rst_n at a falling edge
+        expect(INIT_WALK_CYCLES <= wait <= RESET_SYNC_CYCLES + INIT_WALK_CYCLES + READY_DELAY_CYCLES + 1,
                f"first request accepted {wait} cycles after rst_n rose, init walk is {INIT_WALK_CYCLES}")
         expect(record.rsp_opcode == RSP_DATA_E, "first request after reset not served as on an idle node")
         await bench.reset(3)
