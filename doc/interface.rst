@@ -571,7 +571,11 @@ lookup.
 
 A ReadShared or ReadUnique whose requester bit is already set is a protocol
 error. It is logged and then served as if the bit were clear, so the requester
-is never snooped. A reserved REQ opcode is logged and served as ReadShared.
+is never snooped. When the requester is the recorded owner and no other core
+holds the line, the owned bit stays set with T empty, which is the "owner
+skipped" row: ReadShared gets DataS and leaves the line not owned, and
+ReadUnique gets DataE. A reserved REQ opcode is logged and served as
+ReadShared.
 
 A miss allocates a way in the set. When the set is full, a victim is chosen
 and its line is back-invalidated (see `A back-invalidation`_). The victim
