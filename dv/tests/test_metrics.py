@@ -81,7 +81,26 @@ async def throughput(dut, p_unique, window=2000, capacity=1024, pool=65536, name
             bench.log.info("%s cycles: median %d, 90th %d, max %d over %d requests", key, values[len(values) // 2],
                            values[len(values) * 9 // 10], values[-1], len(values))
     await bench.finish(60000)
-    expect(min(rates) >= THROUGHPUT_TARGET, f"AR rate per bank {rates}, target {THROUGHPUT_TARGET}")
+    latency = await unloaded_latency(bench, name)
+    expect(min(rates) >= THROUGHPUT_TARGET and latency <= LATENCY_TARGET,
+           f"AR rate per bank {rates}, target {THROUGHPUT_TARGET}; unloaded read miss AR after {latency} cycles, "
+           f"target {LATENCY_TARGET}")
+
+
+async def unloaded_latency(bench, name):
+    """Single misses on the drained node, to lines outside the traffic's pool."""
+    worst = 0
+    for step in range(6):
+        address = make_line(step & 1, 0x3C0 + step, 1 << 14)
+        record = bench.request(step + 1, REQ_READ_SHARED if step % 2 else REQ_READ_UNIQUE, address)
+        await bench.wait_done([record])
+        starts = [cycle for cycle, bank, line in bench.ar_starts if line == address and cycle >= record.accepted]
+        expect(starts, f"no AR for {record}")
+        worst = max(worst, starts[0] - record.accepted)
+        await bench.cycles(120)
+    bench.metric(f"{name}_read_miss_latency_cycles", worst, f"<={LATENCY_TARGET}")
+    await bench.drain()
+    return worst
 
 
 @cocotb.test()
