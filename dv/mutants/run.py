@@ -122,6 +122,11 @@ def command(row, tree, work):
     if name == "mem":
         env = {"RWZ_BUILD_DIR": str(work / "mem")}
         return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit/mem", env
+    if name in ("regs", "byp"):
+        env = {"RWZ_BUILD_DIR": str(work / name)}
+        return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit" / name, env
+    if name == "rcfg":
+        return [python, "dv/unit/rcfg/run_rcfg.py", "--build", "layout", "--out", str(work / "rcfg")], tree, {}
     if name == "ingress":
         env = {"RWZ_BUILD_DIR": str(work / "ingress")}
         return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit/ingress", env
