@@ -4,36 +4,31 @@ Ruwenzori-SF architecture notes
 The node is two identical banks behind a shared front end. A line belongs to
 bank PA[6]. Each bank has its own snoop-filter pipeline, transaction tracker,
 snoop engine and memory master, and owns one AXI4 master. Ingress, domain
-decode, the response router and the sweep walker serve both banks. Everything
-runs on one clock with one active-low asynchronous reset, synchronized once at
-the top, and all widths derive from the build's configuration package.
+decode, the response router, the bypass unit, the reconfiguration engine, the
+sweep walker and the register block serve both banks. Everything runs on one
+clock with one active-low asynchronous reset, synchronized once at the top,
+and all widths derive from the build's configuration package.
 
 ::
 
-   16 cores: REQ REL SRSP in, SNP RSP out        bypass AXI4 slave     APB
-          |                                           |                  |
-   rwz_ingress  <------------------------------ bypass unit      registers, irq,
-   rwz_decode (domains, windows, holds)                           error log
-          |                                                          |
-   +--------------- rwz_bank (x2) --------------------+     reconfiguration
-   | rwz_sf_pipe   stage A, S1..S4, tag/pLRU RAMs      |<--- rwz_sweep
-   | rwz_trk       entries, hazard CAM, BI entries     |
-   | rwz_snp_eng   multicast, answers, forwarding      |
-   | rwz_mem_master read queue, line data, writeback --+--> memN AXI4
-   +---------------------------------------------------+
+   16 cores: REQ REL SRSP in, SNP RSP out        bypass AXI4 slave       APB4
+          |                                           |                    |
+   rwz_ingress  <--- line pieces ---------------- rwz_byp           rwz_regs: irq,
+   rwz_decode (domains, windows)                      |             error log, counters
+          |                                           |                    |
+   +--------------- rwz_bank (x2) -------------------------+        rwz_rcfg
+   | rwz_sf_pipe    traffic lane + second lane, tag/pLRU   |<------ rwz_sweep
+   | rwz_trk        entries, hazard CAM, BI entries        |
+   | rwz_snp_eng    multicast, answers, forwarding         |
+   | rwz_mem_master read queue, line data, writeback ------+--> memN AXI4
+   +-------------------------------------------------------+
           |
    rwz_rsp_router  RSP and SNP to the 16 cores
 
-Status
-------
+Units
+-----
 
-The shared package, the three configuration packages, the port lists of all
-units and the bank wiring are in the repository, and unit logic lands unit by
-unit.
-The bypass unit, the register block, the reconfiguration engine and the sweep
-lane are later work. Until they land, the top level ties off the register
-inputs of decode and holds its swap input low, so the reset masks stay active
-and strict mode stays clear.
+Every unit below is built and wired at the top level.
 
 .. list-table::
    :header-rows: 1
@@ -44,31 +39,49 @@ and strict mode stays clear.
      - Job
    * - ``rwz_ingress``
      - node
-     - Core ports, per-core per-bank request queues, bank arbiters, release
-       staging, snoop-answer routing
+     - Core ports, per-core per-bank request queues, bank arbiters over the
+       16 cores and the bypass unit, range holds and drain priority, release
+       staging with the RelComp-space hold, snoop-answer routing
    * - ``rwz_decode``
      - node
-     - Active and shadow domain masks, per-core domain, strict bit
+     - Active domain masks and windows, per-core domain, strict bit. Swaps all
+       masks, or copies one window, in one cycle.
    * - ``rwz_sf_pipe``
      - bank
-     - Stage A select, tag and pLRU arrays, lookup, eager update, SECDED,
-       replacement
+     - Stage A choice for two lanes, tag and pLRU arrays, lookup, eager
+       update, SECDED with per-way error counts, replacement, sweep passes,
+       ECC injection
    * - ``rwz_trk``
      - bank
-     - Tracker entries, hazard CAM, replay, BI entries, completion
+     - Tracker entries, hazard CAM with two search ports, replay, BI entries,
+       sweep BIs, bypass pieces, completion, reconfiguration status
    * - ``rwz_snp_eng``
      - bank
      - Per-target snoop sends, answer collection, dirty-data forwarding,
-       release-seen bits
+       release-seen bits for two release lanes
    * - ``rwz_mem_master``
      - bank
-     - Read queue, AXI IDs, line-data buffer, writeback buffer, per-line order
+     - Read queue, AXI IDs, line-data buffer, writeback buffer with strobes,
+       per-line order, bypass beats
    * - ``rwz_rsp_router``
      - node
-     - Responses and RelComp to the cores, SNP merge of the two banks
+     - Responses and RelComp to the cores, release accounting, SNP merge of
+       the two banks
+   * - ``rwz_byp``
+     - node
+     - Bypass AXI4 slave, window check, burst cutting into line pieces,
+       in-order B and R
+   * - ``rwz_rcfg``
+     - node
+     - MOVE, WINDOW and MAINT sequences, holds, epoch
    * - ``rwz_sweep``
      - node
-     - Init walk now, sweeps for reconfiguration and maintenance later
+     - Init walk after reset, set walk of both banks for MOVE, WINDOW and
+       MAINT
+   * - ``rwz_regs``
+     - node
+     - APB4 slave, shadow masks and windows, commands, interrupt, error log
+       and counters, ECC injection control
 
 Line address fields
 -------------------
@@ -111,10 +124,13 @@ Hamming bits and an overall parity bit.
 Pipeline
 --------
 
-Each bank's pipeline takes one op per cycle in stage A and never stalls. The
-stage numbers below are cycles for a request whose REQ transfer is in cycle 0.
-The ingress queue head is a flop and feeds stage A directly, because the AR
-path has no slack.
+Each bank's pipeline has two lanes through the same four stages. The traffic
+lane takes new requests, replays, bypass pieces and releases. The second lane
+takes releases and sweep passes. The two lanes always work on different
+sub-arrays, because each sub-array has one read and one write port, and the
+pipeline never stalls. The cycles below are for a request whose REQ transfer
+is in cycle 0. The ingress queue head is a flop and feeds stage A directly,
+because the AR path has no slack.
 
 .. list-table::
    :header-rows: 1
@@ -125,14 +141,13 @@ path has no slack.
      - Work
    * - A
      - 1
-     - Pick one op (release over replay over new request, except that after
-       two releases in a row a waiting replay or request goes next). A new request
-       takes the tracker entry offered with the credit. Domain mask and strict
-       bit are read here for new requests and replays.
+     - Pick the op of each lane. A new request takes the tracker entry
+       offered with the credit. Domain mask and strict bit are read here for
+       new requests and replays.
    * - S1
      - 2
-     - Tag and pLRU read address presented. CAM search sent to the tracker
-       for every traffic op.
+     - Tag and pLRU read address presented. CAM search sent to the tracker,
+       one search port per lane.
    * - S2
      - 3
      - Read data arrives. SECDED check and correction of all 16 ways.
@@ -140,13 +155,40 @@ path has no slack.
    * - S3
      - 4
      - Merge of the op directly ahead. Tag compare, outcome, victim choice,
-       domain masking, park decision. A clean miss loads the memory read.
+       domain masking, park decision. A clean miss or a bypass read piece
+       loads the memory read.
    * - S4
      - 5
      - Write of changed and corrected ways and pLRU. One tracker update per
-       op. RelComp for a release.
+       op and lane. RelComp for a release.
 
 ARVALID rises in cycle 5 when the memory master's read queue is empty.
+
+Stage A
+~~~~~~~
+
+In the traffic lane a replay goes ahead of a new request. A release is placed
+by these rules:
+
+- When the traffic lane holds a replay or request on the other sub-array and
+  no sweep pass wants the second lane, the release goes to the second lane.
+- Otherwise it takes the traffic lane ahead of the replay or request. After
+  two releases in a row there, a waiting replay or request gets the next
+  slot.
+- When the traffic lane is idle, the release takes it.
+
+Sweep passes come from the walker on both sub-arrays of the bank. A pass takes
+the sub-array that the traffic lane leaves free, ahead of a release, and no
+pass is taken in the cycle after a pass. A pass that has waited 6 cycles takes
+its sub-array from the traffic lane, which then carries only a release on the
+other sub-array. The pipeline checker asserts that a release offered is taken
+within 3 cycles and a pass within 7, whatever the traffic. This bound (DR18)
+matters because entries waiting on a release's notification, and the BIs
+behind them, would otherwise hang while requests keep the traffic lane on one
+sub-array.
+
+The unit testbench measured 0.791 requests and 0.441 releases per cycle in one
+bank under random traffic (``test_lane_capacity``, ``make test``).
 
 Forwarding windows
 ~~~~~~~~~~~~~~~~~~
@@ -170,13 +212,12 @@ reads stale data for k = 1, 2 and 3:
    * - 3
      - S1 (reads old data)
      - S2 forwards from a copy of the write kept for one more cycle
-   * - 4 or more
-     - before S1
-     - none needed
 
-Forwarding covers tag, presence, owned, sharer counts and pLRU, from the
-traffic lane and the sweep lane. A parked op writes nothing, so it is never
-forwarded. Only ops on the same sub-array and set take part.
+Forwarding covers tag, presence, owned, sharer counts and pLRU. Since each
+sub-array takes at most one op per cycle, the sources are kept per sub-array
+and can come from either lane. The S4 source for each sub-array is chosen a
+cycle early. Parked ops and bypass pieces write nothing, so they are never
+sources. Only the traffic lane writes pLRU.
 
 Replacement
 ~~~~~~~~~~~
@@ -188,16 +229,54 @@ the last miss sits in the younger half, so the next miss cannot evict it.
 Lookups that hit or allocate make their way most recent. Releases and sweeps
 leave pLRU alone.
 
-SECDED
-~~~~~~
+Sweep passes
+~~~~~~~~~~~~
+
+A pass reads one set and selects the valid ways in the sweep's scope (a page
+range, one core or a domain's cores, clean or clean-invalidate). It handles
+the lowest selected way, which creates at most one BI. The pass asks for a
+revisit of the set when more selected ways remain, or when the tracker had no
+sweep BI entry for it (``trk_pipe_swp_bi_avail_s3`` low). The walker queues the
+revisit.
+
+SECDED errors
+~~~~~~~~~~~~~
 
 S2 corrects single-bit errors in all 16 ways and flags double-bit ones. A
 corrected way is written back in S4 even if the op does not change it. An
-uncorrectable way is left out of the hit check, written invalid in S4 and
-logged with bank, set and way. One error is logged per lookup, an
-uncorrectable one first and then the lowest way. A set state taken from
-forwarding is not checked again. Policy errors are logged the same way, one
-per lookup, a domain violation ahead of a protocol error.
+uncorrectable way is left out of the hit check and written invalid in S4.
+
+Each lookup reports its corrected ways and its uncorrectable ways on separate
+outputs, each with the number of bad ways and the fields of the lowest one.
+The second lane has its own two outputs, so a bank has five error sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - ``pipe_err``
+     - Report
+   * - 0
+     - Traffic lane, corrected ways
+   * - 1
+     - Traffic lane, uncorrected ways
+   * - 2
+     - Second lane, corrected ways
+   * - 3
+     - Second lane, uncorrected ways
+   * - 4
+     - Policy, one per lookup (a domain violation ahead of a protocol error)
+
+A set state taken from forwarding is not checked again.
+
+ECC injection
+~~~~~~~~~~~~~
+
+An armed injection flips the mask bits in the RAM write of the next request
+that writes its own line (a hit or a new entry), and the pipeline then pulses
+``pipe_reg_inj_done``. The forwarded copy of that write stays clean, so a
+same-set op within three cycles that rewrites the way writes the clean
+codeword over the flip.
 
 Tracker
 -------
@@ -215,22 +294,31 @@ registered choice that changes after each allocation.
      - Meaning
    * - FREE
      - Unused
+   * - KEPT
+     - Free, but held for the next sweep BI while a sweep runs
    * - WAITING
      - Allocated at stage A, or replayed, with its lookup in flight
    * - PARKED
      - Lookup refused, registered at S4, waiting for a wake-up
    * - ACTIVE
-     - Lookup done (request), or born at S4 (BI), until completion
+     - Lookup done (request or bypass piece), or born at S4 (BI), until
+       completion
+
+An entry is a request, a bypass piece, a traffic BI or a sweep BI. Completions
+are registered, and one general entry is freed per cycle.
 
 Hazard decision
 ~~~~~~~~~~~~~~~
 
-A request op in S3 parks when an ACTIVE entry holds its line, or an older
-WAITING or PARKED entry of its line exists. It also parks when it needs a
-victim and no BI entry may be given to it. The tracker answers for the op in
-S3 in the same cycle. The answer must include all activations, allocations,
-BI births and frees since the op's S1 search, so the tracker keeps a small
-record per op in S1 to S3.
+A request or bypass piece in S3 parks when an ACTIVE entry holds its line, or
+an older WAITING or PARKED entry of its line exists. A request also parks when
+it needs a victim and no BI entry may be given to it. The tracker answers for
+the op in S3 in the same cycle. The answer must include all activations,
+allocations, BI births and frees since the op's S1 search, so the tracker
+keeps a small record per op in S1 to S3. The second lane's search is carried
+from S1 to S4 the same way and refreshed against admissions and births, and
+its release notification reaches ACTIVE entries through the second
+release-seen lane.
 
 Wake notes
 ~~~~~~~~~~
@@ -251,18 +339,39 @@ for the oldest claimant even while that claimant is being replayed, and BIs go
 out in age order. While a BI entry is free, the oldest claimant that is parked
 is queued for replay. This is a level rather than an event, so a claimant whose
 replay no longer needs a victim (a release emptied a way meanwhile) drops its
-claim on proceeding and the next claimant is woken. The pipeline model found
-each of these three rules necessary (a lost wake-up, a younger op overtaking a
-replaying claimant, and a claim left unused), as its notes describe. BIs depend only on snoop answers, releases
-and writeback-buffer space, none of which waits for requests, so they always
-finish and parked lookups always replay. Sweep BIs will use up to 8 general
-entries per bank and take the next freed general entry ahead of new requests.
+claim on proceeding and the next claimant is woken. A claimant whose replay
+parks on a line hazard instead also drops its claim, so it cannot keep a free
+BI entry from the claimants behind it (DR13). The pipeline model found the
+first three rules necessary (a lost wake-up, a younger op overtaking a
+replaying claimant, and a claim left unused), as its notes describe.
 
 A BI is born ACTIVE at the S4 of the op that chose the victim, with the
 victim's line, presence vector and owner. It starts its snoops only when no
 ACTIVE request entry holds its line, so a requester always has its data before
-it is invalidated. It completes when all answers and awaited releases are in
-and dirty data is in the writeback buffer.
+it is invalidated. Traffic BIs snoop with SnpInvalid, and a sweep BI takes its
+snoop opcode from the pass. A BI completes when all answers and awaited
+releases are in and dirty data is in the writeback buffer. BIs depend only on
+snoop answers, releases and writeback-buffer space, none of which waits for
+requests, so they always finish and parked lookups always replay.
+
+Sweep BIs
+~~~~~~~~~
+
+Sweep BIs use general entries, at most 8 per bank. While a sweep runs, one
+free general entry is KEPT for the next sweep BI, and the credit is withheld
+from the last free general entry, so the next freed entry goes to the sweep
+ahead of new requests. A sweep counts as running until 64 cycles after its
+last pass, and the KEPT entry then returns to the credits. The first pass of a
+sweep finds no KEPT entry yet, so it never gets a BI and revisits its set.
+
+Bypass pieces
+~~~~~~~~~~~~~
+
+A bypass piece takes a general entry with a credit and orders in the CAM like
+a request, but its lookup changes nothing in the filter. A write piece gets
+``trk_byp_wr_go`` one cycle after it turns ACTIVE, and completes when the
+memory master reports both beats in the writeback buffer. A read piece
+completes on its ``mem_trk_rd_done``. Pieces send nothing to the router.
 
 Completion
 ~~~~~~~~~~
@@ -274,6 +383,27 @@ issues the read itself. It offers the response to the router only for a core
 whose output buffer can take it, and frees the entry when the core accepts the
 last beat.
 
+Reconfiguration status
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker gives the reconfiguration engine three registered statuses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Status
+     - High or set while
+   * - ``trk_rcfg_range_busy``
+     - A live entry of any kind has its line's page in a valid range. It is
+       held high for TRK_ENTRIES + 1 cycles after a range changes, while
+       each entry's in-range bit is recomputed, one entry per cycle.
+   * - ``trk_rcfg_req_cores``
+     - A core has a request entry in any state
+   * - ``trk_rcfg_snp_cores``
+     - A core is a target of a snoop not yet answered, including BIs that
+       wait to snoop. The whole target vector stays until the snoop is done.
+
 Snoop engine
 ------------
 
@@ -281,13 +411,20 @@ Per entry the engine holds the targets still to send, the answers still due,
 opcode, line, owner, a release-seen bit per core, and whether data reached the
 slot. Each target's SNP is offered on that core's port on its own and held
 until taken. Answer beats come in by tag. Data for an entry that wants it goes
-to the line-data slot, and dirty data also goes to the writeback buffer. A beat
-is taken only when all its sinks can take it, and only the writeback buffer can
-refuse.
+to the line-data slot through a registered write, and dirty data also goes to
+the writeback buffer through a 2-entry output queue (``rwz_snp_wb_queue``). A
+beat is taken only when all its sinks can take it, and only the writeback
+queue can refuse. An entry reports done only after its dirty beats have left
+the engine.
 
 An owner's answer without data ends its wait unless it is RELEASE_PENDING with
 the owner's release-seen bit clear. That case waits for the release op, which
-sets the bit. Answers that no entry expects are logged and dropped whole.
+sets the bit. Release-seen comes from both lanes, on two ports per cycle.
+Answers that no entry expects are logged and dropped whole.
+
+The queue and the registered writes cut the path from the answer staging in
+ingress through the engine into the writeback buffer's dependency registers,
+at the cost of one cycle on each snoop answer.
 
 Memory master
 -------------
@@ -297,36 +434,198 @@ Reads come from S3 (always taken, first priority) and from the tracker
 directly when the queue is empty and AR is free. ARID is the tracker entry.
 R beats pass through a small FIFO, so ``rready`` comes from flops. A beat is
 written to its entry's slot at the index given by RLAST, so reads of different
-IDs may interleave, and the last beat tells the tracker. A snoop write to the
+IDs may interleave, and the last beat tells the tracker.
+
 The line-data buffer is two 64 x 256 arrays, one per beat, so a memory beat
 and a snoop beat are written in the same cycle unless they carry the same beat.
 Then the snoop beat goes first and the R beat waits in the FIFO for a cycle.
 The router reads a whole line in one cycle, so each bank can hand the router
 one response per cycle.
 
-The writeback buffer takes release data and dirty snoop data, takes a slot on
-beat 0, sends a full line as one AW and two W beats with AWID = slot, and frees
-the slot on B. A read or write of a line waits for the B of any earlier write
-of that line still in the buffer, so one line's accesses leave in arrival
-order and different IDs need no ordering at the memory.
+The writeback buffer has three writers: WriteBack data from ingress, dirty
+snoop data and bypass write beats. Every writer's beat is registered in a
+beat stage before it enters the buffer, and the per-line dependency logic
+works from that registered state, so a write takes one more cycle. Each entry
+of the buffer RAM holds a beat and its 32 strobes (128 x 288 bits). A slot is
+taken on beat 0, a full line leaves as one AW and two W beats with AWID = slot,
+and the slot frees on B. WriteBack and snoop data carry all strobes set, and
+bypass beats carry theirs to the AXI write as they are.
+
+A read or write of a line waits for the B of any earlier write of that line
+still in the buffer, so one line's accesses leave in arrival order and
+different IDs need no ordering at the memory. A read is checked where it
+arrives, at the read queue or in S3's cycle on the direct AR path, against
+every slot then held and against the beat in the beat stage. A BI whose dirty
+beats reach the buffer after the read's S1 is therefore still seen (DR12).
+
+Bypass pieces use the same ports. The memory master reports
+``mem_trk_byp_wr_done`` two cycles after the handshake of a write piece's
+second beat, and ``mem_byp_b`` two cycles after that write's AXI B. R beats of
+a read piece skip the line-data buffer and go to the bypass unit on
+``mem_byp_r``, which has no ready because the bypass unit reserves space
+before it issues the piece. R errors and B errors are reported on two error
+ports (classes 4 and 5).
 
 Ingress and router
 ------------------
 
-Each core has a 4-deep request queue per bank. REQ ready is the room in the
-queue of the bank that the offered address maps to. Each bank arbiter picks
-round robin among the 16 queue heads, and the transfer to stage A is the grant.
+Each core has a 4-deep request queue per bank. REQ ready is a flop. It is high
+when both of the core's bank queues will have room, the core's port is not
+closed by a MOVE and the init walk is done, so it never looks at the offered
+payload. A request accepted in cycle 0 is at stage A in cycle 1. The price is
+that a full queue in one bank also holds the core's requests to the other.
+
+Each bank arbiter serves 17 requesters in one round robin: the 16 core queue
+heads and the bypass unit's piece. A grant needs a tracker credit, and the
+transfer to stage A is the grant. Two reconfiguration inputs act on it:
+
+- A range hold (``rcfg_ing_hold``) keeps a queue head from being granted when
+  its line's page lies in a valid range. Each queue keeps a hold flag for its
+  head, computed a cycle ahead.
+- Drain priority (``rcfg_ing_drain_prio``) masks every other requester while
+  a moving core has a queued request, pieces included.
+
 A release is staged per core. WriteBack data is pushed into the bank's
 writeback buffer first and the release is offered to stage A after it. Snoop
 answers go to the bank named in their tag, and a two-beat answer keeps the
-arbiter until its last beat.
+arbiter until its last beat. Snoop answers and WriteBack beats leave ingress
+from 2-entry output queues. A snoop answer takes one cycle more than before
+and a WriteBack reaches its lookup two cycles later.
+
+REL ready of a core also waits for ``rtr_ing_relcomp_space``. The router counts
+the releases that ingress has taken but that no lookup has reached yet, and
+reserves them in both banks' RelComp queues because their bank is not known
+there. Ingress takes a new release only while both queues (4 per core and
+bank) can hold the reserved releases and one more, so no RelComp is ever
+refused. A core within the four-release limit always finds that space. A
+release taken while the core already has four outstanding is logged as a
+protocol error (class 3) and served.
 
 The router holds one response per core. It reads the line data from the
 bank's buffer when it accepts a response, sends the two beats with no other
 response between them, and tells the bank when the last beat is taken.
-RelComp comes from either pipeline and always enters a 4-deep FIFO per core
-and bank. A core's SNP port alternates between
-the two banks' offers, and keeps its choice until the core takes the snoop.
+RelComp comes from either lane of either pipeline. Once a tracker response is
+loaded while a RelComp waits, the RelComps hold the turn until every queued
+one has gone, so a RelComp waits behind at most two responses. A core's SNP
+port alternates between the two banks' offers, and keeps its choice until the
+core takes the snoop.
+
+Bypass unit
+-----------
+
+The bypass unit is an AXI4 slave that takes nothing until the init walk ends.
+Decode checks each burst's start page against the active windows. A burst
+whose start page lies in a range held by a WINDOW waits at decode, with the
+bursts behind it. A burst outside every active NC window gets DECERR and a
+class 6 report. Up to 8 bursts per direction are held from decode to
+response.
+
+A served burst is cut into line pieces, and each bank receives its pieces in
+AW order for writes and AR order for reads. A write piece is offered to its
+bank only after its last W beat is in the unit. When the tracker sends
+``trk_byp_wr_go``, the unit reads the piece's two beats with their strobes
+from its write RAM and sends them to the writeback buffer. That RAM has one
+read port, so the two banks share one beat per cycle. A read piece reserves
+two beats in its bank's read RAM before it is offered. R beats land there and
+leave on the R channel in AR order, one beat per cycle. B and R return in the
+order of their AW and AR. The cut and the R side each lose one cycle at the
+start of a new burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - RAM
+     - Size
+     - Use
+   * - write data
+     - 64 x 288
+     - 16 pieces per bank, two beats each, data and strobes
+   * - read data, one per bank
+     - 32 x 256
+     - 16 pieces, two beats each
+
+The read RAMs fill a quarter of their macros' words and the write RAM half.
+
+Reconfiguration engine and sweep walker
+---------------------------------------
+
+The engine runs one command at a time through the states below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Work
+   * - IDLE
+     - Waits for a command from the register block
+   * - CHECK
+     - Checks the arguments, refuses a bad command (class 7), computes the
+       moving cores or the ranges
+   * - DRAIN
+     - MOVE. Moving cores' REQ closed and their queued requests given
+       priority, until no queue or tracker entry holds a request from them.
+   * - HOLD
+     - WINDOW. Core requests and bypass bursts in the old and new ranges
+       held, until no tracker entry is in either range.
+   * - SWEEP
+     - Starts the walker with the scope and waits for its done pulse
+   * - SETTLE
+     - MOVE. Waits until no snoop to a moving core is pending.
+   * - BYPASS
+     - WINDOW. Waits until bursts decoded under the old window have finished
+       and no tracker entry is in either range.
+   * - SWAP
+     - Pulses the mask swap or the one-window copy to decode, increments the
+       epoch, releases the holds and reports CMD_DONE
+
+MOVE goes CHECK, DRAIN, SWEEP, SETTLE, SWAP, or straight from CHECK to SWAP
+when no core moves. WINDOW goes CHECK, HOLD, SWEEP, BYPASS, SWAP, and skips the
+sweep when the staged window is not NC. MAINT goes CHECK, SWEEP and back to
+IDLE. The statuses that the engine waits on arrive registered, one or two
+cycles late, so it trusts an idle status only after 6 idle cycles in a row.
+
+The walker writes every row of both sub-arrays of both banks invalid after
+reset, one row per cycle (512 cycles in the full build), and only then lets
+the ports accept. For a sweep it keeps four cursors, one per bank and
+sub-array. Each cursor has a 4-row revisit queue, and every pass in flight
+holds a slot of it, so a revisit always finds room. A cursor offers new rows
+first and queued revisits when it is blocked or finished. The walker offers
+both sub-arrays of a bank to stage A, which takes the one its traffic lane
+leaves free, and stays silent on that bank for the cycle after a take. The
+sweep is done when every cursor has passed its last row with nothing queued or
+in flight. An unloaded sweep of the full build took 2,053 cycles for both
+banks.
+
+When the sweep BIs are all in use, revisit passes that cannot get a BI still
+take second-lane slots. They are futile and cost releases some slots, which we
+accept for now.
+
+Register block
+--------------
+
+The register block is an APB4 slave that decodes each transfer in its setup
+cycle and answers from flops in the first access cycle, so PREADY, PRDATA and
+PSLVERR all come from flops. A transfer whose setup cycle fell in reset
+completes one access cycle later. BUSY is the engine's busy, the init walk or
+the command pulse itself, so the transfer after a command write already sees
+it. The shadow masks and windows live here, and the active sets live in
+decode.
+
+The error log takes 19 sources: 8 per bank (``pipe_err`` 0 to 4, the snoop
+engine, memory R and memory B), then ingress, the bypass unit and the
+reconfiguration engine. The register block adds its own refused command
+writes. In one stage the reports are summed per class and the capture
+candidate is chosen. In the next stage the sums are added to 32-bit
+saturating counters and the candidate is captured, so a report shows in the
+registers two cycles after it arrives. An uncorrected tag error is captured
+first, then the lowest class, and within a class bank 0, bank 1, ingress,
+bypass, engine and the register block in that order. ``node_irq`` is a flop
+equal to the OR of interrupt status and enable.
+
+ECC injection is armed per bank from RWZ_ECC_INJ_CTRL and clears itself on
+``pipe_reg_inj_done``.
 
 Unit interfaces
 ---------------
@@ -345,7 +644,8 @@ transfer, unless the table says "always taken" (no ready).
    * - ``ing_pipe_req``
      - ingress, pipe
      - valid/ready offer
-     - Round-robin choice of the bank's queue heads. The transfer is the grant.
+     - Round-robin choice of the bank's queue heads and the bypass piece.
+       The transfer is the grant.
    * - ``ing_pipe_rel``
      - ingress, pipe
      - valid/ready
@@ -365,7 +665,7 @@ transfer, unless the table says "always taken" (no ready).
    * - ``pipe_trk_alloc``
      - pipe, trk
      - always taken
-     - Entry, core, opcode, id and line of the admitted request
+     - Entry, core, opcode, id and line of the admitted request or piece
    * - ``trk_pipe_replay``
      - trk, pipe
      - valid/ready
@@ -373,23 +673,36 @@ transfer, unless the table says "always taken" (no ready).
    * - ``pipe_trk_search_s1``
      - pipe, trk
      - always taken
-     - Kind, entry and line of each traffic op in S1
+     - Kind, entry and line of each traffic-lane op in S1
+   * - ``pipe_trk_search2_s1``
+     - pipe, trk
+     - always taken
+     - Kind and line of the second-lane op in S1 (release or sweep pass)
    * - ``trk_pipe_hazard_s3``, ``trk_pipe_bi_avail_s3``
      - trk, pipe
      - level
-     - Hazard and BI-entry answer for the op in S3
+     - Hazard and BI-entry answer for the traffic-lane op in S3
+   * - ``trk_pipe_swp_bi_avail_s3``
+     - trk, pipe
+     - level
+     - A general entry may be taken by a sweep BI this cycle
    * - ``pipe_trk_update_s4``
      - pipe, trk
      - always taken
-     - Exactly one per op that left S3. Park, outcome, victim, release hit.
+     - Exactly one per traffic-lane op that left S3. Park, outcome, victim,
+       release hit.
+   * - ``pipe_trk_update2_s4``
+     - pipe, trk
+     - always taken
+     - Second-lane result (release notification or sweep BI)
    * - ``pipe_mem_rd_s3``
      - pipe, mem
      - always taken
-     - Memory read of a clean miss or unsnooped hit
-   * - ``pipe_rtr_relcomp_s4``
+     - Memory read of a clean miss, unsnooped hit or bypass read piece
+   * - ``pipe_rtr_relcomp_s4[1:0]``
      - pipe, router
      - always taken
-     - RelComp for a release
+     - RelComp for a release, one per lane
    * - ``trk_snp_alloc``
      - trk, snp
      - always taken
@@ -398,10 +711,10 @@ transfer, unless the table says "always taken" (no ready).
      - trk, snp
      - always taken
      - Line, opcode, targets, owner, want-data, BI flag
-   * - ``trk_snp_relseen``
+   * - ``trk_snp_relseen[1:0]``
      - trk, snp
      - always taken
-     - Entries of a released line and the releasing core
+     - Entries of a released line and the releasing core, one per lane
    * - ``snp_trk_done``
      - snp, trk
      - always taken
@@ -413,7 +726,7 @@ transfer, unless the table says "always taken" (no ready).
    * - ``mem_trk_rd_done``
      - mem, trk
      - always taken
-     - Read data in the slot, with error flag
+     - Read data in the slot (or sent to the bypass unit), with error flag
    * - ``snp_mem_ldb``
      - snp, mem
      - always taken
@@ -442,18 +755,119 @@ transfer, unless the table says "always taken" (no ready).
      - snp, router
      - valid/ready per core
      - Snoop offers of the bank
+   * - ``ing_rtr_rel_accept``
+     - ingress, router
+     - always taken
+     - Cores whose release was taken this cycle
+   * - ``rtr_ing_relcomp_space``
+     - router, ingress
+     - level
+     - Cores whose RelComp queues in both banks can take one more release
+   * - ``rtr_ing_rel_over``
+     - router, ingress
+     - always taken
+     - A release beyond the four-release limit was taken (logged by ingress)
+   * - ``byp_ing_piece``, ``ing_byp_piece_ready``
+     - bypass, ingress
+     - valid/ready per bank
+     - Line piece for the bank's arbiter
+   * - ``trk_byp_wr_go``
+     - trk, bypass
+     - always taken
+     - A write piece is ACTIVE, with its entry
+   * - ``byp_mem_wb``, ``mem_byp_wb_ready``
+     - bypass, mem
+     - valid/ready
+     - Write-piece beat with strobes, tagged with the entry
+   * - ``mem_trk_byp_wr_done``
+     - mem, trk
+     - always taken
+     - Both beats of a write piece are in the writeback buffer
+   * - ``mem_byp_b``
+     - mem, bypass
+     - always taken
+     - B of a write piece
+   * - ``mem_byp_r``
+     - mem, bypass
+     - always taken
+     - R beat of a read piece
    * - ``swp_pipe_init_valid``, ``swp_pipe_init_row``
      - sweep, pipe
      - always taken
      - Row to write invalid in both sub-arrays
-   * - ``swp_ing_init_done``
-     - sweep, ingress
+   * - ``swp_pipe_pass_valid``, ``swp_pipe_pass_row``, ``pipe_swp_pass_ready``
+     - sweep, pipe
+     - valid/ready per sub-array
+     - Sweep pass of one row, taken at stage A
+   * - ``swp_pipe_scope``
+     - sweep, pipe
+     - level
+     - Scope of the running sweep, stable during it
+   * - ``pipe_swp_done_s4``
+     - pipe, sweep
+     - always taken
+     - Pass finished, with its set and the revisit flag
+   * - ``swp_ing_init_done``, ``swp_byp_init_done``
+     - sweep, ingress and bypass
      - level
      - Init walk finished
+   * - ``rcfg_swp_start``, ``rcfg_swp_scope``, ``swp_rcfg_done``
+     - rcfg, sweep
+     - pulse, level, pulse
+     - Sweep start with its scope, and its end
+   * - ``rcfg_ing_req_close``, ``rcfg_ing_drain_prio``, ``rcfg_ing_hold``
+     - rcfg, ingress
+     - level
+     - Closed REQ ports, drain priority, held page ranges
+   * - ``ing_rcfg_queued_cores``
+     - ingress, rcfg
+     - level
+     - Cores with a request in any ingress queue
+   * - ``rcfg_trk_range``
+     - rcfg, trk
+     - level
+     - Page ranges for ``trk_rcfg_range_busy``
+   * - ``trk_rcfg_range_busy``, ``trk_rcfg_req_cores``, ``trk_rcfg_snp_cores``
+     - trk, rcfg
+     - level
+     - Tracker statuses, registered
+   * - ``rcfg_byp_hold``, ``byp_rcfg_win_busy``
+     - rcfg, bypass
+     - level
+     - Held page ranges, and windows with bursts still in flight
+   * - ``reg_rcfg_cmd``
+     - regs, rcfg
+     - always taken
+     - Command written while not busy
+   * - ``rcfg_reg_busy``, ``rcfg_reg_op``, ``rcfg_reg_epoch``, ``rcfg_reg_done``
+     - rcfg, regs
+     - level, done a pulse
+     - Engine state, epoch and CMD_DONE
+   * - ``reg_dec_shadow_dmask``, ``reg_dec_shadow_win``, ``reg_dec_strict``
+     - regs, decode and rcfg
+     - level
+     - Shadow masks and windows, strict bit
+   * - ``dec_reg_active_dmask``, ``dec_active_win``
+     - decode, regs, rcfg, bypass
+     - level
+     - Active masks and windows (``dec_byp_win`` at the bypass unit)
+   * - ``rcfg_dec_swap_dmask``, ``rcfg_dec_win_copy_valid``, ``rcfg_dec_win_copy_idx``
+     - rcfg, decode
+     - pulse
+     - Swap all masks, or copy the named window
    * - ``dec_pipe_core_dmask``, ``dec_pipe_strict``
      - decode, pipe
      - level
      - Domain mask per core and the strict bit
+   * - ``reg_pipe_inj_arm``, ``reg_pipe_inj_mask``, ``pipe_reg_inj_done``
+     - regs, pipe
+     - level, done a pulse
+     - ECC injection per bank
+   * - ``bank_err``, ``ing_err``, ``byp_err``, ``rcfg_err``
+     - units, regs
+     - always taken
+     - Error reports with class and count, ``src_reg_err`` at the register
+       block
 
 RAM organisation
 ----------------
@@ -467,75 +881,165 @@ four sets per 60-bit word.
 .. list-table::
    :header-rows: 1
 
-   * - Array, per bank
+   * - Array
      - Full build
      - Macros
      - Layout build
      - Macros
-   * - tag, 2 sub-arrays
+   * - tag, 2 sub-arrays per bank
      - 512 x 768 each
      - 96
      - 128 x 800 each
      - 26
-   * - pLRU, 2 sub-arrays
+   * - pLRU, 2 sub-arrays per bank
      - 128 x 60 each
      - 2
      - 32 x 60 each
      - flops
-   * - line-data buffer, one array per beat
+   * - line-data buffer per bank, one array per beat
      - 64 x 256 each
      - 8
      - 64 x 256 each
      - 8
-   * - writeback buffer
-     - 128 x 256
-     - 4
-     - 128 x 256
-     - 4
+   * - writeback buffer per bank, data and strobes
+     - 128 x 288
+     - 5
+     - 128 x 288
+     - 5
    * - total per bank
      -
-     - 110
+     - 111
      -
-     - 38
+     - 39
+   * - bypass write RAM, one
+     - 64 x 288
+     - 5
+     - 64 x 288
+     - 5
+   * - bypass read RAMs, one per bank
+     - 32 x 256 each
+     - 8
+     - 32 x 256 each
+     - 8
 
-The full build has 220 macros. Each line-data array fills half of its macros'
-words, which buys a whole-line read per cycle. In the formal build the tag and
-pLRU arrays and the line-data buffer are flops, while the writeback buffer
-still maps to 4 macros.
+The full build has 235 macros and the layout build 91. Each line-data array
+fills half of its macros' words, which buys a whole-line read per cycle. In
+the formal build the tag and pLRU arrays and the line-data buffer are flops,
+while the writeback buffers (5 macros each) and the bypass RAMs (13) still map
+to macros.
 
 Budgets
 -------
 
+Measured figures come from one ``make test`` run of the integrated design on
+Verilator, with the named test.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 74
+   :widths: 20 45 35
 
    * - Target
      - Budget
+     - Measured (``make test``)
    * - 0.45 lines per cycle per bank
-     - The AR channel carries at most 0.5. At steady state each fill ends in
-       a release, so the lookup lane sees one release per request. A request
-       lives about 95 cycles (5 to AR, 80 in memory, then data and response),
-       so about 43 of the 60 general entries are busy. The plan counted
-       0.45 requests and 0.45 releases per cycle, but about a fifth of the
-       requests in random ReadShared/ReadUnique traffic take their data from
-       an owner and issue no read. Reaching 0.45 reads per cycle then needs
-       about 0.57 requests and 0.45 releases, or 1.02 lookups per cycle on a
-       lane that takes one. Measured with ``make test``, stage A is busy 99.5%
-       of cycles and the figure stays below the target (see the README). A
-       second lane for releases on the idle sub-array, shared with the sweep,
-       is the planned fix.
+     - The AR channel carries at most 0.5. About a fifth of random
+       ReadShared/ReadUnique requests take their data from an owner and read
+       nothing, so 0.45 reads per cycle needs about 0.57 requests and 0.45
+       releases per cycle, more than one lane takes. The second lane carries
+       releases on the sub-array that the traffic lane leaves free. A request
+       lives about 95 cycles, so about 43 of the 60 general entries are busy.
+     - 0.469 (bank 0) and 0.478 (bank 1) AR lines per cycle
+       (``test_throughput``)
    * - ARVALID 5 cycles after REQ
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4, ARVALID 5. Nothing may be
        added between the queue head and stage A or between S3 and the AR
        register.
+     - 5 cycles (``test_read_miss_latency``, ``test_throughput``)
    * - MOVE within 6,000 cycles
      - Drain about 150 cycles with arbiter priority (about 700 without it).
        Sweep at one set per two cycles per bank, 2 x 1,024 cycles plus about
        2 x 110 for sets that need more than one pass. Settle about 50. About
        2,500 in all.
+     - 4,207 cycles for one core with 1,024 tracked lines, half dirty, while
+       15 cores run random traffic, with a drain of 152
+       (``test_rcfg_move_target``). 2,240 cycles with a set full
+       (``test_dr8_set_full_during_move``).
    * - Other cores at 85% during MOVE
-     - The sweep lane reads the sub-array that traffic leaves idle, so it takes
-       no lookup slots. Sweep BIs hold at most 8 general entries, leaving 52
-       against the 43 needed. W carries about 0.23 lines per cycle of traffic
-       and 0.13 of moved dirty data, under its 0.5.
+     - The sweep uses the second lane on the sub-array that traffic leaves
+       free, so it takes few lookup slots. Sweep BIs hold at most 8 general
+       entries, leaving 52 against the 43 needed. W carries about 0.23 lines
+       per cycle of traffic and 0.13 of moved dirty data, under its 0.5.
+     - Ratio 0.970 (1.048 against 1.080 accepted requests per cycle). W at
+       0.202 and 0.207 lines per cycle per bank, against 0.125 and 0.131
+       without the MOVE (``test_rcfg_move_target``).
+
+Figures with no target, from the same run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Measured (``make test``)
+   * - AR lines per cycle with CleanUnique and shared lines mixed in
+     - 0.394 and 0.371 (``test_dr9_throughput_with_snoops``)
+   * - Bypass bandwidth, bypass traffic alone
+     - 38.8 bytes per cycle (``test_bypass_bandwidth``)
+   * - Bypass bandwidth, mixed random traffic
+     - 2.93 bytes per cycle (``test_bypass_random_mixed``)
+   * - Bypass beside saturating core traffic
+     - 3.8 bytes per cycle beside 1.13 core responses per cycle
+       (``test_bypass_no_starvation``)
+
+``test_dr10_move_drain`` also reports a MOVE under full queues (2,282
+cycles), but that test fails on a data mismatch that is under investigation,
+so we do not count the figure.
+
+Each new or changed unit was synthesized on its own at 2.78 ns with ideal
+clocks. The slacks below are before repair unless a layout estimate is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Unit
+     - Cells
+     - Worst slack
+   * - ``rwz_sf_pipe`` (layout build)
+     - not recorded
+     - -15.6 ps in the second lane's S3 sweep-scope compare, +8 ps by the
+       layout estimate
+   * - ``rwz_trk``
+     - 81,993
+     - +189 ps, +79 ps by the layout estimate
+   * - ``rwz_mem_master``
+     - not recorded
+     - -9 ps in the AW issue arbiter, +88 ps by the layout estimate. The path
+       from ``snp_mem_wb`` to the dependency registers went from 475 to 904 ps
+       of slack.
+   * - ``rwz_ingress``
+     - not recorded
+     - +455 ps, +180 ps on paths to its outputs
+   * - ``rwz_snp_eng``
+     - not recorded
+     - +202 ps, +139 ps on paths to its outputs
+   * - ``rwz_rsp_router``
+     - not recorded
+     - +548 ps, +445 ps on paths to its outputs
+   * - ``rwz_byp``
+     - 32,016
+     - -0.9 ps from the ``dec_byp_win`` input with its full 834 ps input
+       budget, +21 ps by the layout estimate
+   * - ``rwz_regs``
+     - 8,445
+     - +39 ps, in the capture choice
+   * - ``rwz_rcfg``
+     - 2,594
+     - +108 ps
+   * - ``rwz_sweep``
+     - 1,263
+     - +1,154 ps
+
+Not run on the integrated design, as far as these notes record: synthesis of
+the full build, line and branch coverage, the formal proofs, place and route,
+and the equivalence check of routed netlists.

@@ -5,13 +5,22 @@ The architecture plan was reviewed before any design work by reviewers who
 had no part in writing it and were given only the requirements and the plan.
 They worked concrete cases through the plan (operations meeting on one line or
 resource, full queues, errors and resets in mid-operation) and recomputed its
-budgets.
-Each fault below was shown with a failing case, and the plan was fixed before
-the RTL was started. The fixes are part of the interface specification and the
-architecture notes.
+budgets. DR1 to DR11 come from that review, and the plan was fixed before the
+RTL was started.
+
+A second reading of the requirements and the plan, against the plan as it then
+stood, found DR12 to DR15. DR16 comes from the measured throughput, and DR17
+and DR18 from a review of the second lane that DR16 adds. Each fault was shown
+with a failing case, and the plan was fixed. The fixes are part of the
+interface specification and the architecture notes.
 
 Findings
 --------
+
+Status names the runs in which the covering tests last passed. The
+``make test`` entries are from the integrated design, with every unit built.
+These notes record no ``make test-alt`` run of the integrated design, so the
+``make test-alt`` entries date from the revision before it.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +43,9 @@ Findings
        is never forwarded.
      - ``test_dr1_same_set_back_to_back``, ``test_dr1_request_then_release``,
        ``test_dr1_traffic_and_release_same_set``, pipeline Murphi model.
-       Traffic against the sweep lane is not tested yet.
+       Traffic against the sweep and release lane on one set is covered by
+       the unit test ``test_back_to_back_lanes_one_set`` (``dv/unit/sf_pipe``)
+       and the ``pipeline_sweep`` model run.
      - passes (make test, make test-alt, make model)
    * - DR2
      - high
@@ -89,9 +100,8 @@ Findings
        tracked dirty line.
      - Core requests are held at the arbiters as a grant mask, which covers
        queued requests. Admitted entries in range drain before the sweep.
-     - A test with queued core requests into the range and a DMA write in
-       flight, not written yet
-     - later work
+     - ``test_dr6_window_queued_requests``, the ``window_queued`` model run
+     - passes (make test, make model)
    * - DR7
      - high
      - Reset in mid-traffic with an AW taken and its W not sent, or with reads
@@ -101,9 +111,10 @@ Findings
        together. No port drives valid or ready during reset.
      - ``test_dr7_reset_mid_traffic`` (memories and L1 models reset with the
        node, then an access in the first cycle after reset),
-       ``test_reset_first_access``. The testbench has no DMA master yet,
-       because the bypass port is later work.
-     - passes (make test, make test-alt)
+       ``test_reset_first_access``, ``test_bypass_reset_mid_traffic`` (DMA
+       master reset with the node)
+     - passes (make test), except ``test_reset_first_access``, which failed
+       in the integrated run and was fixed afterwards
    * - DR8
      - medium
      - A moving core's request parked for a BI entry loses each freed entry
@@ -112,9 +123,9 @@ Findings
      - BI entries go out in age order, and a freed one is kept for the oldest
        waiter.
      - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
-       age order and progress), ``test_dr8_set_full_during_move``
-     - passes (make test, make test-alt, make model), except
-       ``test_dr8_set_full_during_move``, a known issue until MOVE is built
+       age order and progress), ``test_dr8_set_full_during_move`` (MOVE done
+       in 2,240 cycles)
+     - passes (make test, make model)
    * - DR9
      - medium
      - The AR register is loaded from S3 and also by reads issued after
@@ -132,9 +143,9 @@ Findings
        cycles instead of the 200 budgeted.
      - Moving cores' queued requests get arbiter priority during the drain.
        The budget was updated.
-     - A test of MOVE under full queues that reports the drain time, not
-       written yet
-     - later work
+     - ``test_dr10_move_drain`` (MOVE under full queues, reports the drain
+       time)
+     - fails: data mismatch under investigation
    * - DR11
      - low
      - Fewest-sharers replacement keeps evicting the line just filled (one
@@ -144,6 +155,121 @@ Findings
        the pLRU root marks as older.
      - ``test_dr11_replacement_bias``, ``test_random_hot_set``
      - passes (make test, and make test-alt for the directed test)
+   * - DR12
+     - high
+     - A ReadShared passes S1 just before a BI of the same line puts its dirty
+       beats into the writeback buffer. The BI frees before the read reaches
+       S3, so S3 issues a plain miss that the S1-time buffer check never saw,
+       and memory returns the stale line.
+     - The memory master orders a read where it arrives (the read queue, or
+       S3's cycle on the direct AR path) against every buffer slot held then.
+     - ``test_dr12_bi_dirty_beats_meet_read``, unit test
+       ``dirty_beats_before_direct_read`` (``dv/unit/mem``)
+     - passes (make test)
+   * - DR13
+     - high
+     - With every BI entry busy, P parks for one and Q parks behind P. An
+       entry frees and P is queued, but an Evict has meanwhile emptied a way
+       of P's set, so P proceeds without a victim. No BI free is left to wake
+       Q, and every later lookup that needs a victim parks behind Q, so the
+       bank hangs.
+     - Level wake-up. While a BI entry is free and an entry is parked for one,
+       the oldest such entry is queued for replay.
+     - ``test_dr13_bi_waiter_passes_wakeup``, tracker unit tests
+       ``bi_wake_after_waiter_needs_none``,
+       ``bi_wake_when_both_parked_before_free`` and
+       ``bi_wake_after_waiter_parks_on_line``, the ``pipeline_one_way``
+       model run
+     - passes (make test, make model)
+   * - DR14
+     - high
+     - A WINDOW that copies all eight shadow windows restores a window that
+       firmware changed earlier, or makes live a staged window that was never
+       swept, so DMA reads stale memory.
+     - WINDOW names one window, and only that window is copied from shadow to
+       active.
+     - ``test_dr14_one_window_of_two_staged``
+     - passes (make test)
+   * - DR15
+     - high
+     - A read gets SLVERR after the filter has already recorded the requester
+       as owner. A core that drops the bad data and asks again finds itself
+       as owner, snoops nobody and waits for owner data that never comes, so
+       the line and any MOVE of that core hang.
+     - The core installs the line from an errored response, with undefined
+       data. A request from a core whose presence bit is set is logged and
+       served as if the bit were clear, from memory.
+     - ``test_dr15_retry_after_read_error``, unit test
+       ``test_request_with_bit_set`` (``dv/unit/sf_pipe``)
+     - passes (make test)
+   * - DR16
+     - high
+     - Budget. When a fifth of random requests are served by an owner, 0.45
+       reads per cycle needs about 0.57 requests and 0.45 releases per cycle,
+       more than one lookup lane takes. The bank measured 0.41 and 0.43 lines
+       per cycle.
+     - Releases also use the second lane, on the sub-array that the traffic
+       lane leaves free, beside the sweep passes.
+     - ``test_throughput`` (0.469 and 0.478), ``test_rcfg_move_target``
+       (other cores at 0.970 of their rate)
+     - passes (make test)
+   * - DR17
+     - high
+     - Budget. At 0.57 responses per cycle the line-data buffer must read and
+       write more than one beat per cycle. A single 256-bit 1R1W array keeps
+       entries alive longer, and the bank stays near 0.40.
+     - One RAM per beat, so a whole line is read per cycle and an R beat and
+       a snoop beat are written in parallel unless they carry the same beat.
+     - ``test_throughput``
+     - passes (make test)
+   * - DR18
+     - high
+     - Releases take the second lane only when the traffic lane holds a
+       request. Snoop-served requests to even sets keep the traffic lane on
+       the even sub-array, so an even-set WriteBack never gets a slot. A
+       request waiting for that release never completes, the BIs behind it
+       hold the reserved entries, and MOVE never leaves its settle step.
+     - A release with no place in the second lane takes the traffic lane
+       ahead of replays and requests, at most two in a row, so each release
+       is looked up within a bound.
+     - ``test_dr18_release_on_held_subarray``, and the pipeline checker's
+       release bound (``a_release_run_bounded``, ``a_release_wait_bounded``:
+       a release offered is taken within 3 cycles). The quiesce-progress
+       proof has not been written yet.
+     - passes (make test)
+
+Cases of the second review
+--------------------------
+
+The second review worked four cases through the plan. Each was then checked
+against the design as it stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 6 60
+
+   * - Case
+     - Id
+     - Found on the design
+   * - A read passes the dirty data of a BI that finishes while the read is
+       in the pipeline.
+     - DR12
+     - The landed memory master already made the order check where the read
+       arrives. The timing rework (C1) kept it and added the compare with the
+       beat in the new beat stage. The unit and top-level tests pass.
+   * - A BI waiter is never woken when the older waiter no longer needs a BI.
+     - DR13
+     - The level wake-up was already in the tracker. We tightened it so that
+       an entry that parks on a line hazard leaves the BI queue. The tests
+       pass.
+   * - WINDOW swaps all eight windows.
+     - DR14
+     - The built WINDOW copies only the named window. The test passes.
+   * - A retry after a memory read error matches no row of the outcome table.
+     - DR15
+     - The pipeline already served it as if the presence bit were clear. The
+       specification now says that the case of the recorded owner is the
+       "owner skipped" row, with DataS for ReadShared.
 
 Found after the review
 ----------------------
@@ -168,9 +294,9 @@ reviewed.
        issue no read, so 0.45 reads per cycle needs about 1.02 lookups per
        cycle on a lane that takes one. ``make test`` measured 0.406 and 0.427
        AR lines per cycle against the 0.45 target.
-     - Planned: a release lane on the idle sub-array, shared with the sweep.
-     - ``test_throughput``
-     - known issue
+     - The second lane for releases and sweep passes (DR16)
+     - ``test_throughput``, now 0.469 and 0.478 AR lines per cycle
+     - passes (make test)
    * - F2
      - medium
      - Stage A gave releases strict priority, so a stream of releases held
@@ -180,30 +306,124 @@ reviewed.
      - ``test_release_flush_fairness``
      - passes (make test, make test-alt)
 
+Code review of the landed RTL
+-----------------------------
+
+A review of the RTL that had landed before the register block, bypass unit,
+reconfiguration engine, sweep walker and second lane found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 27 28 25 15
+
+   * - Id
+     - Case
+     - Fix
+     - Test or run
+     - Status
+   * - C1
+     - Timing. Synthesis of the full build left the memory master about
+       490 ps and the snoop engine about 190 ps short (ideal clocks, before
+       repair). The path ran from the snoop-answer staging in ingress through
+       the snoop engine into the writeback buffer's per-line dependency
+       registers.
+     - Flops on that path. Snoop answers and WriteBack beats leave ingress
+       from 2-entry output queues. The snoop engine's writeback beats leave
+       from a 2-entry queue and its line-data writes are registered. The
+       memory master registers every writer beat and works out dependencies
+       from registered state.
+     - Standalone synthesis of each unit. The memory master's worst path is
+       now the AW issue arbiter at -9 ps before repair and +88 ps by the
+       layout estimate, and the ``snp_mem_wb`` path went from 475 to 904 ps of
+       slack. Ingress +455 ps, snoop engine +202 ps and router +548 ps before
+       repair. Full-build figures are in the README (make synth).
+     - met per unit (the memory master by its layout estimate)
+   * - C2
+     - ``node_core_req_ready`` depended on the address bit of the offered
+       request, a combinational path from a core input to a core output.
+     - REQ ready is a flop, high when both of the core's bank queues will
+       have room.
+     - ``test_c2_req_ready_ignores_payload``, and ``a_req_ready_registered``
+       in the ingress checker
+     - passes (make test)
+   * - C3
+     - The RelComp queues hold four RelComps per core and bank and relied on
+       the four-release limit, so a core that broke the limit could lose a
+       RelComp.
+     - REL ready waits for RelComp space for every release taken and one
+       more. A release beyond the limit is logged (class 3) and served.
+     - ``test_c3_fifth_release_held_off``
+     - passes (make test)
+   * - C4
+     - Mutant ``rsp-03`` (the router's RelComp turn) survived every test and
+       was waived without a proof of equivalence.
+     - A unit test whose tracker offers a core a response in every cycle its
+       buffer is free, while RelComps of both banks and lanes wait. Each
+       RelComp must leave after at most two responses.
+     - ``relcomp_turn_against_fast_tracker`` (``dv/unit/ingress``)
+     - killed, waiver removed
+   * - C5
+     - The mutant runner copied untracked files into each mutant tree,
+       including build folders and the trees of earlier mutants.
+     - It copies tracked files only, as they are in the work tree.
+     - ``dv/mutants/run.py --self-check`` on a scratch repository
+     - passes
+
 Model runs
 ----------
 
-``make model`` runs the two Murphi models with rumur, outside CI. The last
-run found no error in either model. What each model leaves out and its
+``make model`` runs the two Murphi models with rumur, outside CI, in seven
+runs. The last run of each found no error. What each run leaves out and the
 counterexamples are in the model notes, and each counterexample has a
 directed test in the test plan.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 15 15
+   :widths: 18 47 15 20
 
-   * - Model
+   * - Run
      - Checks
      - Covers
      - Status
-   * - message model
-     - Ownership, data value, no lost or duplicated message, deadlock, with
-       unexpected messages as errors. Both orders of RelComp against a snoop.
+   * - ``messages``
+     - Message model. Ownership, data value, no lost or duplicated message,
+       deadlock, with unexpected messages as errors. Both orders of RelComp
+       against a snoop. MOVE, no window.
      - DR3, DR4
      - no error in 1,795,425 states (make model)
-   * - pipeline model
-     - Cycle by cycle stages A to S4, tracker states, CAM, forwarding and
-       replay, with only the stalls and bypasses of the architecture.
-     - DR1, DR2, DR8
-     - no error in 3,880,430 states with two ways and 293,776 with one way
-       (make model)
+   * - ``window``
+     - Message model with a WINDOW that moves the window, before or after
+       the MOVE, and bypass reads and writes into the new range
+     - WINDOW holds and sweep. The copy of one window of eight (DR14) is
+       left to the directed test, since the model has one window.
+     - no error in 782,207 states (make model)
+   * - ``window_queued``
+     - The same WINDOW with core requests into the new range queued or
+       admitted when it starts
+     - DR6
+     - no error in 664,241 states (make model)
+   * - ``window_open``
+     - A window opened where none was active, with traffic BIs in the range
+       while the holds are on
+     - WINDOW holds against traffic BIs
+     - no error in 1,104,403 states (make model)
+   * - ``pipeline``
+     - Pipeline model, two ways. Stages A to S4 cycle by cycle, tracker
+       states, CAM, forwarding and replay, with only the stalls and bypasses
+       of the architecture.
+     - DR1, DR2
+     - no error in 3,880,430 states (make model)
+   * - ``pipeline_one_way``
+     - Pipeline model, one way, so lookups park for BI entries
+     - DR8, DR13
+     - no error in 293,776 states (make model)
+   * - ``pipeline_sweep``
+     - Pipeline model, one way, with one sweep pass at any cycle
+     - DR1 (sweep against traffic on one set)
+     - no error in 2,533,141 states (make model)
+
+The message model found that a request queued into the new range is served
+after the window goes live. The specification now says so. No run exercises
+the order of bypass and coherent accesses of one line, so a run in which a
+bypass piece skips the hazard rule still passes. That order is left to
+directed tests.
