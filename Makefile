@@ -50,15 +50,39 @@ test: test-unit test-top
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS)
 
+# Unit testbenches run side by side, each in its own build folder.
+UNIT_TESTS := unit-env unit-sf-pipe unit-trk unit-mem unit-regs unit-byp unit-rcfg unit-ingress
+UNIT_JOBS ?= 4
+UNIT_DIR = $(abspath $(BUILD))/unit
+
+.PHONY: $(UNIT_TESTS)
+
 test-unit: | $(BUILD)
+	$(MAKE) --no-print-directory --output-sync=target -j$(UNIT_JOBS) $(UNIT_TESTS)
+
+unit-env:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/env/tests
-	$(PYTHON) dv/unit/sf_pipe/run_sf_pipe.py --build layout --out $(abspath $(BUILD))/unit/sf_pipe
-	cd dv/unit/trk && RWZ_CFG=formal RWZ_BUILD_DIR=$(abspath $(BUILD))/unit $(PYTHON) -m pytest -q -p no:cacheprovider test_rwz_trk.py
-	cd dv/unit/mem && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
-	cd dv/unit/regs && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
-	cd dv/unit/byp && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/byp $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
-	$(PYTHON) dv/unit/rcfg/run_rcfg.py --build layout --out $(abspath $(BUILD))/unit/rcfg
-	cd dv/unit/ingress && RWZ_BUILD_DIR=$(abspath $(BUILD))/unit/ingress $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-sf-pipe:
+	$(PYTHON) dv/unit/sf_pipe/run_sf_pipe.py --build layout --out $(UNIT_DIR)/sf_pipe
+
+unit-trk:
+	cd dv/unit/trk && RWZ_CFG=formal RWZ_BUILD_DIR=$(UNIT_DIR) $(PYTHON) -m pytest -q -p no:cacheprovider test_rwz_trk.py
+
+unit-mem:
+	cd dv/unit/mem && RWZ_BUILD_DIR=$(UNIT_DIR)/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-regs:
+	cd dv/unit/regs && RWZ_BUILD_DIR=$(UNIT_DIR)/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-byp:
+	cd dv/unit/byp && RWZ_BUILD_DIR=$(UNIT_DIR)/byp $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-rcfg:
+	$(PYTHON) dv/unit/rcfg/run_rcfg.py --build layout --out $(UNIT_DIR)/rcfg
+
+unit-ingress:
+	cd dv/unit/ingress && RWZ_BUILD_DIR=$(UNIT_DIR)/ingress $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 # The second simulator runs the directed modules; the long random and target tests stay on Verilator.
 ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness
@@ -69,7 +93,7 @@ test-alt: | $(BUILD)
 
 # MUTANTS
 mutants: | $(BUILD)
-	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs 4
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS)
 
 # SYNTHESIS
 SYNTH_BUILD ?= full
