@@ -109,6 +109,12 @@ class Bench:
         self.cycle_hooks = []
         self.irq_allowed = False
         self.reset_release = 0
+        self.firmware = None
+        self.irq_level = 0
+        self.irq_rises = []
+        self.irq_hooks = []
+        self.w_beats = [[], []]
+        self.req_accepts = [[] for _ in range(NUM_CORES)]
 
     @property
     def cycle(self):
@@ -152,8 +158,12 @@ class Bench:
             getattr(self.dut, name).value = 0
             self.driven[name] = 0
 
-    async def reset(self, cycles=8, resync=True):
-        """Asserts the node's reset, which is also the reset of the cores and both memories."""
+    async def reset(self, cycles=8, resync=True, during=None):
+        """Asserts the node's reset, which is also the reset of the cores and both memories.
+
+        during() is called once the L1 models are reset and before rst_n rises, so that it can queue what must
+        be presented in the first cycle after reset.
+        """
         await FallingEdge(self.dut.clk)
         self.in_reset = True
         self.dut.rst_n.value = 0
@@ -163,12 +173,17 @@ class Bench:
         self.ar_pending = [False, False]
         self.ar_open = {}
         self.writes_open = [{}, {}]
+        self.irq_level = 0
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         if resync:
             touched = set(self.model.lines) | set(self.lines)
             contents = {line: self.mems[line_bank(line)].read_line(line) for line in touched}
             self.model.reset(contents)
+        if self.firmware is not None:
+            self.firmware.on_reset()
+        if during is not None:
+            during()
         self.dut.rst_n.value = 1
         self.in_reset = False
         self.reset_release = self.counter.cycle
@@ -245,6 +260,7 @@ class Bench:
                                        "init walk can have finished", cycle)
         for core in _bits(req_valid & _u(dut.node_core_req_ready)):
             scoreboard.req(core, cycle)
+            self.req_accepts[core].append(cycle)
         for core in _bits(rel_valid & _u(dut.node_core_rel_ready)):
             scoreboard.rel(core, cycle)
         for core in _bits(srsp_valid & _u(dut.node_core_srsp_ready)):
@@ -270,7 +286,13 @@ class Bench:
         if _unknown_seen:
             self.checker.error(f"X or Z on {sorted(_unknown_seen)}", cycle)
             _unknown_seen.clear()
-        if cycle % 16 == 0 and not self.irq_allowed and _u(dut.node_irq):
+        irq = _u(dut.node_irq)
+        if irq and not self.irq_level:
+            self.irq_rises.append(cycle)
+            for hook in list(self.irq_hooks):
+                hook(cycle)
+        self.irq_level = irq
+        if cycle % 16 == 0 and not self.irq_allowed and irq:
             self.checker.error("node_irq is high although no enabled interrupt cause can have fired", cycle)
         if cycle % 512 == 0:
             self.invariants.periodic(cycle)
@@ -291,6 +313,9 @@ class Bench:
             if address in writes.values():
                 self.checker.error(f"{port} AW for line {address:#x} before the B of its earlier write", cycle)
             writes[write_id] = address
+
+        if _u(getattr(dut, f"{port}_wvalid")) and _u(getattr(dut, f"{port}_wready")):
+            self.w_beats[bank].append(cycle)
 
         # reads, R before AR so that an id freed by its last beat may be issued again
         if _u(getattr(dut, f"{port}_rvalid")):

@@ -16,6 +16,8 @@ class Invariants:
         self.overflow_since = {}
 
     def on_grant(self, core, line, opcode, cycle):
+        if line in self.model.incoherent:
+            return
         for l1 in self.l1s:
             if l1.core == core or not l1.holds(line):
                 continue
@@ -31,6 +33,8 @@ class Invariants:
         held = {}
         for l1 in self.l1s:
             for line in l1.lines:
+                if line in self.model.incoherent:
+                    continue
                 record = self.model.lines.get(line)
                 if record is None or l1.core not in record.presence:
                     self.checker.error(f"inclusion: core {l1.core} holds line {line:#x} in {l1.state(line)} "
@@ -48,3 +52,13 @@ class Invariants:
         for key in list(self.overflow_since):
             if key not in held:
                 del self.overflow_since[key]
+
+    def holders(self, cores, lines=None):
+        """(core, line) of every line that the given cores hold, optionally only of some lines."""
+        found = []
+        for l1 in self.l1s:
+            if l1.core in cores:
+                for line in l1.lines:
+                    if lines is None or line in lines:
+                        found.append((l1.core, line))
+        return found

@@ -175,7 +175,7 @@ class L1Model:
     def read(self, line):
         entry = self.lines[line]
         golden = self.model.golden(line)
-        if entry.data != golden:
+        if entry.data != golden and line not in self.model.incoherent:
             self.error(f"copy of line {line:#x} in {entry.state} differs from the last written value")
         return entry.data
 
@@ -236,7 +236,8 @@ class L1Model:
             kind = SRSP_NO_COPY
         elif snp.opcode == SNP_SHARED:
             if entry.state == SHARED:
-                self.error(f"SnpShared for line {line:#x} held in S, only an owner is sent SnpShared")
+                if line not in self.model.incoherent:
+                    self.error(f"SnpShared for line {line:#x} held in S, only an owner is sent SnpShared")
                 kind = SRSP_SHARED
             else:
                 kind = SRSP_DATA_SHARED
@@ -343,19 +344,23 @@ class L1Model:
         elif record.err:
             self.error(f"error flag on the response to {record}")
         if opcode == RSP_COMP_E:
-            if entry is None or entry.state != SHARED:
+            if (entry is None or entry.state != SHARED) and line in self.model.incoherent:
+                self.lines[line] = Line(EXCLUSIVE, self.model.golden(line))
+            elif entry is None or entry.state != SHARED:
                 self.error(f"CompE for {record} while the line is {self.state(line)}, the copy was lost")
                 self.lines[line] = Line(EXCLUSIVE, self.model.golden(line))
             else:
                 entry.state = EXCLUSIVE
             return record
-        if entry is not None and not record.held:
+        if entry is not None and not record.held and line not in self.model.incoherent:
             self.error(f"{RSP_NAMES[opcode]} for {record} while the line is still held in {entry.state}")
         golden = self.model.golden(line)
         if record.err:
             # the data of a failed read is undefined, so the copy is taken as the last written value
             record.data = golden
-        if record.data != golden:
+        if line in self.model.incoherent:
+            pass
+        elif record.data != golden:
             self.error(f"{RSP_NAMES[opcode]} data for {record} differs from the last written value")
         self.lines[line] = Line(EXCLUSIVE if opcode == RSP_DATA_E else SHARED, record.data)
         return record

@@ -1,7 +1,8 @@
 from dataclasses import dataclass, field
 
 from .channels import (
-    NUM_CORES, TRK_W, REQ_CLEAN_UNIQUE, REQ_NAMES, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES,
+    NUM_CORES, NUM_WAYS, TRK_W, REQ_CLEAN_UNIQUE, REQ_NAMES, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E,
+    RSP_DATA_E, RSP_DATA_S, RSP_NAMES,
     SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_DATA_INVALID, SRSP_DATA_SHARED, SRSP_NAMES,
     line_bank, line_set,
 )
@@ -14,6 +15,29 @@ class Snoop:
     opcode: int
     tag: int
     line: int
+    sweep: bool = False        # sent while a command's sweep may run, so it may come from a sweep BI
+
+
+@dataclass
+class PolicyConfig:
+    begin: int                 # earliest cycle from which a lookup may use it
+    end: int                   # last cycle at which a lookup may still use it, None while current
+    masks: tuple
+    strict: bool
+    movers: frozenset = frozenset()   # cores that the next configuration moves
+    next_begin: int = None
+
+
+def core_domain(masks, core):
+    """The lowest domain whose mask has the core's bit, domain 0 if none."""
+    for domain, mask in enumerate(masks):
+        if mask >> core & 1:
+            return domain
+    return 0
+
+
+def domain_mask(masks, core):
+    return masks[core_domain(masks, core)]
 
 
 @dataclass
@@ -59,6 +83,48 @@ class HomeModel:
         self.stats = {"responses": 0, "snoops": 0, "reads": 0, "writes": 0, "relcomps": 0}
         self.domain_mask = (1 << NUM_CORES) - 1 if all_in_domain else 0
         self.error_lines = set()
+        # lines that a logged violation or an uncorrected tag error left without coherence: no further checks
+        self.incoherent = set()
+        reset_masks = ((1 << NUM_CORES) - 1,) + (0,) * 7
+        self.policy = [PolicyConfig(0, None, reset_masks, False)]
+        self.sweep_active = False
+        self.violations = [0, 0]          # domain violations the lookups must have logged, at least and at most
+        self.out_of_domain_snoops = []    # (cycle, requester, core, line) of snoops that strict mode allowed
+        self.bypass_pages = []            # (base page, limit page) of windows that bypass reads may use
+
+    # POLICY
+    def masks_now(self):
+        return self.policy[-1].masks
+
+    def strict_now(self):
+        return self.policy[-1].strict
+
+    def set_policy(self, masks=None, strict=None, earliest=0, latest=0):
+        """A new mask set or mode took effect somewhere between earliest and latest."""
+        current = self.policy[-1]
+        masks = tuple(current.masks if masks is None else masks)
+        strict = current.strict if strict is None else bool(strict)
+        current.end = latest
+        current.next_begin = earliest
+        current.movers = frozenset(c for c in range(NUM_CORES)
+                                   if core_domain(current.masks, c) != core_domain(masks, c))
+        self.policy.append(PolicyConfig(earliest, None, masks, strict))
+
+    def configs_between(self, first, last):
+        return [config for config in self.policy
+                if config.begin <= last and (config.end is None or config.end >= first)]
+
+    def mark_incoherent(self, line):
+        self.incoherent.add(line)
+
+    def bi_possible(self, line):
+        """A back-invalidation of the line may have been chosen as a victim or sent by a sweep."""
+        if self.sweep_active:
+            return True
+        bank, set_index = line_bank(line), line_set(line)
+        count = sum(1 for other, record in self.lines.items()
+                    if record.presence and line_bank(other) == bank and line_set(other) == set_index)
+        return count >= NUM_WAYS - 2
 
     def error(self, text, cycle=None):
         self.checker.error(text, cycle)
@@ -76,7 +142,7 @@ class HomeModel:
 
     def l1_write(self, core, line, data):
         record = self.record(line)
-        if record.owner != core:
+        if record.owner != core and line not in self.incoherent:
             self.error(f"core {core} writes line {line:#x} that the filter model gives to owner {record.owner}")
         record.versions.append(data)
 
@@ -93,7 +159,7 @@ class HomeModel:
         if core in record.releasing:
             self.error(f"core {core} releases line {line:#x} twice", cycle)
         record.releasing[core] = (rid, cycle)
-        if write_back and data != record.versions[-1]:
+        if write_back and data != record.versions[-1] and line not in self.incoherent:
             self.error(f"WriteBack data of core {core} line {line:#x} is not the last written value", cycle)
 
     def relcomp(self, core, rid, line, cycle):
@@ -114,7 +180,14 @@ class HomeModel:
         key = (core, tag)
         if key in self.snoops:
             self.error(f"{SNP_NAMES[opcode]} to core {core} reuses tag {tag:#x} that is still unanswered", cycle)
-        self.snoops[key] = Snoop(cycle, core, opcode, tag, line)
+        self.snoops[key] = Snoop(cycle, core, opcode, tag, line, self.sweep_active)
+        if line in self.incoherent:
+            record.window.append(Snoop(cycle, core, opcode, tag, line, self.sweep_active))
+            if opcode == SNP_INVALID:
+                record.presence.discard(core)
+            if record.owner == core:
+                record.owner = None
+            return
         if tag >> TRK_W != line_bank(line):
             self.error(f"{SNP_NAMES[opcode]} line {line:#x} to core {core} carries tag {tag:#x} of the other bank",
                        cycle)
@@ -123,16 +196,21 @@ class HomeModel:
         recent = record.released_at.get(core, -2) >= record.previous_completion
         if core not in record.presence and core not in record.releasing and not recent:
             self.error(f"{SNP_NAMES[opcode]} line {line:#x} to core {core}, which has no presence bit", cycle)
-        if any(s.core == core for s in record.window):
+        earlier = [s for s in record.window if s.core == core]
+        # a sweep's clean may SnpShared an owner that a request then invalidates, with no completion between
+        if earlier and not any(s.sweep for s in earlier) and not self.sweep_active:
             self.error(f"second snoop of line {line:#x} to core {core} since the last completion of the line",
                        cycle)
         if opcode == SNP_SHARED and core not in (record.owner, record.released_owner):
             self.error(f"SnpShared line {line:#x} to core {core}, which is not the owner ({record.owner})", cycle)
-        record.window.append(Snoop(cycle, core, opcode, tag, line))
+        record.window.append(Snoop(cycle, core, opcode, tag, line, self.sweep_active))
         if opcode == SNP_INVALID:
             record.presence.discard(core)
             if record.owner == core:
                 record.owner = None
+        elif self.sweep_active and not any(r.line == line for r in self.requests.values()):
+            # a clean by the sweep leaves the owner in S and the line not owned
+            record.owner = None
 
     def snoop_response(self, core, kind, dirty, tag, data, cycle):
         snoop = self.snoops.pop((core, tag), None)
@@ -140,7 +218,8 @@ class HomeModel:
             self.error(f"core {core} answers tag {tag:#x} that no snoop carried", cycle)
             return None
         record = self.record(snoop.line)
-        if kind in (SRSP_DATA_SHARED, SRSP_DATA_INVALID) and data != record.versions[-1]:
+        if kind in (SRSP_DATA_SHARED, SRSP_DATA_INVALID) and data != record.versions[-1] and \
+                snoop.line not in self.incoherent:
             self.error(f"{SRSP_NAMES[kind]} from core {core} line {snoop.line:#x} is not the last written value",
                        cycle)
         return snoop
@@ -157,23 +236,53 @@ class HomeModel:
         start = max(request.accepted, record.last_completion)
         window = [s for s in record.window if start <= s.cycle < cycle]
         invalidated = {s.core for s in window if s.opcode == SNP_INVALID}
-        shared_snoops = [s for s in window if s.opcode == SNP_SHARED]
+        shared_snoops = [s for s in window if s.opcode == SNP_SHARED and not s.sweep]
         others = record.presence - {core}
         releasing = {c for c in others if c in record.releasing}
         released = {c for c, t in record.released_at.items() if t >= start and c != core}
         definite = others - releasing
         maybe = releasing | released
 
+        view = self._domain_view(request, record, window, others, definite, cycle)
+        in_all, in_any, strict_all, strict_any = view["in_all"], view["in_any"], view["strict_all"], view["strict_any"]
+        outside, maybe_outside, outside_definite = view["outside"], view["maybe_outside"], view["outside_definite"]
+        skipped = view["skipped"]
+
+        # violations: an out-of-domain holder that the outcome table would snoop
+        owned_outside = record.owner is not None and record.owner != core and record.owner in outside
+        if request.opcode in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE):
+            self.violations[0] += int(bool(outside_definite))
+            self.violations[1] += int(bool(maybe_outside))
+        else:
+            self.violations[0] += int(owned_outside and record.owner in definite)
+            self.violations[1] += int(record.owner is not None and record.owner in maybe_outside)
+
+        if line in self.incoherent:
+            self._after_response(record, core, opcode, releasing | skipped, cycle)
+            return
+
         if err and line not in self.error_lines:
             self.error(f"error flag on {RSP_NAMES[opcode]} for {name}", cycle)
         if opcode in (RSP_DATA_E, RSP_DATA_S) and not err and data != record.versions[-1]:
             self.error(f"{RSP_NAMES[opcode]} data for {name} is not the last written value", cycle)
 
+        # no snoop of a request reaches a core outside the requester's domain unless strict mode logs it
+        for snoop in window:
+            if in_any >> snoop.core & 1 or snoop.sweep:
+                continue
+            if strict_any:
+                self.out_of_domain_snoops.append((snoop.cycle, core, snoop.core, line))
+            elif not self.bi_possible(line):
+                self.error(f"{SNP_NAMES[snoop.opcode]} line {line:#x} reached core {snoop.core} at cycle "
+                           f"{snoop.cycle}, outside the domain of requester core {core}, with strict mode clear",
+                           cycle)
+
         if request.opcode in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE):
             if shared_snoops:
                 self.error(f"{name} was answered after SnpShared to core {shared_snoops[0].core}", cycle)
-            if definite:
-                self.error(f"{RSP_NAMES[opcode]} for {name} while cores {sorted(definite)} keep the line "
+            must = {c for c in definite if in_all >> c & 1 or strict_all}
+            if must:
+                self.error(f"{RSP_NAMES[opcode]} for {name} while cores {sorted(must)} keep the line "
                            "without being snooped", cycle)
             if request.opcode == REQ_READ_UNIQUE and opcode != RSP_DATA_E:
                 self.error(f"{RSP_NAMES[opcode]} for {name}, expected DataE", cycle)
@@ -187,30 +296,82 @@ class HomeModel:
         else:
             if opcode not in (RSP_DATA_E, RSP_DATA_S):
                 self.error(f"{RSP_NAMES[opcode]} for {name}, expected DataE or DataS", cycle)
-            if invalidated:
-                # a back-invalidation emptied the line before this lookup
-                if shared_snoops:
-                    self.error(f"{name} saw both a back-invalidation and SnpShared", cycle)
-                if opcode != RSP_DATA_E:
-                    self.error(f"{RSP_NAMES[opcode]} for {name} after the line was back-invalidated, "
-                               "expected DataE", cycle)
-            else:
-                owner = record.owner if record.owner != core else None
-                if len(shared_snoops) > 1:
-                    self.error(f"{name} snooped {len(shared_snoops)} cores with SnpShared", cycle)
-                if owner is not None and owner in definite and not shared_snoops:
-                    self.error(f"{name} was answered without SnpShared to owner core {owner}", cycle)
-                if shared_snoops and opcode != RSP_DATA_S:
-                    self.error(f"{RSP_NAMES[opcode]} for {name} after SnpShared, expected DataS", cycle)
-                if opcode == RSP_DATA_E and definite:
-                    self.error(f"DataE for {name} while cores {sorted(definite)} hold the line, expected DataS",
-                               cycle)
-                if opcode == RSP_DATA_S and not (definite or maybe):
-                    self.error(f"DataS for {name} while no other core holds the line, expected DataE", cycle)
+            owner = record.owner if record.owner != core else None
+            if owner is not None and owner in outside and not strict_all:
+                owner = None
+            if any(s.sweep and s.opcode == SNP_SHARED and s.core == owner for s in window):
+                # a sweep's clean may have left the owner in S before this lookup
+                owner = None
+            if len(shared_snoops) > 1:
+                self.error(f"{name} snooped {len(shared_snoops)} cores with SnpShared", cycle)
+            if owner is not None and owner in definite and not shared_snoops:
+                self.error(f"{name} was answered without SnpShared to owner core {owner}", cycle)
+            if shared_snoops and invalidated:
+                self.error(f"{name} saw both an invalidation and SnpShared", cycle)
+            if shared_snoops and opcode != RSP_DATA_S:
+                self.error(f"{RSP_NAMES[opcode]} for {name} after SnpShared, expected DataS", cycle)
+            if opcode == RSP_DATA_E and definite:
+                self.error(f"DataE for {name} while cores {sorted(definite)} hold the line, expected DataS",
+                           cycle)
+            if opcode == RSP_DATA_S and not (definite or maybe or shared_snoops):
+                self.error(f"DataS for {name} while no other core holds the line, expected DataE", cycle)
 
-        # filter after the transaction
+        if view["loses_coherence"]:
+            # skipped holders keep their copies, so the line is not kept coherent from here on
+            self.mark_incoherent(line)
+        self._after_response(record, core, opcode, releasing | skipped, cycle)
+
+    def _domain_view(self, request, record, window, others, definite, cycle):
+        """The requester's domain masks and mode that the lookup may have used, and the holders outside them."""
+        core = request.core
+        # a moving core's REQ port is closed from the command write to the swap, so what it sent later sees
+        # the new masks
+        configs = [config for config in self.configs_between(request.accepted, cycle)
+                   if not (core in config.movers and request.accepted > config.next_begin)]
+        in_all = (1 << NUM_CORES) - 1
+        in_any = 0
+        for config in configs:
+            mask = domain_mask(config.masks, core)
+            in_all &= mask
+            in_any |= mask
+        strict_all = all(config.strict for config in configs)
+        strict_any = any(config.strict for config in configs)
+        # holders at the lookup include the cores this request's snoops invalidated since
+        snooped = {s.core for s in window if not s.sweep} - {core}
+        outside = {c for c in others | snooped if not in_any >> c & 1}
+        view = {
+            "in_all": in_all, "in_any": in_any, "strict_all": strict_all, "strict_any": strict_any,
+            "outside": outside,
+            "maybe_outside": {c for c in others | snooped if not in_all >> c & 1},
+            "outside_definite": outside & (definite | snooped),
+            "skipped": set() if strict_any else outside & definite,
+        }
+        # a holder that released the line after the lookup is gone from the presence by the response, so
+        # every core that may have held it at the lookup is counted when deciding whether it was skipped
+        start = max(request.accepted, record.last_completion)
+        released = {c for c, t in record.released_at.items() if t >= start and c != core}
+        possible = {c for c in others | snooped | released if not in_all >> c & 1}
+        owners = {record.owner, record.released_owner} - {None, core}
+        view["loses_coherence"] = not strict_all and bool(possible) and (
+            request.opcode != REQ_READ_SHARED or bool(owners & possible))
+        return view
+
+    def before_response(self, core, rid, cycle):
+        """Marks the line incoherent ahead of the L1 model's checks when the lookup skipped a holder."""
+        request = self.requests.get((core, rid))
+        if request is None or request.line in self.incoherent:
+            return
+        record = self.record(request.line)
+        start = max(request.accepted, record.last_completion)
+        window = [s for s in record.window if start <= s.cycle < cycle]
+        others = record.presence - {core}
+        definite = others - {c for c in others if c in record.releasing}
+        if self._domain_view(request, record, window, others, definite, cycle)["loses_coherence"]:
+            self.mark_incoherent(request.line)
+
+    def _after_response(self, record, core, opcode, kept, cycle):
         if opcode in (RSP_DATA_E, RSP_COMP_E):
-            record.presence = {core} | releasing
+            record.presence = {core} | kept
             record.owner = core
         else:
             record.presence.add(core)
@@ -222,8 +383,15 @@ class HomeModel:
         record.reads = 0
 
     # MEMORY EVENTS
+    def in_bypass_window(self, line):
+        page = line >> 6
+        return any(base <= page <= limit for base, limit in self.bypass_pages)
+
     def memory_read(self, line, cycle):
         record = self.record(line)
+        if not any(r.line == line for r in self.requests.values()) and self.in_bypass_window(line):
+            self.stats["bypass_reads"] = self.stats.get("bypass_reads", 0) + 1
+            return
         self.stats["reads"] += 1
         record.reads += 1
         if not any(r.line == line for r in self.requests.values()):
@@ -234,6 +402,8 @@ class HomeModel:
     def memory_write(self, line, data, cycle):
         record = self.record(line)
         self.stats["writes"] += 1
+        if line in self.incoherent:
+            return
         index = None
         for position in range(len(record.versions) - 1, -1, -1):
             if record.versions[position] == data:
@@ -267,7 +437,7 @@ class HomeModel:
         """Memory must hold the last written value of every line that no core keeps dirty."""
         holders = holders or {}
         for line, record in self.lines.items():
-            if holders.get(line):
+            if holders.get(line) or line in self.incoherent:
                 continue
             if read_memory(line) != record.versions[-1]:
                 self.error(f"memory line {line:#x} at the end differs from the last written value "
@@ -285,4 +455,8 @@ class HomeModel:
         self.lines = {}
         self.requests = {}
         self.snoops = {}
+        self.incoherent = set()
+        self.sweep_active = False
+        reset_masks = ((1 << NUM_CORES) - 1,) + (0,) * 7
+        self.policy = [PolicyConfig(0, None, reset_masks, False)]
         self.memory_init = dict(memory_contents)

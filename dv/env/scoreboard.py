@@ -1,4 +1,4 @@
-from .channels import REL_WRITE_BACK, join_line, line_bank
+from .channels import REL_WRITE_BACK, RSP_REL_COMP, join_line, line_bank
 from .l1_model import Release, Request
 
 
@@ -36,6 +36,8 @@ class Scoreboard:
         self.events.append((cycle, "snp", core, snp))
 
     def rsp(self, core, beat, cycle):
+        if beat.last and beat.opcode != RSP_REL_COMP:
+            self.model.before_response(core, beat.id, cycle)
         done = self.l1s[core].on_rsp(beat, cycle)
         if isinstance(done, Request):
             self.model.response(core, done.id, done.rsp_opcode, done.err, done.data, cycle)
@@ -50,6 +52,9 @@ class Scoreboard:
     def memory_read_monitor(self, bank):
         def monitor(address, length, size, burst, cycle):
             line = address >> 6
+            if self.model.in_bypass_window(line) and not any(r.line == line for r in self.model.requests.values()):
+                self.model.memory_read(line, cycle)
+                return
             self.checker.check(address & 63 == 0 and length == 1 and size == 5 and burst == 1,
                                f"mem{bank} AR addr {address:#x} len {length} size {size} burst {burst}, "
                                "expected one aligned 2-beat INCR burst of 32 bytes", cycle)

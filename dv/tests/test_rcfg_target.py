@@ -1,0 +1,114 @@
+import random
+
+import cocotb
+
+from common import expect, seed, start_with_firmware, watchdog
+from env.bench import INIT_WALK_CYCLES
+from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
+from env.l1_model import L1Config
+from rcfg_checks import expect_no_lines, move_word
+
+MOVE_CYCLES_TARGET = 6000
+RATE_RATIO_TARGET = 0.85
+MOVING = 0
+MOVING_LINES = 1024
+WARM_UP = 3000
+BASELINE_WINDOW = 8000
+
+
+async def fill_moving_core(bench):
+    """The moving core reads 1,024 lines, 16 at a time, and dirties half of them in each bank."""
+    lines = [make_line(index & 1, index >> 1, 0x3000) for index in range(MOVING_LINES)]
+    l1 = bench.l1[MOVING]
+    pending = []
+    for index, address in enumerate(lines):
+        while len(l1.requests) >= 16:
+            await bench.cycles(1)
+        dirty = (index >> 1) % 2 == 0
+        pending.append(bench.request(MOVING, REQ_READ_UNIQUE if dirty else REQ_READ_SHARED, address))
+    await bench.wait_done(pending, 20000)
+    for index, address in enumerate(lines):
+        if (index >> 1) % 2 == 0:
+            l1.write(address)
+    expect(len(l1.lines) == MOVING_LINES, f"moving core holds {len(l1.lines)} lines after the fill")
+    return lines
+
+
+def accepted(bench, begin, end):
+    return sum(1 for core in range(16) if core != MOVING
+               for cycle in bench.req_accepts[core] if begin <= cycle < end)
+
+
+def w_lines(bench, begin, end):
+    return [sum(1 for cycle in beats if begin <= cycle < end) / 2 for beats in bench.w_beats]
+
+
+async def run_phase(bench, traffic_lines):
+    """Fills the moving core, then starts ReadShared/ReadUnique traffic on the other 15 cores."""
+    for l1 in bench.l1:
+        l1.random = random.Random(bench.seed * 7919 + l1.core)
+        l1.config.p_request = 0.0
+    bench.l1[MOVING].config.lines = []
+    bench.l1[MOVING].config.capacity = MOVING_LINES
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    lines = await fill_moving_core(bench)
+    for l1 in bench.l1:
+        if l1.core != MOVING:
+            l1.config.p_request = 1.0
+            l1.config.lines = traffic_lines
+    await bench.cycles(WARM_UP)
+    return lines
+
+
+@cocotb.test()
+@watchdog(200000)
+async def test_rcfg_move_target(dut):
+    """MOVE of a core with 1,024 tracked lines, half dirty, while the other 15 cores run random
+    ReadShared/ReadUnique traffic. The same run without the MOVE, from the same seed, gives the baseline."""
+    rng = random.Random(seed() + 1000)
+    traffic_lines = list(dict.fromkeys(make_line(rng.randrange(2), rng.randrange(1024), rng.randrange(1, 0x3000))
+                                       for _ in range(16384)))
+    config = L1Config(p_request=0.0, p_unique=0.5, p_clean_unique=0.0, p_release=0.0, p_access=0.05,
+                      capacity=128)
+    bench, firmware = await start_with_firmware(dut, lines=traffic_lines, config=config)
+
+    # baseline: the same traffic with no MOVE
+    await run_phase(bench, traffic_lines)
+    base_begin = bench.cycle - bench.reset_release
+    base_start = bench.cycle
+    await bench.cycles(BASELINE_WINDOW)
+
+    # the same run again from reset, with the MOVE written at the same cycle
+    await bench.reset(8)
+    await run_phase(bench, traffic_lines)
+    offset = bench.cycle - bench.reset_release
+    expect(offset == base_begin, f"second run reached the MOVE at offset {offset}, baseline at {base_begin}")
+    await firmware.stage_move(MOVING, 1)
+    expect_no_lines(bench, [MOVING], "MOVE of the filled core")
+    written = await firmware.issue(move_word())
+    await firmware.wait_command(move_word(), timeout=30000)
+    done = bench.irq_rises[-1]
+    duration = done - written
+    shift = written - bench.reset_release - base_begin
+    moved = accepted(bench, written, done) / duration
+    base = accepted(bench, base_start + shift, base_start + shift + duration) / duration
+    ratio = moved / base if base else 0.0
+    swept = [cycle for cycle, kind, core, snp in bench.events
+             if kind == "snp" and core == MOVING and written <= cycle <= done]
+    w_move = w_lines(bench, written, done)
+    w_base = w_lines(bench, base_start + shift, base_start + shift + duration)
+    bench.metric("move_cycles", duration, f"<={MOVE_CYCLES_TARGET}")
+    bench.metric("move_other_cores_rate_ratio", f"{ratio:.3f}", f">={RATE_RATIO_TARGET}")
+    bench.metric("move_other_cores_requests_per_cycle", f"{moved:.3f}", " none")
+    bench.metric("baseline_other_cores_requests_per_cycle", f"{base:.3f}", " none")
+    bench.metric("move_first_sweep_snoop_cycles", (swept[0] - written) if swept else -1, " none")
+    bench.metric("move_sweep_snoops_to_moving_core", len(swept), " none")
+    for bank in (0, 1):
+        bench.metric(f"move_w_lines_per_cycle_bank{bank}", f"{w_move[bank] / duration:.3f}", " none")
+        bench.metric(f"baseline_w_lines_per_cycle_bank{bank}", f"{w_base[bank] / duration:.3f}", " none")
+    expect(base_start + shift + duration <= base_start + BASELINE_WINDOW,
+           f"MOVE took {duration} cycles, longer than the {BASELINE_WINDOW}-cycle baseline window")
+    await bench.finish(60000)
+    expect(duration <= MOVE_CYCLES_TARGET, f"MOVE took {duration} cycles, target {MOVE_CYCLES_TARGET}")
+    expect(ratio >= RATE_RATIO_TARGET, f"other cores accepted {moved:.3f} requests per cycle during the MOVE, "
+                                       f"{ratio:.3f} of the {base:.3f} without it, target {RATE_RATIO_TARGET}")
