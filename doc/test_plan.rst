@@ -6,7 +6,7 @@ transaction-level model of the node, written from the interface specification,
 predicts the responses, snoops and memory writes. The 16 cores are Python MESI
 L1 models that keep the core rules and check each message they receive. Each
 bank's memory is built on cocotbext-axi's AxiRam with an 80-cycle latency.
-Bypass traffic will come from its AxiMaster once the bypass port is built. Registers are driven through the
+Bypass traffic comes from its AxiMaster. Registers are driven through the
 firmware driver over cocotbext-apb once the register block lands. Expected
 values come from the model and the L1 models, never from the design.
 
@@ -156,8 +156,7 @@ Directed tests
      - passes (make test, make test-alt)
    * - ``test_dr8_set_full_during_move``
      - The same case while the missing core is moved to another domain
-     - known issue: register block and reconfiguration engine not built yet,
-       so MOVE cannot be issued
+     - passes (top-level run on Verilator), MOVE 2,240 cycles
    * - ``test_dr9_read_queue_collision``
      - A read left by an owner's crossing release meets a miss whose read
        leaves at its lookup, and each read must issue once
@@ -167,10 +166,206 @@ Directed tests
        may evict the line filled just before it.
      - passes (make test, make test-alt)
    * - ``test_registers_after_reset``
-     - Reset values of ``RWZ_ID``, ``RWZ_IRQ_ENABLE``, ``RWZ_DMASK`` and
-       ``RWZ_STATUS`` after the init walk
-     - known issue: register block not built yet, every APB transfer answers
-       PSLVERR
+     - Reset value of every mapped register after the init walk, and
+       ``node_irq`` low
+     - passes (top-level run on Verilator)
+   * - ``test_registers_read_write``
+     - Each RW and shadow register written with four patterns and read back
+       with unlisted bits zero, writes to read-only registers refused and
+       ignored, W1C and write-clear registers, ``RWZ_RCFG_CMD`` with OP none
+       starting nothing, ``node_irq`` following status and enable
+     - passes (top-level run on Verilator)
+   * - ``test_registers_pslverr``
+     - PSLVERR and no change for unmapped and misaligned addresses (reads
+       return zero), partial strobes, shadow writes and a second command
+       while a MAINT runs, with the refused command counted and captured
+     - passes (top-level run on Verilator)
+   * - ``test_registers_first_cycle_after_reset``
+     - An APB read started during reset completes once the node leaves reset
+       and reads ``RWZ_STATUS`` 0x3, a core request waits from the first
+       cycle after reset, and during the init walk shadow writes and commands
+       are refused
+     - passes (top-level run on Verilator)
+   * - ``test_registers_during_traffic``
+     - 300 register reads and writes while all cores run random traffic with
+       memory backpressure
+     - passes (top-level run on Verilator)
+   * - ``test_firmware_calls``
+     - ``domain_move``, ``window_set``, ``maint`` of each scope, ``mode`` and
+       ``status``: masks, shadows, window, epoch, OP, the moved core holding
+       no line, ``node_irq`` raised by CMD_DONE and cleared
+     - passes (top-level run on Verilator)
+   * - ``test_firmware_refused_commands``
+     - MOVE with a core in two domains and in none, WINDOW with NC and base
+       above limit, MAINT scope 3, range base above limit, domains 8 and 15,
+       three commands while busy. Each sets the refused bit, counts, leaves
+       masks, window and epoch alone, and the capture shows class 7 then
+       OVERFLOW.
+     - passes (top-level run on Verilator)
+   * - ``test_ecc_corrected``
+     - One flipped bit injected into a request's entry in each bank. The next
+       lookup answers correctly, counts one corrected error and captures bank,
+       line and syndrome, and later lookups of the scrubbed set count nothing.
+     - passes (top-level run on Verilator)
+   * - ``test_ecc_uncorrected``
+     - Two flipped bits. The next lookup drops the entry and misses while the
+       old owner keeps its copy, counts and captures it, and raises
+       ``node_irq`` until the status bit is cleared.
+     - passes (top-level run on Verilator)
+   * - ``test_ecc_uncorrected_by_sweep``
+     - Two flipped bits found by the sweep of a MAINT range and of a MOVE
+     - passes (top-level run on Verilator)
+   * - ``test_domain_violations``
+     - Core 3 in domain 1 holds lines that domain-0 cores read. With strict
+       clear the holder is skipped, with strict set it is snooped, and both
+       log one violation per lookup with the requester and line captured. A
+       ReadShared of a line shared across domains logs nothing.
+     - passes (top-level run on Verilator)
+   * - ``test_memory_error_log``
+     - SLVERR on R of two lines and on B of one, counted per class and
+       captured with bank and line
+     - passes (top-level run on Verilator)
+   * - ``test_protocol_error_log``
+     - Reserved opcode, requests with the requester's bit set and stray snoop
+       answers, each counted once as class 3
+     - passes (top-level run on Verilator)
+   * - ``test_move_read_unique_waits_for_snoops``
+     - MOVE written while the moving core's ReadUnique waits for three sharers
+       whose SNP ports are closed. The request completes under the old masks
+       before the swap, and its new line is swept.
+     - passes (top-level run on Verilator)
+   * - ``test_move_while_moving_core_snooped``
+     - MOVE of a core that holds a SnpShared of another core's ReadShared at
+       its closed SNP port. The MOVE waits for the answer.
+     - passes (top-level run on Verilator)
+   * - ``test_move_writeback_crossing_sweep_bi``
+     - 160 dirty lines of one core written back at times spread around the
+       sweep's pass of their sets, for MOVE, clean-invalidate and clean by
+       core. Memory takes each dirty copy once.
+     - passes (top-level run on Verilator)
+   * - ``test_dr10_move_drain``
+     - MOVE while all 16 cores keep their queues full. The moving core's REQ
+       port takes nothing until the swap and its admitted requests drain
+       within 700 cycles (drain time printed).
+     - passes (top-level run on Verilator), drain 152 cycles
+   * - ``test_dr6_window_queued_requests``
+     - Requests into a window's new range queued by 16 cores as the WINDOW
+       is written. No core holds a line of the range when the window goes
+       live, and memory holds the range's last written data.
+     - passes (top-level run on Verilator)
+   * - ``test_dr14_one_window_of_two_staged``
+     - Two windows staged and one commanded. Only the commanded window is
+       active, and a bypass read into the other range answers DECERR and is
+       counted.
+     - passes (top-level run on Verilator)
+   * - ``test_dr12_bi_dirty_beats_meet_read``
+     - A miss into a set of 16 dirty lines of one core back-invalidates a
+       line, and a ReadShared of that line is sent from 8 cycles before to
+       11 cycles after the owner's last dirty beat. The reader must get the
+       dirty data.
+     - passes (top-level run)
+   * - ``test_dr13_bi_waiter_passes_wakeup``
+     - All four BI entries held by closed SNP ports, P parked for one, then
+       Q into another full set and an Evict in P's set at 84 pairs of
+       offsets around the BIs' frees. P goes through without a victim in
+       some rounds and Q must complete in every round.
+     - passes (top-level run)
+   * - ``test_dr15_retry_after_read_error``
+     - SLVERR on a read, then the same core requests the line again, as
+       owner and as sharer. The retry is served from memory without a snoop
+       of its requester, and the protocol and memory read counters count
+       each once. A ReadShared retry of a line the requester owns may get
+       DataE or DataS, since the specification does not say which.
+     - passes (top-level run)
+   * - ``test_dr18_release_on_held_subarray``
+     - Thirteen cores keep snoop-served requests on even sets of bank 0
+       while WriteBacks there cross ReadShared and ReadUnique snoops, each
+       under a 3,000-cycle watchdog
+     - passes (top-level run)
+   * - ``test_c3_fifth_release_held_off``
+     - A core sends 24 releases at once with RSP ready low, past the limit
+       of four. REL ready must hold it off with at most four releases per
+       bank taken, every release gets its RelComp once RSP opens, and each
+       release past the limit is counted as a protocol error.
+     - passes (top-level run)
+   * - ``test_c2_req_ready_ignores_payload``
+     - With bank 0 saturated, PA[6] of an offered request is flipped and
+       restored within the cycle for 3,000 cycles. REQ ready must not change.
+     - passes (top-level run)
+
+Bypass port
+-----------
+
+The bypass tests drive the port with cocotbext-axi's AxiMaster, extended to
+send each burst as described, strobes included. A monitor checks that B and
+R bursts return in the order of their AW and AR, that a B follows all its W
+beats, and that no ready rises before the init walk ends. Bursts are checked
+against a byte image of memory, and each memory access of a bypass piece must
+carry bytes of an open bypass burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Test
+     - Stimulus and check
+     - Status
+   * - ``test_bypass_burst_types``
+     - INCR, WRAP and FIXED bursts of every size, aligned and unaligned,
+       starting in each bank, written with random strobes and read back,
+       and 256-beat INCR bursts over a page
+     - passes (top-level run)
+   * - ``test_bypass_decerr``
+     - Reads and writes outside every window, in a window with NC clear, and
+       inside a window with burst type 3, WRAP of 3 beats or unaligned, FIXED
+       of 17 beats or INCR across 4 KiB answer DECERR with all read beats and
+       zero data, leave memory alone, count one class 6 error each and capture
+       the first burst's line
+     - passes (top-level run)
+   * - ``test_bypass_outstanding_order``
+     - 48 bursts at a time with long ones first, repeated IDs, DECERR bursts
+       between them and random B and R backpressure, in four rounds, then six
+       overlapping writes of one line with different IDs, which must land in
+       AW order
+     - passes (top-level run)
+   * - ``test_bypass_coherent_order``
+     - Partial-strobe bypass writes sent 0 to 11 cycles after a WriteBack
+       and after its RelComp, and 0 to 39 cycles after a ReadShared that
+       takes dirty data from its owner and after its response. Once the
+       coherent write is complete the bypass write must land last. Coherent
+       reads right after a bypass write's B and bypass reads after coherent
+       writes must see the newer data.
+     - passes (top-level run)
+   * - ``test_bypass_window_change_in_flight``
+     - WINDOW moving window 1 while a 64-beat write into its old range
+       trickles in. The write completes under the old window before
+       CMD_DONE, a burst into the old range sent during the command answers
+       DECERR, one into the new range is served, and a read in another window
+       is not held.
+     - passes (top-level run)
+   * - ``test_bypass_random_mixed``
+     - Random bypass bursts in two windows with up to 8 outstanding, random
+       core traffic, memory, B and R backpressure. Memory must equal the
+       model and the image at the end.
+     - passes (top-level run)
+   * - ``test_bypass_reset_mid_traffic``
+     - Reset under core and bypass traffic three times, with a burst presented
+       in the first cycle after each reset. It is taken only after the init
+       walk and answers DECERR, since no window is active after reset.
+     - passes (top-level run)
+   * - ``test_bypass_memory_error``
+     - SLVERR from memory on one line gives SLVERR on the B of the write
+       burst that covers it and on exactly the read beats of that line's
+       piece, and OKAY once memory recovers
+     - passes (top-level run)
+   * - ``test_bypass_no_starvation``
+     - Cores saturating both banks and 16 bypass bursts outstanding. Each
+       500-cycle slice must finish bypass bytes and a response to every core.
+     - passes (top-level run)
+   * - ``test_bypass_bandwidth``
+     - Full-line INCR bursts alone, 16 outstanding, bandwidth printed with no
+       target
+     - passes (top-level run)
 
 Random tests
 ------------
@@ -200,6 +395,30 @@ Random tests run on fixed seeds kept with the tests.
      - SNP and RSP ready dropped for up to 200 cycles at a time, memory
        stalled half the time
      - passes (make test)
+   * - ``test_rcfg_random_move``
+     - Five MOVEs under random traffic with strict clear, the moving cores on
+       lines of their own. No moving core holds a line at CMD_DONE, the epoch
+       counts the swaps, and no violation is logged.
+     - passes (top-level run on Verilator)
+   * - ``test_rcfg_random_move_strict``
+     - Four MOVEs on one shared pool with strict set. Violations logged are
+       at least the lookups that the model saw with an out-of-domain holder.
+     - passes (top-level run on Verilator)_STRICT
+   * - ``test_rcfg_random_window``
+     - Four WINDOWs over ranges in use, with NC set and clear. No core holds
+       a line of a new NC range at CMD_DONE.
+     - passes (top-level run on Verilator)
+   * - ``test_rcfg_random_maint``
+     - Clean and clean-invalidate by range, core and domain under traffic.
+       Every line in scope held when the command is written is snooped or
+       released before CMD_DONE.
+     - passes (top-level run on Verilator)
+   * - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``
+     - Reset in the middle of each command under traffic, an APB read and
+       core requests in the first cycle after it, registers back at reset
+       values, and the same command completing afterwards
+     - passes (top-level run on Verilator)
 
 Target measurements
 -------------------
@@ -218,26 +437,48 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - Status
    * - ``test_throughput``
      - Random ReadShared and ReadUnique from 16 cores on both banks, 80-cycle
-       memory. AR lines per cycle per bank over the steady part.
-     - at least 0.45
-     - 0.406 (bank 0), 0.427 (bank 1)
-     - known issue: target missed
+       memory. AR lines per cycle per bank over the steady part, then the
+       cycles from REQ to ARVALID of single misses once the node has drained.
+     - at least 0.45; at most 5
+     - 0.469 (bank 0), 0.478 (bank 1); 5
+     - passes (top-level run)
    * - ``test_read_miss_latency``
      - Single ReadShared and ReadUnique misses on an idle node. Cycles from
        the REQ transfer to ARVALID.
      - at most 5
      - 5
      - passes (make test)
+   * - ``test_rcfg_move_target``
+     - MOVE of a core holding 1,024 lines, half dirty, while 15 cores run
+       random ReadShared and ReadUnique traffic. Cycles from the command
+       write to CMD_DONE, and the 15 cores' accepted-request rate against
+       the same run from the same seed without the MOVE. The W channel's
+       lines per cycle are printed.
+     - at most 6,000; at least 0.85
+     - 4,207 cycles; 0.970
+     - passes (top-level run on Verilator)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
        snoop other holders
      - none, reported only
      - 0.355 (bank 0), 0.325 (bank 1)
      - passes (make test)
+   * - ``test_bypass_bandwidth``, ``test_bypass_random_mixed``,
+       ``test_bypass_no_starvation``
+     - Bypass bytes per cycle of OKAY bursts: alone with 16 full-line bursts
+       outstanding, in the random mix, and beside cores that saturate both
+       banks (core responses per cycle printed as well)
+     - none, reported only
+     - 38.8 alone, 2.9 mixed, 3.8 beside saturating cores (1.13 core
+       responses per cycle)
+     - passes (top-level run)
 
-The throughput shortfall comes from the lookup lane and is described in the
-design review. The MOVE drain time and the other cores' request rate during a
-MOVE are not measured yet, because the reconfiguration engine is not built.
+The second lookup lane of the design review's DR16 fix brought both banks above
+the throughput target. In the MOVE target run the first sweep snoop reached the
+moving core 21 cycles after the command write, and the W channel carried 0.20
+and 0.21 lines per cycle in banks 0 and 1 during the MOVE against 0.13 without
+it. ``test_dr10_move_drain`` measured a drain of 152 cycles with all 16 cores
+keeping their queues full.
 
 Coverage
 --------
@@ -348,10 +589,6 @@ These features are not built, and their tests are not written yet.
    * - SECDED
      - Single and double flips through the injection registers, found by a
        lookup and by the sweep walker
-     - later work
-   * - bypass port
-     - INCR, WRAP, FIXED, narrow and unaligned bursts, strobes, DECERR
-       outside windows, in-order responses, DECERR on memory R and B
      - later work
    * - maintenance
      - Clean and clean-invalidate by range, core and domain under traffic
