@@ -555,47 +555,5 @@ rules below were fixed. Each counterexample became a directed test.
        BI entry, so the younger waiter is never woken.
      - passes (make test, make test-alt)
 
-The protocol error log and its counter cannot be read before the register
-block is built, so ``test_model_release_crossing_no_error`` checks the answers,
-data and snoops of both orders but not yet the log.
-
-Later work
-----------
-
-These features are not built, and their tests are not written yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 54 16
-
-   * - Feature
-     - Planned stimulus and check
-     - Status
-   * - WINDOW (DR6)
-     - WINDOW with core requests queued into the range and a DMA write in
-       flight
-     - later work
-   * - MOVE drain (DR10)
-     - MOVE under full queues from all cores, reporting the drain time
-     - later work
-   * - MOVE targets
-     - MOVE of a core with 1,024 tracked lines, half dirty, while 15 cores
-       run random traffic. At most 6,000 cycles to CMD_DONE, and the other
-       cores keep at least 85% of their accepted request rate.
-     - later work
-   * - strict domain mode
-     - Out-of-domain holders with strict mode set and clear
-     - later work
-   * - SECDED
-     - Single and double flips through the injection registers, found by a
-       lookup and by the sweep walker
-     - later work
-   * - maintenance
-     - Clean and clean-invalidate by range, core and domain under traffic
-     - later work
-   * - registers
-     - Access types, PSLVERR cases, W1C and counter clear
-     - later work
-   * - reconfiguration under random traffic
-     - Shared random mix with MOVE, WINDOW and MAINT commands and DMA traffic
-     - later work
+``test_model_release_crossing_no_error`` checks the answers, data and snoops
+of both orders. It does not read the protocol error counter.
