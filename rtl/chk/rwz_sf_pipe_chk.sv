@@ -65,7 +65,11 @@ module rwz_sf_pipe_chk
     input set_write_t [          1:0] write_s4,
     input set_write_t [SUBARRAYS-1:0] fwd_s4,
     input logic       [SUBARRAYS-1:0] tag_wr_en,
-    input logic       [SUBARRAYS-1:0] plru_wr_en
+    input logic       [SUBARRAYS-1:0] plru_wr_en,
+    input logic       [          1:0] plru_write_s4,
+    input logic       [SUBARRAYS-1:0] sub_write_lane,
+    input logic       [SUBARRAYS-1:0] plru_wr_s4_q,
+    input set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q
 );
 
   localparam row_idx_t LAST_ROW = row_idx_t'(ROWS_PER_SUBARRAY - 1);
@@ -445,6 +449,18 @@ module rwz_sf_pipe_chk
                    tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
 
   /* verilator lint_on SYNCASYNCNET */
+
+  // WRITE PORT FLOPS
+  // The write ports' own row and pLRU enable flops must match the lane-selected source they stand for.
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_write_port
+    a_plru_write_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plru_wr_s4_q[sub] == (fwd_s4[sub].valid && plru_write_s4[sub_write_lane[sub]]));
+
+    a_write_row_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_s4[sub].valid |-> (wr_set_s4_q[sub] == fwd_s4[sub].set));
+  end
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

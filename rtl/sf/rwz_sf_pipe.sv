@@ -206,6 +206,8 @@ module rwz_sf_pipe
   logic       [SUBARRAYS-1:0] sub_lane_s3;
   logic       [SUBARRAYS-1:0] fwd_valid_s4_q;
   logic       [SUBARRAYS-1:0] sub_write_lane;  // lane of the forwarding source in S4
+  set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q;  // set of that source, for the RAM write ports
+  logic       [SUBARRAYS-1:0] plru_wr_s4_q;
 
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
@@ -238,6 +240,24 @@ module rwz_sf_pipe
     end else begin
       fwd_valid_s4_q <= sub_source_s3;
       sub_write_lane <= sub_lane_s3;
+    end
+  end
+
+  // The write ports take their row and pLRU enable from their own flops rather than through the lane
+  // select, whose flop fans out to every bit of the S4 state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_wr_s4_q <= '0;
+    end else begin
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        plru_wr_s4_q[sub] <= sub_source_s3[sub] && plru_write_s3[sub_lane_s3[sub]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      wr_set_s4_q[sub] <= occupant_s3[sub].set;
     end
   end
 
@@ -482,11 +502,11 @@ module rwz_sf_pipe
         plru_wr_data[sub]    = '0;
       end else begin
         tag_wr_en[sub]       = fwd_s4[sub].valid && (wr_mask_s4[sub_write_lane[sub]] != '0);
-        tag_wr_row[sub]      = fwd_s4[sub].set[SET_W-1:1];
+        tag_wr_row[sub]      = wr_set_s4_q[sub][SET_W-1:1];
         tag_wr_data[sub]     = fwd_s4[sub].state.codeword;
         tag_wr_way_mask[sub] = wr_mask_s4[sub_write_lane[sub]];
-        plru_wr_en[sub]      = fwd_s4[sub].valid && plru_write_s4[sub_write_lane[sub]];
-        plru_wr_row[sub]     = fwd_s4[sub].set[SET_W-1:1];
+        plru_wr_en[sub]      = plru_wr_s4_q[sub];
+        plru_wr_row[sub]     = wr_set_s4_q[sub][SET_W-1:1];
         plru_wr_data[sub]    = fwd_s4[sub].state.plru;
         if (inj_apply_s4 && (sub_write_lane[sub] == 1'(TRAFFIC)) &&
             (write_s4[TRAFFIC].set[0] == 1'(sub))) begin
