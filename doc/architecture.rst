@@ -991,9 +991,10 @@ Figures with no target, from the same run:
      - 3.8 bytes per cycle beside 1.13 core responses per cycle
        (``test_bypass_no_starvation``)
 
-``test_dr10_move_drain`` also reports a MOVE under full queues (2,282
-cycles), but that test fails on a data mismatch that is under investigation,
-so we do not count the figure.
+``test_dr10_move_drain`` also reports a MOVE under full queues, 2,282 cycles
+with a drain of 152. Its earlier data mismatch was the reference model
+checking a line before it marked the line as having lost coherence (strict
+mode clear, owner skipped), not the node.
 
 Each new or changed unit was synthesized on its own at 2.78 ns with ideal
 clocks. The slacks below are before repair unless a layout estimate is given.

@@ -144,8 +144,8 @@ These notes record no ``make test-alt`` run of the integrated design, so the
      - Moving cores' queued requests get arbiter priority during the drain.
        The budget was updated.
      - ``test_dr10_move_drain`` (MOVE under full queues, reports the drain
-       time)
-     - fails: data mismatch under investigation
+       time, 152 cycles)
+     - passes (make test)
    * - DR11
      - low
      - Fewest-sharers replacement keeps evicting the line just filled (one
