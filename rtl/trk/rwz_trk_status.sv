@@ -150,8 +150,11 @@ module rwz_trk_status
       core_vec_t snp_cores;
       req_cores = '0;
       snp_cores = '0;
+      // A free entry's core is never reset, so it is masked before it selects a bit.
       for (int i = 0; i < TRK_GENERAL; i++) begin
-        req_cores |= (request[i] ? core_vec_t'(1) : core_vec_t'(0)) << core[i];
+        if (request[i]) begin
+          req_cores[core[i]] = 1'b1;
+        end
       end
       for (int i = 0; i < TRK_ENTRIES; i++) begin
         snp_cores |= snooped[i];
