@@ -12,6 +12,8 @@ from byp_model import (DECERR, FIXED, INCR, LINE_W, OKAY, PAGE_W, SLVERR, WRAP, 
                        beat_lanes, burst_is_legal)
 
 SEED_OFFSET = int(os.environ.get("RWZ_SEED_OFFSET", "0"))
+# a hang fails the test after a fixed number of cycles, whatever the wall time
+WATCHDOG_NS = 2_000_000
 NUM_WINDOWS = 8
 ERR_BYPASS_DECODE = 6
 
@@ -232,7 +234,7 @@ def random_burst(rng, region_base, region_size):
     return addr, length, size, burst
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def every_burst_type_and_size(dut):
     """Write then read back each burst type with every size, unaligned starts and random strobes."""
     seed = 1 + SEED_OFFSET
@@ -258,7 +260,7 @@ async def every_burst_type_and_size(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def random_concurrent(dut):
     """Four agents write and read back random bursts in their own regions, with many bursts in flight."""
     seed = 2 + SEED_OFFSET
@@ -281,7 +283,7 @@ async def random_concurrent(dut):
     dut._log.info("pieces taken: %d", len(banks.taken))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def responses_in_order(dut):
     """Bursts with mixed IDs overtake each other at the banks, and responses still leave in request order."""
     seed = 3 + SEED_OFFSET
@@ -305,7 +307,7 @@ async def responses_in_order(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def decode_errors(dut):
     """Bursts outside the NC windows or against the burst rules get DECERR, are logged and reach no bank."""
     seed = 4 + SEED_OFFSET
@@ -338,7 +340,7 @@ async def decode_errors(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def holds_wait_at_decode(dut):
     """A burst whose start page is in a hold range waits until the hold ends; others pass it."""
     seed = 5 + SEED_OFFSET
@@ -361,7 +363,7 @@ async def holds_wait_at_decode(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def window_busy_while_in_flight(dut):
     """A window reads busy from decode of a served burst to its response."""
     seed = 6 + SEED_OFFSET
@@ -384,7 +386,7 @@ async def window_busy_while_in_flight(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def memory_errors(dut):
     """A memory error on a piece gives SLVERR on its write burst, or on the read beats of that piece only."""
     seed = 7 + SEED_OFFSET
@@ -400,7 +402,7 @@ async def memory_errors(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def axi_master_incr(dut):
     """The AXI master model writes and reads unaligned INCR data of any length, narrow and full width."""
     seed = 8 + SEED_OFFSET
@@ -431,7 +433,7 @@ async def axi_master_incr(dut):
     assert not banks.errors, banks.errors[:5]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def reset_mid_traffic(dut):
     """A reset with bursts in flight leaves nothing behind, and a burst offered as init ends is served."""
     seed = 9 + SEED_OFFSET
@@ -472,7 +474,7 @@ async def reset_mid_traffic(dut):
     finish(driver, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def overlapping_writes_in_order(dut):
     """Writes to the same bytes, in flight together, land in AW order, and a read after them sees the last."""
     seed = 10 + SEED_OFFSET
