@@ -4,38 +4,60 @@ Ruwenzori-SF is the coherence home node of a 16-core baseband DSP cluster. It ke
 filter of 32,768 entries in two address-interleaved banks, orders every access to a line through a
 64-entry transaction tracker per bank, snoops the cores that hold a line, forwards dirty data from an
 owner straight to the requester, and reads and writes memory through one 256-bit AXI4 master per bank.
-The node runs on one clock (360 MHz in the ASAP7 reference flow) with one active-low reset.
+Firmware moves cores between eight coherence domains, opens non-coherent DMA windows and runs
+maintenance sweeps while traffic runs. The node runs on one clock (360 MHz in the ASAP7 reference flow)
+with one active-low reset.
 
 ```
- 16 cores: REQ REL SRSP in, SNP RSP out      bypass AXI4 slave (held)     APB4 (held)
-        |                                            |                        |
-   ingress: per-core per-bank queues, bank arbiters  |                   registers (later)
-   decode: requester domain                          |
-   init walk                                         |
-        |                                            |
-   +------------------ bank 0 (bank 1 the same) ---------------+
-   | snoop-filter pipeline A S1 S2 S3 S4                        |
-   |   2 sub-arrays x 512 sets x 16 ways, SECDED, pLRU          |
-   | transaction tracker: 60 general + 4 BI entries, hazard CAM |
-   | snoop engine: per-target sends, release-seen bits          |
-   | memory master: read queue, line-data and writeback buffers +--> AXI4 master mem0_* / mem1_*
-   +------------------------------------------------------------+
+ 16 cores: REQ REL SRSP in, SNP RSP out        bypass AXI4 slave                 APB4
+        |                                             |                            |
+   ingress: per-core per-bank queues,         non-coherent bypass:          registers: map, irq,
+   17-way bank arbiters, holds        <------ window check, line pieces     error log, counters,
+   decode: domains, windows (active + shadow)         |                     ECC injection
+        |                                             |                            |
+        |                                   reconfiguration engine (MOVE, WINDOW, MAINT)
+        |                                   sweep walker (init walk, sweep passes)
+        |                                             |
+   +------------------ bank 0 (bank 1 the same) -----------------+
+   | snoop-filter pipeline A S1 S2 S3 S4, traffic lane + second   |
+   |   lane (releases, sweep passes) on the idle sub-array        |
+   |   2 sub-arrays x 512 sets x 16 ways, SECDED, pLRU            |
+   | transaction tracker: 60 general + 4 BI entries, hazard CAM,  |
+   |   sweep BIs, bypass pieces                                   |
+   | snoop engine: per-target sends, release-seen bits            |
+   | memory master: read queue, line-data and writeback buffers --+--> AXI4 master mem0_* / mem1_*
+   +--------------------------------------------------------------+
         |
    response router --> RSP and SNP to the 16 cores
 ```
 
 ## Features
 
-- 16 core ports on our own channel protocol (REQ, REL, SRSP in; SNP, RSP out), 256-bit data in two beats.
+- 16 core ports on our own channel protocol (REQ, REL, SRSP in; SNP, RSP out), 256-bit data in two
+  beats. Every ready on a core port comes from a register.
 - Inclusive filter, 2 banks x 1,024 sets x 16 ways, each entry under a (48,41) SECDED code with
   correction and scrub. Replacement takes an invalid way, else the fewest-sharers way inside the pLRU
   root's older half.
-- Fixed four-stage lookup at one op per cycle with forwarding between same-set ops, and eager update.
-- 64 tracker entries per bank with an address-hazard CAM, park and replay with wake notes, and 4 entries
-  reserved for back-invalidations, handed out in age order.
+- Fixed four-stage lookup with two lanes per bank: the traffic lane takes one request, replay, bypass
+  piece or release per cycle, and the second lane takes a release or a sweep pass on the sub-array the
+  traffic lane leaves idle. Forwarding between same-set ops of both lanes, and eager update.
+- 64 tracker entries per bank with an address-hazard CAM, park and replay with wake notes, 4 entries
+  reserved for back-invalidations handed out in age order, and up to 8 sweep back-invalidations in
+  general entries.
 - Snoop multicast to presence AND domain mask (strict mode snoops out-of-domain holders too), dirty data
   forwarded to the requester and written back, WriteBack crossing a snoop resolved with release-seen bits.
-- One AXI4 master per bank, 64 reads outstanding, a 64-line writeback buffer, per-line memory ordering.
+- One AXI4 master per bank, 64 reads outstanding, a 64-line writeback buffer with byte strobes,
+  per-line memory ordering.
+- Eight coherence domains with active and shadow masks. MOVE quiesces, drains, sweeps and settles the
+  moving cores, then swaps the masks in one cycle while the other domains run.
+- Eight bypass windows. WINDOW holds core requests and DMA bursts into the old and new range, drains
+  and sweeps the new range, and makes only the named window live.
+- MAINT clean or clean-invalidate by address range, core or domain, in the background.
+- AXI4 bypass slave with INCR, WRAP and FIXED bursts, narrow and unaligned transfers, write strobes,
+  several bursts outstanding and in-order responses. Each burst is cut into line pieces that pass the
+  hazard CAM of their bank.
+- APB4 register block with an interrupt, an error log that captures the first error and counts every
+  event of eight classes, and ECC error injection.
 - Bound checker modules with concurrent assertions on every unit.
 
 The interface (ports, channel protocol, outcome table, ordering, register map, errors, reset) is
@@ -49,7 +71,7 @@ in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the protoco
 | folder | contents |
 |---|---|
 | `rtl/` | SystemVerilog, one module per file; `rwz_full.f`, `rwz_layout.f`, `rwz_formal.f` pick a build, `rwz_sim.f` adds the macro model, `rwz_chk.f` the bound checkers |
-| `dv/` | cocotb testbench (`env/`, `tests/`), unit testbenches (`unit/`), mutant draw script |
+| `dv/` | cocotb testbench (`env/`, `tests/`), unit testbenches (`unit/`), mutant table and scripts (`mutants/`) |
 | `doc/` | specification and engineering notes |
 | `model/` | Murphi models of the protocol |
 | `syn/` | clock and port constraints |
@@ -58,16 +80,17 @@ in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the protoco
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make elab` and `make test`. `.ci/run` installs
-the Python packages into a virtual environment and calls it.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test`, `make test-alt` and
+`make mutants`. `.ci/run` installs the Python packages into a virtual environment and calls it.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds with checkers; waivers with reasons in `rtl/lint/waivers.vlt` and next to the code |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | model self-tests, unit testbenches, and the top-level suite on Verilator with assertions on |
-| `make test-alt` | the top-level suite on the second simulator |
-| `make model` | the Murphi models (outside CI, about 3 minutes) |
+| `make test` | model self-tests, the unit testbenches side by side, and the top-level suite on Verilator with assertions on |
+| `make test-alt` | the directed top-level modules listed in `ALT_TESTS` on the second simulator |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test |
+| `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis of the full build (outside CI) |
 
 `tools/README.rst` lists which tool runs each step.
@@ -79,50 +102,91 @@ requirements'.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`) |
-| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.406 (bank 0), 0.427 (bank 1): **missed** | `make test` (`test_throughput`) |
-| the same with 30% CleanUnique and shared lines (no target) | none | 0.355, 0.325 | `make test` (`test_dr9_throughput_with_snoops`) |
-| top-level suite on Verilator with assertions, random start state | all pass | 47 passed, 3 known issues below | `make test` |
-| directed modules on the second simulator with assertions | all pass | 38 passed | `make test-alt` |
-| mutants (21 drawn so far, deliberate test faults) | all killed, at most 2 waived | 19 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
-| Murphi message model | no error | 1,795,425 states, no error | `make model` |
-| Murphi pipeline model (2 ways, and 1 way) | no error | 3,880,430 and 293,776 states, no error | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 491,687 cells, 129,305 um2, met by the layout estimate (+33 ps) | `make synth` |
+| unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
+| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.469 (bank 0), 0.478 (bank 1) | `make test` (`test_throughput`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,207 cycles (drain 152) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 97.0% (1.048 against 1.080 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.202 and 0.207 lines per cycle (0.125 and 0.131 without the MOVE) | `make test` (`test_rcfg_move_target`) |
+| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,282 cycles, drain 152 | `make test` (`test_dr10_move_drain`) |
+| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.394, 0.371 | `make test` (`test_dr9_throughput_with_snoops`) |
+| bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.8 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
+| top-level suite on Verilator with assertions, random start state | all pass | 92 passed, no known issues | `make test` |
+| directed modules on the second simulator with assertions | all pass | 44 passed (modules `test_table`, `test_crossing`, `test_sets`, `test_errors`, `test_reset`, `test_model`, `test_fairness`) | `make test-alt` |
+| mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
+| Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
+| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error | `make model` |
+| synthesis of the full build, slow corner | 2.78 ns | 688,488 cells, 161,377 um2; met by the layout estimate (+83 ps), netlist timing before repair short (below) | `make synth` |
 
-The AR-lines figure misses its target after two attempts. It was 0.39 and 0.38 per bank before the
-response path was widened, and the table gives the best figure. The lookup lane is the limit: stage A is busy 99.5% of cycles in that test, because
-each fill also brings a release and about a fifth of requests take their data from an owner and issue
-no read (`doc/architecture.rst`, Budgets).
+Worst setup slack per unit from the synthesis report of `make synth` (ideal clocks, wires by fan-out,
+before any repair; the layout estimate of the same run is in the table above):
+
+| unit | cells (bank 0 / bank 1) | worst slack, ps |
+|---|---|---|
+| pipeline `u_sf_pipe` | 46,645 / 45,755 | -1,518.0 / -1,495.1 |
+| tracker `u_trk` | 83,401 / 83,401 | -100.0 / -245.1 |
+| memory master `u_mem_master` | 51,024 / 51,092 | -209.2 / -209.2 |
+| snoop engine `u_snp_eng` | 66,084 / 66,102 | -76.3 / -112.4 |
+| ingress `u_ingress` | 98,170 | -205.2 |
+| response router `u_rsp_router` | 21,901 | +831.6 |
+| bypass unit `u_byp` | 28,848 | +86.7 |
+| register block `u_regs` | 5,366 | +471.5 |
+| reconfiguration engine `u_rcfg` | 1,922 | +295.5 |
+| sweep walker `u_sweep` | 1,065 | +421.9 |
+| decode `u_decode` | 3,381 | +1,766.2 |
+
+The pipeline figure is the pLRU macros' write-mask pins, reached from the flop that selects each
+sub-array's write lane, which fans out to every bit of the S4 state. After this run the write rows and
+the pLRU enable were given flops of their own (unit and top-level tests pass), but `make synth` was not
+run again on that revision, so the figure above is the last measured one.
 
 ## Known issues
 
-Each line is a missed target, a failing test or a feature not yet built, with its reason.
+Each line is a missed target, a failing test, a feature not yet built, a check not run or a known
+weakness, with its reason.
 
-- `test_throughput`: 0.406 and 0.427 AR lines per cycle per bank against 0.45. One lookup per cycle
-  cannot carry the requests and releases this traffic needs (about 1.02 per cycle). A second lane for
-  releases on the idle sub-array, shared with the sweep, is the planned fix.
-- `test_registers_after_reset`: the register block is not built, so every APB transfer answers PSLVERR.
-- `test_dr8_set_full_during_move`: the reconfiguration engine and the register block are not built, so
-  MOVE cannot be issued.
-- Not built yet: the register block and interrupt (APB answers PSLVERR, `node_irq` is low), the error
-  log and counters (units raise error events that nothing records yet), ECC error injection, the
-  reconfiguration engine (MOVE, WINDOW, MAINT), the sweep lane of the pipeline, and the non-coherent
-  bypass (the bypass slave never raises ready). Their ports are final and held inactive.
-- Not run yet: line and branch coverage, SymbiYosys proofs, `make pnr` and the equivalence check of
-  routed netlists, and the reconfiguration target (MOVE within 6,000 cycles).
-- Timing: synthesis meets 2.78 ns by its layout estimate, but its netlist timing (ideal clocks, before
-  repair) has the memory master about 490 ps short and the snoop engine about 190 ps short. The worst
-  path runs from the snoop-response staging in ingress through the snoop engine into the writeback
-  buffer's per-line dependency registers. It needs a register stage on that path before layout.
-- `node_core_req_ready` depends on the address bit of the offered request (the bank queue it maps to),
-  a combinational path from a core input to a core output. A core must not change its offer while it
-  waits.
-- One ECC event is logged per lookup. Other erring ways of the same lookup are scrubbed but not
-  logged, so the error counters will undercount.
-- The RelComp queues hold four RelComps per core and bank, which relies on the four-release limit. A
-  core that breaks that limit can lose a RelComp.
-- Mutant `rsp-03` (the router's RelComp turn) survives every test and is waived without a proof of
-  equivalence, because today's trackers never offer one core a response on every free cycle.
-- The line-data buffer uses 8 macros per bank, each half filled, to read a whole line per cycle.
-- The Murphi models are cut down to stay under five minutes. `doc/model_messages.rst` and
-  `doc/model_pipeline.rst` say what each leaves out.
+- Timing: `make synth` meets 2.78 ns by its layout estimate (+83 ps), but its netlist timing before
+  repair is short in five units (table above). The review's path, from the snoop-answer staging in
+  ingress through the snoop engine into the writeback buffer's dependency registers, is now cut by
+  flops: the memory master went from about -490 to -209 ps and the snoop engine from about -190 to
+  -112 ps. What is left in the memory master runs from the B FIFO pointer into the read queue's
+  dependency flops, and in the tracker and ingress from the request queue heads into the tracker's
+  entry state. Only one synthesis run was made after the changes, and the pipeline's write-port fix
+  has not been measured yet.
+- Not run yet: line and branch coverage, SymbiYosys proofs (no property files exist yet), `make pnr`,
+  the equivalence check of routed netlists, and the netlist simulation from X.
+- The second simulator runs only the directed modules in `ALT_TESTS` of the Makefile. The modules of
+  the register block, reconfiguration, bypass and review cases run on Verilator only.
+- In the strict-mode random MOVE test the node logs more domain violations (564) than the model's
+  count of lookups with an out-of-domain holder (316 to 321). The test checks only the lower bound.
+  The difference is not explained.
+- During integration one intermediate tree failed `test_rcfg_reset_mid_move` with DataE for a
+  ReadShared while a core of the same domain held the line in S. It does not reproduce on this
+  revision with seeds 1 to 3, and its cause was not found.
+- The MOVE tests in non-strict mode share one line pool across domains, so after the swap many lines
+  lose coherence as specified and the model stops checking them. The moving core's data after the
+  swap is checked only on the lines that kept coherence.
+- REQ ready is conservative: a full queue of one bank holds the core's requests to both banks.
+- The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
+  lookups two more and line-data writes one more.
+- While a sweep runs, one general tracker entry is kept out of the credits for the next sweep BI, on a
+  64-cycle timer. The first pass of a sweep never gets a BI, and passes that find no BI entry come back
+  as revisits that take second-lane slots. The settle step waits for whole snoop target vectors, and
+  the tracker's range status stays busy for 65 cycles after each range change.
+- After a clean sweep two BIs of one line can exist at once. The tracker orders requests behind both,
+  and a core can receive two BI snoops of the line.
+- Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
+  R side move one beat per cycle, each burst costs a one-cycle bubble, and write data leaves through
+  one RAM port for both banks. Beside saturating core traffic the bypass gets about a tenth of its
+  bandwidth alone, as the 17-way round robin gives it. The lanes outside a read beat's size are not
+  checked by any test, and the number of bursts the port accepts before decode is not specified.
+- An injected flip is overwritten when a same-set op rewrites that way within three cycles. A lookup
+  with several erring ways cannot be produced through the injection registers, so counting per way is
+  checked by the pipeline's unit testbench only.
+- The message model never depends on the bypass hazard order, so a fault there is not caught by it.
+  Both Murphi models are cut down to stay under five minutes; their notes say what each leaves out.
+- RAM use: the line-data buffer's 8 macros per bank are half filled, the bypass RAMs about a quarter.
+- The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured 4,207. The gap
+  is not broken down.
+- Two mutants are waived, both as equivalent by reading, not proved with an equivalence tool: `trk-04`
+  (a reset value that is never read) and `rcfg-03` (the reconfiguration engine's command register,
+  loaded before any read of it).
