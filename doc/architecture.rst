@@ -286,6 +286,16 @@ back-invalidations of traffic evictions, and the others are general. The
 credit to stage A is "a general entry is free", and the offered entry is a
 registered choice that changes after each allocation.
 
+Stage A's admission is registered at the tracker's input and written into the
+entry (state, line, age, requester fields) in the next cycle. This keeps the
+queue heads, the bank arbiter and stage A's lane choice off the 64 entries'
+write enables. The admitted op is in S1 in that cycle, and its own search is
+refreshed against the write, so it sees the same CAM as before. Until the
+write, the entry is left out of the credit, the offered entry and the KEPT
+pick. The requesting-core status counts it from the admission register, and
+the range status compares its page from stage A's offer, so neither status
+shows an admitted entry later than it would with a direct write.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 86
@@ -665,7 +675,8 @@ transfer, unless the table says "always taken" (no ready).
    * - ``pipe_trk_alloc``
      - pipe, trk
      - always taken
-     - Entry, core, opcode, id and line of the admitted request or piece
+     - Entry, core, opcode, id and line of the admitted request or piece,
+       written into the entry one cycle later
    * - ``trk_pipe_replay``
      - trk, pipe
      - valid/ready

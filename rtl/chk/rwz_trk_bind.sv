@@ -56,6 +56,7 @@ bind rwz_trk rwz_trk_chk u_chk (
     .need_data_q              (need_data_q),
     .rsp_taken_q              (rsp_taken_q),
     .free_onehot              (free_onehot),
+    .alloc_onehot             (alloc_onehot),
     .replay_onehot            (replay_onehot),
     .bi_active                (bi_active),
     .bi_free_clean            (bi_free_clean),

@@ -65,6 +65,7 @@ module rwz_trk_chk
     input logic       [    TRK_GENERAL-1:0] need_data_q,
     input logic       [    TRK_GENERAL-1:0] rsp_taken_q,
     input logic       [    TRK_GENERAL-1:0] free_onehot,
+    input logic       [    TRK_GENERAL-1:0] alloc_onehot,
     input logic       [    TRK_GENERAL-1:0] replay_onehot,
     input logic       [TRK_BI_RESERVED-1:0] bi_active,
     input logic       [TRK_BI_RESERVED-1:0] bi_free_clean,
@@ -98,6 +99,8 @@ module rwz_trk_chk
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
   gen_vec_t request_free;
+  gen_vec_t open_entries;
+  gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
 
   // Lint takes a disable on rst_n itself for a synchronous use of the asynchronous reset.
   assign checks_off = !rst_n;
@@ -108,14 +111,17 @@ module rwz_trk_chk
                       && pipe_trk_update2_s4.bi_valid;
 
   // CREDITS
-  // Admitted entries are counted here from admissions and frees, apart from the tracker's state.
+  // Admitted entries are counted here from admission writes and frees, apart from the tracker's
+  // state. An admission is written into its entry a cycle after stage A offers it.
   assign request_free = free_onehot & request_active;
+  assign open_entries = free_entries & ~alloc_onehot;
+  assign lookup_entries = waiting_entries | alloc_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
     end else begin
-      allocated_q <= allocated_q + COUNT_W'(pipe_trk_alloc_valid) - COUNT_W'(request_free != '0);
+      allocated_q <= allocated_q + COUNT_W'(alloc_onehot != '0) - COUNT_W'(request_free != '0);
     end
   end
 
@@ -168,17 +174,21 @@ module rwz_trk_chk
 
   // One free entry may be withheld for the next sweep BI, never more.
   credit_only_with_free_entry :
-  assert property (@(posedge clk) disable iff (checks_off) trk_pipe_credit |-> free_entries != '0);
+  assert property (@(posedge clk) disable iff (checks_off) trk_pipe_credit |-> open_entries != '0);
 
   credit_with_two_free_entries :
   assert property (@(posedge clk) disable iff (checks_off) $countones(
-      free_entries
+      open_entries
   ) >= 2 |-> trk_pipe_credit);
 
   alloc_of_offered_free_entry :
   assert property (@(posedge clk) disable iff (checks_off)
     pipe_trk_alloc_valid |-> trk_pipe_credit && (pipe_trk_alloc.entry == trk_pipe_alloc_entry)
-        && free_entries[pipe_trk_alloc.entry]);
+        && open_entries[pipe_trk_alloc.entry]);
+
+  admission_written_next_cycle :
+  assert property (@(posedge clk) disable iff (checks_off)
+    pipe_trk_alloc_valid |=> alloc_onehot == (gen_vec_t'(1) << $past(pipe_trk_alloc.entry)));
 
   one_free_per_cycle :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(free_onehot));
@@ -222,7 +232,7 @@ module rwz_trk_chk
   assert property (@(posedge clk) disable iff (checks_off)
     pipe_trk_search_valid_s1
         && ((pipe_trk_search_s1.kind == OP_REQ) || (pipe_trk_search_s1.kind == OP_BYP))
-        |-> waiting_entries[pipe_trk_search_s1.entry]);
+        |-> lookup_entries[pipe_trk_search_s1.entry]);
 
   update_of_waiting_entry :
   assert property (@(posedge clk) disable iff (checks_off)

@@ -156,6 +156,7 @@ module rwz_trk
   core_vec_t targets_q[GENERAL];
 
   gen_vec_t free_entries;
+  gen_vec_t open_entries;  // free and not being admitted
   gen_vec_t kept_entries;
   gen_vec_t waiting_entries;
   gen_vec_t parked_entries;
@@ -181,6 +182,8 @@ module rwz_trk
   logic birth_valid;
   logic sweep_birth;
   logic [1:0] release_s4;
+  logic admit_valid_q;
+  trk_alloc_t admit_q;
   gen_vec_t alloc_onehot;
   gen_vec_t activate_onehot;
   gen_vec_t park_onehot;
@@ -275,15 +278,32 @@ module rwz_trk
   assign release_s4[0] = pipe_trk_update_valid_s4 && (update.kind == OP_REL);
   assign release_s4[1] = pipe_trk_update2_valid_s4 && (update2.kind == OP_REL);
 
-  assign alloc_onehot = decode(pipe_trk_alloc_valid, pipe_trk_alloc.entry);
+  assign alloc_onehot = decode(admit_valid_q, admit_q.entry);
   assign activate_onehot = decode(update_activate, update.entry);
   assign park_onehot = decode(update_park, update.entry);
   assign snoop_done_onehot = decode(snp_trk_done_valid, snp_trk_done.entry);
   assign read_done_onehot = decode(mem_trk_rd_done_valid, mem_trk_rd_done.entry);
 
   // ADMISSION
-  assign trk_pipe_alloc_entry = encode(lowest(free_entries));
-  assign trk_pipe_credit = kept_want ? two_or_more(free_entries) : (free_entries != '0);
+  // An admission from stage A is registered and written into the entry a cycle later, which keeps
+  // the arbiter and stage A off the entry state. Its own S1 search and the line compares see the
+  // write in that cycle. Until then the entry is left out of the credits.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_valid_q <= 1'b0;
+    end else begin
+      admit_valid_q <= pipe_trk_alloc_valid;
+    end
+  end
+
+  // loaded every cycle, so the late admission valid drives a single flop
+  always_ff @(posedge clk) begin
+    admit_q <= pipe_trk_alloc;
+  end
+
+  assign open_entries = free_entries & ~alloc_onehot;
+  assign trk_pipe_alloc_entry = encode(lowest(open_entries));
+  assign trk_pipe_credit = kept_want ? two_or_more(open_entries) : (open_entries != '0);
 
   // FREE PICK AND THE ENTRY KEPT FOR SWEEP BIS
   assign free_events = decode(
@@ -301,10 +321,9 @@ module rwz_trk
       .rst_n           (rst_n),
       .free_events     (free_events),
       .free_onehot     (free_onehot),
-      .free_entries    (free_entries),
+      .open_entries    (open_entries),
       .kept_entries    (kept_entries),
       .sweep_bi_entries(sweep_bi_entries),
-      .alloc_onehot    (alloc_onehot),
       .sweep_pass      (sweep_pass),
       .sweep_birth     (sweep_birth),
       .clean_port_idle (!request_activate && !bi_clean_valid),
@@ -321,9 +340,9 @@ module rwz_trk
   rwz_trk_cam u_cam (
       .clk             (clk),
       .rst_n           (rst_n),
-      .alloc_valid     (pipe_trk_alloc_valid),
-      .alloc_entry     (pipe_trk_alloc.entry),
-      .alloc_line      (pipe_trk_alloc.line),
+      .alloc_valid     (admit_valid_q),
+      .alloc_entry     (admit_q.entry),
+      .alloc_line      (admit_q.line),
       .birth_valid     ({sweep_birth, birth_valid}),
       .birth_entry     ({kept_entry, birth_entry}),
       .birth_line      ({update2.bi_line, update.bi_line}),
@@ -354,8 +373,8 @@ module rwz_trk
   ) u_age (
       .clk        (clk),
       .rst_n      (rst_n),
-      .alloc_valid(pipe_trk_alloc_valid),
-      .alloc_entry(pipe_trk_alloc.entry),
+      .alloc_valid(admit_valid_q),
+      .alloc_entry(admit_q.entry),
       .older      (older)
   );
 
@@ -540,8 +559,8 @@ module rwz_trk
         endcase
 
         if (alloc_onehot[i]) begin
-          byp_q[i] <= pipe_trk_alloc.byp;
-          byp_write_q[i] <= pipe_trk_alloc.byp && pipe_trk_alloc.byp_write;
+          byp_q[i] <= admit_q.byp;
+          byp_write_q[i] <= admit_q.byp && admit_q.byp_write;
         end else if (kept_pick[i]) begin
           byp_q[i] <= 1'b0;
           byp_write_q[i] <= 1'b0;
@@ -565,10 +584,10 @@ module rwz_trk
   always_ff @(posedge clk) begin
     for (int i = 0; i < GENERAL; i++) begin
       if (alloc_onehot[i]) begin
-        core_q[i]   <= pipe_trk_alloc.core;
-        opcode_q[i] <= pipe_trk_alloc.opcode;
-        id_q[i]     <= pipe_trk_alloc.id;
-        piece_q[i]  <= pipe_trk_alloc.piece;
+        core_q[i]   <= admit_q.core;
+        opcode_q[i] <= admit_q.opcode;
+        id_q[i]     <= admit_q.id;
+        piece_q[i]  <= admit_q.piece;
       end else if (sweep_birth && kept_entries[i]) begin
         core_q[i] <= update2.bi_owner;
       end
@@ -675,11 +694,24 @@ module rwz_trk
   // RECONFIGURATION STATUS
   trk_vec_t write_entries;
   core_vec_t snooped[TRK_ENTRIES];
+  gen_vec_t status_request;
+  core_idx_t status_core[GENERAL];
 
+  // The status compares an admission's page from stage A's own offer, a cycle before the entry is
+  // written, so an admitted entry shows in the status as early as it did before the admission
+  // register. Its stale in-range bit is not counted meanwhile, since the entry is still free.
   assign write_entries = {
-    birth_valid ? birth_onehot : bi_vec_t'('0),
-    alloc_onehot | (sweep_birth ? kept_entries : gen_vec_t'('0))
+    birth_valid ? birth_onehot : bi_vec_t'('0), sweep_birth ? kept_entries : gen_vec_t'('0)
   };
+
+  assign status_request = ((waiting_entries | parked_entries | request_active) & ~byp_q)
+                        | (alloc_onehot & ~{GENERAL{admit_q.byp}});
+
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      status_core[i] = alloc_onehot[i] ? admit_q.core : core_q[i];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
@@ -703,8 +735,8 @@ module rwz_trk
       .entry_line         (entry_line),
       .write_entries      (write_entries),
       .live               ({bi_active, ~(free_entries | kept_entries)}),
-      .request            ((waiting_entries | parked_entries | request_active) & ~byp_q),
-      .core               (core_q),
+      .request            (status_request),
+      .core               (status_core),
       .snooped            (snooped),
       .rcfg_trk_range     (rcfg_trk_range),
       .trk_rcfg_range_busy(trk_rcfg_range_busy),
@@ -713,6 +745,6 @@ module rwz_trk
   );
 
   // STATUS
-  assign trk_idle = ((free_entries | kept_entries) == '1) && (bi_active == '0);
+  assign trk_idle = ((free_entries | kept_entries) == '1) && !admit_valid_q && (bi_active == '0);
 
 endmodule

@@ -10,10 +10,9 @@ module rwz_trk_free
     output logic [TRK_GENERAL-1:0] free_onehot,  // the entry freed this cycle
 
     // ENTRIES
-    input logic [TRK_GENERAL-1:0] free_entries,
+    input logic [TRK_GENERAL-1:0] open_entries,  // free and not being admitted
     input logic [TRK_GENERAL-1:0] kept_entries,
     input logic [TRK_GENERAL-1:0] sweep_bi_entries,
-    input logic [TRK_GENERAL-1:0] alloc_onehot,
 
     // SWEEP BIS
     input logic sweep_pass,  // a sweep pass is seen in the second lane
@@ -104,7 +103,7 @@ module rwz_trk_free
   assign kept_any = kept_entries != '0;
   assign kept_want = sweep_running && !(kept_any && !sweep_birth)
                   && ((sweep_count_q + SWEEP_COUNT_W'(sweep_birth)) < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
-  assign kept_pick = kept_want ? highest(free_entries & ~alloc_onehot) : '0;
+  assign kept_pick = kept_want ? highest(open_entries) : '0;
   assign kept_release = kept_any && !sweep_running && !sweep_birth;
   assign kept_clean = kept_any && !kept_clean_q && clean_port_idle;
 

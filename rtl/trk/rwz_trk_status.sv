@@ -99,11 +99,10 @@ module rwz_trk_status
     end
   end
 
+  // the admission is loaded every cycle, so its late valid drives a single flop
   always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      write_q[0].entry <= alloc_entry;
-      write_q[0].page  <= page_of(alloc_line);
-    end
+    write_q[0].entry <= alloc_entry;
+    write_q[0].page  <= page_of(alloc_line);
     for (int b = 0; b < 2; b++) begin
       if (birth_valid[b]) begin
         write_q[b+1].entry <= birth_entry[b];
