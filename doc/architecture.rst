@@ -367,12 +367,16 @@ requests, so they always finish and parked lookups always replay.
 Sweep BIs
 ~~~~~~~~~
 
-Sweep BIs use general entries, at most 8 per bank. While a sweep runs, one
-free general entry is KEPT for the next sweep BI, and the credit is withheld
-from the last free general entry, so the next freed entry goes to the sweep
-ahead of new requests. A sweep counts as running until 64 cycles after its
-last pass, and the KEPT entry then returns to the credits. The first pass of a
-sweep finds no KEPT entry yet, so it never gets a BI and revisits its set.
+Sweep BIs use general entries, at most 8 per bank. The sweep walker tells
+both trackers that a sweep runs (``swp_trk_sweep_active``), from the cycle
+after its start until every pass, revisits included, has left S4. From the
+first cycle of the flag, one free general entry is KEPT for the next sweep BI,
+and the credit is withheld from the last free general entry, so the next freed
+entry goes to the sweep ahead of new requests. With a free entry, the KEPT
+entry is picked and cleared in the snoop engine within two cycles, before the
+first pass reaches S3, so the first pass of a sweep can get a BI. The KEPT
+entry returns to the credits in the first cycle the flag is low, which is the
+cycle the walker reports the sweep done.
 
 Bypass pieces
 ~~~~~~~~~~~~~
@@ -606,7 +610,8 @@ both sub-arrays of a bank to stage A, which takes the one its traffic lane
 leaves free, and stays silent on that bank for the cycle after a take. The
 sweep is done when every cursor has passed its last row with nothing queued or
 in flight. An unloaded sweep of the full build took 2,053 cycles for both
-banks.
+banks. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
+the trackers keep their entry for sweep BIs on it.
 
 When the sweep BIs are all in use, revisit passes that cannot get a BI still
 take second-lane slots. They are futile and cost releases some slots, which we
@@ -826,6 +831,11 @@ transfer, unless the table says "always taken" (no ready).
      - rcfg, sweep
      - pulse, level, pulse
      - Sweep start with its scope, and its end
+   * - ``swp_trk_sweep_active``
+     - sweep, trk
+     - level
+     - A sweep runs, from the cycle after its start until the cycle of
+       ``swp_rcfg_done``, when no pass is left in flight
    * - ``rcfg_ing_req_close``, ``rcfg_ing_drain_prio``, ``rcfg_ing_hold``
      - rcfg, ingress
      - level

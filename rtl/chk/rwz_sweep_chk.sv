@@ -14,7 +14,8 @@ module rwz_sweep_chk
     input logic           [NUM_BANKS-1:0]                pipe_swp_done_valid_s4,
     input swp_pass_done_t [NUM_BANKS-1:0]                pipe_swp_done_s4,
     input logic                                          rcfg_swp_start,
-    input logic                                          swp_rcfg_done
+    input logic                                          swp_rcfg_done,
+    input logic                                          swp_trk_sweep_active
 );
 
   // disable iff samples the reset on the clock, which only the checker does
@@ -141,6 +142,16 @@ module rwz_sweep_chk
 
   a_done_after_every_set :
   assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> &passed_q);
+
+  // ACTIVE FLAG OF THE TRACKERS
+  // The flag covers every pass from stage A to S4, and falls as the done is reported.
+  a_active_over_the_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      swp_trk_sweep_active == (sweeping_q && !swp_rcfg_done));
+
+  a_active_over_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|swp_pipe_pass_valid || (flight_q != '0)) |-> swp_trk_sweep_active);
 
   /* verilator lint_on SYNCASYNCNET */
 

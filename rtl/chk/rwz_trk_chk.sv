@@ -24,6 +24,7 @@ module rwz_trk_chk
     input logic               pipe_trk_update2_valid_s4,
     input trk_update_t        pipe_trk_update2_s4,
     input logic               trk_pipe_swp_bi_avail_s3,
+    input logic               swp_trk_sweep_active,
     input logic               trk_snp_alloc_valid,
     input trk_idx_t           trk_snp_alloc_entry,
     input logic               trk_snp_start_valid,
@@ -201,6 +202,15 @@ module rwz_trk_chk
 
   one_kept_entry :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(kept_entries));
+
+  // The kept entry is only held while the walker runs a sweep.
+  sweep_bi_offered_while_active :
+  assert property (@(posedge clk) disable iff (checks_off)
+    trk_pipe_swp_bi_avail_s3 |-> swp_trk_sweep_active);
+
+  kept_entry_returned_after_sweep :
+  assert property (@(posedge clk) disable iff (checks_off)
+    !swp_trk_sweep_active |=> kept_entries == '0);
 
   kept_entry_plus_sweep_bis_bounded :
   assert property (@(posedge clk) disable iff (checks_off) $countones(

@@ -21,7 +21,8 @@ module rwz_sweep
     // CONTROL
     input  logic       rcfg_swp_start,
     input  swp_scope_t rcfg_swp_scope,
-    output logic       swp_rcfg_done
+    output logic       swp_rcfg_done,
+    output logic       swp_trk_sweep_active  // from the start until the last pass has left S4
 );
 
   localparam int unsigned REVISIT_DEPTH = 4;  // per cursor, above the two or three passes in flight
@@ -98,6 +99,7 @@ module rwz_sweep
 
   assign swp_pipe_scope = scope_q;
   assign swp_rcfg_done  = sweep_done_q;
+  assign swp_trk_sweep_active = sweeping_q;
 
   // CURSORS, an even and an odd one per bank
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank

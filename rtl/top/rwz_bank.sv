@@ -34,6 +34,7 @@ module rwz_bank
     input  swp_scope_t                     swp_pipe_scope,
     output logic                           pipe_swp_done_valid_s4,
     output swp_pass_done_t                 pipe_swp_done_s4,
+    input  logic                           swp_trk_sweep_active,
 
     // RECONFIGURATION STATUS
     input  page_range_t [1:0] rcfg_trk_range,
@@ -255,6 +256,7 @@ module rwz_bank
       .trk_byp_wr_go           (trk_byp_wr_go),
       .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
       .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
+      .swp_trk_sweep_active    (swp_trk_sweep_active),
       .rcfg_trk_range          (rcfg_trk_range),
       .trk_rcfg_range_busy     (trk_rcfg_range_busy),
       .trk_rcfg_req_cores      (trk_rcfg_req_cores),

@@ -167,6 +167,7 @@ module rwz_top
   logic                                           rcfg_swp_start;
   swp_scope_t                                     rcfg_swp_scope;
   logic                                           swp_rcfg_done;
+  logic                                           swp_trk_sweep_active;
   core_vec_t                                      rcfg_ing_req_close;
   core_vec_t                                      rcfg_ing_drain_prio;
   page_range_t  [            1:0]                 rcfg_ing_hold;
@@ -398,7 +399,8 @@ module rwz_top
       .pipe_swp_done_s4      (pipe_swp_done_s4),
       .rcfg_swp_start        (rcfg_swp_start),
       .rcfg_swp_scope        (rcfg_swp_scope),
-      .swp_rcfg_done         (swp_rcfg_done)
+      .swp_rcfg_done         (swp_rcfg_done),
+      .swp_trk_sweep_active  (swp_trk_sweep_active)
   );
 
   // INGRESS
@@ -524,6 +526,7 @@ module rwz_top
         .swp_pipe_scope           (swp_pipe_scope),
         .pipe_swp_done_valid_s4   (pipe_swp_done_valid_s4[bank]),
         .pipe_swp_done_s4         (pipe_swp_done_s4[bank]),
+        .swp_trk_sweep_active     (swp_trk_sweep_active),
         .rcfg_trk_range           (rcfg_trk_range),
         .trk_rcfg_range_busy      (trk_rcfg_range_busy[bank]),
         .trk_rcfg_req_cores       (trk_rcfg_req_cores[bank]),

@@ -65,6 +65,7 @@ module rwz_trk
     input  trk_idx_t     rtr_trk_done_entry,
 
     // RECONFIGURATION
+    input  logic              swp_trk_sweep_active,
     input  page_range_t [1:0] rcfg_trk_range,
     output logic              trk_rcfg_range_busy,
     output core_vec_t         trk_rcfg_req_cores,
@@ -196,7 +197,6 @@ module rwz_trk
   // FREES AND SWEEP BIS
   gen_vec_t free_events;
   gen_vec_t free_onehot;
-  logic sweep_pass;
   logic kept_want;
   gen_vec_t kept_pick;
   logic kept_release;
@@ -312,10 +312,6 @@ module rwz_trk
       mem_trk_byp_wr_done_valid, mem_trk_byp_wr_done_entry
   ) | (read_done_onehot & byp_q) | (snoop_done_onehot & sweep_bi_entries) | sweep_empty_onehot;
 
-  // A sweep pass shows itself by its S4 update, and by its S1 search where the pipeline makes one.
-  assign sweep_pass = (pipe_trk_search2_valid_s1 && (pipe_trk_search2_s1.kind == OP_SWP))
-                   || (pipe_trk_update2_valid_s4 && (update2.kind == OP_SWP));
-
   rwz_trk_free u_free (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -324,7 +320,7 @@ module rwz_trk
       .open_entries    (open_entries),
       .kept_entries    (kept_entries),
       .sweep_bi_entries(sweep_bi_entries),
-      .sweep_pass      (sweep_pass),
+      .sweep_active    (swp_trk_sweep_active),
       .sweep_birth     (sweep_birth),
       .clean_port_idle (!request_activate && !bi_clean_valid),
       .kept_want       (kept_want),

@@ -15,7 +15,7 @@ module rwz_trk_free
     input logic [TRK_GENERAL-1:0] sweep_bi_entries,
 
     // SWEEP BIS
-    input logic sweep_pass,  // a sweep pass is seen in the second lane
+    input logic sweep_active,  // the walker runs a sweep
     input logic sweep_birth,  // the kept entry becomes a sweep BI
     input logic clean_port_idle,  // the snoop engine's alloc port is free
     output logic kept_want,  // an entry is wanted for the sweep
@@ -28,8 +28,6 @@ module rwz_trk_free
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
-  localparam int unsigned SWEEP_HOLD = 64;  // cycles a sweep counts as running after its last pass
-  localparam int unsigned SWEEP_HOLD_W = $clog2(SWEEP_HOLD + 1);
   localparam int unsigned SWEEP_COUNT_W = $clog2(TRK_SWEEP_BI_MAX + 1);
 
   typedef logic [GENERAL-1:0] gen_vec_t;
@@ -40,10 +38,8 @@ module rwz_trk_free
   logic free_any;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [SWEEP_HOLD_W-1:0] sweep_timer_q;
   logic [SWEEP_COUNT_W-1:0] sweep_count_q;
   logic [SWEEP_COUNT_W-1:0] sweep_count_d;
-  logic sweep_running;
   logic sweep_free;
   logic kept_any;
   logic kept_clean_q;
@@ -80,31 +76,22 @@ module rwz_trk_free
     end
   end
 
-  // SWEEP ACTIVITY
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_timer_q <= '0;
-    end else if (sweep_pass) begin
-      sweep_timer_q <= SWEEP_HOLD_W'(SWEEP_HOLD);
-    end else if (sweep_timer_q != '0) begin
-      sweep_timer_q <= sweep_timer_q - 1'b1;
-    end
-  end
-
-  assign sweep_running = sweep_timer_q != '0;
+  // SWEEP BI COUNT
   assign sweep_free = (free_onehot & sweep_bi_entries) != '0;
   assign sweep_count_d = sweep_count_q + SWEEP_COUNT_W'(sweep_birth) - SWEEP_COUNT_W'(sweep_free);
 
   // KEPT ENTRY
-  // While a sweep runs, one general entry is kept out of the credits for its next BI. It is taken
-  // from the free entries, and while one is wanted the credit is withheld from the last free entry,
-  // so the next entry to free goes to the sweep ahead of new requests. The pick looks at registered
-  // state only, which keeps it off the path of the free pick.
+  // From the start of a sweep, one general entry is kept out of the credits for its next BI. It is
+  // taken from the free entries, and while one is wanted the credit is withheld from the last free
+  // entry, so the next entry to free goes to the sweep ahead of new requests. The walker lowers its
+  // active flag only once every pass, revisits included, has left S4, so no sweep BI is born after
+  // the kept entry returns. The pick looks at registered state only, which keeps it off the path of
+  // the free pick.
   assign kept_any = kept_entries != '0;
-  assign kept_want = sweep_running && !(kept_any && !sweep_birth)
+  assign kept_want = sweep_active && !(kept_any && !sweep_birth)
                   && ((sweep_count_q + SWEEP_COUNT_W'(sweep_birth)) < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
   assign kept_pick = kept_want ? highest(open_entries) : '0;
-  assign kept_release = kept_any && !sweep_running && !sweep_birth;
+  assign kept_release = kept_any && !sweep_active && !sweep_birth;
   assign kept_clean = kept_any && !kept_clean_q && clean_port_idle;
 
   always_comb begin
@@ -130,9 +117,8 @@ module rwz_trk_free
 
   assign kept_ready = kept_any && kept_clean_q;
 
-  // A sweep pass in S3 gets a BI if the kept entry is ready and this cycle's birth did not take
-  // it. The timer is checked too, since the entry returns to the credits when it runs out.
-  assign swp_bi_avail_s3 = kept_ready && !sweep_birth && sweep_running
+  // A sweep pass in S3 gets a BI if the kept entry is ready and this cycle's birth did not take it.
+  assign swp_bi_avail_s3 = kept_ready && !sweep_birth && sweep_active
                         && (sweep_count_q < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
 
 endmodule

@@ -48,7 +48,8 @@ module rwz_rcfg_tb
     // BETWEEN THE TWO UNITS, watched by the bench
     output logic       rcfg_swp_start,
     output swp_scope_t rcfg_swp_scope,
-    output logic       swp_rcfg_done
+    output logic       swp_rcfg_done,
+    output logic       swp_trk_sweep_active
 );
 
   rwz_sweep u_sweep (
@@ -65,7 +66,8 @@ module rwz_rcfg_tb
       .pipe_swp_done_s4      (pipe_swp_done_s4),
       .rcfg_swp_start        (rcfg_swp_start),
       .rcfg_swp_scope        (rcfg_swp_scope),
-      .swp_rcfg_done         (swp_rcfg_done)
+      .swp_rcfg_done         (swp_rcfg_done),
+      .swp_trk_sweep_active  (swp_trk_sweep_active)
   );
 
   rwz_rcfg u_rcfg (

@@ -112,7 +112,7 @@ class Bench:
                 "rcfg_ing_req_close", "rcfg_ing_drain_prio", "rcfg_ing_hold", "rcfg_trk_range",
                 "rcfg_byp_hold", "rcfg_err_valid", "swp_pipe_init_valid", "swp_init_done",
                 "swp_pipe_pass_valid", "rcfg_swp_start", "swp_rcfg_done", "rcfg_reg_epoch",
-                "rcfg_reg_op"]
+                "rcfg_reg_op", "swp_trk_sweep_active"]
             for name in names:
                 self.check(self.get(name) == 0, f"{name} is not zero in reset")
             self.cycle += 1
@@ -124,7 +124,7 @@ class Bench:
             "rcfg_ing_req_close", "rcfg_ing_drain_prio", "rcfg_err_valid", "rcfg_err",
             "swp_pipe_init_valid", "swp_pipe_init_row", "swp_init_done", "swp_pipe_pass_valid",
             "swp_pipe_pass_row", "swp_pipe_scope", "rcfg_swp_start", "rcfg_swp_scope",
-            "swp_rcfg_done"]}
+            "swp_rcfg_done", "swp_trk_sweep_active"]}
         hold = self.ranges("rcfg_ing_hold")
         self.check(hold == self.ranges("rcfg_byp_hold") == self.ranges("rcfg_trk_range"),
                    "the three hold outputs differ")
@@ -167,6 +167,12 @@ class Bench:
         self.put("pipe_swp_pass_ready", pack_array(1, ready_bits))
         self.put("pipe_swp_done_valid_s4", pack_array(1, done_valid))
         self.put("pipe_swp_done_s4", pack_array(width(self.lay["done"]), done_words))
+
+        # The trackers see the sweep from the cycle after its start until the walker's done.
+        active = out["swp_trk_sweep_active"]
+        self.check(active == int(self.sweep_open and not out["swp_rcfg_done"]),
+                   f"sweep active {active} with the sweep {'open' if self.sweep_open else 'closed'}")
+        self.check(active or not valid, "pass offered with no sweep active")
 
         # EVENTS OF THIS CYCLE
         if out["swp_pipe_init_valid"]:

@@ -52,6 +52,11 @@ class Bench:
         self.write_queue = []
         self.snoop_clean = {i: True for i in range(cfg.entries)}
         self.force_alloc = False
+        self.sweep_phase = "idle"
+        self.sweep_timer = 20
+        self.sweep_active = False
+        self.active_cycles = 0  # cycles since the active flag last rose
+        self.last_active = False
         self.replay_ready = 1
         self.core_ready = 0
         self.last_core_ready = 0
@@ -64,7 +69,7 @@ class Bench:
              "releases", "releases2", "relseen2", "release_misses", "responses", "read_errors",
              "hazards", "hazards_from_birth_ahead", "pieces", "piece_writes", "sweep_passes",
              "sweep_births", "sweep_blocked", "sweep_full", "sweep_avail", "range_busy",
-             "range_checks", "late_frees"], 0)
+             "range_checks", "late_frees", "sweeps", "kept_at_start"], 0)
 
     def get(self, name):
         return int(getattr(self.dut, name).value)
@@ -87,7 +92,34 @@ class Bench:
     def hold_snoop_done(self, entry):
         return False
 
+    def sweep_in_flight(self):
+        return any(op is not None and op["kind"] == OP_SWP for op in self.stages2.values())
+
+    def sweep_issuing(self):
+        return self.sweep_phase == "issuing" and self.to_send > 0
+
+    def plan_sweep(self):
+        # a sweep issues passes for a while, then stays active until its last pass leaves S4
+        self.sweep_timer -= 1
+        if self.sweep_rate == 0:
+            return
+        if self.sweep_phase == "idle" and self.sweep_timer <= 0:
+            self.sweep_phase = "issuing"
+            self.sweep_timer = self.rng.randrange(40, 400)
+            self.count["sweeps"] += 1
+        elif self.sweep_phase == "issuing" and self.sweep_timer <= 0:
+            self.sweep_phase = "draining"
+        elif self.sweep_phase == "draining" and not self.sweep_in_flight():
+            self.sweep_phase = "idle"
+            self.sweep_timer = self.rng.randrange(5, 150)
+
     def drive_inputs(self):
+        self.plan_sweep()
+        was_active = self.sweep_active
+        self.sweep_active = self.sweep_issuing() or self.sweep_in_flight() or (
+            self.sweep_phase == "draining")
+        self.active_cycles = self.active_cycles + 1 if was_active and self.sweep_active else 0
+        self.put("swp_trk_sweep_active", int(self.sweep_active))
         for lane, stages, suffix in ((0, self.stages, ""), (1, self.stages2, "2")):
             search = stages["s1"]
             # the second lane searches for its releases only
@@ -285,7 +317,8 @@ class Bench:
                 self.count["releases2"] += 1
                 return {"kind": OP_REL, "entry": 0, "line": line,
                         "core": self.rng.randrange(self.cfg.cores)}
-        elif draw < self.release2_rate + self.sweep_rate and not last_sweep and self.to_send > 0:
+        elif (draw < self.release2_rate + self.sweep_rate and not last_sweep
+              and self.sweep_issuing()):
             self.count["sweep_passes"] += 1
             return {"kind": OP_SWP, "entry": 0, "line": 0, "sub": sub}
         return None
@@ -322,6 +355,7 @@ class Bench:
                 assert model.bi_allowed(op["entry"], update), f"cycle {self.cycle}: BI handed out"
         sweep_birth = update2 is not None and update2.get("bi_valid", 0) == 1
         if swp_avail:
+            assert self.sweep_active, f"cycle {self.cycle}: sweep BI offered with no sweep active"
             self.count["sweep_avail"] += 1
             assert model.sweep_count() + int(sweep_birth) < SWEEP_BI_MAX, \
                 f"cycle {self.cycle}: sweep BI offered past the limit"
@@ -395,6 +429,12 @@ class Bench:
         self.check_status()
         freed = self.get("free_onehot")
         kept = self.get("kept_entries")
+        # the kept entry returns in the first cycle the flag is low, and is taken at the start
+        if not self.sweep_active and not self.last_active:
+            assert kept == 0, f"cycle {self.cycle}: entry still kept after the sweep"
+        if self.sweep_active and kept and self.active_cycles == 3:
+            self.count["kept_at_start"] += 1
+        self.last_active = self.sweep_active
 
         self.chosen, replayed, alloc = self.choose_a()
         self.chosen2 = self.choose_a2()
@@ -501,7 +541,7 @@ def quiet_inputs(dut):
                  "pipe_trk_update_valid_s4", "pipe_trk_search2_valid_s1",
                  "pipe_trk_update2_valid_s4", "snp_trk_done_valid", "mem_trk_rd_ready",
                  "mem_trk_rd_done_valid", "mem_trk_byp_wr_done_valid", "rtr_trk_rsp_ready",
-                 "rtr_trk_core_ready", "rtr_trk_done_valid"]:
+                 "rtr_trk_core_ready", "rtr_trk_done_valid", "swp_trk_sweep_active"]:
         getattr(dut, name).value = 0
     for name in ["pipe_trk_alloc", "pipe_trk_search_s1", "pipe_trk_update_s4",
                  "pipe_trk_search2_s1", "pipe_trk_update2_s4", "snp_trk_done", "mem_trk_rd_done",
@@ -577,6 +617,9 @@ async def sweep_bis(dut):
     assert bench.count["sweep_births"] > 100, "too few sweep BIs"
     assert bench.count["sweep_blocked"] > 0, "no sweep BI waited for a request"
     assert bench.count["sweep_full"] > 50, "sweep BIs seldom reached their limit"
+    assert bench.count["sweeps"] > 10, "too few sweeps"
+    assert bench.count["kept_at_start"] > bench.count["sweeps"] // 2, \
+        "the kept entry was seldom taken at the start of a sweep"
 
 
 @cocotb.test()
@@ -665,6 +708,12 @@ class ScriptBench(Bench):
         if entry >= self.cfg.general:
             return self.hold_bis
         return self.hold_sweep and self.model.entries[entry].state == "sweep"
+
+    def plan_sweep(self):
+        self.sweep_phase = "issuing" if self.sweep_line is not None else "idle"
+
+    def sweep_issuing(self):
+        return self.sweep_line is not None
 
     def choose_a2(self):
         last_sweep = self.stages2["s1"] is not None
