@@ -17,10 +17,16 @@ module rwz_ing_hold_arb #(
   logic [N-1:0] held_grant_q;
   logic [N-1:0] arb_req;
   logic         message_done;
+  logic         first_offer;
 
   // a held requester keeps its request up until its last beat, so it stays the only candidate
   assign arb_req = held_q ? held_grant_q : req;
   assign message_done = taken && taken_last;
+
+  // The pointer moves past the winner at its first offer rather than when its message is taken.
+  // The grants are the same, since a held winner is the only candidate, and the late taken
+  // strobe from stage A no longer reaches the pointer.
+  assign first_offer = grant_valid && !held_q;
 
   rwz_rr_arb #(
       .N(N)
@@ -28,7 +34,7 @@ module rwz_ing_hold_arb #(
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (arb_req),
-      .advance    (message_done),
+      .advance    (first_offer),
       .grant      (grant),
       .grant_idx  (grant_idx),
       .grant_valid(grant_valid)
