@@ -981,9 +981,9 @@ Verilator, with the named test.
        Sweep at one set per two cycles per bank, 2 x 1,024 cycles plus about
        2 x 110 for sets that need more than one pass. Settle about 50. About
        2,500 in all.
-     - 4,207 cycles for one core with 1,024 tracked lines, half dirty, while
-       15 cores run random traffic, with a drain of 152
-       (``test_rcfg_move_target``). 2,240 cycles with a set full
+     - 4,262 cycles for one core with 1,024 tracked lines, half dirty,
+       while 15 cores run random traffic (``test_rcfg_move_target``),
+       broken down below. 2,240 cycles with a set full
        (``test_dr8_set_full_during_move``).
    * - Other cores at 85% during MOVE
      - The sweep uses the second lane on the sub-array that traffic leaves
@@ -1012,10 +1012,75 @@ Figures with no target, from the same run:
      - 3.8 bytes per cycle beside 1.13 core responses per cycle
        (``test_bypass_no_starvation``)
 
-``test_dr10_move_drain`` also reports a MOVE under full queues, 2,282 cycles
+``test_dr10_move_drain`` also reports a MOVE under full queues, 2,354 cycles
 with a drain of 152. Its earlier data mismatch was the reference model
 checking a line before it marked the line as having lost coherence (strict
 mode clear, owner skipped), not the node.
+
+MOVE breakdown
+~~~~~~~~~~~~~~
+
+``test_rcfg_move_target`` reads step counters kept by the bound checkers of
+the reconfiguration engine, the sweep walker and the trackers, and prints them
+as METRIC lines. The figures below are from one run of that test (``make
+test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Step
+     - Cycles
+     - Counted as
+   * - Drain
+     - 6
+     - Engine in DRAIN. The moving core has nothing in flight in this test,
+       so only the 6 quiet cycles of the status check remain.
+   * - Sweep
+     - 4,231
+     - Engine in SWEEP, from the walker's start to its done
+   * - Settle
+     - 20
+     - Engine in SETTLE
+   * - Check, swap, interrupt and the register access
+     - 5
+     - The rest, from the command write to the interrupt
+   * - Total
+     - 4,262
+     -
+
+The sweep made 4,176 passes in both banks, 2,048 first passes (one per set)
+and 2,128 revisits. A bank takes at most one pass every two cycles, so the
+first passes account for about 2,048 cycles of the sweep and the revisits for
+about 2,128. The revisits are spread over the whole sweep, because a cursor
+takes new rows ahead of its revisit queue until the queue fills. Every set had
+had its first pass 4,222 cycles after the start, and 8 cycles of revisits
+followed.
+
+The revisits come from the sweep BI entries. The moving core's lines lie one
+per set in sets 0 to 511 of each bank, so 1,024 sets each need a sweep BI. A
+pass that finds no BI entry ready leaves its set for a revisit, and the
+tracker counters show two causes.
+
+* The KEPT entry is not ready. A new one is picked from the free entries and
+  cleared in the snoop engine only after the previous one became a BI, which
+  takes at least two cycles, so the pass right behind a birth finds none. This
+  held for 1,362 cycles of the sweep in bank 0 and 1,360 in bank 1.
+* All 8 sweep BIs are in use, each waiting for its snoop answer and, for a
+  dirty line, the writeback. This held for 535 cycles in bank 0 and 545 in
+  bank 1.
+
+The budget above assumed about 110 revisits per bank, which holds only when a
+BI entry is ready for nearly every pass that needs one.
+
+The sweep-active flag (see Sweep BIs) lets the first pass of a sweep get a
+BI and returns the KEPT entry as soon as the sweep is done. It does not
+shorten this MOVE, which took 4,207 cycles on the previous revision with the
+64-cycle timer. A second KEPT entry, picked and cleared while the first waits
+for its pass, would remove most revisits of the first kind, and more sweep BI
+entries those of the second. Both hold more general entries out of the credits
+during a sweep, so the 85% target for the other cores must then be measured
+again.
 
 Each new or changed unit was synthesized on its own at 2.78 ns with ideal
 clocks. The slacks below are before repair unless a layout estimate is given.

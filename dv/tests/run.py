@@ -64,8 +64,11 @@ def build():
     target = build_dir()
     target.mkdir(parents=True, exist_ok=True)
     control = target / "public.vlt"
-    # only the top's ports are reached through VPI, which keeps the symbol table small
-    control.write_text("`verilator_config\npublic_flat_rw -module \"%s\" -var \"*\"\n" % TOP)
+    # only the top's ports and the checkers' step counters are reached through VPI, which keeps the
+    # symbol table small
+    control.write_text("`verilator_config\npublic_flat_rw -module \"%s\" -var \"*\"\n" % TOP
+                       + "".join(f"public_flat_rw -module \"{module}\" -var \"phase_*\"\n"
+                                 for module in ("rwz_rcfg_chk", "rwz_sweep_chk", "rwz_trk_chk")))
     main_cpp = str(cocotb_config.share_dir / "lib" / "verilator" / "verilator.cpp")
     libs = cocotb_config.libs_dir
     command = ["verilator", "-cc", "--exe", "-Mdir", str(target), "--top-module", TOP, "--vpi",
@@ -77,6 +80,7 @@ def build():
         command.append("--timing")
     command += [str(control), main_cpp] + sources()
     digest = hashlib.sha256(" ".join(command).encode())
+    digest.update(control.read_bytes())
     for source in sources():
         digest.update(Path(source).read_bytes())
     stamp = target / "build.sha256"

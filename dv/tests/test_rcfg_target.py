@@ -43,6 +43,22 @@ def w_lines(bench, begin, end):
     return [sum(1 for cycle in beats if begin <= cycle < end) / 2 for beats in bench.w_beats]
 
 
+def phase_counters(bench):
+    """Step counters of the last command and sweep, kept by the bound checkers of the
+    reconfiguration engine, the sweep walker and the trackers."""
+    engine = bench.dut.u_rcfg.u_chk
+    walker = bench.dut.u_sweep.u_chk
+    names = {"drain": engine.phase_drain_cycles_q, "sweep": engine.phase_sweep_cycles_q,
+             "settle": engine.phase_settle_cycles_q,
+             "walker": walker.phase_sweep_cycles_q, "walk": walker.phase_walk_cycles_q,
+             "passes": walker.phase_passes_q, "revisits": walker.phase_revisits_q}
+    for bank in (0, 1):
+        tracker = bench.dut[f"g_bank[{bank}]"].u_bank.u_trk.u_chk
+        names[f"full{bank}"] = tracker.phase_sweep_bi_full_cycles_q
+        names[f"kept_wait{bank}"] = tracker.phase_kept_wait_cycles_q
+    return {name: int(handle.value) for name, handle in names.items()}
+
+
 async def run_phase(bench, traffic_lines):
     """Fills the moving core, then starts ReadShared/ReadUnique traffic on the other 15 cores."""
     for l1 in bench.l1:
@@ -103,6 +119,19 @@ async def test_rcfg_move_target(dut):
     bench.metric("baseline_other_cores_requests_per_cycle", f"{base:.3f}", " none")
     bench.metric("move_first_sweep_snoop_cycles", (swept[0] - written) if swept else -1, " none")
     bench.metric("move_sweep_snoops_to_moving_core", len(swept), " none")
+    phases = phase_counters(bench)
+    bench.metric("move_phase_drain_cycles", phases["drain"], " none")
+    bench.metric("move_phase_sweep_cycles", phases["sweep"], " none")
+    bench.metric("move_phase_settle_cycles", phases["settle"], " none")
+    bench.metric("move_phase_other_cycles", duration - phases["drain"] - phases["sweep"] - phases["settle"],
+                 " none")
+    bench.metric("move_sweep_first_passes", phases["passes"] - phases["revisits"], " none")
+    bench.metric("move_sweep_revisit_passes", phases["revisits"], " none")
+    bench.metric("move_sweep_first_pass_span_cycles", phases["walk"], " none")
+    bench.metric("move_sweep_tail_cycles", phases["walker"] - phases["walk"], " none")
+    for bank in (0, 1):
+        bench.metric(f"move_sweep_bi_full_cycles_bank{bank}", phases[f"full{bank}"], " none")
+        bench.metric(f"move_sweep_kept_wait_cycles_bank{bank}", phases[f"kept_wait{bank}"], " none")
     for bank in (0, 1):
         bench.metric(f"move_w_lines_per_cycle_bank{bank}", f"{w_move[bank] / duration:.3f}", " none")
         bench.metric(f"baseline_w_lines_per_cycle_bank{bank}", f"{w_base[bank] / duration:.3f}", " none")

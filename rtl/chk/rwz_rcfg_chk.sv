@@ -25,8 +25,14 @@ module rwz_rcfg_chk
     input page_range_t [            1:0] rcfg_trk_range,
     input page_range_t [            1:0] rcfg_byp_hold,
     input logic                          rcfg_err_valid,
-    input logic                          in_swap
+    input logic                          in_swap,
+    input logic        [              2:0] state_q
 );
+
+  localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_DRAIN = 3'd2;
+  localparam logic [2:0] STATE_SWEEP = 3'd4;
+  localparam logic [2:0] STATE_SETTLE = 3'd5;
 
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
@@ -50,6 +56,35 @@ module rwz_rcfg_chk
       end
       moving[core] = ((shadow_domain < 0) ? 0 : shadow_domain) !=
           ((active_domain < 0) ? 0 : active_domain);
+    end
+  end
+
+  // PHASE COUNTERS
+  // Cycles of the last command in its drain, sweep and settle steps, for the tests that break a
+  // command's duration into its steps. They start again at each command taken.
+  logic [31:0] phase_drain_cycles_q;
+  logic [31:0] phase_sweep_cycles_q;
+  logic [31:0] phase_settle_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_drain_cycles_q   <= '0;
+      phase_sweep_cycles_q   <= '0;
+      phase_settle_cycles_q  <= '0;
+    end else if (reg_rcfg_cmd_valid && (reg_rcfg_cmd.op != CMD_NONE) && (state_q == STATE_IDLE)) begin
+      phase_drain_cycles_q   <= '0;
+      phase_sweep_cycles_q   <= '0;
+      phase_settle_cycles_q  <= '0;
+    end else if (state_q != STATE_IDLE) begin
+      if (state_q == STATE_DRAIN) begin
+        phase_drain_cycles_q <= phase_drain_cycles_q + 1'b1;
+      end
+      if (state_q == STATE_SWEEP) begin
+        phase_sweep_cycles_q <= phase_sweep_cycles_q + 1'b1;
+      end
+      if (state_q == STATE_SETTLE) begin
+        phase_settle_cycles_q <= phase_settle_cycles_q + 1'b1;
+      end
     end
   end
 

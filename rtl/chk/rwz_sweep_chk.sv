@@ -119,6 +119,56 @@ module rwz_sweep_chk
     assert property (@(posedge clk) disable iff (!rst_n) |taken[bank] |=> !(|swp_pipe_pass_valid[bank]));
   end
 
+  // PHASE COUNTERS
+  // Cycles of the last sweep until every set of both banks had its first pass and in all, with
+  // the passes taken and those that came back for a revisit, read by the MOVE target test.
+  logic [NUM_BANKS-1:0][SETS_PER_BANK-1:0] seen_q;
+  logic [31:0] phase_sweep_cycles_q;
+  logic [31:0] phase_walk_cycles_q;
+  logic [31:0] phase_passes_q;
+  logic [31:0] phase_revisits_q;
+  logic [1:0] taken_count;
+  logic [1:0] revisit_count;
+
+  always_comb begin
+    taken_count = '0;
+    revisit_count = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      taken_count += 2'(|taken[bank]);
+      revisit_count += 2'(pipe_swp_done_valid_s4[bank] && pipe_swp_done_s4[bank].revisit);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= '0;
+      phase_sweep_cycles_q <= '0;
+      phase_walk_cycles_q <= '0;
+      phase_passes_q <= '0;
+      phase_revisits_q <= '0;
+    end else if (rcfg_swp_start && swp_init_done && !sweeping_q) begin
+      seen_q <= '0;
+      phase_sweep_cycles_q <= '0;
+      phase_walk_cycles_q <= '0;
+      phase_passes_q <= '0;
+      phase_revisits_q <= '0;
+    end else if (sweeping_q) begin
+      phase_sweep_cycles_q <= phase_sweep_cycles_q + 1'b1;
+      if (!(&seen_q)) begin
+        phase_walk_cycles_q <= phase_walk_cycles_q + 1'b1;
+      end
+      phase_passes_q <= phase_passes_q + 32'(taken_count);
+      phase_revisits_q <= phase_revisits_q + 32'(revisit_count);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int sub = 0; sub < SUBARRAYS; sub++) begin
+          if (taken[bank][sub]) begin
+            seen_q[bank][{swp_pipe_pass_row[bank][sub], sub[0]}] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   a_pass_only_while_sweeping :
   assert property (@(posedge clk) disable iff (!rst_n) |swp_pipe_pass_valid |-> sweeping_q);
 

@@ -194,6 +194,34 @@ module rwz_trk_chk
   one_free_per_cycle :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(free_onehot));
 
+  // SWEEP BI COUNTERS
+  // Cycles of the last sweep in which every sweep BI entry was in use, and in which fewer were in
+  // use but the kept entry was not ready, read by the MOVE target test. They start again when the
+  // walker starts a sweep.
+  logic [31:0] phase_sweep_bi_full_cycles_q;
+  logic [31:0] phase_kept_wait_cycles_q;
+  logic active_q;
+  logic sweep_bi_full;
+
+  assign sweep_bi_full = $countones(sweep_bi_entries) == TRK_SWEEP_BI_MAX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      phase_sweep_bi_full_cycles_q <= '0;
+      phase_kept_wait_cycles_q <= '0;
+    end else begin
+      active_q <= swp_trk_sweep_active;
+      if (swp_trk_sweep_active && !active_q) begin
+        phase_sweep_bi_full_cycles_q <= '0;
+        phase_kept_wait_cycles_q <= '0;
+      end else if (swp_trk_sweep_active) begin
+        phase_sweep_bi_full_cycles_q <= phase_sweep_bi_full_cycles_q + 32'(sweep_bi_full);
+        phase_kept_wait_cycles_q <= phase_kept_wait_cycles_q + 32'(!sweep_bi_full && !kept_ready);
+      end
+    end
+  end
+
   // SWEEP BIS
   sweep_bi_count_bounded :
   assert property (@(posedge clk) disable iff (checks_off) $countones(
