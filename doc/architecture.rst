@@ -286,6 +286,16 @@ back-invalidations of traffic evictions, and the others are general. The
 credit to stage A is "a general entry is free", and the offered entry is a
 registered choice that changes after each allocation.
 
+Stage A's admission is registered at the tracker's input and written into the
+entry (state, line, age, requester fields) in the next cycle. This keeps the
+queue heads, the bank arbiter and stage A's lane choice off the 64 entries'
+write enables. The admitted op is in S1 in that cycle, and its own search is
+refreshed against the write, so it sees the same CAM as before. Until the
+write, the entry is left out of the credit, the offered entry and the KEPT
+pick. The requesting-core status counts it from the admission register, and
+the range status compares its page from stage A's offer, so neither status
+shows an admitted entry later than it would with a direct write.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 86
@@ -357,12 +367,16 @@ requests, so they always finish and parked lookups always replay.
 Sweep BIs
 ~~~~~~~~~
 
-Sweep BIs use general entries, at most 8 per bank. While a sweep runs, one
-free general entry is KEPT for the next sweep BI, and the credit is withheld
-from the last free general entry, so the next freed entry goes to the sweep
-ahead of new requests. A sweep counts as running until 64 cycles after its
-last pass, and the KEPT entry then returns to the credits. The first pass of a
-sweep finds no KEPT entry yet, so it never gets a BI and revisits its set.
+Sweep BIs use general entries, at most 8 per bank. The sweep walker tells
+both trackers that a sweep runs (``swp_trk_sweep_active``), from the cycle
+after its start until every pass, revisits included, has left S4. From the
+first cycle of the flag, one free general entry is KEPT for the next sweep BI,
+and the credit is withheld from the last free general entry, so the next freed
+entry goes to the sweep ahead of new requests. With a free entry, the KEPT
+entry is picked and cleared in the snoop engine within two cycles, before the
+first pass reaches S3, so the first pass of a sweep can get a BI. The KEPT
+entry returns to the credits in the first cycle the flag is low, which is the
+cycle the walker reports the sweep done.
 
 Bypass pieces
 ~~~~~~~~~~~~~
@@ -596,7 +610,8 @@ both sub-arrays of a bank to stage A, which takes the one its traffic lane
 leaves free, and stays silent on that bank for the cycle after a take. The
 sweep is done when every cursor has passed its last row with nothing queued or
 in flight. An unloaded sweep of the full build took 2,053 cycles for both
-banks.
+banks. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
+the trackers keep their entry for sweep BIs on it.
 
 When the sweep BIs are all in use, revisit passes that cannot get a BI still
 take second-lane slots. They are futile and cost releases some slots, which we
@@ -665,7 +680,8 @@ transfer, unless the table says "always taken" (no ready).
    * - ``pipe_trk_alloc``
      - pipe, trk
      - always taken
-     - Entry, core, opcode, id and line of the admitted request or piece
+     - Entry, core, opcode, id and line of the admitted request or piece,
+       written into the entry one cycle later
    * - ``trk_pipe_replay``
      - trk, pipe
      - valid/ready
@@ -815,6 +831,11 @@ transfer, unless the table says "always taken" (no ready).
      - rcfg, sweep
      - pulse, level, pulse
      - Sweep start with its scope, and its end
+   * - ``swp_trk_sweep_active``
+     - sweep, trk
+     - level
+     - A sweep runs, from the cycle after its start until the cycle of
+       ``swp_rcfg_done``, when no pass is left in flight
    * - ``rcfg_ing_req_close``, ``rcfg_ing_drain_prio``, ``rcfg_ing_hold``
      - rcfg, ingress
      - level
@@ -960,9 +981,9 @@ Verilator, with the named test.
        Sweep at one set per two cycles per bank, 2 x 1,024 cycles plus about
        2 x 110 for sets that need more than one pass. Settle about 50. About
        2,500 in all.
-     - 4,207 cycles for one core with 1,024 tracked lines, half dirty, while
-       15 cores run random traffic, with a drain of 152
-       (``test_rcfg_move_target``). 2,240 cycles with a set full
+     - 4,262 cycles for one core with 1,024 tracked lines, half dirty,
+       while 15 cores run random traffic (``test_rcfg_move_target``),
+       broken down below. 2,240 cycles with a set full
        (``test_dr8_set_full_during_move``).
    * - Other cores at 85% during MOVE
      - The sweep uses the second lane on the sub-array that traffic leaves
@@ -991,10 +1012,75 @@ Figures with no target, from the same run:
      - 3.8 bytes per cycle beside 1.13 core responses per cycle
        (``test_bypass_no_starvation``)
 
-``test_dr10_move_drain`` also reports a MOVE under full queues, 2,282 cycles
+``test_dr10_move_drain`` also reports a MOVE under full queues, 2,354 cycles
 with a drain of 152. Its earlier data mismatch was the reference model
 checking a line before it marked the line as having lost coherence (strict
 mode clear, owner skipped), not the node.
+
+MOVE breakdown
+~~~~~~~~~~~~~~
+
+``test_rcfg_move_target`` reads step counters kept by the bound checkers of
+the reconfiguration engine, the sweep walker and the trackers, and prints them
+as METRIC lines. The figures below are from one run of that test (``make
+test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Step
+     - Cycles
+     - Counted as
+   * - Drain
+     - 6
+     - Engine in DRAIN. The moving core has nothing in flight in this test,
+       so only the 6 quiet cycles of the status check remain.
+   * - Sweep
+     - 4,231
+     - Engine in SWEEP, from the walker's start to its done
+   * - Settle
+     - 20
+     - Engine in SETTLE
+   * - Check, swap, interrupt and the register access
+     - 5
+     - The rest, from the command write to the interrupt
+   * - Total
+     - 4,262
+     -
+
+The sweep made 4,176 passes in both banks, 2,048 first passes (one per set)
+and 2,128 revisits. A bank takes at most one pass every two cycles, so the
+first passes account for about 2,048 cycles of the sweep and the revisits for
+about 2,128. The revisits are spread over the whole sweep, because a cursor
+takes new rows ahead of its revisit queue until the queue fills. Every set had
+had its first pass 4,222 cycles after the start, and 8 cycles of revisits
+followed.
+
+The revisits come from the sweep BI entries. The moving core's lines lie one
+per set in sets 0 to 511 of each bank, so 1,024 sets each need a sweep BI. A
+pass that finds no BI entry ready leaves its set for a revisit, and the
+tracker counters show two causes.
+
+* The KEPT entry is not ready. A new one is picked from the free entries and
+  cleared in the snoop engine only after the previous one became a BI, which
+  takes at least two cycles, so the pass right behind a birth finds none. This
+  held for 1,362 cycles of the sweep in bank 0 and 1,360 in bank 1.
+* All 8 sweep BIs are in use, each waiting for its snoop answer and, for a
+  dirty line, the writeback. This held for 535 cycles in bank 0 and 545 in
+  bank 1.
+
+The budget above assumed about 110 revisits per bank, which holds only when a
+BI entry is ready for nearly every pass that needs one.
+
+The sweep-active flag (see Sweep BIs) lets the first pass of a sweep get a
+BI and returns the KEPT entry as soon as the sweep is done. It does not
+shorten this MOVE, which took 4,207 cycles on the previous revision with the
+64-cycle timer. A second KEPT entry, picked and cleared while the first waits
+for its pass, would remove most revisits of the first kind, and more sweep BI
+entries those of the second. Both hold more general entries out of the credits
+during a sweep, so the 85% target for the other cores must then be measured
+again.
 
 Each new or changed unit was synthesized on its own at 2.78 ns with ideal
 clocks. The slacks below are before repair unless a layout estimate is given.

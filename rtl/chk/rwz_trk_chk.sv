@@ -24,6 +24,7 @@ module rwz_trk_chk
     input logic               pipe_trk_update2_valid_s4,
     input trk_update_t        pipe_trk_update2_s4,
     input logic               trk_pipe_swp_bi_avail_s3,
+    input logic               swp_trk_sweep_active,
     input logic               trk_snp_alloc_valid,
     input trk_idx_t           trk_snp_alloc_entry,
     input logic               trk_snp_start_valid,
@@ -65,6 +66,7 @@ module rwz_trk_chk
     input logic       [    TRK_GENERAL-1:0] need_data_q,
     input logic       [    TRK_GENERAL-1:0] rsp_taken_q,
     input logic       [    TRK_GENERAL-1:0] free_onehot,
+    input logic       [    TRK_GENERAL-1:0] alloc_onehot,
     input logic       [    TRK_GENERAL-1:0] replay_onehot,
     input logic       [TRK_BI_RESERVED-1:0] bi_active,
     input logic       [TRK_BI_RESERVED-1:0] bi_free_clean,
@@ -98,6 +100,8 @@ module rwz_trk_chk
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
   gen_vec_t request_free;
+  gen_vec_t open_entries;
+  gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
 
   // Lint takes a disable on rst_n itself for a synchronous use of the asynchronous reset.
   assign checks_off = !rst_n;
@@ -108,14 +112,17 @@ module rwz_trk_chk
                       && pipe_trk_update2_s4.bi_valid;
 
   // CREDITS
-  // Admitted entries are counted here from admissions and frees, apart from the tracker's state.
+  // Admitted entries are counted here from admission writes and frees, apart from the tracker's
+  // state. An admission is written into its entry a cycle after stage A offers it.
   assign request_free = free_onehot & request_active;
+  assign open_entries = free_entries & ~alloc_onehot;
+  assign lookup_entries = waiting_entries | alloc_onehot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_q <= '0;
     end else begin
-      allocated_q <= allocated_q + COUNT_W'(pipe_trk_alloc_valid) - COUNT_W'(request_free != '0);
+      allocated_q <= allocated_q + COUNT_W'(alloc_onehot != '0) - COUNT_W'(request_free != '0);
     end
   end
 
@@ -168,20 +175,52 @@ module rwz_trk_chk
 
   // One free entry may be withheld for the next sweep BI, never more.
   credit_only_with_free_entry :
-  assert property (@(posedge clk) disable iff (checks_off) trk_pipe_credit |-> free_entries != '0);
+  assert property (@(posedge clk) disable iff (checks_off) trk_pipe_credit |-> open_entries != '0);
 
   credit_with_two_free_entries :
   assert property (@(posedge clk) disable iff (checks_off) $countones(
-      free_entries
+      open_entries
   ) >= 2 |-> trk_pipe_credit);
 
   alloc_of_offered_free_entry :
   assert property (@(posedge clk) disable iff (checks_off)
     pipe_trk_alloc_valid |-> trk_pipe_credit && (pipe_trk_alloc.entry == trk_pipe_alloc_entry)
-        && free_entries[pipe_trk_alloc.entry]);
+        && open_entries[pipe_trk_alloc.entry]);
+
+  admission_written_next_cycle :
+  assert property (@(posedge clk) disable iff (checks_off)
+    pipe_trk_alloc_valid |=> alloc_onehot == (gen_vec_t'(1) << $past(pipe_trk_alloc.entry)));
 
   one_free_per_cycle :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(free_onehot));
+
+  // SWEEP BI COUNTERS
+  // Cycles of the last sweep in which every sweep BI entry was in use, and in which fewer were in
+  // use but the kept entry was not ready, read by the MOVE target test. They start again when the
+  // walker starts a sweep.
+  logic [31:0] phase_sweep_bi_full_cycles_q;
+  logic [31:0] phase_kept_wait_cycles_q;
+  logic active_q;
+  logic sweep_bi_full;
+
+  assign sweep_bi_full = $countones(sweep_bi_entries) == TRK_SWEEP_BI_MAX;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      phase_sweep_bi_full_cycles_q <= '0;
+      phase_kept_wait_cycles_q <= '0;
+    end else begin
+      active_q <= swp_trk_sweep_active;
+      if (swp_trk_sweep_active && !active_q) begin
+        phase_sweep_bi_full_cycles_q <= '0;
+        phase_kept_wait_cycles_q <= '0;
+      end else if (swp_trk_sweep_active) begin
+        phase_sweep_bi_full_cycles_q <= phase_sweep_bi_full_cycles_q + 32'(sweep_bi_full);
+        phase_kept_wait_cycles_q <= phase_kept_wait_cycles_q + 32'(!sweep_bi_full && !kept_ready);
+      end
+    end
+  end
 
   // SWEEP BIS
   sweep_bi_count_bounded :
@@ -191,6 +230,15 @@ module rwz_trk_chk
 
   one_kept_entry :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(kept_entries));
+
+  // The kept entry is only held while the walker runs a sweep.
+  sweep_bi_offered_while_active :
+  assert property (@(posedge clk) disable iff (checks_off)
+    trk_pipe_swp_bi_avail_s3 |-> swp_trk_sweep_active);
+
+  kept_entry_returned_after_sweep :
+  assert property (@(posedge clk) disable iff (checks_off)
+    !swp_trk_sweep_active |=> kept_entries == '0);
 
   kept_entry_plus_sweep_bis_bounded :
   assert property (@(posedge clk) disable iff (checks_off) $countones(
@@ -222,7 +270,7 @@ module rwz_trk_chk
   assert property (@(posedge clk) disable iff (checks_off)
     pipe_trk_search_valid_s1
         && ((pipe_trk_search_s1.kind == OP_REQ) || (pipe_trk_search_s1.kind == OP_BYP))
-        |-> waiting_entries[pipe_trk_search_s1.entry]);
+        |-> lookup_entries[pipe_trk_search_s1.entry]);
 
   update_of_waiting_entry :
   assert property (@(posedge clk) disable iff (checks_off)
