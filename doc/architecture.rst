@@ -412,7 +412,7 @@ opcode, line, owner, a release-seen bit per core, and whether data reached the
 slot. Each target's SNP is offered on that core's port on its own and held
 until taken. Answer beats come in by tag. Data for an entry that wants it goes
 to the line-data slot through a registered write, and dirty data also goes to
-the writeback buffer through a 2-entry output queue (``rwz_snp_wb_queue``). A
+the writeback buffer through a 2-entry output queue (``rwz_shift_queue``). A
 beat is taken only when all its sinks can take it, and only the writeback
 queue can refuse. An entry reports done only after its dirty beats have left
 the engine.

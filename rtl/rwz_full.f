@@ -6,10 +6,10 @@ lib/rwz_reset_sync.sv
 lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
 lib/rwz_ram_1r1w.sv
+lib/rwz_shift_queue.sv
 ingress/rwz_decode.sv
 regs/rwz_regs_err_log.sv
 regs/rwz_regs.sv
-ingress/rwz_ing_queue.sv
 ingress/rwz_ing_req_queue.sv
 ingress/rwz_ing_req_arb.sv
 ingress/rwz_ing_hold_arb.sv
@@ -39,7 +39,6 @@ trk/rwz_trk_replay.sv
 trk/rwz_trk_status.sv
 trk/rwz_trk_sweep_bi.sv
 trk/rwz_trk.sv
-snp/rwz_snp_wb_queue.sv
 snp/rwz_snp_send.sv
 snp/rwz_snp_eng.sv
 mem/rwz_mem_rd_queue.sv

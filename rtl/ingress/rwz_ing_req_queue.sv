@@ -26,7 +26,9 @@ module rwz_ing_req_queue
   logic  head_in_range;
   page_t head_page;
 
-  rwz_ing_queue #(
+  // The entries behind the head are not read.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rwz_shift_queue #(
       .WIDTH($bits(core_req_t)),
       .DEPTH(DEPTH)
   ) u_queue (
@@ -39,8 +41,11 @@ module rwz_ing_req_queue
       .room_next (room_next),
       .any_next  (any_next),
       .head_valid(head_valid),
-      .head      (head)
+      .head      (head),
+      .held      (),
+      .items     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // HEAD FLAG
   // The flag is a flop computed from the registered head and used in the next cycle, so the compare

@@ -79,7 +79,9 @@ module rwz_ing_srsp_stage
   end
 
   // STAGING QUEUE
-  rwz_ing_queue #(
+  // The entries behind the head are not read.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rwz_shift_queue #(
       .WIDTH($bits(core_srsp_t)),
       .DEPTH(SRSP_DEPTH)
   ) u_queue (
@@ -92,8 +94,11 @@ module rwz_ing_srsp_stage
       .room_next (queue_room_next),
       .any_next  (queue_any_next),
       .head_valid(queue_head_valid),
-      .head      (head)
+      .head      (head),
+      .held      (),
+      .items     ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // with two entries, no room means both beats of a data answer are in
   assign head_valid = queue_head_valid && (head.last || !srsp_room);

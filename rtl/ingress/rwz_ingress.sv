@@ -284,7 +284,9 @@ module rwz_ingress
     logic out_any_next;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    rwz_ing_queue #(
+    // The entries behind the head are not read.
+    /* verilator lint_off PINCONNECTEMPTY */
+    rwz_shift_queue #(
         .WIDTH($bits(wb_item_t)),
         .DEPTH(WB_OUT_DEPTH)
     ) u_out (
@@ -297,8 +299,11 @@ module rwz_ingress
         .room_next (out_room_next),
         .any_next  (out_any_next),
         .head_valid(ing_mem_wb_valid[b]),
-        .head      (wb_head[b])
+        .head      (wb_head[b]),
+        .held      (),
+        .items     ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     assign ing_mem_wb[b] = wb_head[b].beat;
     assign wb_core[b] = wb_head[b].core;
@@ -415,7 +420,9 @@ module rwz_ingress
       end
     end
 
-    rwz_ing_queue #(
+    // The entries behind the head are not read.
+    /* verilator lint_off PINCONNECTEMPTY */
+    rwz_shift_queue #(
         .WIDTH($bits(ing_srsp_t)),
         .DEPTH(SRSP_OUT_DEPTH)
     ) u_out (
@@ -428,8 +435,11 @@ module rwz_ingress
         .room_next (out_room_next),
         .any_next  (out_any_next),
         .head_valid(ing_snp_srsp_valid[b]),
-        .head      (ing_snp_srsp[b])
+        .head      (ing_snp_srsp[b]),
+        .held      (),
+        .items     ()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
   end
 
   always_comb begin

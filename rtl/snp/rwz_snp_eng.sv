@@ -191,22 +191,27 @@ module rwz_snp_eng
       };
   assign wb_pop = wb_head_valid && mem_snp_wb_ready;
 
-  rwz_snp_wb_queue #(
+  // The room of the next cycle is not needed.
+  /* verilator lint_off PINCONNECTEMPTY */
+  rwz_shift_queue #(
       .WIDTH($bits(wb_item_t)),
       .DEPTH(WB_QUEUE_DEPTH)
   ) u_wb_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (wb_push),
-      .push_data(wb_push_item),
-      .pop      (wb_pop),
-      .room     (wb_room),
-      .held     (wb_held),
-      .items    (wb_items)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (wb_push),
+      .push_data (wb_push_item),
+      .pop       (wb_pop),
+      .room      (wb_room),
+      .room_next (),
+      .any_next  (),
+      .head_valid(wb_head_valid),
+      .head      (wb_head),
+      .held      (wb_held),
+      .items     (wb_items)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign wb_head_valid = wb_held[0];
-  assign wb_head = wb_items[0];
   assign snp_mem_wb_valid = wb_head_valid;
   assign snp_mem_wb = wb_head.beat;
   assign wb_head_entry = wb_head.entry;

@@ -11,18 +11,19 @@ RTL = ROOT / "rtl"
 UNITS = {
     "rwz_rsp_router": (["rsp/rwz_rsp_relcomp_queue.sv", "rsp/rwz_rsp_core_port.sv", "rsp/rwz_rsp_router.sv",
                         "chk/rwz_rsp_router_chk.sv", "chk/rwz_rsp_router_bind.sv"], "test_rsp_router"),
-    "rwz_ingress": (["ingress/rwz_ing_queue.sv", "ingress/rwz_ing_req_queue.sv", "ingress/rwz_ing_req_arb.sv",
+    "rwz_ingress": (["ingress/rwz_ing_req_queue.sv", "ingress/rwz_ing_req_arb.sv",
                      "ingress/rwz_ing_hold_arb.sv", "ingress/rwz_ing_rel_stage.sv",
                      "ingress/rwz_ing_srsp_stage.sv", "ingress/rwz_ingress.sv", "chk/rwz_ingress_chk.sv",
                      "chk/rwz_ingress_bind.sv"], "test_ingress"),
-    "rwz_snp_eng": (["snp/rwz_snp_wb_queue.sv", "snp/rwz_snp_send.sv", "snp/rwz_snp_eng.sv",
+    "rwz_snp_eng": (["snp/rwz_snp_send.sv", "snp/rwz_snp_eng.sv",
                      "chk/rwz_snp_eng_chk.sv", "chk/rwz_snp_eng_bind.sv"], "test_snp_eng"),
 }
 
 
 def sources(unit_files):
     cfg = os.environ.get("RWZ_CFG", "full")
-    common = [f"pkg/rwz_cfg_{cfg}_pkg.sv", "pkg/rwz_pkg.sv", "lib/rwz_fifo.sv", "lib/rwz_rr_arb.sv"]
+    common = [f"pkg/rwz_cfg_{cfg}_pkg.sv", "pkg/rwz_pkg.sv", "lib/rwz_fifo.sv", "lib/rwz_rr_arb.sv",
+              "lib/rwz_shift_queue.sv"]
     return [RTL / name for name in common + unit_files]
 
 

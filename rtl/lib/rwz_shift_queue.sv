@@ -1,18 +1,20 @@
 // Shift-register queue whose head always sits in entry zero, so the head is read straight from a flop.
-module rwz_ing_queue #(
+module rwz_shift_queue #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             push,
-    input  logic [WIDTH-1:0] push_data,
-    input  logic             pop,
-    output logic             room,
-    output logic             room_next,   // room in the next cycle
-    output logic             any_next,    // an entry is held in the next cycle
-    output logic             head_valid,
-    output logic [WIDTH-1:0] head
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        push,
+    input  logic [WIDTH-1:0]            push_data,
+    input  logic                        pop,
+    output logic                        room,
+    output logic                        room_next,   // room in the next cycle
+    output logic                        any_next,    // an entry is held in the next cycle
+    output logic                        head_valid,
+    output logic [WIDTH-1:0]            head,
+    output logic [DEPTH-1:0]            held,        // thermometer code, entry 0 is the head
+    output logic [DEPTH-1:0][WIDTH-1:0] items
 );
 
   logic [DEPTH-1:0][WIDTH-1:0] data_q;
@@ -26,6 +28,8 @@ module rwz_ing_queue #(
   assign any_next = valid_d[0];
   assign head_valid = valid_q[0];
   assign head = data_q[0];
+  assign held = valid_q;
+  assign items = data_q;
 
   // OCCUPANCY
   // valid_q is a thermometer code: entries 0 to count-1 are occupied
