@@ -50,6 +50,7 @@ rsp/rwz_rsp_core_port.sv
 rsp/rwz_rsp_router.sv
 byp/rwz_byp_split.sv
 byp/rwz_byp_decode.sv
+byp/rwz_byp_win_busy.sv
 byp/rwz_byp_wr.sv
 byp/rwz_byp_rd.sv
 byp/rwz_byp.sv

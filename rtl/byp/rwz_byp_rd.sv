@@ -390,14 +390,11 @@ module rwz_byp_rd
   end
 
   // STATUS
-  always_comb begin
-    rd_win_busy = '0;
-    for (int i = 0; i < BYP_BURSTS; i++) begin
-      if (ring_valid_q[i] && ring_q[i].ok) begin
-        rd_win_busy[ring_q[i].win] = 1'b1;
-      end
-    end
-  end
+  rwz_byp_win_busy u_win_busy (
+      .burst_valid(ring_valid_q),
+      .bursts     (ring_q),
+      .win_busy   (rd_win_busy)
+  );
 
   assign rd_idle = (ring_valid_q == '0) && (slot_valid_q == '0) && !rd_valid_q && (out_count == '0) &&
       (issue_count == '0) && (order_count == '0);

@@ -467,14 +467,11 @@ module rwz_byp_wr
   end
 
   // STATUS
-  always_comb begin
-    wr_win_busy = '0;
-    for (int i = 0; i < BYP_BURSTS; i++) begin
-      if (ring_valid_q[i] && ring_q[i].ok) begin
-        wr_win_busy[ring_q[i].win] = 1'b1;
-      end
-    end
-  end
+  rwz_byp_win_busy u_win_busy (
+      .burst_valid(ring_valid_q),
+      .bursts     (ring_q),
+      .win_busy   (wr_win_busy)
+  );
 
   assign wr_idle = (ring_valid_q == '0) && (slot_valid_q == '0) && !bvalid_q && !rd_valid_q &&
       (out_count == '0) && (issue_count == '0);

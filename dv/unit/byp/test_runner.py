@@ -5,8 +5,8 @@ from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
-UNIT = ["byp/rwz_byp_pkg.sv", "byp/rwz_byp_split.sv", "byp/rwz_byp_decode.sv", "byp/rwz_byp_wr.sv",
-        "byp/rwz_byp_rd.sv", "byp/rwz_byp.sv", "chk/rwz_byp_chk.sv", "chk/rwz_byp_bind.sv"]
+UNIT = ["byp/rwz_byp_pkg.sv", "byp/rwz_byp_split.sv", "byp/rwz_byp_decode.sv", "byp/rwz_byp_win_busy.sv",
+        "byp/rwz_byp_wr.sv", "byp/rwz_byp_rd.sv", "byp/rwz_byp.sv", "chk/rwz_byp_chk.sv", "chk/rwz_byp_bind.sv"]
 
 
 def read_filelist(path):
