@@ -57,41 +57,60 @@ module rwz_mem_rd_queue
 
   // ARRIVAL AND ISSUE
   logic        arrive_valid;
-  mem_rd_req_t arrive;
-  logic        arrive_hit;
-  wb_slot_t    arrive_slot;
+  logic        s3_direct;
+  logic        trk_direct;
+  logic        direct;
   trk_vec_t    eligible;
   trk_idx_t    pick_idx;
   logic        pick_any;
   logic        ar_free;
-  logic        direct;
-  logic        enqueue;
   logic        ar_load;
+
+  // ARRIVAL STAGE
+  logic        arr_valid_q;
+  logic        arr_s3_q;  // the arrival came from S3
+  logic        arr_direct_q;  // went straight to AR
+  mem_rd_req_t arr_s3_req_q;
+  logic        arr_s3_hit_q;
+  wb_slot_t    arr_s3_slot_q;
+  mem_rd_req_t arr_trk_req_q;
+  logic        arr_trk_hit_q;
+  wb_slot_t    arr_trk_slot_q;
+  mem_rd_req_t arrived;
+  logic        arrived_hit;
+  wb_slot_t    arrived_slot;
+  logic        arrived_dep;
+  logic        arrived_issue;
+  logic        enqueue;
+
+  // AR REGISTERS
   logic        ar_valid_q;
+  logic        ar_s3_q;  // S3 register selected
+  trk_idx_t    ar_s3_entry_q;
+  line_addr_t  ar_s3_line_q;
   trk_idx_t    ar_entry_q;
   line_addr_t  ar_line_q;
 
   // PER-ENTRY FIELDS
-  wb_slot_t    dep_slot_q   [TRK_ENTRIES];
-  line_addr_t  line_q       [TRK_ENTRIES];
+  wb_slot_t    dep_slot_q                            [TRK_ENTRIES];
+  line_addr_t  line_q                                [TRK_ENTRIES];
 
   // ARRIVAL
   // The S3 read cannot wait, so a tracker read is held off in a cycle where S3 delivers one.
   assign mem_trk_rd_ready = live && !pipe_mem_rd_valid_s3;
   assign arrive_valid = pipe_mem_rd_valid_s3 || trk_mem_rd_valid;
-  assign arrive = pipe_mem_rd_valid_s3 ? pipe_mem_rd_s3 : trk_mem_rd;
   assign s3_check_line = pipe_mem_rd_s3.line;
   assign trk_check_line = trk_mem_rd.line;
-  assign arrive_hit = pipe_mem_rd_valid_s3 ? s3_check_hit : trk_check_hit;
-  assign arrive_slot = pipe_mem_rd_valid_s3 ? s3_check_slot : trk_check_slot;
 
   // ISSUE
   // A read with no queued read ready ahead of it and no earlier write to its line goes straight to AR.
+  // The late S3 valid only reaches the AR valid, the AR source select and the arrival stage flags.
   assign eligible = queued_q & ~dep_valid_q;
   assign ar_free = !ar_valid_q || m_axi_arready;
-  assign direct = arrive_valid && !arrive_hit && !pick_any && ar_free;
-  assign enqueue = arrive_valid && !direct;
-  assign ar_load = ar_free && (pick_any || direct);
+  assign s3_direct = !s3_check_hit && !pick_any && !arrived_issue && ar_free;
+  assign trk_direct = trk_mem_rd_valid && !trk_check_hit && !pick_any && !arrived_issue && ar_free;
+  assign direct = pipe_mem_rd_valid_s3 ? s3_direct : trk_direct;
+  assign ar_load = ar_free && (pick_any || arrived_issue || direct);
 
   // Only the index of the grant is used.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -107,6 +126,41 @@ module rwz_mem_rd_queue
       .grant_valid(pick_any)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // ARRIVAL STAGE
+  // Reads are written into the per-entry state a cycle after they arrive, so the 64-entry decode stays
+  // off the S3 path. The write-order check was made in the arrival cycle. A B of the awaited slot in the
+  // stage cycle is applied here. A stage read that is ready leaves for AR ahead of new arrivals.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_valid_q  <= 1'b0;
+      arr_s3_q     <= 1'b0;
+      arr_direct_q <= 1'b0;
+    end else begin
+      arr_valid_q  <= arrive_valid;
+      arr_s3_q     <= pipe_mem_rd_valid_s3;
+      arr_direct_q <= direct;
+    end
+  end
+
+  // The S3 copy is taken in every cycle, so no enable waits for the S3 valid.
+  always_ff @(posedge clk) begin
+    arr_s3_req_q  <= pipe_mem_rd_s3;
+    arr_s3_hit_q  <= s3_check_hit;
+    arr_s3_slot_q <= s3_check_slot;
+    if (trk_mem_rd_valid) begin
+      arr_trk_req_q  <= trk_mem_rd;
+      arr_trk_hit_q  <= trk_check_hit;
+      arr_trk_slot_q <= trk_check_slot;
+    end
+  end
+
+  assign arrived = arr_s3_q ? arr_s3_req_q : arr_trk_req_q;
+  assign arrived_hit = arr_s3_q ? arr_s3_hit_q : arr_trk_hit_q;
+  assign arrived_slot = arr_s3_q ? arr_s3_slot_q : arr_trk_slot_q;
+  assign arrived_dep = arrived_hit && !(wb_free_valid && (wb_free_slot == arrived_slot));
+  assign arrived_issue = arr_valid_q && !arr_direct_q && !arrived_hit && !pick_any && ar_free;
+  assign enqueue = arr_valid_q && !arr_direct_q && !arrived_issue;
 
   // QUEUE STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -126,22 +180,22 @@ module rwz_mem_rd_queue
       if (rd_done_valid) begin
         busy_q[rd_done_entry] <= 1'b0;
       end
-      if (arrive_valid) begin
-        busy_q[arrive.entry] <= 1'b1;
+      if (arr_valid_q) begin
+        busy_q[arrived.entry] <= 1'b1;
       end
       if (enqueue) begin
-        queued_q[arrive.entry] <= 1'b1;
-        dep_valid_q[arrive.entry] <= arrive_hit;
+        queued_q[arrived.entry] <= 1'b1;
+        dep_valid_q[arrived.entry] <= arrived_dep;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (arrive_valid) begin
-      line_q[arrive.entry] <= arrive.line;
+    if (arr_valid_q) begin
+      line_q[arrived.entry] <= arrived.line;
     end
     if (enqueue) begin
-      dep_slot_q[arrive.entry] <= arrive_slot;
+      dep_slot_q[arrived.entry] <= arrived_slot;
     end
   end
 
@@ -149,9 +203,10 @@ module rwz_mem_rd_queue
 
   // WRITE AFTER READ
   // The write was taken by the buffer in the previous cycle, so every read that arrived up to that cycle
-  // is older and sits in busy_q now. A read completing in this cycle is left out, because its completion
-  // would not be seen by the new write.
+  // is older and sits in busy_q or in the arrival stage now. A read completing in this cycle is left out,
+  // because its completion would not be seen by the new write.
   trk_vec_t dep_match;
+  logic     arrived_match;
 
   always_comb begin
     dep_match = '0;
@@ -161,9 +216,11 @@ module rwz_mem_rd_queue
     end
   end
 
+  assign arrived_match = arr_valid_q && (arrived.line == wb_dep_line);
+
   // At most one busy read holds a line, because the tracker orders same-line reads.
   always_comb begin
-    wb_dep_rd_entry = '0;
+    wb_dep_rd_entry = arrived_match ? arrived.entry : '0;
     for (int i = 0; i < TRK_ENTRIES; i++) begin
       if (dep_match[i]) begin
         wb_dep_rd_entry |= trk_idx_t'(i);
@@ -171,32 +228,47 @@ module rwz_mem_rd_queue
     end
   end
 
-  assign wb_dep_rd_hit = (dep_match != '0);
-  assign rd_arrive_valid = arrive_valid;
-  assign rd_arrive = arrive;
+  assign wb_dep_rd_hit = (dep_match != '0) || arrived_match;
+  assign rd_arrive_valid = arr_valid_q;
+  assign rd_arrive = arrived;
 
-  // AR REGISTER
+  // AR REGISTERS
+  // A direct S3 read loads a register of its own. Queued, stage and tracker reads share the other one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
+      ar_s3_q <= 1'b0;
     end else if (ar_free) begin
       ar_valid_q <= ar_load;
+      ar_s3_q <= pipe_mem_rd_valid_s3 && !pick_any && !arrived_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ar_load) begin
-      ar_entry_q <= pick_any ? pick_idx : arrive.entry;
-      ar_line_q  <= pick_any ? line_q[pick_idx] : arrive.line;
+    if (ar_free) begin
+      ar_s3_entry_q <= pipe_mem_rd_s3.entry;
+      ar_s3_line_q  <= pipe_mem_rd_s3.line;
+    end
+    if (ar_free && (pick_any || arrived_issue || trk_mem_rd_valid)) begin
+      if (pick_any) begin
+        ar_entry_q <= pick_idx;
+        ar_line_q  <= line_q[pick_idx];
+      end else if (arrived_issue) begin
+        ar_entry_q <= arrived.entry;
+        ar_line_q  <= arrived.line;
+      end else begin
+        ar_entry_q <= trk_mem_rd.entry;
+        ar_line_q  <= trk_mem_rd.line;
+      end
     end
   end
 
-  assign m_axi_arid = MEM_ID_W'(ar_entry_q);
-  assign m_axi_araddr = {ar_line_q, LINE_OFFSET_W'(0)};
+  assign m_axi_arid = MEM_ID_W'(ar_s3_q ? ar_s3_entry_q : ar_entry_q);
+  assign m_axi_araddr = {ar_s3_q ? ar_s3_line_q : ar_line_q, LINE_OFFSET_W'(0)};
   assign m_axi_arlen = 8'(BEATS_PER_LINE - 1);
   assign m_axi_arsize = 3'($clog2(AXI_STRB_W));
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arvalid = ar_valid_q;
-  assign rd_idle = (busy_q == '0) && !ar_valid_q;
+  assign rd_idle = (busy_q == '0) && !ar_valid_q && !arr_valid_q;
 
 endmodule
