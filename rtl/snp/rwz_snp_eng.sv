@@ -49,6 +49,15 @@ module rwz_snp_eng
 
   logic wb_room;
 
+  // TRACKER INPUT STAGE
+  logic alloc_valid_q;
+  trk_idx_t alloc_entry_q;
+  logic start_valid_q;
+  snp_start_t start_q;
+  logic [1:0] relseen_valid_q;
+  trk_vec_t [1:0] relseen_entries_q;
+  core_idx_t [1:0] relseen_core_q;
+
   // ENTRY STATE
   trk_vec_t active_q;  // started, done not yet reported
   core_vec_t [TRK_ENTRIES-1:0] send_q;  // targets not yet on offer
@@ -69,6 +78,28 @@ module rwz_snp_eng
   // alloc and start per entry
   trk_vec_t entry_alloc;
   trk_vec_t entry_start;
+
+  // TRACKER INPUTS
+  // Alloc, start and release-seen are registered together, so their order is kept and the tracker's
+  // late selects reach only these flops, not the per-entry state. Payloads are taken in every cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q   <= 1'b0;
+      start_valid_q   <= 1'b0;
+      relseen_valid_q <= '0;
+    end else begin
+      alloc_valid_q   <= trk_snp_alloc_valid;
+      start_valid_q   <= trk_snp_start_valid;
+      relseen_valid_q <= trk_snp_relseen_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_entry_q     <= trk_snp_alloc_entry;
+    start_q           <= trk_snp_start;
+    relseen_entries_q <= trk_snp_relseen_entries;
+    relseen_core_q    <= trk_snp_relseen_core;
+  end
 
   // SEND
   core_vec_t [TRK_ENTRIES-1:0] send_taken;
@@ -280,8 +311,8 @@ module rwz_snp_eng
   // ENTRY UPDATE
   always_comb begin
     for (int e = 0; e < TRK_ENTRIES; e++) begin
-      entry_alloc[e] = trk_snp_alloc_valid && (trk_snp_alloc_entry == TRK_W'(e));
-      entry_start[e] = trk_snp_start_valid && (trk_snp_start.entry == TRK_W'(e));
+      entry_alloc[e] = alloc_valid_q && (alloc_entry_q == TRK_W'(e));
+      entry_start[e] = start_valid_q && (start_q.entry == TRK_W'(e));
     end
   end
 
@@ -331,15 +362,15 @@ module rwz_snp_eng
         end
         if (entry_start[e]) begin
           active_q[e]       <= 1'b1;
-          send_q[e]         <= trk_snp_start.targets;
-          expect_q[e]       <= trk_snp_start.targets;
+          send_q[e]         <= start_q.targets;
+          expect_q[e]       <= start_q.targets;
           wait_release_q[e] <= 1'b0;
           data_in_slot_q[e] <= 1'b0;
           dirty_q[e]        <= 1'b0;
         end
         for (int lane = 0; lane < 2; lane++) begin
-          if (trk_snp_relseen_valid[lane] && trk_snp_relseen_entries[lane][e]) begin
-            relseen_q[e][trk_snp_relseen_core[lane]] <= 1'b1;
+          if (relseen_valid_q[lane] && relseen_entries_q[lane][e]) begin
+            relseen_q[e][relseen_core_q[lane]] <= 1'b1;
           end
         end
       end
@@ -347,12 +378,12 @@ module rwz_snp_eng
   end
 
   always_ff @(posedge clk) begin
-    if (trk_snp_start_valid) begin
-      line_q[trk_snp_start.entry]          <= trk_snp_start.line;
-      opcode_q[trk_snp_start.entry]        <= trk_snp_start.opcode;
-      owner_snooped_q[trk_snp_start.entry] <= trk_snp_start.owner_snooped;
-      owner_q[trk_snp_start.entry]         <= trk_snp_start.owner;
-      want_data_q[trk_snp_start.entry]     <= trk_snp_start.want_data && !trk_snp_start.is_bi;
+    if (start_valid_q) begin
+      line_q[start_q.entry]          <= start_q.line;
+      opcode_q[start_q.entry]        <= start_q.opcode;
+      owner_snooped_q[start_q.entry] <= start_q.owner_snooped;
+      owner_q[start_q.entry]         <= start_q.owner;
+      want_data_q[start_q.entry]     <= start_q.want_data && !start_q.is_bi;
     end
   end
 
