@@ -112,8 +112,9 @@ module rwz_byp_wr
   assign burst_room = !ring_valid_q[alloc_ptr_q];
   assign walk_burst = ring_q[walk_ptr_q];
 
+  // A free slot takes the decoded burst in every cycle, so the late push stays off the ring's enables.
   always_ff @(posedge clk) begin
-    if (burst_push) begin
+    if (burst_room) begin
       ring_q[alloc_ptr_q] <= burst_in;
     end
   end
