@@ -426,12 +426,28 @@ The queue and the registered writes cut the path from the answer staging in
 ingress through the engine into the writeback buffer's dependency registers,
 at the cost of one cycle on each snoop answer.
 
+The tracker's alloc, start and release-seen inputs are registered together on
+entry, so they keep their order and the tracker's late selects reach only those
+flops. This costs one cycle between a lookup and its first SNP, and one cycle
+on the done report. Each core's offer picks the next entry round robin over
+groups of eight entries and then within the group, so no priority chain is
+wider than eight entries.
+
 Memory master
 -------------
 
 Reads come from S3 (always taken, first priority) and from the tracker
 (valid/ready) and share one read queue. An S3 read loads the AR register
 directly when the queue is empty and AR is free. ARID is the tracker entry.
+
+The S3 valid arrives late in its cycle, so it drives only a few flops: the AR
+valid, an AR register of its own for direct S3 reads, and an arrival stage. The
+arrival stage writes the read into the per-entry queue state one cycle later.
+The write-order check and the decision to go direct are still made in the
+arrival cycle. A read in the arrival stage that may issue and finds no queued
+read ready goes to AR from the stage, ahead of new arrivals, so a queued read
+costs no extra cycle when AR is free. A B of the awaited write in the stage
+cycle clears the wait as the read is written.
 R beats pass through a small FIFO, so ``rready`` comes from flops. A beat is
 written to its entry's slot at the index given by RLAST, so reads of different
 IDs may interleave, and the last beat tells the tracker.
@@ -456,7 +472,9 @@ still in the buffer, so one line's accesses leave in arrival order and
 different IDs need no ordering at the memory. A read is checked where it
 arrives, at the read queue or in S3's cycle on the direct AR path, against
 every slot then held and against the beat in the beat stage. A BI whose dirty
-beats reach the buffer after the read's S1 is therefore still seen (DR12).
+beats reach the buffer after the read's S1 is therefore still seen (DR12). A
+write that meets a read in the read queue's arrival stage waits for that read,
+as for any earlier read of its line.
 
 Bypass pieces use the same ports. The memory master reports
 ``mem_trk_byp_wr_done`` two cycles after the handshake of a write piece's
