@@ -72,8 +72,9 @@ module rwz_byp_rd
 
   assign burst_room = !ring_valid_q[alloc_ptr_q];
 
+  // A free slot takes the decoded burst in every cycle, so the late push stays off the ring's enables.
   always_ff @(posedge clk) begin
-    if (burst_push) begin
+    if (burst_room) begin
       ring_q[alloc_ptr_q] <= burst_in;
     end
   end
@@ -390,14 +391,11 @@ module rwz_byp_rd
   end
 
   // STATUS
-  always_comb begin
-    rd_win_busy = '0;
-    for (int i = 0; i < BYP_BURSTS; i++) begin
-      if (ring_valid_q[i] && ring_q[i].ok) begin
-        rd_win_busy[ring_q[i].win] = 1'b1;
-      end
-    end
-  end
+  rwz_byp_win_busy u_win_busy (
+      .burst_valid(ring_valid_q),
+      .bursts     (ring_q),
+      .win_busy   (rd_win_busy)
+  );
 
   assign rd_idle = (ring_valid_q == '0) && (slot_valid_q == '0) && !rd_valid_q && (out_count == '0) &&
       (issue_count == '0) && (order_count == '0);

@@ -112,8 +112,9 @@ module rwz_byp_wr
   assign burst_room = !ring_valid_q[alloc_ptr_q];
   assign walk_burst = ring_q[walk_ptr_q];
 
+  // A free slot takes the decoded burst in every cycle, so the late push stays off the ring's enables.
   always_ff @(posedge clk) begin
-    if (burst_push) begin
+    if (burst_room) begin
       ring_q[alloc_ptr_q] <= burst_in;
     end
   end
@@ -467,14 +468,11 @@ module rwz_byp_wr
   end
 
   // STATUS
-  always_comb begin
-    wr_win_busy = '0;
-    for (int i = 0; i < BYP_BURSTS; i++) begin
-      if (ring_valid_q[i] && ring_q[i].ok) begin
-        wr_win_busy[ring_q[i].win] = 1'b1;
-      end
-    end
-  end
+  rwz_byp_win_busy u_win_busy (
+      .burst_valid(ring_valid_q),
+      .bursts     (ring_q),
+      .win_busy   (wr_win_busy)
+  );
 
   assign wr_idle = (ring_valid_q == '0) && (slot_valid_q == '0) && !bvalid_q && !rd_valid_q &&
       (out_count == '0) && (issue_count == '0);
