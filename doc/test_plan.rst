@@ -38,6 +38,457 @@ A status below names the runs in which the test passed. A known issue fails
 as expected in ``make test`` and is listed with its reason in
 ``dv/tests/known_issues.txt``.
 
+Requirements and tests
+----------------------
+
+Each requirement of the node is listed below with the tests that check it and
+the make target that runs them. A test is named only where its checks were
+read. Tests of a unit testbench carry the unit's name. Every top-level test
+ends with the checks listed above, so the invariants are checked by all of
+them, and the rows name the tests that stress each invariant most.
+
+The modules ``test_table``, ``test_crossing``, ``test_sets``, ``test_errors``,
+``test_reset``, ``test_model`` and ``test_fairness`` run under ``make test``
+and again under ``make test-alt``. Every other test runs under ``make test``
+alone. The last column names each target that runs at least one of the
+row's tests. This revision has no ``make coverage`` or ``make formal`` target, so
+no requirement is checked by either.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - Ingress arbitrates each bank round robin over the 16 cores and the
+       bypass unit
+     - ``random_requests_holds_priority_and_pieces`` (ingress unit, a
+       waiting piece passes at most 16 core grants),
+       ``test_bypass_no_starvation``. The core side's bound of one grant in
+       17 is not checked.
+     - make test
+   * - Ingress grants only with a tracker credit of the bank
+     - not checked by a test of its own
+     -
+   * - REL and SRSP are always sunk and never wait behind requests
+     - ``test_release_and_answers_sunk``,
+       ``release_space_and_limit_error`` (ingress unit),
+       ``snoop_answer_beats_stay_together`` (ingress unit)
+     - make test, make test-alt
+   * - Decode selects the bank by PA[6]
+     - ``test_dr5_two_bank_snoop``, ``test_random_seed_1`` (memory of each
+       bank compared with the model)
+     - make test, make test-alt
+   * - Decode matches bypass bursts against the active NC windows
+     - ``test_bypass_decerr``, ``test_dr14_one_window_of_two_staged``,
+       ``decode_errors`` (bypass unit)
+     - make test
+   * - Decode gives each core the domain of the active masks
+     - ``test_domain_violations``, ``test_firmware_calls``
+     - make test, make test-alt
+   * - Active and shadow masks and windows swap in one cycle
+     - ``test_swap_and_copy`` (register unit), ``test_firmware_calls``
+     - make test
+   * - The filter has 1,024 sets by 16 ways per bank
+     - ``test_throughput`` (16,384 lines held over both banks of the full
+       build), ``test_back_invalidation`` (a full set of 16 ways)
+     - make test, make test-alt
+   * - Each entry is under SECDED
+     - ``test_ecc_every_bit`` (pipeline unit), ``test_ecc_corrected``,
+       ``test_ecc_uncorrected``
+     - make test, make test-alt
+   * - Lookup and update take a fixed four-stage pipeline at one lookup per
+       cycle
+     - ``test_read_latency``, ``test_back_to_back_same_set``,
+       ``test_lane_capacity`` (pipeline unit)
+     - make test
+   * - Replacement is pLRU biased toward the fewest sharers
+     - ``test_dr11_replacement_bias``, ``test_full_set_replacement``
+       (pipeline unit)
+     - make test, make test-alt
+   * - The tracker holds 64 entries per bank
+     - ``wide_traffic`` (tracker unit, tracker mostly full),
+       ``test_registers_after_reset`` (``RWZ_BUILD``)
+     - make test
+   * - The hazard CAM orders same-line traffic in admission order
+     - ``test_same_line_admission_order``, ``test_dr2_same_line_burst``,
+       ``test_dr2_same_line_burst_timed``, ``same_line_storm`` (tracker unit)
+     - make test, make test-alt
+   * - Four entries are reserved for BIs, so an eviction never deadlocks
+     - ``test_back_invalidation_entries_exhausted``,
+       ``test_model_bi_waiter_wake``, ``test_model_bi_age_order``,
+       ``test_model_bi_claim_passes``, ``test_dr13_bi_waiter_passes_wakeup``,
+       ``victim_pressure`` (tracker unit)
+     - make test, make test-alt
+   * - Snoops go to presence AND domain mask
+     - ``test_table_read_unique_shared``, ``test_domain_violations``
+     - make test, make test-alt
+   * - The snoop engine collects every answer before the response
+     - ``test_dr3_clean_unique_snp_backpressure``,
+       ``random_snoops_and_answers`` (snoop engine unit)
+     - make test, make test-alt
+   * - Dirty snoop data goes to the requester and to memory
+     - ``test_table_read_shared_owned``, ``test_table_read_unique_owned``
+     - make test, make test-alt
+   * - A WriteBack crossing a snoop of its line is resolved
+     - ``test_wb_crossing_snoop_relcomp_first``,
+       ``test_wb_crossing_snoop_snoop_first``,
+       ``test_dr4_writeback_crossing_snoop``, ``release_seen_on_both_lanes``
+       (snoop engine unit)
+     - make test, make test-alt
+   * - The memory master allocates AXI IDs
+     - every top-level test (an ID reused before its B or last R fails it),
+       ``interleaved_read_data`` (memory unit)
+     - make test
+   * - The memory master keeps a writeback buffer
+     - ``writeback_buffer_fill`` (memory unit)
+     - make test
+   * - Read data returns to the tracker
+     - ``read_throughput_80_cycles``, ``random_backpressure`` (memory unit)
+     - make test
+   * - Bypass pieces skip the filter but pass the hazard CAM, so a bypass
+       write never overtakes an earlier coherent write of its line
+     - ``test_bypass_coherent_order``, ``test_bypass_pieces`` (pipeline
+       unit), ``bypass_pieces`` (tracker unit)
+     - make test
+   * - A MOVE closes the moving cores' REQ ports
+     - ``test_dr10_move_drain``, ``close_and_drain_priority`` (ingress unit)
+     - make test
+   * - During a MOVE the moving cores' WriteBacks, Evicts and snoop answers
+       are still taken
+     - ``test_move_writeback_crossing_sweep_bi``,
+       ``test_move_while_moving_core_snooped``
+     - make test
+   * - A MOVE drains the moving cores' entries, then sweeps their lines
+     - ``test_dr10_move_drain``, ``test_move_read_unique_waits_for_snoops``,
+       ``test_dr8_set_full_during_move``, ``test_move_sequence``
+       (reconfiguration unit)
+     - make test
+   * - A MOVE swaps the masks, increments the epoch and reopens the ports
+     - ``test_firmware_calls``, ``test_rcfg_random_move``,
+       ``test_move_sequence`` (reconfiguration unit)
+     - make test
+   * - The epoch wraps
+     - ``test_epoch_wrap`` (reconfiguration unit) runs only with the unit
+       runner's long option, so ``make test`` does not check it
+     -
+   * - Other domains run during a MOVE
+     - ``test_rcfg_move_target``
+     - make test
+   * - The sweep walker serves MOVE, WINDOW and MAINT
+     - ``test_rcfg_random_move``, ``test_rcfg_random_window``,
+       ``test_rcfg_random_maint``
+     - make test
+   * - The walker passes at most one set per two cycles per bank beside
+       traffic
+     - ``test_walker_coverage`` (reconfiguration unit),
+       ``test_two_lanes_same_cycle`` (pipeline unit)
+     - make test
+   * - The response router returns data and RelComp to the 16 cores
+     - ``test_relcomp_not_starved``, ``relcomp_turn_against_fast_tracker``
+       and ``release_limit_never_loses_relcomp`` (response router unit)
+     - make test
+   * - Registers, interrupt and error log
+     - ``test_registers_read_write``, ``test_registers_pslverr``,
+       ``test_irq``, ``test_capture``, ``test_counters`` (register unit)
+     - make test
+
+Targets
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - At least 0.45 lines per cycle per bank for random ReadShared and
+       ReadUnique from 16 cores against 80-cycle memory
+     - ``test_throughput``
+     - make test
+   * - An unloaded read miss with no snoop issues its AR at most 5 cycles
+       after the request is accepted
+     - ``test_read_miss_latency``, ``test_throughput``
+     - make test
+   * - A MOVE of a core with 1,024 tracked lines, half dirty, takes at most
+       6,000 cycles while 15 cores run random traffic
+     - ``test_rcfg_move_target``
+     - make test
+   * - The other cores keep at least 85% of their accepted-request rate
+       during that MOVE
+     - ``test_rcfg_move_target``
+     - make test
+
+Invariants
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - Every line valid in an L1 model has its presence bit set
+     - every top-level test, most of all ``test_random_hot_set`` and
+       ``test_random_private``
+     - make test
+   * - At most one core holds a line in E or M
+     - every top-level test, most of all ``test_random_seed_1`` to
+       ``test_random_seed_3``
+     - make test
+   * - After a swap no snoop reaches a core outside the requester's active
+       domain unless a violation was logged
+     - ``test_rcfg_random_move``, ``test_rcfg_random_move_strict`` (lower
+       bound of the violations only), ``test_domain_violations``
+     - make test
+   * - No request, snoop or release is lost or duplicated, and memory
+       matches the model at the end
+     - every top-level test, most of all ``test_random_long_stalls`` and
+       ``test_bypass_random_mixed``
+     - make test
+   * - The protocol, reconfiguration and the WriteBack-snoop race are
+       model-checked
+     - message model runs ``messages``, ``window``, ``window_queued`` and
+       ``window_open``, pipeline model runs ``pipeline``,
+       ``pipeline_one_way`` and ``pipeline_sweep``
+     - make model
+   * - Hazard ordering and quiesce progress are proved within a stated bound
+       on the formal build
+     - not checked, no property files exist yet
+     -
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - A WriteBack crossing a BI of its line
+     - ``test_wb_crossing_back_invalidation``,
+       ``test_move_writeback_crossing_sweep_bi``
+     - make test, make test-alt
+   * - A set whose 16 ways all have sharers while the tracker is nearly full
+     - ``test_dr8_set_full_tracker_near_full``,
+       ``test_dr8_set_full_during_move``
+     - make test, make test-alt
+   * - A MOVE issued while the moving core's ReadUnique waits for snoop
+       answers
+     - ``test_move_read_unique_waits_for_snoops``
+     - make test
+   * - A WINDOW while a DMA write into that window is in flight
+     - ``test_bypass_window_change_in_flight``
+     - make test
+   * - An uncorrectable tag error found by the sweep walker
+     - ``test_ecc_uncorrected_by_sweep``
+     - make test, make test-alt
+
+Firmware calls
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - ``sf.domain_move`` writes the shadow masks and MOVE, and the
+       interrupt rises once the masks are live
+     - ``test_firmware_calls``
+     - make test
+   * - ``sf.window_set`` stages a window, which goes live only after every
+       tracked line of its range is cleaned and invalidated
+     - ``test_firmware_calls``, ``test_dr6_window_queued_requests``,
+       ``test_rcfg_random_window``
+     - make test
+   * - ``sf.maint`` runs a clean or clean-invalidate sweep by range, core or
+       domain
+     - ``test_firmware_calls``, ``test_rcfg_random_maint``,
+       ``test_move_writeback_crossing_sweep_bi``
+     - make test
+   * - ``sf.mode`` with strict set snoops and logs out-of-domain holders,
+       with strict clear logs and skips them
+     - ``test_domain_violations``, ``test_firmware_calls``
+     - make test, make test-alt
+   * - ``sf.status`` returns busy, epoch, error syndrome and failing address
+     - ``test_firmware_calls``, ``test_ecc_corrected`` (syndrome and
+       address)
+     - make test, make test-alt
+   * - Bad arguments and commands while busy are refused and logged
+     - ``test_firmware_refused_commands``, ``test_refusals``
+       (reconfiguration unit)
+     - make test
+
+Reset
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - The effect of a reset of one clock domain alone
+     - not checked, since the node has one clock and one reset domain and a
+       reset of the node alone is not supported
+     -
+   * - No port accepts a transfer while the logic behind it is in reset or
+       before the init walk ends
+     - every test that resets (the bench fails on any valid or ready high
+       then), ``test_reset_first_access``,
+       ``test_registers_first_cycle_after_reset``
+     - make test, make test-alt
+   * - Reset in mid-traffic
+     - ``test_dr7_reset_mid_traffic``, ``test_bypass_reset_mid_traffic``,
+       ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``, ``reset_mid_traffic`` (tracker, memory
+       and bypass units), ``test_reset_mid_command`` (reconfiguration unit)
+     - make test, make test-alt
+   * - An access in the first cycle after reset
+     - ``test_reset_first_access``, ``test_dr7_reset_mid_traffic``,
+       ``test_registers_first_cycle_after_reset``,
+       ``test_bypass_reset_mid_traffic``, ``test_reset_access`` (register
+       unit)
+     - make test, make test-alt
+   * - Registers, masks and windows take their reset values, and a command
+       written during the init walk is refused
+     - ``test_registers_after_reset``, ``test_rcfg_reset_mid_move``,
+       ``test_registers_first_cycle_after_reset``, ``test_status_during_init``
+       (register unit)
+     - make test
+
+Core channels
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - ReadShared, ReadUnique and CleanUnique get the outcome table's
+       snoops and response
+     - the eight ``test_table_*`` tests of the requests,
+       ``test_clean_unique_losing_copy``
+     - make test, make test-alt
+   * - WriteBack and Evict get RelComp
+     - ``test_table_releases``
+     - make test, make test-alt
+   * - SnpShared goes to an owner and SnpInvalid to the holders
+     - ``test_table_read_shared_owned``, ``test_table_read_unique_shared``,
+       ``test_table_read_unique_owned``
+     - make test, make test-alt
+   * - Snoop answers carry data with or without the dirty flag
+     - ``test_table_read_shared_owned`` (dirty and clean owner),
+       ``test_wb_crossing_snoop_snoop_first`` (RELEASE_PENDING)
+     - make test, make test-alt
+   * - 256-bit data in two beats per line
+     - every top-level test (the L1 models check the beats of each
+       response), ``snoop_answer_beats_stay_together`` (ingress unit)
+     - make test
+   * - Protocol errors from a core are logged and served
+     - ``test_protocol_errors``, ``test_protocol_error_log``,
+       ``test_c3_fifth_release_held_off``
+     - make test, make test-alt
+   * - REQ ready does not depend on the offered request
+     - ``test_c2_req_ready_ignores_payload``,
+       ``req_ready_is_registered_and_conservative`` (ingress unit)
+     - make test
+
+Bypass port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - INCR, WRAP and FIXED bursts of every size, narrow and unaligned, with
+       strobes
+     - ``test_bypass_burst_types``, ``every_burst_type_and_size`` (bypass
+       unit)
+     - make test
+   * - Bursts outside an NC window or against the burst rules get DECERR and
+       are logged
+     - ``test_bypass_decerr``
+     - make test
+   * - Several bursts outstanding, responses in AW and AR order, and
+       overlapping writes landing in AW order
+     - ``test_bypass_outstanding_order``, ``responses_in_order`` and
+       ``overlapping_writes_in_order`` (bypass unit)
+     - make test
+   * - A memory error gives SLVERR on the write's B or on the read beats of
+       the failing piece
+     - ``test_bypass_memory_error``, ``memory_errors`` (bypass unit)
+     - make test
+   * - Bypass and core traffic share each bank without starvation
+     - ``test_bypass_no_starvation``, ``test_bypass_random_mixed``
+     - make test
+
+ECC and error log
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - A corrected tag error is corrected, scrubbed, counted and captured
+     - ``test_ecc_corrected``, ``test_ecc`` and ``test_ecc_every_bit``
+       (pipeline unit)
+     - make test, make test-alt
+   * - An uncorrected tag error drops the entry, is counted and captured,
+       and raises the interrupt
+     - ``test_ecc_uncorrected``, ``test_ecc_uncorrected_by_sweep``
+     - make test, make test-alt
+   * - Injection flips the armed bits once in the chosen bank
+     - ``test_ecc_injection`` (pipeline unit), ``test_injection`` (register
+       unit), ``test_ecc_corrected``
+     - make test, make test-alt
+   * - Memory read and write errors are flagged and logged
+     - ``test_memory_errors``, ``test_memory_error_log``,
+       ``test_dr15_retry_after_read_error``
+     - make test, make test-alt
+   * - Each class is counted, the first event captured, later ones set
+       OVERFLOW
+     - ``test_counters`` and ``test_capture`` (register unit),
+       ``test_protocol_error_log``, ``test_firmware_refused_commands``
+     - make test, make test-alt
+   * - Several bad ways in one lookup are each counted
+     - ``test_ecc_counts`` (pipeline unit)
+     - make test
+
+Register header
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - The header for software gives the register map
+     - ``test_header_matches_map`` (register unit) checks every offset and
+       reset value. Field positions are not checked.
+     - make test
+
 Directed tests
 --------------
 
