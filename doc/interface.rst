@@ -16,8 +16,9 @@ Geometry
 
 We use 40-bit physical addresses and 64-byte lines. A line address is
 PA[39:6] (34 bits), and the core channels carry line addresses only. The
-filter has two banks selected by PA[6]. Within a bank the set index is
-PA[16:7] in the full build, and the tag is the bits above it.
+filter has two banks selected by PA[6]. Within a bank the set index is the
+bits above PA[6] (PA[16:7] in the full build), and the tag is the bits above
+the set index.
 
 .. list-table::
    :header-rows: 1
@@ -25,28 +26,99 @@ PA[16:7] in the full build, and the tag is the bits above it.
    * - Build
      - Cores
      - Sets per bank
+     - Set index
+     - Tag
+     - Codeword
      - Tracker entries per bank
      - Use
    * - full
      - 16
      - 1,024
+     - PA[16:7]
+     - PA[39:17]
+     - 48 bits
      - 64
      - simulation and synthesis
    * - layout
      - 16
      - 256
+     - PA[14:7]
+     - PA[39:15]
+     - 50 bits
      - 64
      - place and route of one bank
    * - formal
      - 4
      - 4
+     - PA[8:7]
+     - PA[39:9]
+     - 44 bits
      - 16
      - SymbiYosys proofs
 
-A bank has 16 ways per set, so the full build tracks 32,768 lines. Widths
-in this document are those of the full build unless a table says otherwise.
+A bank has 16 ways per set in every build, so the full build tracks 32,768
+lines. Widths in this document are those of the full build unless a table
+says otherwise.
 The snoop tag is one bank bit and a tracker index, so it is 7 bits wide in the
 full and layout builds and 5 bits in the formal build.
+
+Filter codeword
+~~~~~~~~~~~~~~~
+
+Each way of the filter is stored as one SECDED codeword. The ECC injection
+masks and the captured syndrome refer to these bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - full
+     - layout
+     - formal
+   * - presence, bit n for core n
+     - 15:0
+     - 15:0
+     - 3:0
+   * - tag
+     - 38:16
+     - 40:16
+     - 34:4
+   * - owned
+     - 39
+     - 41
+     - 35
+   * - valid
+     - 40
+     - 42
+     - 36
+   * - Hamming check bits
+     - 46:41
+     - 48:43
+     - 42:37
+   * - overall parity
+     - 47
+     - 49
+     - 43
+
+The fields below the Hamming bits are the data bits. Data bit i takes the
+i-th Hamming position that is not a power of two, counting from 3 (3, 5, 6,
+7, 9 and so on). Hamming bit j is the XOR of the data bits whose position has
+bit j set, and the overall parity bit is the XOR of all data and Hamming bits.
+
+The syndrome of a read is 7 bits. Bit 6 is the XOR of the whole codeword as
+read, and bits 5:0 are the stored Hamming bits XOR the ones recomputed from
+the data read.
+
+- Bit 6 set and bits 5:0 naming a position in use means one flipped bit,
+  which is corrected. A data bit gives its position, Hamming bit j gives
+  2^j and the parity bit gives 0.
+- Bit 6 set with bits 5:0 naming no position in use, or bit 6 clear with
+  bits 5:0 not zero, is an uncorrected error.
+- A zero syndrome means no error.
+
+One flipped bit is therefore always corrected, and two always give an
+uncorrected error. The outcome for three or more flipped bits in one
+codeword is not specified.
 
 Clock and reset
 ---------------
@@ -350,10 +422,11 @@ Encodings
      - RelComp, release completed
      - 1
 
-SRSP kinds 5 to 7 are reserved. A message of two transfers carries beat 0
-and then beat 1 with ``last`` set on the second, and the opcode, id, tag and
-address fields are the same on both. A message of one transfer has ``last``
-set.
+SRSP kinds 5 to 7 are reserved. An answer with one of them is logged as a
+protocol error (class 3) and handled as a one-transfer NO_COPY. A message of
+two transfers carries beat 0 and then beat 1 with ``last`` set on the second,
+and the opcode, id, tag and address fields are the same on both. A message of
+one transfer has ``last`` set.
 
 Channel protocol
 ----------------
@@ -400,14 +473,29 @@ A core must keep these rules, and the L1 models check them:
 - Messages from RSP and SNP are applied in the order they were accepted. When
   both are accepted in one cycle the core may apply them in either order.
 
-The node checks the release limit, not the request limit. A release whose
+The node checks the release limit, not the request limit. It neither checks
+nor relies on the request limit or on unique request ids, and it returns each
+id as received. A core that breaks either rule is outside the protocol, and
+the tests do not do it. A release whose
 first transfer is taken while the core already has four releases outstanding
 is logged as a protocol error, with the release's line, and served. A RelComp
-that the core takes in the same cycle no longer counts. REL ready of a core is
-low at the start of a release while its RelComp queues, four per bank, could
-not hold every release taken from it and not yet looked up, plus one more.
-Beat 1 of a WriteBack is never held. A core within the limit never sees this
-hold, and no RelComp is lost.
+that the core takes in the same cycle no longer counts. No RelComp is lost.
+
+The node holds one release per core, so after the last transfer of a release
+REL ready of the core is low until that release has been passed to the
+pipeline. A WriteBack first moves its two beats into the writeback buffer.
+Beat 1 of a WriteBack is never held. At the first transfer of a release, REL
+ready is also low unless in each bank the core's queued RelComps, plus its
+releases taken and not yet looked up, plus one more, fit in that bank's
+RelComp queue of four for the core. Both banks are counted because the bank
+of the next release is not known when ready is set. A core within the limit
+never sees this second hold.
+
+A RelComp carries only the release id. The releases of one core are looked
+up in the order they were sent, and its RelComps from one bank come back in
+that order. RelComps from the two banks come back in any order. Two releases
+with one id can be outstanding only past the limit, and the model then
+counts RelComps per id, one per release.
 
 Snoop answers
 ~~~~~~~~~~~~~
@@ -438,6 +526,13 @@ The node does not compare the answer with the snoop opcode. It uses only
 whether the answer carries data, its ``dirty`` flag, and whether it is
 RELEASE_PENDING.
 
+A snoop tag is not sent again until every core that it snooped has answered,
+so a core never holds two unanswered snoops with one tag. An answer is
+expected when its tag names a snoop that the core has taken and not yet
+answered. Any other answer, such as one whose tag names a tracker entry that
+did not snoop this core or a second answer to one snoop, is a protocol error.
+It is taken in full and dropped.
+
 Node guarantees on the core ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -451,16 +546,22 @@ Node guarantees on the core ports
 - RelComp is never held back by a stream of data responses. Once a release's
   lookup is done, at most two data or CompE responses go to that core's RSP
   port before its RelComp. This holds for each RelComp, also when several wait
-  for one core.
+  for one core. No bound counted from the REL transfer is given, because the
+  lookup waits for room in the writeback buffer, which drains to memory, and
+  for the bank's other releases. Data responses to the core keep flowing
+  meanwhile.
 - A core's requests to one bank are admitted in the order it sent them.
   Responses to one core for different requests come back in any order and are
   matched by id.
 - SnpShared goes only to the owner of a line. Unless a domain violation was
   logged for the line, a core that holds it in S never receives SnpShared.
-- Every ready on a core port is driven from a register. REQ ready is high only
-  while both of the core's bank queues have room, so it never depends on the
-  offered request, and a request to one bank can wait while the core's queue
-  for the other bank is full.
+- Every ready on a core port depends only on the node's registers, never on a
+  valid or payload in the same cycle. REQ ready is itself a register. Each
+  core has a queue of four requests per bank, and REQ ready is low in the
+  cycle after a transfer that leaves either queue full, so a request to one
+  bank can wait while the core's queue for the other bank is full. A queued
+  request leaves its queue when the bank arbiter grants it, and that cycle is
+  free for the testbench to predict.
 
 Transactions
 ------------
@@ -487,9 +588,11 @@ Outcome table
 
 "Owned by o" means that the owned bit is set and T is not empty. The owner o
 is then the lowest-numbered core in T. Without a logged violation an owned line
-has exactly one holder, so T is that holder alone. "Owner skipped" means that
-the owned bit is set and T is empty. "Memory" means a memory read issued at the
-lookup.
+has exactly one holder, so T is that holder alone. After a logged violation
+T can hold several cores, and every core in T then gets the snoop of the
+table, SnpShared included, while only o's data is forwarded. "Owner skipped"
+means that the owned bit is set and T is empty. "Memory" means a memory read
+issued at the lookup.
 
 .. list-table::
    :header-rows: 1
@@ -576,6 +679,14 @@ holds the line, the owned bit stays set with T empty, which is the "owner
 skipped" row: ReadShared gets DataS and leaves the line not owned, and
 ReadUnique gets DataE. A reserved REQ opcode is logged and served as
 ReadShared.
+
+When the skipped owner is another core (strict mode clear), it keeps its copy
+in E or M and its presence bit, and the requester gets memory data, which is
+stale if that copy is dirty. The line loses coherence from that lookup. The
+model can still check the snoops, the response opcodes, the filter updates and
+the logged violation, which follow the table. It cannot check the data of the
+line, or that the line has a single owner, until every core that held it at
+that lookup has released it or been invalidated.
 
 A miss allocates a way in the set. When the set is full, a victim is chosen
 and its line is back-invalidated (see `A back-invalidation`_). The victim
@@ -689,6 +800,12 @@ holders of the line with SnpInvalid, with no domain masking, and writes dirty
 answers to memory. Clean answers are dropped. The filter entry is replaced at
 the lookup that chose the victim.
 
+The BI snoops the presence vector that the victim had at that lookup. Every
+earlier lookup of the victim's line is already in that vector, and later
+requests for the line wait for the BI. A core in the vector can still have
+released the line since, and it then answers NO_COPY, or RELEASE_PENDING
+while its RelComp is outstanding.
+
 - A BI snoops only when no request entry of its line is active. When the
   victim's line has a request in flight, the BI waits until that requester has
   accepted its response, and then snoops the requester too.
@@ -742,10 +859,11 @@ Firmware changes domains, windows and maintenance through the commands below.
 Domains
 ~~~~~~~
 
-There are 8 coherence domains. Each core belongs to exactly one domain, the
-lowest one whose active mask has the core's bit (domain 0 if none). At reset
-domain 0 holds all cores. The domain mask of a request is sampled at
-stage A, at admission and again at each retry.
+There are 8 coherence domains. Each core belongs to exactly one domain, the one
+whose active mask has the core's bit. At reset domain 0 holds all cores, and a
+MOVE is refused unless the shadow masks give every core exactly one domain, so
+the active masks never leave a core in no domain or in two. The domain mask of
+a request is sampled at stage A, at admission and again at each retry.
 
 A domain move (MOVE) moves each core whose domain differs between the shadow
 and the active masks. The node runs it in five steps:
@@ -759,6 +877,12 @@ and the active masks. The node runs it in five steps:
 4. The node waits until no snoop to a moving core is pending.
 5. The shadow masks become active in one cycle, the epoch increments, the REQ
    ports reopen and the command completes.
+
+Counted from the access cycle of the command write, the moving cores' REQ
+ready is low from the fourth cycle. In step 5 the new masks (RWZ_DMASK), the
+new epoch and BUSY clear become visible in one cycle. CMD_DONE and
+``node_irq`` follow one cycle later, and the moving cores' REQ ready rises in
+that cycle when their queues have room.
 
 A MOVE whose shadow masks move no core skips steps 1 to 4. The masks become
 active, the epoch increments and CMD_DONE is set within 8 cycles of the
@@ -775,6 +899,11 @@ Requests of other cores that snoop a moving core before the swap use the old
 masks. After the swap no moving core holds a line, and no snoop reaches a core
 outside the requester's active domain unless a domain violation was logged.
 
+An uncorrected tag error found by the sweep drops the entry with all its bits,
+and no snoop is sent for its line. The command still ends with CMD_DONE, but a
+moving core can then hold that line after the swap, because the dropped line
+has lost coherence. The same applies to the sweeps of WINDOW and MAINT.
+
 Windows
 ~~~~~~~
 
@@ -785,7 +914,9 @@ range is the active window when its NC is set, and the new range is the staged
 window when its NC is set.
 
 - Core requests whose line lies in the old or new range are held at the bank
-  arbiters, including requests already queued.
+  arbiters, including requests already queued. A held request also holds the
+  requests behind it in the core's queue for that bank, whatever their pages,
+  and the core's REQ ready drops once that queue is full.
 - Bypass bursts into either range are held at the bypass decode.
 - Admitted entries in either range drain, and the new range is swept with
   clean-invalidate.
@@ -800,10 +931,14 @@ When neither range has NC set, nothing is held or swept.
 A window change with DMA in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A DMA burst decoded before the WINDOW command started completes under the old
-window, and the window changes after it finishes. A burst into either range
-that arrives later waits at decode and is decoded under the new window. A
-burst outside both ranges is not affected.
+A DMA burst decoded before the hold reaches the bypass decode completes under
+the old window, and the window changes after it finishes. A burst into either
+range whose address transfer comes three or more cycles after the access
+cycle of the command write waits at decode and is decoded under the new
+window. A burst accepted earlier can be decoded under either window, because
+it may still wait in the port's address queue, and the testbench must accept
+both. A burst outside both ranges is not affected, apart from waiting behind
+a held burst on the same channel.
 
 The node does not check core requests against the windows. A core that caches
 a line inside an active NC window is served coherently as usual, but a bypass
@@ -815,8 +950,12 @@ Maintenance
 MAINT runs clean or clean-invalidate in the background, with no holds. The
 scope is an address range (4 KiB granularity), one core, or one domain's cores.
 
-- Clean snoops the owner of each owned line in scope with SnpShared, so dirty
-  data reaches memory and the owner keeps S.
+- Clean snoops every holder of each owned line in scope with SnpShared, so
+  dirty data reaches memory. The line then stays in the filter with the same
+  holders and is no longer owned. Without a logged violation the owner is the
+  only holder and keeps S. An owner that has released the line meanwhile
+  answers NO_COPY or RELEASE_PENDING, and the sweep waits for that release as
+  a back-invalidation does.
 - Clean-invalidate snoops with SnpInvalid and removes the bits. With a range
   scope all holders are invalidated. With a core or domain scope only the
   cores in scope lose their copies.
@@ -828,8 +967,11 @@ least 2,048 cycles in the full build (512 in the layout build, 8 in the formal
 build). MAINT does not change the epoch.
 
 Each line is handled when the walker passes its set, and a core may fetch it
-again afterwards. Sweep snoops are back-invalidations and meet requests and
-releases as described under `A back-invalidation`_.
+again afterwards. A line in scope that is held at the command write and still
+held when the walker passes its set is handled. Whether a line fetched after
+the command write is handled depends on whether its set was already passed, so
+both outcomes are allowed. Sweep snoops are back-invalidations and meet
+requests and releases as described under `A back-invalidation`_.
 
 Commands
 ~~~~~~~~
@@ -838,8 +980,7 @@ One command runs at a time. While a command or the init walk runs, a write to
 RWZ_RCFG_CMD answers PSLVERR and is logged as a refused command, and a write to
 a shadow register answers PSLVERR. A command with bad arguments is refused and
 logged. A MOVE whose shadow masks do not give each core exactly one domain is
-refused. A MAINT is refused for a core index at or above the number of cores,
-which only the formal build can reach because ARG is 4 bits. RWZ_STATUS.OP
+refused. RWZ_STATUS.OP
 shows the last command that the reconfiguration engine took, including one
 that it refused for its arguments. A write refused because a command or the
 init walk runs leaves OP unchanged. A command running when reset asserts is
@@ -921,13 +1062,26 @@ Behaviour:
   access to a line is therefore ordered behind every earlier coherent access
   to that line that holds a tracker entry, and behind every WriteBack or dirty
   snoop data already in the node, and a later coherent request waits for an
-  earlier bypass write.
+  earlier bypass write. A WriteBack takes no tracker entry, so a WriteBack of
+  the line that reaches the node after a bypass write can reach memory before
+  or after it, and the final memory value is then free. This needs a core
+  that caches a line inside an active NC window.
+- A bypass read whose AR transfer comes after the B of a bypass write returns
+  the bytes that write stored, unless another write of those bytes came in
+  between.
 - Pieces reach each bank in AW order for writes and AR order for reads, so
   overlapping bypass writes land in AW order. Reads and writes are not ordered
   against each other.
 - Up to 8 bursts per direction are held from decode to response. B responses
   return in the order of their AW, and R bursts in the order of their AR,
   whatever their IDs, with no interleaving.
+- Each address channel has a queue of two bursts in front of decode, so up to
+  10 bursts per direction can be accepted and not yet answered.
+  ``byp_awready`` and ``byp_arready`` are low while that queue is full, which
+  happens when 8 bursts are held or when its head waits for a WINDOW hold.
+- W beats are taken only after their burst's AW has been decoded and every
+  earlier write burst has taken all its beats. In a served burst the first
+  beat of each line piece also waits for a free piece slot in its bank.
 - A memory error on any piece of a write gives SLVERR on its B. On a read it
   gives SLVERR on every beat of that piece, and the other beats are OKAY.
 - A burst whose start page lies in a range held by a WINDOW command waits at
@@ -1008,11 +1162,14 @@ Each coherent access is one line:
      -
      - all ones
 
-Bypass pieces use the same ports as two-beat line accesses, and
-writes of bypass pieces may carry partial strobes.
+Bypass pieces use the same ports and IDs, always as two-beat line accesses as
+in the table. A piece write carries the strobes of its bypass beats, so a beat
+that the piece does not cover has all strobes clear.
 
 W beats follow the order of their AW. The node may hold ``rready`` and
-``bready`` low for some cycles. It takes R beats of different IDs in any order,
+``bready`` low for some cycles. They depend only on the node's own buffers,
+which drain without waiting for the cores or the bypass master, and their
+exact timing is free. It takes R beats of different IDs in any order,
 interleaved or not. Accesses to one line leave a bank in the order they reached
 its memory master, and a read or write of a line waits for the B of any earlier
 write of that line, so the memory needs no ordering between IDs. Reads of a
@@ -1064,8 +1221,6 @@ word aligned. PSLVERR is returned, and nothing changes, for:
 - a write to a shadow register or to RWZ_RCFG_CMD while RWZ_STATUS.BUSY is
   set (a command or the init walk runs). Such a command write is also logged
   as a refused command (class 7).
-
-A transfer whose setup cycle fell in reset completes one access cycle later.
 
 Unmapped reads return zero. ``node_irq`` is high while any bit is set in both
 RWZ_IRQ_STATUS and RWZ_IRQ_ENABLE.
@@ -1132,7 +1287,7 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
      - Last 4 KiB page of a MAINT range
    * - 0x040
      - RWZ_ERR_INFO
-     - RO, bit 0 W1C
+     - W1C, bit 0
      - 0x00000000
      - First captured error
    * - 0x044
@@ -1211,7 +1366,8 @@ The counters are named after their classes, in class order: RWZ_CNT_ECC_CORR
 RWZ_CNT_PROTOCOL (0x05C), RWZ_CNT_MEM_RD (0x060), RWZ_CNT_MEM_WR (0x064),
 RWZ_CNT_BYP_DECERR (0x068) and RWZ_CNT_CMD_REFUSED (0x06C).
 
-Unlisted bits read zero and ignore writes. Shadow and locked registers answer
+Unlisted bits read zero and ignore writes. A write to RWZ_ERR_INFO with bit 0
+clear is accepted and changes nothing. Shadow and locked registers answer
 a write with PSLVERR while RWZ_STATUS.BUSY is set, and a write to a read-only
 register always does. A read of a mapped register never answers PSLVERR.
 
@@ -1250,7 +1406,7 @@ register always does. A read of a mapped register never answers PSLVERR.
    * - RWZ_MODE
      - 0
      - STRICT
-     - Snoop out-of-domain holders as well. Applies from the next lookup.
+     - Snoop out-of-domain holders as well
    * - RWZ_STATUS
      - 0
      - BUSY
@@ -1362,29 +1518,55 @@ register always does. A read of a mapped register never answers PSLVERR.
      - NC
      - The window is active for the bypass port
 
+A write of RWZ_MODE applies to every request whose REQ transfer comes two or
+more cycles after the access cycle of the write. An earlier request may be
+looked up under either mode, because the mode is read when a request enters
+the pipeline and again at each retry.
+
 Only interrupt enables for CMD_DONE and for uncorrected tag errors are set at
 reset, so those two raise ``node_irq`` without setup. RWZ_STATUS reads
 0x00000003 while the init walk runs and 0x00000000 after it.
 
-A write of RWZ_RCFG_CMD while BUSY is clear starts the command, and a write
-with OP = 0 starts nothing. The register then reads back the fields of the
-last accepted write. BUSY is set from the cycle after the write, so the next
-transfer already sees it. A MAINT takes its range from RWZ_MAINT_BASE and
-RWZ_MAINT_LIMIT as they are at the command write. Whether a write is refused
-for BUSY is decided in the setup cycle of its transfer.
+A write of RWZ_RCFG_CMD while BUSY is clear starts the command. A write with
+OP = 0 starts nothing, logs nothing and leaves BUSY and RWZ_STATUS.OP
+unchanged. Every write of the register that is not answered with PSLVERR sets
+its readback to the written value masked to the defined fields (0x000F0773),
+also one with OP = 0 and one refused later for its arguments. BUSY is set from
+the cycle after the write, so the next transfer already sees it. A MAINT
+takes its range from RWZ_MAINT_BASE and RWZ_MAINT_LIMIT as they are at the
+command write. Whether a write is refused for BUSY is decided in the setup
+cycle of its transfer.
 
-ECC injection applies to the codeword of the way that a request's lookup
-writes for its own line (a hit or a new entry). Writes by releases, by the
-walker and of victims do not use it. The codeword is 48 bits in the full
-build, 50 in the layout build and 44 in the formal build. Flipping one bit
-gives a corrected error at the next lookup of that line, and flipping two gives
-an uncorrected one. A write of RWZ_ECC_INJ_CTRL replaces ARM and BANK, also in
-the cycle in which the armed flip is applied.
+Counted from the access cycle of the command write:
+
+- a command refused for its arguments keeps BUSY set for two cycles and sets
+  IRQ_STATUS bit 7 in the fifth cycle,
+- a write refused because BUSY was set answers PSLVERR, adds one to
+  RWZ_CNT_CMD_REFUSED whatever its OP, and sets bit 7 in the third cycle,
+- BUSY clears one cycle before CMD_DONE is set, and two cycles before bit 7
+  for a command refused for its arguments, so firmware waits for the
+  interrupt bits and not for BUSY.
+
+ECC injection applies to the codeword of the way that a request's lookup writes
+for its own line (a hit or a new entry). Writes by releases, by the walker and
+of victims do not use it. The mask is applied to the codeword as laid out under
+`Filter codeword`_. Flipping one bit gives a corrected error and flipping two
+an uncorrected one. The error is found by the next request lookup, release
+lookup or sweep pass that reads the set, whichever line it is for, because each
+of them checks all 16 ways. Bypass pieces and lookups that park check nothing.
+A request, release or sweep pass on the same set that follows the injecting
+request within three pipeline cycles takes its set state from the injecting
+write, which is forwarded without the flip. When it rewrites the injected way
+the flip is overwritten and never reported, and both outcomes are allowed. The
+flip is certain to stay when no other op uses that set before the requester has
+taken the injecting request's response. A write of RWZ_ECC_INJ_CTRL replaces
+ARM and BANK, also in the cycle in which the armed flip is applied.
 
 A WINDOW command applies only the shadow window it names. A WINDOW with NC set
 and base above limit is refused. A MAINT is refused for SCOPE 3, for a range
-with base above limit, for a core index of 16 or more, and for a domain index
-above 7. After a MOVE swap the shadow masks equal the active ones.
+with base above limit, for a core index at or above the number of cores (only
+the formal build can reach this, because ARG is 4 bits), and for a domain
+index above 7. After a MOVE swap the shadow masks equal the active ones.
 
 When a register write meets an event of the same register in one cycle:
 
@@ -1512,7 +1694,21 @@ an uncorrected way is captured ahead of a corrected one of the same lookup.
 All bad ways that it reads are corrected or dropped. A lookup also logs at
 most one of a domain violation and a protocol error, the domain violation
 first. An uncorrected tag error found by the sweep walker is handled as one
-found by a lookup. Fields that a class does not use read zero.
+found by a lookup.
+
+Fields that a class does not use read zero:
+
+- RWZ_ERR_ADDR_LO bits 5:0 always read zero, and class 7 captures no address.
+- BANK is captured for classes 0 to 5 and reads zero for classes 6 and 7.
+- CORE is captured for classes 2 and 3 only, and WAY and SYNDROME for classes
+  0 and 1 only.
+
+A protocol error found at a core's REL or SRSP port carries the bank of the
+release's line, or the bank bit of the answer's tag. Its line is the release's
+line, and zero for a snoop answer, except that the line captured for an answer
+that no entry expects is not specified. Memory errors of bypass pieces are
+logged as classes 4 and 5 by the bank's memory master, with the piece's line
+and bank.
 
 Reset
 -----
@@ -1529,15 +1725,20 @@ responses and IDs that the node has forgotten.
   take their reset values.
 - The node leaves reset two rising edges of ``clk`` after ``rst_n`` rises.
   From then the APB port works. An APB transfer started earlier waits with
-  ``apb_pready`` low.
+  ``apb_pready`` low, is decoded in the first cycle out of reset, and
+  completes with ``apb_pready`` high from the third rising edge after
+  ``rst_n`` rises.
 - The init walk then writes all filter entries invalid, one row of each
   sub-array per cycle in both banks. It takes 512 cycles in the full build,
   128 in the layout build and 2 in the formal build.
-- Core and bypass ports are not ready until the init walk has finished. Core
-  REQ ready, which comes from a register, rises at most two cycles after the
-  walk's last row. A core
-  or DMA master may raise valid in the first cycle after reset and holds it
-  until ready. The first request is then served as on an idle node.
+- Core and bypass ports are not ready until the init walk has finished.
+  Counting rising edges of ``clk`` after ``rst_n`` rises, the walk ends at
+  edge 3 + N, with N the walk's cycles above (edge 515 in the full build).
+  REL, SRSP, AW and AR ready rise at that edge and REQ ready one edge later.
+  W ready waits for a decoded write burst. RWZ_STATUS reads zero from that
+  edge. A core or DMA master may raise valid in the first cycle after reset
+  and holds it until ready. The first request is then served as on an idle
+  node.
 - A command written during the init walk is refused.
 
 Ordering rules of the pipeline
