@@ -9,9 +9,10 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt mutants elab model tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt coverage coverage-report mutants elab model \
+  tool-versions clean
 
-ci: lint elab test test-alt mutants
+ci: lint elab test test-alt coverage mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -48,7 +49,7 @@ elab: | $(BUILD)
 test: test-unit test-top
 
 test-top: | $(BUILD)
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
 
 # Unit testbenches run side by side, each in its own build folder.
 UNIT_TESTS := unit-env unit-sf-pipe unit-trk unit-mem unit-regs unit-byp unit-rcfg unit-ingress
@@ -57,6 +58,7 @@ UNIT_DIR = $(abspath $(BUILD))/unit
 
 .PHONY: $(UNIT_TESTS)
 
+test-unit: export RWZ_COVERAGE = 1
 test-unit: | $(BUILD)
 	$(MAKE) --no-print-directory --output-sync=target -j$(UNIT_JOBS) $(UNIT_TESTS)
 
@@ -90,6 +92,20 @@ ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_mode
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
 	  --alt-cmd $(ALT_SIM_COCOTB) $(ALT_TESTS)
+
+# COVERAGE
+# The data comes from the Verilator runs of make test, so the suite runs once for both.
+COVERAGE_DIR = $(abspath $(BUILD))/coverage
+UNIT_COVERAGE = $(addprefix $(UNIT_DIR)/,sf_pipe/layout/coverage.dat trk_formal/coverage.dat \
+  mem/coverage.dat regs/coverage.dat byp/coverage.dat rcfg/layout/coverage.dat \
+  ingress/rwz_ingress/coverage.dat ingress/rwz_rsp_router/coverage.dat ingress/rwz_snp_eng/coverage.dat)
+
+coverage: test
+	$(MAKE) --no-print-directory coverage-report
+
+coverage-report: | $(BUILD)
+	$(PYTHON) dv/coverage/report.py --out $(COVERAGE_DIR) --lists $(BUILD)/dv/coverage.list \
+	  --data $(UNIT_COVERAGE)
 
 # MUTANTS
 mutants: | $(BUILD)

@@ -57,6 +57,10 @@ def known_issues():
     return issues
 
 
+def coverage_on():
+    return os.environ.get("RWZ_DV_COVERAGE", "0") == "1"
+
+
 def build():
     """Verilates only when the sources or options changed since the last build."""
     import hashlib
@@ -75,6 +79,8 @@ def build():
                "--timescale", "1ns/1ps", "--output-split", "20000"]
     if os.environ.get("RWZ_DV_TIMING", "1") == "1":
         command.append("--timing")
+    if coverage_on():
+        command += ["--coverage-line", "--coverage-user"]
     command += [str(control), main_cpp] + sources()
     digest = hashlib.sha256(" ".join(command).encode())
     for source in sources():
@@ -107,6 +113,9 @@ def run_one(name, module, seed, alt_cmd=None):
     results = work / "results.xml"
     if results.exists():
         results.unlink()
+    coverage = work / "coverage.dat"
+    if coverage.exists():
+        coverage.unlink()
     log = work / "sim.log"
     started = time.time()
     env = dict(os.environ, RWZ_SEED=str(seed))
@@ -138,6 +147,8 @@ def child(name, module, seed):
     env = {"RWZ_SEED": str(seed), "RWZ_DV_SCALE": os.environ.get("RWZ_DV_SCALE", "1")}
     # every flop and memory word starts from a random value drawn from the test's seed
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed + 1}"]
+    if coverage_on():
+        plusargs.append(f"+verilator+coverage+file+{work / 'coverage.dat'}")
     runner.test(test_module=module, hdl_toplevel=TOP, hdl_toplevel_lang="verilog", testcase=name,
                 build_dir=build_dir(), test_dir=work, results_xml=str(work / "results.xml"), extra_env=env, seed=seed,
                 plusargs=plusargs)
@@ -157,9 +168,13 @@ def main():
     parser.add_argument("--alt-cmd", help="script that compiles and runs one cocotb module on the second simulator")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-point coverage and list each test's data file in coverage.list")
     options = parser.parse_args()
     if options.build_dir:
         os.environ["RWZ_DV_BUILD"] = str(Path(options.build_dir).resolve())
+    if options.coverage:
+        os.environ["RWZ_DV_COVERAGE"] = "1"
     alt_cmd = None
     if options.simulator == "alt":
         if not options.alt_cmd:
@@ -182,6 +197,10 @@ def main():
 
     if not options.no_build and not alt_cmd:
         build()
+
+    if coverage_on() and not alt_cmd:
+        listing = build_dir() / "coverage.list"
+        listing.write_text("".join(f"{build_dir() / 'runs' / name / 'coverage.dat'}\n" for name in selected))
 
     issues = known_issues()
     outcomes = []

@@ -7,6 +7,17 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
 
+# coverage build, with its data file in the build folder
+COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
+
+
+def coverage_plusargs(build_dir):
+    if not COVERAGE:
+        return []
+    data = Path(build_dir) / "coverage.dat"
+    data.unlink(missing_ok=True)
+    return [f"+verilator+coverage+file+{data}"]
+
 SOURCES = [
     RTL / "pkg" / "rwz_cfg_full_pkg.sv",
     RTL / "pkg" / "rwz_pkg.sv",
@@ -28,7 +39,7 @@ def test_regs():
     runner.build(
         sources=SOURCES,
         hdl_toplevel="rwz_regs_unit_top",
-        build_args=["--assert", "--public-flat-rw", "-Wno-fatal", "-Wno-DECLFILENAME", "-O2"],
+        build_args=["--assert", "--public-flat-rw", "-Wno-fatal", "-Wno-DECLFILENAME", "-O2"] + COVERAGE,
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -37,6 +48,7 @@ def test_regs():
         hdl_toplevel="rwz_regs_unit_top",
         test_dir=build_dir,
         build_dir=build_dir,
+        plusargs=coverage_plusargs(build_dir),
         results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": str(HERE)},
         seed=12345,

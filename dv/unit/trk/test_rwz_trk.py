@@ -832,11 +832,16 @@ def test_rwz_trk():
     sources += sorted((rtl / "lib").glob("*.sv")) + sorted((rtl / "trk").glob("*.sv"))
     sources += [rtl / "chk" / "rwz_trk_chk.sv", rtl / "chk" / "rwz_trk_bind.sv"]
     build_dir = Path(os.environ.get("RWZ_BUILD_DIR", "sim_build")) / f"trk_{config}"
+    coverage = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
+    plusargs = []
+    if coverage:
+        (build_dir / "coverage.dat").unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="rwz_trk", build_dir=build_dir,
-                 build_args=["--assert", "-Wno-fatal"], timescale=("1ns", "1ps"))
+                 build_args=["--assert", "-Wno-fatal"] + coverage, timescale=("1ns", "1ps"))
     results = runner.test(hdl_toplevel="rwz_trk", test_module="test_rwz_trk",
-                          build_dir=build_dir, test_dir=build_dir,
+                          build_dir=build_dir, test_dir=build_dir, plusargs=plusargs,
                           test_filter=os.environ.get("RWZ_TRK_TESTS"),
                           extra_env={"RWZ_CFG": config, "PYTHONPATH": str(here)})
     from cocotb_tools.check_results import get_results
