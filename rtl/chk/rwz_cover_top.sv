@@ -63,12 +63,13 @@ module rwz_cover_top
   /* verilator lint_off SYNCASYNCNET */
 
   // COMMANDS
+  // The engine registers a taken command, so its op is read one cycle later, in the check state.
   cover_cmd_move_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_take && (cmd.op == CMD_MOVE) ##1 !cmd_refused);
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MOVE));
   cover_cmd_window_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_take && (cmd.op == CMD_WINDOW) ##1 !cmd_refused);
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_take ##1 !cmd_refused && (cmd.op == CMD_WINDOW));
   cover_cmd_maint_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_take && (cmd.op == CMD_MAINT) ##1 !cmd_refused);
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MAINT));
 
   // refused while busy, by the register block
   cover_cmd_move_refused_busy :
@@ -125,10 +126,10 @@ module rwz_cover_top
 
   cover_corner_move_during_unique_snoop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      cmd_take && (cmd.op == CMD_MOVE) ##1 !cmd_refused && ((moving_cores & unique_snooping) != '0));
+      cmd_take ##1 !cmd_refused && (cmd.op == CMD_MOVE) && ((moving_cores & unique_snooping) != '0));
   cover_corner_window_during_dma_write :
   cover property (@(posedge clk) disable iff (!rst_n)
-      cmd_take && (cmd.op == CMD_WINDOW) ##1 !cmd_refused && write_window_busy[cmd.window]);
+      cmd_take ##1 !cmd_refused && (cmd.op == CMD_WINDOW) && write_window_busy[cmd.window]);
 
   // ERROR CLASSES
   cover_err_ecc_corrected :
