@@ -483,26 +483,280 @@ keeping their queues full.
 Coverage
 --------
 
-Line and branch coverage have not been measured yet, and neither have the
-cover points below.
+``make test`` builds the top level and every unit testbench on Verilator
+with line and cover-point coverage, and each run writes its own data file.
+``make coverage`` runs ``make test`` and then ``make coverage-report``, which
+merges the data files with ``verilator_coverage`` and reports on the RTL
+under ``rtl/``. The suite therefore runs once for both targets, and
+``make coverage-report`` alone reads the data of the last ``make test``.
 
-- each row of the outcome table, in both banks
-- each SRSP kind from owner and from sharer, with and without dirty data
-- all three orders of a release crossing a snoop, for a request and for a BI
-- forwarding at distances 1, 2 and 3, for miss, hit and release ops
-- a free landing between an op's search and its S4, with and without a park
-- park for BI entry, and a freed BI entry kept for the oldest waiter
-- all 4 BI entries busy, general entries exhausted (credit low)
-- a BI waiting for an active request of its line
-- both banks offering SNP to one core in the same cycle
-- S3 read and tracker read in the same cycle, read queue non-empty on an S3
-  read
-- a read waiting for the B of an earlier write to its line
-- RSP beat 1 held by core backpressure
-- memory error on R and on B
-- reset with AW taken and W outstanding, with reads outstanding
-- each register access error (later work)
-- each command refused for each reason (later work)
+We count as follows:
+
+- A line is a source line inside a block that Verilator instruments. It is
+  hit when any instance executes it in any run.
+- A branch is every arm that Verilator reports: both arms of each ``if`` and
+  each ``?:``, each case item and each else-if arm.
+- A unit is a folder under ``rtl/``. The top-level runs use the full build,
+  and the unit testbenches use the layout or formal build of their own
+  units. Points of one source line are merged across builds and instances.
+
+Each exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
+The bound checkers, the cover modules and the register-file macro model are
+excluded there as not shipped. Four ranges of shipped RTL are excluded as
+unreachable: the two constant functions of the SECDED encoder and decoder,
+which run only at elaboration, the default arm of the tracker's entry state
+case, and an empty default of the shadow window field decode, which an
+unmapped address never reaches.
+
+The target fails when a data file is missing or empty, a line of the merged
+data cannot be parsed, a folder of the full build has no points, an
+exclusion matches nothing, line or branch coverage of all units is below
+90%, or a cover point is missing from the data or never hit. Every failure is
+printed with its reason. The merged data, an lcov file, the annotated
+sources and a list of every uncovered line and branch are left in
+``$(BUILD)/coverage``.
+
+Results
+~~~~~~~
+
+The figures below come from one merge of these runs. The RTL was the same in
+all of them. The top-level runs were made on two coverage builds that differ
+only in ``rwz_cover_top.sv``, whose accepted-command and corner points were
+corrected after the first run.
+
+- 92 top-level tests of ``make test`` on the first build, run with
+  ``dv/tests/run.py --coverage``
+- the nine unit testbench data files of ``make test-unit``, all passing
+- 10 top-level tests on the corrected build: the three ``test_cover_*``
+  tests below and seven existing tests of commands, windows, resets and
+  decode errors
+
+We read the figures with ``make coverage-report``'s script on these files,
+not with one ``make coverage`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14
+
+   * - Unit
+     - Lines
+     - Line %
+     - Branches
+     - Branch %
+   * - ``rtl/byp``
+     - 98 of 98
+     - 100.0
+     - 132 of 132
+     - 100.0
+   * - ``rtl/ingress``
+     - 88 of 88
+     - 100.0
+     - 95 of 95
+     - 100.0
+   * - ``rtl/lib``
+     - 19 of 19
+     - 100.0
+     - 29 of 29
+     - 100.0
+   * - ``rtl/mem``
+     - 88 of 88
+     - 100.0
+     - 132 of 132
+     - 100.0
+   * - ``rtl/rcfg``
+     - 102 of 102
+     - 100.0
+     - 81 of 81
+     - 100.0
+   * - ``rtl/regs``
+     - 180 of 180
+     - 100.0
+     - 145 of 145
+     - 100.0
+   * - ``rtl/rsp``
+     - 76 of 76
+     - 100.0
+     - 69 of 69
+     - 100.0
+   * - ``rtl/sf``
+     - 239 of 239
+     - 100.0
+     - 193 of 194
+     - 99.5
+   * - ``rtl/snp``
+     - 46 of 46
+     - 100.0
+     - 62 of 62
+     - 100.0
+   * - ``rtl/sweep``
+     - 22 of 22
+     - 100.0
+     - 29 of 29
+     - 100.0
+   * - ``rtl/top``
+     - 11 of 11
+     - 100.0
+     - 0 of 0
+     - none
+   * - ``rtl/trk``
+     - 331 of 331
+     - 100.0
+     - 164 of 165
+     - 99.4
+   * - all units
+     - 1300 of 1300
+     - 100.0
+     - 1131 of 1133
+     - 99.8
+
+Continuous assignments carry no line point in Verilator, so the line figure
+covers procedural code only. Their conditional operators are counted as
+branches.
+
+Two branches stay uncovered. Neither is excluded, because we have not shown
+that they cannot be reached.
+
+- ``rwz_sf_stage_a.sv``, the sweep pass wait counter holding at its maximum
+  of 6 without the pass being taken. A forced pass is normally taken in the
+  cycle the counter reaches 6.
+- ``rwz_trk_sweep_bi.sv``, a sweep BI whose targets are empty when it is
+  picked to start, which frees it without a snoop.
+
+Three tests were written for branches and cover points that the suite missed.
+They pass on Verilator with and without coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 50 16
+
+   * - Test
+     - Stimulus and check
+     - Status
+   * - ``test_cover_bypass_memory_error_kinds``
+     - SLVERR from memory on one line under WRAP bursts that start in it and
+       wrap back into it, a FIXED burst on it and an INCR burst across it,
+       read and write. Exactly the read beats of that line answer SLVERR,
+       and all answer OKAY once memory recovers.
+     - passes (top-level run)
+   * - ``test_cover_bypass_decerr_both_channels``
+     - Twelve pairs of a DECERR write and a DECERR read sent together. Each
+       is answered DECERR, memory is unchanged and class 6 counts 24.
+     - passes (top-level run)
+   * - ``test_cover_stray_answer_active_entry``
+     - Snoop answers from core 9 naming the first eight tracker entries of
+       a bank while one of them is a ReadUnique waiting for a blocked
+       sharer. The protocol error counter adds 8, and the ReadUnique
+       completes with DataE once the sharer answers.
+     - passes (top-level run)
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in two bound modules,
+``rtl/chk/rwz_cover_bank.sv`` (one instance per bank) and
+``rtl/chk/rwz_cover_top.sv``. Each is counted from the coverage data, summed
+over both banks and all runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Cover points
+   * - Outcome table
+     - ``cover_row_rs_*`` and ``cover_row_ru_*`` for miss, hit not owned,
+       owned by another core and owner skipped, ``cover_row_cu_held``,
+       ``cover_row_cu_not_held``, and a WriteBack and an Evict that found
+       their line (``cover_row_write_back``, ``cover_row_evict``), taken at
+       S3 of the traffic lane for a lookup that did not park
+   * - Error classes
+     - ``cover_err_*``, one per class, from the error log's class hits
+   * - Commands
+     - ``cover_cmd_{move,window,maint}_accepted``, refused while busy
+       (``cover_cmd_*_refused_busy``), refused during the init walk, and
+       refused for arguments (MOVE masks, WINDOW range, MAINT scope 3, range
+       and domain)
+   * - Bypass responses
+     - ``cover_byp_{write,read}_{incr,wrap,fixed}_{slverr,decerr}``, the
+       burst type taken from AW or AR and matched to its B or last R beat
+   * - Release crossing a snoop
+     - ``cover_cross_snoop_relcomp_first``, ``cover_cross_snoop_pending_seen``
+       and ``cover_cross_snoop_pending_unseen`` for the three orders against
+       a request, and the same three ``cover_corner_cross_bi_*`` against a BI
+   * - Corner cases
+     - ``cover_corner_full_set_tracker_nearly_full`` (a miss into a set whose
+       16 ways all have sharers with at most 4 general tracker entries
+       free), ``cover_corner_move_during_unique_snoop``,
+       ``cover_corner_window_during_dma_write`` (the named window has a
+       write burst in flight when the WINDOW passes its checks),
+       ``cover_corner_sweep_uncorrected``, and the BI crossings above
+   * - BI pressure and resets
+     - ``cover_bi_entries_exhausted`` (all 4 BI entries active),
+       ``cover_park_for_bi``, and ``cover_reset_during_{move,window,maint}``
+       (reset asserted while the command runs)
+
+Note that the crossing points take any release, because the snoop engine
+does not know whether the pending release is a WriteBack or an Evict. The
+tests named for the crossings send WriteBacks. A MAINT refused for a core
+index of 16 or more has no cover point, because the 4-bit argument cannot
+express it outside the formal build.
+
+These points of the earlier plan are not written as cover points yet: each
+SRSP kind from owner and from sharer with and without dirty data,
+forwarding at distances 1, 2 and 3, a free landing between an op's search
+and its S4, a freed BI entry kept for the oldest waiter, a BI waiting for an
+active request of its line, both banks offering SNP to one core in one
+cycle, S3 and tracker reads in one cycle, a read waiting for the B of an
+earlier write, RSP beat 1 held by backpressure, and a reset with AW taken
+and W outstanding.
+
+All 59 cover points were hit in the merged runs. The five points corrected
+after the first run were each hit on the corrected build alone.
+
+Cost
+~~~~
+
+We measured the cost of coverage on the development machine while it was
+shared with other work (load average 30 to 55 on 8 cores), so wall times
+move with the load. User CPU time is the steadier figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Without coverage
+     - With coverage
+     - Ratio
+   * - Top-level build (Verilator and C++), user CPU time
+     - 423 s
+     - 631 s
+     - 1.49
+   * - Top-level build, wall time
+     - 8 min 19 s
+     - 20 min 8 s
+     - load-bound
+   * - Generated C++ of the top level
+     - 75 MB in 69 files
+     - 99 MB in 82 files
+     - 1.33
+   * - ``test_dr4_writeback_crossing_snoop``, wall time
+     - 138 s
+     - 187 s
+     - 1.35
+   * - ``test_firmware_calls``, wall time
+     - 194 s
+     - 167 s
+     - 0.86
+   * - ``test_dr13_bi_waiter_passes_wakeup``, wall time
+     - 271 s
+     - 167 s
+     - 0.62
+
+The run times scatter both ways with the load, so the simulation slowdown
+could not be separated from it on this machine. The build costs about half
+as much CPU time again. Because ``make coverage`` reuses the runs of
+``make test``, CI pays this once and does not run the suite twice.
 
 Mutants
 -------
