@@ -527,12 +527,16 @@ corrected after the first run.
 - 92 top-level tests of ``make test`` on the first build, run with
   ``dv/tests/run.py --coverage``
 - the nine unit testbench data files of ``make test-unit``, all passing
-- 10 top-level tests on the corrected build: the three ``test_cover_*``
-  tests below and seven existing tests of commands, windows, resets and
+- 11 top-level tests on the corrected build: the three ``test_cover_*``
+  tests below and eight existing tests of commands, windows, resets and
   decode errors
 
-We read the figures with ``make coverage-report``'s script on these files,
-not with one ``make coverage`` run.
+We read the figures with ``make coverage-report``'s script on these 112 data
+files, not with one ``make coverage`` run. ``make coverage-report`` on the 92
+tests and the unit data alone gave 100.0% of lines and 99.6% of branches,
+and failed on four cover points that the suite did not hit: SLVERR under
+WRAP and FIXED bursts, read and write. ``test_cover_bypass_memory_error_kinds``
+was written for them.
 
 .. list-table::
    :header-rows: 1
