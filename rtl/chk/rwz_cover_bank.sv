@@ -6,17 +6,17 @@ module rwz_cover_bank
     input logic rst_n,
 
     // PIPELINE S3, TRAFFIC LANE
-    input logic                                    lookup_valid,
-    input logic                                    lookup_park,
-    input logic                                    lookup_park_for_bi,
-    input op_kind_e                                lookup_kind,
-    input req_opcode_e                             lookup_opcode,           // reserved already mapped
-    input logic                                    lookup_hit,
-    input logic                                    lookup_owned,
-    input core_vec_t                               lookup_targets,
-    input logic                                    lookup_requester_holds,
-    input logic                                    lookup_need_victim,
-    input logic        [NUM_WAYS-1:0][SHARER_CNT_W-1:0] lookup_sharers,
+    input logic lookup_valid,
+    input logic lookup_park,
+    input logic lookup_park_for_bi,
+    input op_kind_e lookup_kind,
+    input req_opcode_e lookup_opcode,  // reserved already mapped
+    input logic lookup_hit,
+    input logic lookup_owned,
+    input core_vec_t lookup_targets,
+    input logic lookup_requester_holds,
+    input logic lookup_need_victim,
+    input logic [NUM_WAYS-1:0][SHARER_CNT_W-1:0] lookup_sharers,
 
     // PIPELINE S4, BOTH LANES
     input logic        [1:0] update_valid,
@@ -27,7 +27,7 @@ module rwz_cover_bank
     input err_class_e  [1:0] second_err_cls,
 
     // TRACKER
-    input logic [TRK_GENERAL-1:0]     free_entries,
+    input logic [    TRK_GENERAL-1:0] free_entries,
     input logic [TRK_BI_RESERVED-1:0] bi_active,
 
     // SNOOP ENGINE
@@ -39,7 +39,7 @@ module rwz_cover_bank
     input srsp_kind_e                   srsp_kind,
     input trk_idx_t                     srsp_entry,
     input core_idx_t                    srsp_core,
-    input core_vec_t [TRK_ENTRIES-1:0]  relseen
+    input core_vec_t  [TRK_ENTRIES-1:0] relseen
 );
 
   // a set counts as nearly full in the tracker with this many general entries left
@@ -117,7 +117,9 @@ module rwz_cover_bank
   cover_corner_full_set_tracker_nearly_full :
   cover property (@(posedge clk) disable iff (!rst_n)
       lookup_valid && (lookup_kind == OP_REQ) && lookup_need_victim && all_ways_shared &&
-      ($countones(free_entries) <= NEARLY_FULL_FREE));
+      ($countones(
+      free_entries
+  ) <= NEARLY_FULL_FREE));
   cover_bi_entries_exhausted :
   cover property (@(posedge clk) disable iff (!rst_n) bi_active == '1);
   cover_park_for_bi :

@@ -151,10 +151,10 @@ module rwz_cover_top
 
   // BYPASS BURST TYPES
   // B and R return in the order of AW and AR, so each burst's type is queued until its response.
-  logic [1:0]        aw_type_q   [BURST_SLOTS];
+  logic [       1:0] aw_type_q   [BURST_SLOTS];
   logic [SLOT_W-1:0] aw_head_q;
   logic [SLOT_W-1:0] aw_tail_q;
-  logic [1:0]        ar_type_q   [BURST_SLOTS];
+  logic [       1:0] ar_type_q   [BURST_SLOTS];
   logic [SLOT_W-1:0] ar_head_q;
   logic [SLOT_W-1:0] ar_tail_q;
   logic              r_slverr_q;
@@ -162,8 +162,8 @@ module rwz_cover_top
   logic              b_take;
   logic              ar_take;
   logic              r_last_take;
-  logic [1:0]        b_type;
-  logic [1:0]        r_type;
+  logic [       1:0] b_type;
+  logic [       1:0] r_type;
   logic              r_slverr;
 
   assign aw_take     = byp_awvalid && byp_awready;
