@@ -10,6 +10,7 @@ chk/rwz_rcfg_chk.sv
 chk/rwz_trk_chk.sv
 chk/rwz_regs_chk.sv
 chk/rwz_byp_chk.sv
+chk/rwz_quiesce_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -21,3 +22,4 @@ chk/rwz_trk_bind.sv
 chk/rwz_regs_bind.sv
 chk/rwz_byp_bind.sv
 chk/rwz_rcfg_bind.sv
+chk/rwz_quiesce_bind.sv
