@@ -16,6 +16,11 @@ ELAB_CMD = $(SYNTH_BIN) lint --top rwz_top --rules chip --no-latches --check-all
 # Runs one cocotb module against rwz_top with assertions on; the results file is read by the caller.
 ALT_SIM_COCOTB = tools/alt_sim_cocotb.sh
 
+# MUTANT EQUIVALENCE
+# Synthesizes a copy of the RTL with one mutant of dv/mutants/mutants.tsv applied and proves the netlist
+# equal to the unchanged RTL after reset. Arguments: output folder, mutant id, top, file list.
+MUTANT_EQUIV_CMD = tools/mutant_equiv.sh
+
 # TOOL VERSIONS
 TOOL_VERSIONS_CMD = $(SYNTH_BIN) --version; $(ALT_SIM_BIN) --version 2>&1 | head -n 1; \
   $(PNR_BIN) -version 2>&1 | head -n 1; $(EQUIV_BIN) --version 2>&1 | head -n 1
