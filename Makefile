@@ -9,9 +9,9 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt mutants elab model tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt formal mutants elab model tool-versions clean
 
-ci: lint elab test test-alt mutants
+ci: lint elab test test-alt formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -90,6 +90,14 @@ ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_mode
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
 	  --alt-cmd $(ALT_SIM_COCOTB) $(ALT_TESTS)
+
+# FORMAL
+# Each proof is a task of a SymbiYosys file in formal/; any result but PASS fails the target.
+FORMAL_TASKS ?= sf:prove snp:prove trk:safety_bmc trk:quiesce
+FORMAL_JOBS ?= 3
+
+formal: | $(BUILD)
+	formal/run.sh $(abspath $(BUILD))/formal $(FORMAL_JOBS) $(FORMAL_TASKS)
 
 # MUTANTS
 mutants: | $(BUILD)

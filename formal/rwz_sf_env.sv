@@ -1,0 +1,75 @@
+// Proof environment of the S3 decision: every way read is exclusive, so every way written is.
+module rwz_sf_env
+  import rwz_pkg::*;
+(
+    input logic                                   clk,
+    input op_kind_e                               op_kind,
+    input trk_idx_t                               op_entry,
+    input core_idx_t                              op_core,
+    input req_opcode_e                            op_opcode,
+    input line_addr_t                             op_line,
+    input core_vec_t                              op_domain_mask,
+    input logic                                   op_strict,
+    input sf_codeword_t [NUM_WAYS-1:0]            codeword,
+    input logic         [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
+    input plru_t                                  plru
+);
+
+  logic                    way_write;
+  way_idx_t                way;
+  sf_codeword_t            way_codeword;
+  logic [SHARER_CNT_W-1:0] way_sharers;
+  logic                    plru_write;
+  plru_t                   plru_next;
+  logic                    need_victim;
+  trk_update_t             update;
+  logic                    policy_err_valid;
+  err_class_e              policy_err_cls;
+
+  rwz_sf_lookup u_lookup (
+      .op_kind         (op_kind),
+      .op_entry        (op_entry),
+      .op_core         (op_core),
+      .op_opcode       (op_opcode),
+      .op_line         (op_line),
+      .op_domain_mask  (op_domain_mask),
+      .op_strict       (op_strict),
+      .codeword        (codeword),
+      .sharers         (sharers),
+      .plru            (plru),
+      .way_write       (way_write),
+      .way             (way),
+      .way_codeword    (way_codeword),
+      .way_sharers     (way_sharers),
+      .plru_write      (plru_write),
+      .plru_next       (plru_next),
+      .need_victim     (need_victim),
+      .update          (update),
+      .policy_err_valid(policy_err_valid),
+      .policy_err_cls  (policy_err_cls)
+  );
+
+  function automatic logic exclusive(input sf_entry_t entry);
+    return !(entry.valid && entry.owned)
+        || ((entry.presence != '0) && ((entry.presence & (entry.presence - 1'b1)) == '0));
+  endfunction
+
+  logic ways_exclusive;
+
+  always_comb begin
+    ways_exclusive = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      ways_exclusive &= exclusive(sf_entry_t'(codeword[w][SF_ENTRY_W-1:0]));
+    end
+  end
+
+  // EXCLUSIVE OWNERSHIP
+  // A domain violation with strict mode clear leaves the skipped holders in place, which the
+  // specification allows, so such a lookup is left out.
+  a_ways_exclusive :
+  assume property (@(posedge clk) ways_exclusive);
+  p_owned_one_holder :
+  assert property (@(posedge clk) !way_write || exclusive(sf_entry_t'(way_codeword[SF_ENTRY_W-1:0]))
+      || (policy_err_valid && (policy_err_cls == ERR_DOMAIN)));
+
+endmodule
