@@ -11,6 +11,9 @@ chk/rwz_trk_chk.sv
 chk/rwz_regs_chk.sv
 chk/rwz_byp_chk.sv
 chk/rwz_quiesce_chk.sv
+chk/rwz_trk_prop_chk.sv
+chk/rwz_snp_prop_chk.sv
+chk/rwz_sf_prop_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -23,3 +26,6 @@ chk/rwz_regs_bind.sv
 chk/rwz_byp_bind.sv
 chk/rwz_rcfg_bind.sv
 chk/rwz_quiesce_bind.sv
+chk/rwz_trk_prop_bind.sv
+chk/rwz_snp_prop_bind.sv
+chk/rwz_sf_prop_bind.sv

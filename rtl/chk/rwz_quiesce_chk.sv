@@ -2,7 +2,11 @@
 module rwz_quiesce_chk
   import rwz_pkg::*;
   import rwz_byp_pkg::*;
-(
+#(
+    // Cycles from a core's close to the end of its last request. The proof bounds this with its
+    // own delays, while the testbench memory takes 80 cycles, hence the larger value here.
+    parameter int unsigned DRAIN_BOUND = 1000
+) (
     input logic clk,
     input logic rst_n
 );
@@ -148,6 +152,29 @@ module rwz_quiesce_chk
       swap |-> ((snooped[0] | snooped[1]) & moving) == '0);
   a_swap_no_snoop_offer :
   assert property (@(posedge clk) disable iff (!rst_n) swap |-> (snoop_offered & moving) == '0);
+
+  // DRAIN PROGRESS
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_BOUND + 2);
+
+  logic [DRAIN_W-1:0] closed_cycles_q;
+  core_vec_t          closed;
+
+  assign closed = u_rcfg.rcfg_ing_req_close;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closed_cycles_q <= '0;
+    end else if (closed == '0) begin
+      closed_cycles_q <= '0;
+    end else if (closed_cycles_q <= DRAIN_W'(DRAIN_BOUND)) begin
+      closed_cycles_q <= closed_cycles_q + 1'b1;
+    end
+  end
+
+  a_closed_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      closed_cycles_q > DRAIN_W'(DRAIN_BOUND)
+      |-> ((queued | offered | tracked[0] | tracked[1]) & closed) == '0);
 
   // WINDOW COPY
   a_copy_no_entry :
