@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
-# Usage: mutant_equiv.sh OUT_DIR MUTANT_ID TOP FILELIST
+# Usage: mutant_equiv.sh OUT_DIR MUTANT_ID TOP FILELIST [WRAPPER...]
 # Exit 0 means the netlist of the mutated copy equals the unchanged RTL after reset.
 set -euo pipefail
 out=$(realpath -m "$1")
 id=$2
 top=$3
 list=$4
+shift 4
 root=$(cd "$(dirname "$0")/.." && pwd)
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
@@ -32,6 +33,12 @@ lines[hits[0]] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
 
+# a wrapper joins the mutated unit to the units that read it, and is taken unchanged
+wrappers=()
+for wrapper in "$@"; do
+  wrappers+=("$root/$wrapper")
+done
+
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=(asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
@@ -45,9 +52,9 @@ done
 
 cd "$work"
 gatesyn --top "$top" "${lib_args[@]}" --same-polarity --threads "${SYNTH_THREADS:-1}" --stages in/st \
-  -o in/net.v -F "tree/${list#rtl/}" > synth.log 2>&1
+  -o in/net.v -F "tree/${list#rtl/}" "${wrappers[@]}" > synth.log 2>&1
 gatesyn ref --top "$top" "${lib_args[@]}" -o in/ref.v --findings in/ref.findings \
-  -F "$root/$list" > ref.log 2>&1
+  -F "$root/$list" "${wrappers[@]}" > ref.log 2>&1
 
 # Out-of-range indexes are x in the reference, so x is taken as free to match.
 cat > job.yaml <<JOB
