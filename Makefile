@@ -9,7 +9,8 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt formal mutants elab model tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt formal mutants mutants-equiv elab model \
+  tool-versions clean
 
 ci: lint elab test test-alt formal mutants
 
@@ -92,7 +93,7 @@ test-alt: | $(BUILD)
 	  --alt-cmd $(ALT_SIM_COCOTB) $(ALT_TESTS)
 
 # FORMAL
-# Each proof is a task of a SymbiYosys file in formal/; any result but PASS fails the target.
+# Each proof is a task of a SymbiYosys file in formal/. Any result but PASS fails the target.
 FORMAL_TASKS ?= sf:prove snp:prove trk:safety_bmc trk:quiesce
 FORMAL_JOBS ?= 3
 
@@ -102,6 +103,17 @@ formal: | $(BUILD)
 # MUTANTS
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS)
+
+# Waived mutants, each proved equal to the RTL at the top named with it (outside CI). The equivalence
+# check gave no answer on rcfg-03 within its budget, so a SymbiYosys miter proves that one.
+MUTANTS_EQUIV ?= trk-04:rwz_trk_bi
+
+mutants-equiv: | $(BUILD)
+	@for m in $(MUTANTS_EQUIV); do \
+	  echo "equivalence $$m"; \
+	  $(MUTANT_EQUIV_CMD) $(BUILD)/mutants_equiv $${m%%:*} $${m##*:} rtl/rwz_formal.f || exit 1; \
+	done
+	formal/rcfg_eq.sh $(abspath $(BUILD))/mutants_equiv/rcfg-03
 
 # SYNTHESIS
 SYNTH_BUILD ?= full
