@@ -504,6 +504,199 @@ cover points below.
 - each register access error (later work)
 - each command refused for each reason (later work)
 
+Formal
+------
+
+``make formal`` runs SymbiYosys on the formal build (4 cores, 4 sets per bank,
+16 tracker entries). Yosys reads only clocked assertions of one expression, so
+each property is written that way in a harness under ``formal/``, with
+auxiliary flops where a property needs history. Each harness drives one unit
+and states its surroundings as assumptions. Every property also has a twin in
+concurrent SVA in a bound checker in ``rtl/chk/``, which runs in every
+top-level simulation of ``make test`` and ``make test-alt``. Any result other
+than PASS (a failed, undecided or timed-out proof) fails the target. The
+times below are from one ``make formal`` run with ``FORMAL_JOBS=1``, which took
+8 minutes 11 seconds in all and failed on ``trk:quiesce``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 18 14 22
+
+   * - Property (task)
+     - What it says
+     - Kind, engine
+     - Time
+     - Result
+   * - ``p_owned_one_holder`` (``sf:prove``)
+     - The S3 decision writes an owned way with exactly one presence bit when
+       every way it read was so, unless it logs a domain violation.
+     - k-induction, smtbmc with bitwuzla
+     - 4 s
+     - proved
+   * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
+       (``snp:prove``)
+     - Each target of a started snoop is sent once, each answer is counted
+       once and only after its snoop was delivered, and done is reported once
+       per start, after every target has been counted.
+     - unbounded, abc pdr
+     - 145 s
+     - proved
+   * - ``p_order``, ``p_piece_order`` (``trk:safety_bmc``)
+     - An entry passes the CAM only when no entry of its line admitted before
+       it is still waiting or parked, and a bypass piece only when every
+       earlier request of its line has freed.
+     - bounded, depth 14, abc bmc3
+     - 39 s, all five
+     - no counterexample to depth 14
+   * - ``p_one_active`` (``trk:safety_bmc``)
+     - At most one request or bypass piece of a line is ACTIVE. BIs sit in
+       their own entries and are allowed beside it.
+     - bounded, depth 14, abc bmc3
+     - (same run)
+     - no counterexample to depth 14
+   * - ``p_rsp_once``, ``p_free_answered`` (``trk:safety_bmc``)
+     - A request entry offers its response exactly once per admission and
+       frees only after it was taken.
+     - bounded, depth 14, abc bmc3
+     - (same run)
+     - no counterexample to depth 14
+   * - ``p_quiesce`` (``trk:quiesce``)
+     - 160 cycles after core 0 closes, no request entry of core 0 is left.
+     - bounded, depth 200, abc bmc3, 300 s limit
+     - 302 s
+     - not proved (time-out), fails the target
+
+The tracker properties were also run unbounded (``trk:safety``, abc pdr). After
+7 minutes one of the five was proved and the run was stopped, so only the
+bounded result is claimed. Depth 14 covers only the first few requests after
+reset. It was chosen because it finishes in a few minutes, and a longer run
+reached depth 17 in 519 s with no counterexample. Each harness was checked
+against a planted fault on a copy: with the tracker's hazard forced low,
+``trk:safety_bmc`` fails, and with the snoop engine's done no longer waiting
+for its answers, ``p_done_after_all`` fails at step 5. In the first case the
+engine reports the failure but SymbiYosys stops with an error while writing the
+trace, which still fails the target.
+
+The quiesce property could not be decided in the time. A bounded run with a
+bound of 12 cycles and answers within 2 cycles reached depth 15 in 549 s. That
+covers only closes in the first three cycles after reset, too early for any
+request to exist, so it shows nothing and is not claimed. Drain progress is
+checked in simulation only, by ``a_closed_drained`` below.
+
+The harnesses assume the following.
+
+- Tracker (``formal/rwz_trk_env.sv``): the pipeline is abstracted. An op moves
+  from stage A to S4 in four cycles, one op per cycle, replays ahead of new
+  requests, each new request with a credit and the entry the tracker offers.
+  S4 parks an op on the hazard sampled in S3, or on a wanted victim with no BI
+  entry offered, as the pipeline does. Lines come from four values so that ops
+  meet. Releases use the traffic lane, and the second lane and sweeps are idle.
+  The snoop engine, memory master, bypass unit and router answer only what they
+  were given, once. For ``trk:quiesce`` they answer within 2 cycles, the
+  response offer and the read offer are taken within 2 cycles, and the closed
+  core gets no new entry.
+- Snoop engine (``formal/rwz_snp_env.sv``): the tracker starts an entry at most
+  once until its done, with at least one target. Cores may answer anything,
+  twice or unasked, but a data answer is two beats in a row.
+- S3 decision (``formal/rwz_sf_env.sv``): every way read satisfies the property
+  itself. Together with the init walk, which writes every way invalid, this is
+  the step of an induction over the filter contents. S2 forwarding, the second
+  lane and the S4 write are not covered.
+
+The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk`` and
+``rwz_sf_prop_chk``. The tracker twin keeps its own admission order, apart from
+the tracker's age matrix, as the harness does.
+
+The two waived mutants are shown equivalent by ``make mutants-equiv``, outside
+CI. ``trk-04`` passed the equivalence check of ``rwz_trk_bi`` in 16 s.
+``rcfg-03`` is visible at the engine's own ``rcfg_dec_win_copy_idx`` port while
+``rcfg_dec_win_copy_valid`` is low, and the equivalence check of the engine
+with the decode gave no answer in 1,800 s, so a SymbiYosys miter of the engine
+and decode (``formal/rcfg_eq.sh``) proved it with abc pdr in 4 minutes 32
+seconds. The miter fails at step 2 when the epoch's reset value is changed
+instead.
+
+Quiesce checks
+--------------
+
+The reconfiguration engine trusts the ingress and tracker statuses once they
+have been idle for six cycles in a row. ``rwz_quiesce_chk``, bound to
+``rwz_top``, compares the units' own state at each step of a command. A request
+is counted from its ingress queue through the arbiter offer to the free of its
+tracker entry. A snoop is outstanding from its start in the snoop engine until
+its answer is counted there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Assertion
+     - When
+     - Holds
+   * - ``a_sweep_start_no_queued``, ``a_sweep_start_no_offer``,
+       ``a_sweep_start_no_entry``
+     - a MOVE's sweep starts
+     - no request of a moving core is in an ingress queue, offered by an
+       arbiter or in a tracker entry
+   * - ``a_swap_no_snoop``, ``a_swap_no_snoop_offer``
+     - the masks swap
+     - no snoop to a moving core is started, unsent or unanswered, and none is
+       offered to it by the response router
+   * - ``a_copy_no_entry``, ``a_copy_no_burst``
+     - a window is copied
+     - no live tracker entry or accepted bypass burst lies in the held ranges
+   * - ``a_closed_drained``
+     - 1,000 cycles after a core's REQ port closes
+     - no request of the core is queued, offered or tracked
+
+``test_move_request_at_close`` was added for this check. It runs 16 MOVEs of
+an idle core that sends one request a set number of cycles (0 to 15) after the
+command is written, so that one request reaches ingress in the first cycle of
+the drain.
+
+On the unchanged design the following passed with the checkers on. With the
+quiesce checker alone (before ``a_closed_drained``), ``test_rcfg`` (7 tests)
+and ``test_rcfg_target`` passed. With every new checker (the quiesce checker and
+the three proof twins), ``test_move_request_at_close``, ``test_rcfg`` (7),
+``test_crossing`` (6) and ``test_bypass`` (10) passed on Verilator, and
+``test_move_request_at_close`` and ``test_dr6_window_queued_requests`` passed
+on the second simulator. The rest of the suite was not run with the new
+checkers.
+
+Deliberate test bug
+~~~~~~~~~~~~~~~~~~~
+
+The idle count (``STATUS_SETTLE`` in ``rtl/rcfg/rwz_rcfg.sv``) was cut on a copy
+of the tree, never in the product, and the MOVE and WINDOW tests were run on the
+copy. These are deliberate test bugs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Count
+     - Tests
+     - Outcome
+   * - 2
+     - ``test_rcfg`` (7), ``test_rcfg_target`` (1),
+       ``test_move_request_at_close``
+     - all pass, no assertion fired
+   * - 1
+     - ``test_move_request_at_close``
+     - fails, ``a_sweep_start_no_offer`` fired at 159,880 ns (cycle 15,988),
+       in the MOVE with the request sent 7 cycles after the command
+   * - 1
+     - ``test_rcfg`` (7)
+     - all pass, no assertion fired
+
+A count of 2 is not caught because, by reading, no status has a gap of two
+cycles. A request granted in cycle g shows in the ingress status in g+1 and
+g+2 and in the tracker status from g+2. A request taken in the first drain
+cycle shows in the ingress status in the next cycle. The range status is set
+one cycle after the range changes. With a count of 1, a request taken in the
+first drain cycle is not yet in any status, and the sweep starts while it is
+at the arbiter. The count of 6 therefore has a margin of 4 cycles.
+
 Mutants
 -------
 
