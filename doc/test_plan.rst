@@ -658,7 +658,8 @@ On the unchanged design the following passed with the checkers on. With the
 quiesce checker alone (before ``a_closed_drained``), ``test_rcfg`` (7 tests)
 and ``test_rcfg_target`` passed. With every new checker (the quiesce checker and
 the three proof twins), ``test_move_request_at_close``, ``test_rcfg`` (7),
-``test_crossing`` (6) and ``test_bypass`` (10) passed on Verilator, and
+``test_crossing`` (6), ``test_bypass`` (10), ``test_sets`` (13) and
+``test_review`` (6), 43 tests in all, passed on Verilator, and
 ``test_move_request_at_close`` and ``test_dr6_window_queued_requests`` passed
 on the second simulator. The rest of the suite was not run with the new
 checkers.
