@@ -9,10 +9,10 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt coverage coverage-report mutants elab model \
-  tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt coverage coverage-report formal \
+  formal-quiesce mutants mutants-equiv elab model tool-versions clean
 
-ci: lint elab test test-alt coverage mutants
+ci: lint elab test test-alt coverage formal mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -107,9 +107,33 @@ coverage-report: | $(BUILD)
 	$(PYTHON) dv/coverage/report.py --out $(COVERAGE_DIR) --lists $(BUILD)/dv/coverage.list \
 	  --data $(UNIT_COVERAGE)
 
+# FORMAL
+# Each proof is a task of a SymbiYosys file in formal/. Any result but PASS fails the target.
+FORMAL_TASKS ?= sf:prove snp:prove trk:safety_bmc
+FORMAL_JOBS ?= 3
+
+formal: | $(BUILD)
+	formal/run.sh $(abspath $(BUILD))/formal $(FORMAL_JOBS) $(FORMAL_TASKS)
+
+# The quiesce-progress proof runs outside CI because it has not finished within its limit yet, so this
+# target fails. The drain bound is checked in simulation by the quiesce checker meanwhile.
+formal-quiesce: | $(BUILD)
+	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce
+
 # MUTANTS
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS)
+
+# Waived mutants, each proved equal to the RTL at the top named with it (outside CI). The equivalence
+# check gave no answer on rcfg-03 within its budget, so a SymbiYosys miter proves that one.
+MUTANTS_EQUIV ?= trk-04:rwz_trk_bi
+
+mutants-equiv: | $(BUILD)
+	@for m in $(MUTANTS_EQUIV); do \
+	  echo "equivalence $$m"; \
+	  $(MUTANT_EQUIV_CMD) $(BUILD)/mutants_equiv $${m%%:*} $${m##*:} rtl/rwz_formal.f || exit 1; \
+	done
+	formal/rcfg_eq.sh $(abspath $(BUILD))/mutants_equiv/rcfg-03
 
 # SYNTHESIS
 SYNTH_BUILD ?= full

@@ -12,6 +12,10 @@ chk/rwz_regs_chk.sv
 chk/rwz_byp_chk.sv
 chk/rwz_cover_bank.sv
 chk/rwz_cover_top.sv
+chk/rwz_quiesce_chk.sv
+chk/rwz_trk_prop_chk.sv
+chk/rwz_snp_prop_chk.sv
+chk/rwz_sf_prop_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -25,3 +29,7 @@ chk/rwz_byp_bind.sv
 chk/rwz_rcfg_bind.sv
 chk/rwz_cover_bank_bind.sv
 chk/rwz_cover_top_bind.sv
+chk/rwz_quiesce_bind.sv
+chk/rwz_trk_prop_bind.sv
+chk/rwz_snp_prop_bind.sv
+chk/rwz_sf_prop_bind.sv
