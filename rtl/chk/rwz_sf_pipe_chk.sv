@@ -66,7 +66,9 @@ module rwz_sf_pipe_chk
     input set_write_t [SUBARRAYS-1:0] fwd_s4,
     input logic       [SUBARRAYS-1:0] tag_wr_en,
     input logic       [SUBARRAYS-1:0] plru_wr_en,
-    input logic       [          1:0] plru_write_s4,
+    input logic       [          1:0] plru_write_s3,
+    input logic       [SUBARRAYS-1:0] sub_source_s3,
+    input logic       [SUBARRAYS-1:0] sub_lane_s3,
     input logic       [SUBARRAYS-1:0] sub_write_lane,
     input logic       [SUBARRAYS-1:0] plru_wr_s4_q,
     input set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q
@@ -453,9 +455,27 @@ module rwz_sf_pipe_chk
   // WRITE PORT FLOPS
   // The write ports' own row and pLRU enable flops must match the lane-selected source they stand for.
   for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_write_port
+    logic plru_source_s3;
+    logic plru_source_s4_q;
+
+    assign plru_source_s3 = sub_source_s3[sub] && (sub_lane_s3[sub] ? plru_write_s3[SECOND] :
+                                                                      plru_write_s3[TRAFFIC]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        plru_source_s4_q <= 1'b0;
+      end else begin
+        plru_source_s4_q <= plru_source_s3;
+      end
+    end
+
     a_plru_write_source :
+    assert property (@(posedge clk) disable iff (!rst_n) plru_wr_s4_q[sub] == plru_source_s4_q);
+
+    a_plru_write_lookups :
     assert property (@(posedge clk) disable iff (!rst_n)
-      plru_wr_s4_q[sub] == (fwd_s4[sub].valid && plru_write_s4[sub_write_lane[sub]]));
+      plru_wr_s4_q[sub] == (fwd_s4[sub].valid && (sub_write_lane[sub] == 1'(TRAFFIC)) &&
+                            (op_s4[TRAFFIC].kind == OP_REQ)));
 
     a_write_row_source :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,9 +38,8 @@ module rwz_sf_lane
     output logic       valid_s4,
     output logic       park_s4,
     output sf_op_t     op_s4,
-    output set_write_t write_s4,       // valid when the op is a forwarding source
+    output set_write_t write_s4,    // valid when the op is a forwarding source
     output way_vec_t   wr_mask_s4,
-    output logic       plru_write_s4,
     output way_idx_t   way_s4,
 
     // ERRORS of ops that did not park, [0] corrected, [1] uncorrected
@@ -252,12 +251,11 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      op_s4         <= op_s3;
-      state_s4_q    <= state_next_s3;
-      wr_mask_s4    <= wr_mask_s3;
-      plru_write_s4 <= plru_write_s3;
-      way_s4        <= way_s3;
-      ecc_s4_q      <= ecc_s3;
+      op_s4      <= op_s3;
+      state_s4_q <= state_next_s3;
+      wr_mask_s4 <= wr_mask_s3;
+      way_s4     <= way_s3;
+      ecc_s4_q   <= ecc_s3;
     end
   end
 

@@ -135,7 +135,6 @@ module rwz_sf_pipe
   sf_op_t       [    LANES-1:0]               op_s4;
   set_write_t   [    LANES-1:0]               write_s4;
   way_vec_t     [    LANES-1:0]               wr_mask_s4;
-  logic         [    LANES-1:0]               plru_write_s4;
   way_idx_t     [    LANES-1:0]               way_s4;
   logic         [    LANES-1:0][         1:0] ecc_valid_s4;
   err_event_t   [    LANES-1:0][         1:0] ecc_s4;
@@ -175,7 +174,6 @@ module rwz_sf_pipe
         .op_s4          (op_s4[lane]),
         .write_s4       (write_s4[lane]),
         .wr_mask_s4     (wr_mask_s4[lane]),
-        .plru_write_s4  (plru_write_s4[lane]),
         .way_s4         (way_s4[lane]),
         .ecc_valid_s4   (ecc_valid_s4[lane]),
         .ecc_s4         (ecc_s4[lane])
