@@ -151,7 +151,8 @@ because the AR path has no slack.
    * - S2
      - 3
      - Read data arrives. SECDED check and correction of all 16 ways.
-       Forwarding of the ops two and three ahead on the same set.
+       Forwarding of the ops two and three ahead on the same set. Choice of
+       the merge source for S3.
    * - S3
      - 4
      - Merge of the op directly ahead. Tag compare, outcome, victim choice,
@@ -159,8 +160,9 @@ because the AR path has no slack.
        loads the memory read.
    * - S4
      - 5
-     - Write of changed and corrected ways and pLRU. One tracker update per
-       op and lane. RelComp for a release.
+     - Check bits made for the ways written. Write of changed and corrected
+       ways and pLRU. One tracker update per op and lane. RelComp for a
+       release.
 
 ARVALID rises in cycle 5 when the memory master's read queue is empty.
 
@@ -219,6 +221,11 @@ and can come from either lane. The S4 source for each sub-array is chosen a
 cycle early. Parked ops and bypass pieces write nothing, so they are never
 sources. Only the traffic lane writes pLRU.
 
+The set state that moves down the pipeline and is forwarded holds entries
+without check bits. S2 drops the check bits after correction, and S4 makes
+them again for all 16 ways at each sub-array's write port, so a scrubbed way
+is written with the same codeword as its correction.
+
 Replacement
 ~~~~~~~~~~~
 
@@ -268,6 +275,27 @@ The second lane has its own two outputs, so a bank has five error sources.
      - Policy, one per lookup (a domain violation ahead of a protocol error)
 
 A set state taken from forwarding is not checked again.
+
+Timing
+~~~~~~
+
+S3 is the long stage. These choices keep it inside the 2.78 ns clock at the
+slow corner:
+
+- The check bits are made in S4, so S3 ends at the new entry.
+- S2 decides whether S3 merges and from which lane. The decision sits in one
+  select flop per way and lane, so the merge is one AND-OR level and no
+  select drives more than one way.
+- The traffic lookup takes the hit entry with an AND-OR over the one-hot hit
+  vector. The second lane picks its way with a one-hot lowest-bit search.
+- The second lane's new sharer count comes from the chosen way's count, or
+  from a way choice by core alone, so the page range compares do not feed
+  the adders.
+- The pLRU write mask comes from one flop per slot, decoded in S3, and the
+  walker's init rows are registered before the write ports. The first op
+  still reads after the last init row is written.
+- The pLRU array returns whole words and each lane picks its set with its own
+  row bits in S2.
 
 ECC injection
 ~~~~~~~~~~~~~

@@ -133,7 +133,7 @@ module rwz_sf_pipe_chk
       tags_distinct_s4[lane]     = 1'b1;
       requester_present_s4[lane] = 1'b0;
       for (int w = 0; w < NUM_WAYS; w++) begin
-        entry_s4[lane][w] = sf_entry_t'(write_s4[lane].state.codeword[w][SF_ENTRY_W-1:0]);
+        entry_s4[lane][w] = write_s4[lane].state.entry[w];
       end
       for (int w = 0; w < NUM_WAYS; w++) begin
         for (int v = w + 1; v < NUM_WAYS; v++) begin

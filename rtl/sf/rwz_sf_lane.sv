@@ -2,7 +2,9 @@
 module rwz_sf_lane
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -17,22 +19,26 @@ module rwz_sf_lane
 
     // S2, both sub-arrays as read, and the sub-array ops ahead
     input sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data,
-    input plru_t        [SUBARRAYS-1:0]               plru_rd_data,
+    input plru_word_t   [SUBARRAYS-1:0]               plru_rd_data,
     input set_write_t   [SUBARRAYS-1:0]               fwd_s4,
     input set_write_t   [SUBARRAYS-1:0]               fwd_s5,
     input sub_slot_t    [SUBARRAYS-1:0]               occupant_s3,
 
+    // S3 merge sources, the S4 state of each lane
+    input set_state_t [LANES-1:0] lane_state_s4,
+
     // S3 decision from the lane's lookup
-    output logic         valid_s3,
-    output sf_op_t       op_s3,
-    output set_state_t   merged_s3,
-    input  logic         way_write_s3,
-    input  way_idx_t     way_s3,
-    input  sf_codeword_t way_codeword_s3,
-    input  sharer_cnt_t  way_sharers_s3,
-    input  logic         plru_write_s3,
-    input  plru_t        plru_next_s3,
-    input  logic         park_s3,
+    output logic        valid_s3,
+    output sf_op_t      op_s3,
+    output set_state_t  merged_s3,
+    input  logic        way_write_s3,
+    input  way_idx_t    way_s3,
+    input  way_vec_t    way_hot_s3,
+    input  sf_entry_t   way_entry_s3,
+    input  sharer_cnt_t way_sharers_s3,
+    input  logic        plru_write_s3,
+    input  plru_t       plru_next_s3,
+    input  logic        park_s3,
 
     // S4
     output logic       valid_s4,
@@ -83,6 +89,7 @@ module rwz_sf_lane
   way_vec_t scrub_s2;
   ecc_note_t [1:0] ecc_s2;
   logic merge_next_s2;
+  logic [PLRU_SLOT_W-1:0] plru_slot_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,9 +133,17 @@ module rwz_sf_lane
     );
   end
 
-  assign ram_state_s2.codeword = clean_s2;
-  assign ram_state_s2.sharers  = ram_sharers_s2;
-  assign ram_state_s2.plru     = plru_rd_data[sub_s2];
+  // the pLRU word holds several sets, picked here by the op's own row
+  assign plru_slot_s2 = set_s2[1+:PLRU_SLOT_W];
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      ram_state_s2.entry[w] = sf_entry_t'(clean_s2[w][SF_ENTRY_W-1:0]);
+    end
+  end
+
+  assign ram_state_s2.sharers = ram_sharers_s2;
+  assign ram_state_s2.plru    = plru_rd_data[sub_s2][plru_slot_s2];
 
   // The RAM misses the writes of the three ops ahead on the sub-array. The op in S4 replaces the
   // whole set, else the op that wrote in the cycle before, and S3 merges the third one.
@@ -165,17 +180,18 @@ module rwz_sf_lane
       .note    (ecc_s2[1])
   );
 
-  // the op now in S3 on this sub-array reaches S4 as this op reaches S3
-  assign merge_next_s2 = occupant_s3[sub_s2].valid && (occupant_s3[sub_s2].set == set_s2);
+  // the op now in S3 on this sub-array reaches S4 as this op reaches S3, unless it parks
+  assign merge_next_s2 = valid_s2_q && read_s2 && occupant_s3[sub_s2].valid &&
+                         (occupant_s3[sub_s2].set == set_s2);
 
   // S3
   logic valid_s3_q;
   set_state_t state_s3_q;
   way_vec_t scrub_s3_q;
   ecc_note_t [1:0] ecc_s3_q;
-  logic merge_s3_q;
-  logic merge_s3;
-  logic sub_s3;
+  logic merge_s3_q;  // the S4 state of a lane replaces the read one
+  logic [NUM_WAYS:0] keep_s3_q;  // per way, then the pLRU: take the read state
+  logic [LANES-1:0][NUM_WAYS:0] take_s3_q;  // per way, then the pLRU: take that lane's S4 state
   way_vec_t scrub_s3;
   ecc_note_t [1:0] ecc_s3;
   set_state_t state_next_s3;
@@ -185,9 +201,15 @@ module rwz_sf_lane
     if (!rst_n) begin
       valid_s3_q <= 1'b0;
       merge_s3_q <= 1'b0;
+      keep_s3_q  <= '0;
+      take_s3_q  <= '0;
     end else begin
       valid_s3_q <= valid_s2_q;
-      merge_s3_q <= valid_s2_q && read_s2 && merge_next_s2;
+      merge_s3_q <= merge_next_s2;
+      keep_s3_q  <= {(NUM_WAYS + 1) {!merge_next_s2}};
+      for (int lane = 0; lane < LANES; lane++) begin
+        take_s3_q[lane] <= {(NUM_WAYS + 1) {merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
+      end
     end
   end
 
@@ -201,18 +223,34 @@ module rwz_sf_lane
   end
 
   assign valid_s3 = valid_s3_q;
-  assign sub_s3 = op_s3.line[LINE_SET_LSB];
 
   // MERGE OF THE OP AHEAD
-  // The S4 source of this sub-array is the op that was in S3 beside this one's S2, and it only
-  // counts when it did not park.
-  assign merge_s3 = merge_s3_q && fwd_s4[sub_s3].valid;
-  assign merged_s3 = merge_s3 ? fwd_s4[sub_s3].state : state_s3_q;
-  assign scrub_s3 = merge_s3 ? '0 : scrub_s3_q;
+  // The source is chosen in S2 and held in one select flop per way, so the merge is a single
+  // AND-OR level whose selects each drive one way.
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      merged_s3.entry[w]   = keep_s3_q[w] ? state_s3_q.entry[w] : '0;
+      merged_s3.sharers[w] = keep_s3_q[w] ? state_s3_q.sharers[w] : '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (take_s3_q[lane][w]) begin
+          merged_s3.entry[w]   = merged_s3.entry[w] | lane_state_s4[lane].entry[w];
+          merged_s3.sharers[w] = merged_s3.sharers[w] | lane_state_s4[lane].sharers[w];
+        end
+      end
+    end
+    merged_s3.plru = keep_s3_q[NUM_WAYS] ? state_s3_q.plru : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (take_s3_q[lane][NUM_WAYS]) begin
+        merged_s3.plru = merged_s3.plru | lane_state_s4[lane].plru;
+      end
+    end
+  end
+
+  assign scrub_s3 = merge_s3_q ? '0 : scrub_s3_q;
 
   always_comb begin
     ecc_s3 = ecc_s3_q;
-    if (merge_s3) begin
+    if (merge_s3_q) begin
       ecc_s3[0].valid = 1'b0;
       ecc_s3[1].valid = 1'b0;
     end
@@ -222,10 +260,12 @@ module rwz_sf_lane
   always_comb begin
     state_next_s3 = merged_s3;
     wr_mask_s3    = scrub_s3;
-    if (way_write_s3) begin
-      state_next_s3.codeword[way_s3] = way_codeword_s3;
-      state_next_s3.sharers[way_s3]  = way_sharers_s3;
-      wr_mask_s3[way_s3]             = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (way_write_s3 && way_hot_s3[w]) begin
+        state_next_s3.entry[w]   = way_entry_s3;
+        state_next_s3.sharers[w] = way_sharers_s3;
+        wr_mask_s3[w]            = 1'b1;
+      end
     end
     if (plru_write_s3) begin
       state_next_s3.plru = plru_next_s3;

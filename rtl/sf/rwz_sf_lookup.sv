@@ -11,12 +11,13 @@ module rwz_sf_lookup
     input line_addr_t op_line,
     input core_vec_t op_domain_mask,
     input logic op_strict,
-    input sf_codeword_t [NUM_WAYS-1:0] codeword,
+    input sf_entry_t [NUM_WAYS-1:0] entry,
     input logic [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
     input plru_t plru,
     output logic way_write,  // the op changes one way
     output way_idx_t way,
-    output sf_codeword_t way_codeword,
+    output way_vec_t way_hot,  // the same way, one-hot
+    output sf_entry_t way_entry,
     output logic [SHARER_CNT_W-1:0] way_sharers,
     output logic plru_write,
     output plru_t plru_next,
@@ -47,7 +48,6 @@ module rwz_sf_lookup
     return result;
   endfunction
 
-  sf_entry_t [NUM_WAYS-1:0] entry;
   way_vec_t way_valid;
   way_vec_t hit_vec;
   logic hit;
@@ -72,7 +72,6 @@ module rwz_sf_lookup
 
   sf_entry_t old_entry;
   sf_entry_t new_entry;
-  logic [SF_ECC_W-1:0] new_check;
   logic domain_err;
   logic protocol_err;
 
@@ -81,23 +80,25 @@ module rwz_sf_lookup
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      entry[w]     = sf_entry_t'(codeword[w][SF_ENTRY_W-1:0]);
       way_valid[w] = entry[w].valid;
       hit_vec[w]   = entry[w].valid && (entry[w].tag == op_tag);
     end
   end
 
+  // Valid tags in a set are distinct, so at most one way hits and its entry and index are ORed out
+  // rather than muxed behind a priority encoder.
   always_comb begin
-    hit_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+    hit_way   = '0;
+    hit_entry = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
       if (hit_vec[w]) begin
-        hit_way = WAY_W'(w);
+        hit_way   = hit_way | WAY_W'(w);
+        hit_entry = hit_entry | entry[w];
       end
     end
   end
 
   assign hit             = |hit_vec;
-  assign hit_entry       = entry[hit_way];
 
   // DOMAIN MASKING
   assign opcode          = (op_opcode == REQ_RESERVED) ? REQ_READ_SHARED : op_opcode;
@@ -124,23 +125,24 @@ module rwz_sf_lookup
 
   // OUTCOME
   always_comb begin
-    old_entry         = hit ? hit_entry : victim;
-    new_entry         = old_entry;
-    way               = hit ? hit_way : alloc_way;
-    way_write         = 1'b0;
-    plru_write        = 1'b0;
-    need_victim       = 1'b0;
-    domain_err        = 1'b0;
-    protocol_err      = 1'b0;
+    old_entry            = hit ? hit_entry : victim;
+    new_entry            = old_entry;
+    way                  = hit ? hit_way : alloc_way;
+    way_hot              = hit ? hit_vec : (way_vec_t'(1) << alloc_way);
+    way_write            = 1'b0;
+    plru_write           = 1'b0;
+    need_victim          = 1'b0;
+    domain_err           = 1'b0;
+    protocol_err         = 1'b0;
 
-    update            = '0;
-    update.kind       = op_kind;
-    update.entry      = op_entry;
-    update.line       = op_line;
-    update.core       = op_core;
-    update.rel_core   = op_core;
-    update.rsp_opcode = RSP_DATA_E;
-    update.snp_opcode = (opcode == REQ_READ_SHARED) ? SNP_SHARED : SNP_INVALID;
+    update               = '0;
+    update.kind          = op_kind;
+    update.entry         = op_entry;
+    update.line          = op_line;
+    update.core          = op_core;
+    update.rel_core      = op_core;
+    update.rsp_opcode    = RSP_DATA_E;
+    update.snp_opcode    = (opcode == REQ_READ_SHARED) ? SNP_SHARED : SNP_INVALID;
     update.bi_snp_opcode = SNP_INVALID;
 
     if (op_kind == OP_REL) begin
@@ -207,14 +209,7 @@ module rwz_sf_lookup
   end
 
   // NEW ENTRY
-  rwz_sf_secded_enc #(
-      .DATA_W(SF_ENTRY_W)
-  ) u_enc (
-      .data (new_entry),
-      .check(new_check)
-  );
-
-  assign way_codeword = {new_check, new_entry};
+  assign way_entry = new_entry;
 
   rwz_sf_sharer_count u_count (
       .presence(new_entry.presence),

@@ -125,7 +125,8 @@ module rwz_sf_pipe
   set_state_t   [    LANES-1:0]               merged_s3;
   logic         [    LANES-1:0]               way_write_s3;
   way_idx_t     [    LANES-1:0]               way_s3;
-  sf_codeword_t [    LANES-1:0]               way_codeword_s3;
+  way_vec_t     [    LANES-1:0]               way_hot_s3;
+  sf_entry_t    [    LANES-1:0]               way_entry_s3;
   sharer_cnt_t  [    LANES-1:0]               way_sharers_s3;
   logic         [    LANES-1:0]               plru_write_s3;
   plru_t        [    LANES-1:0]               plru_next_s3;
@@ -135,49 +136,56 @@ module rwz_sf_pipe
   sf_op_t       [    LANES-1:0]               op_s4;
   set_write_t   [    LANES-1:0]               write_s4;
   way_vec_t     [    LANES-1:0]               wr_mask_s4;
+  set_state_t   [    LANES-1:0]               lane_state_s4;
   way_idx_t     [    LANES-1:0]               way_s4;
   logic         [    LANES-1:0][         1:0] ecc_valid_s4;
   err_event_t   [    LANES-1:0][         1:0] ecc_s4;
 
   sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data;
-  plru_t        [SUBARRAYS-1:0]               plru_rd_data;
+  plru_word_t   [SUBARRAYS-1:0]               plru_rd_data;
   set_write_t   [SUBARRAYS-1:0]               fwd_s4;
   set_write_t   [SUBARRAYS-1:0]               fwd_s5;
   sub_slot_t    [SUBARRAYS-1:0]               occupant_s3;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    rwz_sf_lane u_lane (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .valid_a        (lane_valid_a[lane]),
-        .op_a           (lane_op_a[lane]),
-        .valid_s1       (valid_s1[lane]),
-        .op_s1          (op_s1[lane]),
-        .read_s1        (read_s1[lane]),
-        .tag_rd_data    (tag_rd_data),
-        .plru_rd_data   (plru_rd_data),
-        .fwd_s4         (fwd_s4),
-        .fwd_s5         (fwd_s5),
-        .occupant_s3    (occupant_s3),
-        .valid_s3       (valid_s3[lane]),
-        .op_s3          (op_s3[lane]),
-        .merged_s3      (merged_s3[lane]),
-        .way_write_s3   (way_write_s3[lane]),
-        .way_s3         (way_s3[lane]),
-        .way_codeword_s3(way_codeword_s3[lane]),
-        .way_sharers_s3 (way_sharers_s3[lane]),
-        .plru_write_s3  (plru_write_s3[lane]),
-        .plru_next_s3   (plru_next_s3[lane]),
-        .park_s3        (park_s3[lane]),
-        .valid_s4       (valid_s4[lane]),
-        .park_s4        (park_s4[lane]),
-        .op_s4          (op_s4[lane]),
-        .write_s4       (write_s4[lane]),
-        .wr_mask_s4     (wr_mask_s4[lane]),
-        .way_s4         (way_s4[lane]),
-        .ecc_valid_s4   (ecc_valid_s4[lane]),
-        .ecc_s4         (ecc_s4[lane])
+    rwz_sf_lane #(
+        .LANES(LANES)
+    ) u_lane (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .valid_a       (lane_valid_a[lane]),
+        .op_a          (lane_op_a[lane]),
+        .valid_s1      (valid_s1[lane]),
+        .op_s1         (op_s1[lane]),
+        .read_s1       (read_s1[lane]),
+        .tag_rd_data   (tag_rd_data),
+        .plru_rd_data  (plru_rd_data),
+        .fwd_s4        (fwd_s4),
+        .fwd_s5        (fwd_s5),
+        .occupant_s3   (occupant_s3),
+        .lane_state_s4 (lane_state_s4),
+        .valid_s3      (valid_s3[lane]),
+        .op_s3         (op_s3[lane]),
+        .merged_s3     (merged_s3[lane]),
+        .way_write_s3  (way_write_s3[lane]),
+        .way_s3        (way_s3[lane]),
+        .way_hot_s3    (way_hot_s3[lane]),
+        .way_entry_s3  (way_entry_s3[lane]),
+        .way_sharers_s3(way_sharers_s3[lane]),
+        .plru_write_s3 (plru_write_s3[lane]),
+        .plru_next_s3  (plru_next_s3[lane]),
+        .park_s3       (park_s3[lane]),
+        .valid_s4      (valid_s4[lane]),
+        .park_s4       (park_s4[lane]),
+        .op_s4         (op_s4[lane]),
+        .write_s4      (write_s4[lane]),
+        .wr_mask_s4    (wr_mask_s4[lane]),
+        .way_s4        (way_s4[lane]),
+        .ecc_valid_s4  (ecc_valid_s4[lane]),
+        .ecc_s4        (ecc_s4[lane])
     );
+
+    assign lane_state_s4[lane] = write_s4[lane].state;
   end
 
   // S1 SEARCHES
@@ -204,6 +212,7 @@ module rwz_sf_pipe
   logic       [SUBARRAYS-1:0] sub_lane_s3;
   logic       [SUBARRAYS-1:0] fwd_valid_s4_q;
   logic       [SUBARRAYS-1:0] sub_write_lane;  // lane of the forwarding source in S4
+  set_idx_t   [SUBARRAYS-1:0] wr_set_s3;
   set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q;  // set of that source, for the RAM write ports
   logic       [SUBARRAYS-1:0] plru_wr_s4_q;
 
@@ -211,26 +220,33 @@ module rwz_sf_pipe
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       tag_rd_en[sub]     = 1'b0;
       tag_rd_row[sub]    = '0;
-      occupant_s3[sub]   = '0;
       sub_source_s3[sub] = 1'b0;
       sub_lane_s3[sub]   = 1'b0;
+      wr_set_s3[sub]     = '0;
       for (int lane = LANES - 1; lane >= 0; lane--) begin
         if (read_s1[lane] && (op_s1[lane].line[LINE_SET_LSB] == 1'(sub))) begin
           tag_rd_en[sub]  = 1'b1;
           tag_rd_row[sub] = op_s1[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB+1];
         end
         if (valid_s3[lane] && (op_s3[lane].line[LINE_SET_LSB] == 1'(sub))) begin
-          occupant_s3[sub].valid = 1'b1;
-          occupant_s3[sub].set   = op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB];
-          sub_source_s3[sub]     = !park_s3[lane] && (op_s3[lane].kind != OP_BYP);
-          sub_lane_s3[sub]       = 1'(lane);
+          sub_source_s3[sub] = !park_s3[lane] && (op_s3[lane].kind != OP_BYP);
+          sub_lane_s3[sub]   = 1'(lane);
+          wr_set_s3[sub]     = op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB];
         end
       end
     end
   end
 
-  // The source of each sub-array in S4 is chosen a cycle early, so the merge in S3 and the
-  // forwarding in S2 see a two-way select driven by flops.
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      occupant_s3[sub].valid = sub_source_s3[sub];
+      occupant_s3[sub].lane  = sub_lane_s3[sub];
+      occupant_s3[sub].set   = wr_set_s3[sub];
+    end
+  end
+
+  // The source of each sub-array in S4 is chosen a cycle early, so the forwarding in S2 sees a
+  // two-way select driven by flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_valid_s4_q <= '0;
@@ -255,7 +271,7 @@ module rwz_sf_pipe
 
   always_ff @(posedge clk) begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      wr_set_s4_q[sub] <= occupant_s3[sub].set;
+      wr_set_s4_q[sub] <= wr_set_s3[sub];
     end
   end
 
@@ -289,13 +305,14 @@ module rwz_sf_pipe
   end
 
   // ARRAYS
-  logic         [SUBARRAYS-1:0]               tag_wr_en;
-  row_idx_t     [SUBARRAYS-1:0]               tag_wr_row;
-  sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_wr_data;
-  way_vec_t     [SUBARRAYS-1:0]               tag_wr_way_mask;
-  logic         [SUBARRAYS-1:0]               plru_wr_en;
-  row_idx_t     [SUBARRAYS-1:0]               plru_wr_row;
-  plru_t        [SUBARRAYS-1:0]               plru_wr_data;
+  logic         [SUBARRAYS-1:0]                         tag_wr_en;
+  row_idx_t     [SUBARRAYS-1:0]                         tag_wr_row;
+  sf_codeword_t [SUBARRAYS-1:0][          NUM_WAYS-1:0] tag_wr_data;
+  way_vec_t     [SUBARRAYS-1:0]                         tag_wr_way_mask;
+  logic         [SUBARRAYS-1:0]                         plru_wr_en;
+  row_idx_t     [SUBARRAYS-1:0]                         plru_wr_row;
+  logic         [SUBARRAYS-1:0][PLRU_SETS_PER_WORD-1:0] plru_wr_slots_q;
+  plru_t        [SUBARRAYS-1:0]                         plru_wr_data;
 
   rwz_sf_tag_array u_tag_array (
       .clk        (clk),
@@ -309,13 +326,14 @@ module rwz_sf_pipe
   );
 
   rwz_sf_plru_array u_plru_array (
-      .clk    (clk),
-      .rd_en  (tag_rd_en),
-      .rd_row (tag_rd_row),
-      .rd_plru(plru_rd_data),
-      .wr_en  (plru_wr_en),
-      .wr_row (plru_wr_row),
-      .wr_plru(plru_wr_data)
+      .clk     (clk),
+      .rd_en   (tag_rd_en),
+      .rd_row  (tag_rd_row),
+      .rd_word (plru_rd_data),
+      .wr_en   (plru_wr_en),
+      .wr_row  (plru_wr_row),
+      .wr_slots(plru_wr_slots_q),
+      .wr_plru (plru_wr_data)
   );
 
   // TRAFFIC LANE DECISION
@@ -341,12 +359,13 @@ module rwz_sf_pipe
       .op_line         (op_s3[TRAFFIC].line),
       .op_domain_mask  (op_s3[TRAFFIC].domain_mask),
       .op_strict       (op_s3[TRAFFIC].strict),
-      .codeword        (merged_s3[TRAFFIC].codeword),
+      .entry           (merged_s3[TRAFFIC].entry),
       .sharers         (merged_s3[TRAFFIC].sharers),
       .plru            (merged_s3[TRAFFIC].plru),
       .way_write       (lookup_way_write_s3),
       .way             (way_s3[TRAFFIC]),
-      .way_codeword    (way_codeword_s3[TRAFFIC]),
+      .way_hot         (way_hot_s3[TRAFFIC]),
+      .way_entry       (way_entry_s3[TRAFFIC]),
       .way_sharers     (way_sharers_s3[TRAFFIC]),
       .plru_write      (lookup_plru_write_s3),
       .plru_next       (plru_next_s3[TRAFFIC]),
@@ -416,10 +435,12 @@ module rwz_sf_pipe
       .op_line     (op_s3[SECOND].line),
       .scope       (scope_q),
       .swp_bi_avail(trk_pipe_swp_bi_avail_s3),
-      .codeword    (merged_s3[SECOND].codeword),
+      .entry       (merged_s3[SECOND].entry),
+      .sharers     (merged_s3[SECOND].sharers),
       .way_write   (way_write_s3[SECOND]),
       .way         (way_s3[SECOND]),
-      .way_codeword(way_codeword_s3[SECOND]),
+      .way_hot     (way_hot_s3[SECOND]),
+      .way_entry   (way_entry_s3[SECOND]),
       .way_sharers (way_sharers_s3[SECOND]),
       .update      (update2_s3),
       .revisit     (revisit_s3)
@@ -486,30 +507,80 @@ module rwz_sf_pipe
 
   assign pipe_reg_inj_done = inj_apply_s4;
 
+  // CHECK BITS
+  sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] codeword_s4;
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_encode
+    for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+      logic [SF_ECC_W-1:0] check;
+
+      rwz_sf_secded_enc #(
+          .DATA_W(SF_ENTRY_W)
+      ) u_enc (
+          .data (fwd_s4[sub].state.entry[w]),
+          .check(check)
+      );
+
+      assign codeword_s4[sub][w] = {check, fwd_s4[sub].state.entry[w]};
+    end
+  end
+
+  // INIT ROWS
+  // A row is written the cycle after the walker offers it, which keeps the walker's flops off the
+  // macros' mask pins. The first op still reads a cycle after the last row is written.
+  logic init_wr_q;
+  row_idx_t init_row_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_wr_q <= 1'b0;
+    end else begin
+      init_wr_q <= swp_pipe_init_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (swp_pipe_init_valid) begin
+      init_row_q <= swp_pipe_init_row;
+    end
+  end
+
+  // The pLRU slot of the next write is decoded here, so each mask pin group hangs off one flop.
+  always_ff @(posedge clk) begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      for (int slot = 0; slot < PLRU_SETS_PER_WORD; slot++) begin
+        if (swp_pipe_init_valid) begin
+          plru_wr_slots_q[sub][slot] <= swp_pipe_init_row[0+:PLRU_SLOT_W] == PLRU_SLOT_W'(slot);
+        end else begin
+          plru_wr_slots_q[sub][slot] <= wr_set_s3[sub][1+:PLRU_SLOT_W] == PLRU_SLOT_W'(slot);
+        end
+      end
+    end
+  end
+
   // WRITE PORTS
   // The init walk clears a row of both sub-arrays and runs before any op is taken.
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      if (swp_pipe_init_valid) begin
+      if (init_wr_q) begin
         tag_wr_en[sub]       = 1'b1;
-        tag_wr_row[sub]      = swp_pipe_init_row;
+        tag_wr_row[sub]      = init_row_q;
         tag_wr_data[sub]     = '0;
         tag_wr_way_mask[sub] = '1;
         plru_wr_en[sub]      = 1'b1;
-        plru_wr_row[sub]     = swp_pipe_init_row;
+        plru_wr_row[sub]     = init_row_q;
         plru_wr_data[sub]    = '0;
       end else begin
         tag_wr_en[sub]       = fwd_s4[sub].valid && (wr_mask_s4[sub_write_lane[sub]] != '0);
         tag_wr_row[sub]      = wr_set_s4_q[sub][SET_W-1:1];
-        tag_wr_data[sub]     = fwd_s4[sub].state.codeword;
+        tag_wr_data[sub]     = codeword_s4[sub];
         tag_wr_way_mask[sub] = wr_mask_s4[sub_write_lane[sub]];
         plru_wr_en[sub]      = plru_wr_s4_q[sub];
         plru_wr_row[sub]     = wr_set_s4_q[sub][SET_W-1:1];
         plru_wr_data[sub]    = fwd_s4[sub].state.plru;
         if (inj_apply_s4 && (sub_write_lane[sub] == 1'(TRAFFIC)) &&
             (write_s4[TRAFFIC].set[0] == 1'(sub))) begin
-          tag_wr_data[sub][way_s4[TRAFFIC]] = fwd_s4[sub].state.codeword[way_s4[TRAFFIC]] ^
-                                              inj_mask_q;
+          tag_wr_data[sub][way_s4[TRAFFIC]] = codeword_s4[sub][way_s4[TRAFFIC]] ^ inj_mask_q;
         end
       end
     end

@@ -4,11 +4,18 @@ package rwz_sf_pkg;
 
   typedef logic [SHARER_CNT_W-1:0] sharer_cnt_t;
 
-  // latest contents of one set, as read, corrected and forwarded
+  // pLRU sets per word of the pLRU array
+  localparam int unsigned PLRU_SETS_PER_WORD = (ROWS_PER_SUBARRAY >= 4) ? 4 : ROWS_PER_SUBARRAY;
+  localparam int unsigned PLRU_SLOT_W = (PLRU_SETS_PER_WORD > 1) ? $clog2(PLRU_SETS_PER_WORD) : 1;
+
+  typedef plru_t [PLRU_SETS_PER_WORD-1:0] plru_word_t;
+
+  // Latest contents of one set, as read, corrected and forwarded. Check bits are made again at the
+  // write port, so the pipeline carries the entries alone.
   typedef struct packed {
-    sf_codeword_t [NUM_WAYS-1:0] codeword;
-    sharer_cnt_t [NUM_WAYS-1:0]  sharers;
-    plru_t                       plru;
+    sf_entry_t [NUM_WAYS-1:0]   entry;
+    sharer_cnt_t [NUM_WAYS-1:0] sharers;
+    plru_t                      plru;
   } set_state_t;
 
   // an older write to a set, visible to younger reads of its sub-array
@@ -18,9 +25,10 @@ package rwz_sf_pkg;
     set_state_t state;
   } set_write_t;
 
-  // the op of one sub-array in a stage
+  // the op of one sub-array in S3 that will be a forwarding source in S4
   typedef struct packed {
-    logic     valid;
+    logic     valid;  // neither parked nor a bypass piece
+    logic     lane;
     set_idx_t set;
   } sub_slot_t;
 

@@ -9,10 +9,12 @@ module rwz_sf_second_lookup
     input line_addr_t op_line,
     input swp_scope_t scope,
     input logic swp_bi_avail,
-    input sf_codeword_t [NUM_WAYS-1:0] codeword,
+    input sf_entry_t [NUM_WAYS-1:0] entry,
+    input logic [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
     output logic way_write,
     output way_idx_t way,
-    output sf_codeword_t way_codeword,
+    output way_vec_t way_hot,  // the same way, one-hot
+    output sf_entry_t way_entry,
     output logic [SHARER_CNT_W-1:0] way_sharers,
     output trk_update_t update,
     output logic revisit  // a selected way is left for a later pass
@@ -20,18 +22,46 @@ module rwz_sf_second_lookup
 
   localparam int unsigned PAGE_IN_LINE_LSB = PAGE_LSB - LINE_OFFSET_W;
 
-  function automatic core_idx_t lowest_core(core_vec_t cores);
-    core_idx_t found;
-    found = '0;
-    for (int core = NUM_CORES - 1; core >= 0; core--) begin
-      if (cores[core]) begin
-        found = CORE_W'(core);
-      end
+  // Lowest set bit as a one-hot vector and as an index. Each bit looks at all bits below it at once
+  // rather than through a priority chain.
+  function automatic way_vec_t lowest_way(way_vec_t ways);
+    way_vec_t found;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      found[w] = ways[w] && ((ways & way_vec_t'((1 << w) - 1)) == '0);
     end
     return found;
   endfunction
 
-  sf_entry_t [NUM_WAYS-1:0] entry;
+  function automatic core_vec_t lowest_core(core_vec_t cores);
+    core_vec_t found;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      found[core] = cores[core] && ((cores & core_vec_t'((1 << core) - 1)) == '0);
+    end
+    return found;
+  endfunction
+
+  function automatic way_idx_t way_index(way_vec_t hot);
+    way_idx_t index;
+    index = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (hot[w]) begin
+        index = index | WAY_W'(w);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic core_idx_t core_index(core_vec_t hot);
+    core_idx_t index;
+    index = '0;
+    for (int core = 0; core < NUM_CORES; core++) begin
+      if (hot[core]) begin
+        index = index | CORE_W'(core);
+      end
+    end
+    return index;
+  endfunction
+
   set_idx_t set;
   tag_t op_tag;
   core_vec_t releaser;
@@ -43,29 +73,28 @@ module rwz_sf_second_lookup
 
   // SWEEP SELECTION
   way_vec_t selected;
+  way_vec_t core_selected;
+  way_vec_t first_hot;
   way_idx_t first_way;
+  way_idx_t first_core_way;
   logic any_selected;
   logic more_selected;
   sf_entry_t chosen;
   core_vec_t removed;
-  core_idx_t owner;
+  core_vec_t owner_hot;
   logic owner_lost;
   core_vec_t bi_targets;
   logic needs_bi;
   logic sweep_write;
 
   sf_entry_t new_entry;
-  logic [SF_ECC_W-1:0] new_check;
+  logic [SHARER_CNT_W-1:0] release_sharers;
+  logic [SHARER_CNT_W-1:0] core_left_sharers;
+  logic [SHARER_CNT_W-1:0] sweep_sharers;
 
   assign set      = op_line[LINE_TAG_LSB-1:LINE_SET_LSB];
   assign op_tag   = op_line[LINE_ADDR_W-1:LINE_TAG_LSB];
   assign releaser = core_vec_t'(1) << op_core;
-
-  always_comb begin
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      entry[w] = sf_entry_t'(codeword[w][SF_ENTRY_W-1:0]);
-    end
-  end
 
   // TAG COMPARE AND SCOPE
   always_comb begin
@@ -77,33 +106,44 @@ module rwz_sf_second_lookup
       in_scope    = scope.by_range ? ((way_page >= scope.base) && (way_page <= scope.limit)) :
                                      ((entry[w].presence & scope.cores) != '0);
       selected[w] = entry[w].valid && in_scope && (!scope.clean_only || entry[w].owned);
+      core_selected[w] = entry[w].valid && ((entry[w].presence & scope.cores) != '0) &&
+                         !scope.clean_only;
     end
   end
 
+  // Valid tags are distinct, so the release hit is one-hot.
   always_comb begin
-    hit_way   = '0;
-    first_way = '0;
+    hit_way = '0;
     for (int w = NUM_WAYS - 1; w >= 0; w--) begin
       if (hit_vec[w]) begin
         hit_way = WAY_W'(w);
       end
-      if (selected[w]) begin
-        first_way = WAY_W'(w);
+    end
+  end
+
+  assign first_hot      = lowest_way(selected);
+  assign first_way      = way_index(first_hot);
+  assign first_core_way = way_index(lowest_way(core_selected));
+
+  always_comb begin
+    chosen = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (first_hot[w]) begin
+        chosen = chosen | entry[w];
       end
     end
   end
 
   assign hit           = |hit_vec;
   assign any_selected  = |selected;
-  assign more_selected = (selected & (selected - 1'b1)) != '0;
+  assign more_selected = (selected & ~first_hot) != '0;
 
   // SWEEP ACTION
   // Clean-invalidate removes the scope's bits (every bit for a range) and snoops them with
   // SnpInvalid. Clean keeps the bits, clears owned and snoops the holders with SnpShared.
-  assign chosen        = entry[first_way];
-  assign owner         = lowest_core(chosen.presence);
+  assign owner_hot     = lowest_core(chosen.presence);
   assign removed       = scope.by_range ? chosen.presence : (chosen.presence & scope.cores);
-  assign owner_lost    = chosen.owned && removed[owner];
+  assign owner_lost    = chosen.owned && ((removed & owner_hot) != '0);
   assign bi_targets    = scope.clean_only ? chosen.presence : removed;
   assign needs_bi      = bi_targets != '0;
 
@@ -115,6 +155,7 @@ module rwz_sf_second_lookup
   always_comb begin
     way_write       = 1'b0;
     way             = hit_way;
+    way_hot         = hit_vec;
     new_entry       = entry[hit_way];
 
     update          = '0;
@@ -135,6 +176,7 @@ module rwz_sf_second_lookup
       end
     end else begin
       way       = first_way;
+      way_hot   = first_hot;
       new_entry = chosen;
       if (scope.clean_only) begin
         new_entry.owned = 1'b0;
@@ -156,7 +198,7 @@ module rwz_sf_second_lookup
         update.bi_line       = {chosen.tag, set, BANK};
         update.bi_targets    = bi_targets;
         update.bi_owned      = scope.clean_only ? chosen.owned : owner_lost;
-        update.bi_owner      = owner;
+        update.bi_owner      = core_index(owner_hot);
         update.bi_sweep      = 1'b1;
         update.bi_snp_opcode = scope.clean_only ? SNP_SHARED : SNP_INVALID;
       end
@@ -164,18 +206,31 @@ module rwz_sf_second_lookup
   end
 
   // NEW ENTRY
-  rwz_sf_secded_enc #(
-      .DATA_W(SF_ENTRY_W)
-  ) u_enc (
-      .data (new_entry),
-      .check(new_check)
+  assign way_entry = new_entry;
+
+  // SHARER COUNT
+  // A pass keeps the chosen way's count or clears it, except a clean-invalidate by core, whose count
+  // comes from a way choice of its own. The range compares thus stay off the adders.
+  rwz_sf_sharer_count u_release_count (
+      .presence(entry[hit_way].presence & ~releaser),
+      .sharers (release_sharers)
   );
 
-  assign way_codeword = {new_check, new_entry};
-
-  rwz_sf_sharer_count u_count (
-      .presence(new_entry.presence),
-      .sharers (way_sharers)
+  rwz_sf_sharer_count u_core_left_count (
+      .presence(entry[first_core_way].presence & ~scope.cores),
+      .sharers (core_left_sharers)
   );
+
+  always_comb begin
+    if (scope.clean_only) begin
+      sweep_sharers = sharers[first_way];
+    end else if (scope.by_range) begin
+      sweep_sharers = '0;
+    end else begin
+      sweep_sharers = core_left_sharers;
+    end
+  end
+
+  assign way_sharers = (op_kind == OP_REL) ? release_sharers : sweep_sharers;
 
 endmodule
