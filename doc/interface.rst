@@ -476,11 +476,18 @@ are T = P and not R and D. A holder in P and not R and not D is out of domain.
 With strict mode set it is added to T. With strict mode clear it is skipped
 and keeps its presence bit.
 
-A lookup logs one domain violation when the outcome table would snoop an
-out-of-domain holder, in both modes. For ReadShared that is an out-of-domain
-holder of an owned line, and for ReadUnique and CleanUnique any out-of-domain
-holder. A ReadShared of a line that is not owned snoops nobody and logs
-nothing.
+A domain violation is logged by the lookup of a ReadShared, ReadUnique or
+CleanUnique whose result stands, which means that it is not parked and its
+filter write is not suppressed. It is logged when the lookup finds an
+out-of-domain holder that the outcome table would snoop, in both modes. For
+ReadShared that is an out-of-domain holder of an owned line, and for
+ReadUnique and CleanUnique any out-of-domain holder. A ReadShared of a line
+that is not owned snoops nobody and logs nothing. A parked lookup logs
+nothing, and its replay logs if it then finds such a holder. Lookups take the
+requester's domain mask and the mode when they enter the pipeline, so a replay
+takes them again. Back-invalidations, bypass pieces, releases and sweep passes
+never log. One lookup logs one event however many holders are out of domain,
+and the violation counter counts events.
 
 Outcome table
 ~~~~~~~~~~~~~
