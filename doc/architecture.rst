@@ -142,12 +142,13 @@ because the AR path has no slack.
    * - A
      - 1
      - Pick the op of each lane. A new request takes the tracker entry
-       offered with the credit. Domain mask and strict bit are read here for
-       new requests and replays.
+       offered with the credit. The strict bit and the domain masks are read
+       here for new requests and replays.
    * - S1
      - 2
      - Tag and pLRU read address presented. CAM search sent to the tracker,
-       one search port per lane.
+       one search port per lane. The requester's domain mask is picked from
+       the masks read in stage A.
    * - S2
      - 3
      - Read data arrives. SECDED check and correction of all 16 ways.
@@ -279,23 +280,34 @@ A set state taken from forwarding is not checked again.
 Timing
 ~~~~~~
 
-S3 is the long stage. These choices keep it inside the 2.78 ns clock at the
-slow corner:
+S2 and S3 are the long stages. These choices keep them inside the 2.78 ns clock
+at the slow corner:
 
 - The check bits are made in S4, so S3 ends at the new entry.
 - S2 decides whether S3 merges and from which lane. The decision sits in one
   select flop per way and lane, so the merge is one AND-OR level and no
   select drives more than one way.
 - The traffic lookup takes the hit entry with an AND-OR over the one-hot hit
-  vector. The second lane picks its way with a one-hot lowest-bit search.
-- The second lane's new sharer count comes from the chosen way's count, or
-  from a way choice by core alone, so the page range compares do not feed
-  the adders.
+  vector. The victim is chosen one-hot as well: every pLRU node is decided at
+  once and a way wins when each node on its path points toward it. The
+  second lane picks its way with a one-hot lowest-bit search.
+- The second lane's page range compares are balanced trees of greater and
+  equal pairs. Its new sharer count comes from the chosen way's count, or
+  from a way choice by core alone, so the range compares do not feed the
+  adders.
+- S2 counts sharers on the raw read, beside the SECDED check, and moves the
+  count by one where the correction flips a presence bit. It captures the
+  lowest bad way of each error class, and S3 counts the bad ways.
+- Stage A keeps all 16 domain masks for S1 rather than picking one by the
+  request's core index, which comes late out of the ingress arbiter.
 - The pLRU write mask comes from one flop per slot, decoded in S3, and the
   walker's init rows are registered before the write ports. The first op
   still reads after the last init row is written.
 - The pLRU array returns whole words and each lane picks its set with its own
   row bits in S2.
+
+With these, ``make synth`` gave the pipeline a worst setup slack of +51.7 ps
+in bank 0 and +102.4 ps in bank 1 (ideal clocks, before repair).
 
 ECC injection
 ~~~~~~~~~~~~~

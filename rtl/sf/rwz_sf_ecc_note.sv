@@ -1,4 +1,4 @@
-// Tag errors of one kind in a read set: how many ways, and the lowest one's tag and syndrome.
+// Tag errors of one kind in a read set: the lowest bad way with its tag and syndrome.
 module rwz_sf_ecc_note
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
@@ -12,7 +12,6 @@ module rwz_sf_ecc_note
 );
 
   way_idx_t lowest;
-  logic [ERR_COUNT_W-1:0] count;
 
   always_comb begin
     lowest = '0;
@@ -23,16 +22,8 @@ module rwz_sf_ecc_note
     end
   end
 
-  always_comb begin
-    count = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      count = count + ERR_COUNT_W'(ways[w]);
-    end
-  end
-
   assign note.valid    = enable && (ways != '0);
   assign note.cls      = cls;
-  assign note.count    = count;
   assign note.way      = lowest;
   assign note.tag      = fixed[lowest][NUM_CORES+:TAG_W];
   assign note.syndrome = syndrome[lowest];

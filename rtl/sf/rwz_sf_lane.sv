@@ -12,6 +12,9 @@ module rwz_sf_lane
     input logic   valid_a,
     input sf_op_t op_a,
 
+    // DOMAIN POLICY, the masks as they were in stage A
+    input core_vec_t [NUM_CORES-1:0] core_dmask,
+
     // S1
     output logic   valid_s1,
     output sf_op_t op_s1,
@@ -71,6 +74,14 @@ module rwz_sf_lane
   // bypass pieces skip the filter read
   assign read_s1 = valid_s1 && (op_s1.kind != OP_BYP);
 
+  // the requester's domain mask
+  sf_op_t op_masked_s1;
+
+  always_comb begin
+    op_masked_s1             = op_s1;
+    op_masked_s1.domain_mask = core_dmask[op_s1.core];
+  end
+
   // S2
   logic valid_s2_q;
   sf_op_t op_s2_q;
@@ -88,6 +99,7 @@ module rwz_sf_lane
   logic forwarded_s2;
   way_vec_t scrub_s2;
   ecc_note_t [1:0] ecc_s2;
+  way_vec_t [1:0] bad_ways_s2;
   logic merge_next_s2;
   logic [PLRU_SLOT_W-1:0] plru_slot_s2;
 
@@ -101,7 +113,7 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      op_s2_q <= op_s1;
+      op_s2_q <= op_masked_s1;
     end
   end
 
@@ -111,7 +123,11 @@ module rwz_sf_lane
 
   // check and correct every way
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_s2
+    core_vec_t raw_presence;
     core_vec_t fixed_presence;
+    sharer_cnt_t raw_sharers;
+    logic gained;
+    logic lost;
 
     rwz_sf_secded_dec #(
         .DATA_W(SF_ENTRY_W)
@@ -125,12 +141,30 @@ module rwz_sf_lane
 
     // an uncorrectable way reads as invalid and is written back that way
     assign clean_s2[w] = uncorrectable_s2[w] ? '0 : fixed_s2[w];
-    assign fixed_presence = clean_s2[w][NUM_CORES-1:0];  // low field of an entry
+
+    // Sharers are counted on the raw read, beside the check, and moved by one where the correction
+    // flips a presence bit. This keeps the adders off the decoder's output.
+    assign raw_presence = tag_rd_data[sub_s2][w][NUM_CORES-1:0];  // low field of an entry
+    assign fixed_presence = fixed_s2[w][NUM_CORES-1:0];
+    assign gained = (fixed_presence & ~raw_presence) != '0;
+    assign lost = (raw_presence & ~fixed_presence) != '0;
 
     rwz_sf_sharer_count u_count (
-        .presence(fixed_presence),
-        .sharers (ram_sharers_s2[w])
+        .presence(raw_presence),
+        .sharers (raw_sharers)
     );
+
+    always_comb begin
+      if (uncorrectable_s2[w]) begin
+        ram_sharers_s2[w] = '0;
+      end else if (gained) begin
+        ram_sharers_s2[w] = raw_sharers + 1'b1;
+      end else if (lost) begin
+        ram_sharers_s2[w] = raw_sharers - 1'b1;
+      end else begin
+        ram_sharers_s2[w] = raw_sharers;
+      end
+    end
   end
 
   // the pLRU word holds several sets, picked here by the op's own row
@@ -161,7 +195,11 @@ module rwz_sf_lane
 
   assign scrub_s2 = (forwarded_s2 || !read_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
 
-  // every erring way is counted, the lowest one of each kind is captured
+  // The lowest erring way of each kind is captured here. The ways are counted in S3, off the
+  // decoders' path.
+  assign bad_ways_s2[0] = (read_s2 && !forwarded_s2) ? corrected_s2 : '0;
+  assign bad_ways_s2[1] = (read_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
+
   rwz_sf_ecc_note u_note_corrected (
       .enable  (read_s2 && !forwarded_s2),
       .cls     (ERR_ECC_CORRECTED),
@@ -189,6 +227,8 @@ module rwz_sf_lane
   set_state_t state_s3_q;
   way_vec_t scrub_s3_q;
   ecc_note_t [1:0] ecc_s3_q;
+  way_vec_t [1:0] bad_ways_s3_q;
+  logic [1:0][ERR_COUNT_W-1:0] bad_count_s3;
   logic merge_s3_q;  // the S4 state of a lane replaces the read one
   logic [NUM_WAYS:0] keep_s3_q;  // per way, then the pLRU: take the read state
   logic [LANES-1:0][NUM_WAYS:0] take_s3_q;  // per way, then the pLRU: take that lane's S4 state
@@ -215,10 +255,11 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
-      op_s3      <= op_s2_q;
-      state_s3_q <= state_s2;
-      scrub_s3_q <= scrub_s2;
-      ecc_s3_q   <= ecc_s2;
+      op_s3         <= op_s2_q;
+      state_s3_q    <= state_s2;
+      scrub_s3_q    <= scrub_s2;
+      ecc_s3_q      <= ecc_s2;
+      bad_ways_s3_q <= bad_ways_s2;
     end
   end
 
@@ -256,6 +297,15 @@ module rwz_sf_lane
     end
   end
 
+  always_comb begin
+    for (int kind = 0; kind < 2; kind++) begin
+      bad_count_s3[kind] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        bad_count_s3[kind] = bad_count_s3[kind] + ERR_COUNT_W'(bad_ways_s3_q[kind][w]);
+      end
+    end
+  end
+
   // NEW SET STATE
   always_comb begin
     state_next_s3 = merged_s3;
@@ -277,6 +327,7 @@ module rwz_sf_lane
   logic park_s4_q;
   set_state_t state_s4_q;
   ecc_note_t [1:0] ecc_s4_q;
+  logic [1:0][ERR_COUNT_W-1:0] bad_count_s4_q;
   set_idx_t set_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -291,11 +342,12 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      op_s4      <= op_s3;
-      state_s4_q <= state_next_s3;
-      wr_mask_s4 <= wr_mask_s3;
-      way_s4     <= way_s3;
-      ecc_s4_q   <= ecc_s3;
+      op_s4          <= op_s3;
+      state_s4_q     <= state_next_s3;
+      wr_mask_s4     <= wr_mask_s3;
+      way_s4         <= way_s3;
+      ecc_s4_q       <= ecc_s3;
+      bad_count_s4_q <= bad_count_s3;
     end
   end
 
@@ -312,7 +364,7 @@ module rwz_sf_lane
   for (genvar kind = 0; kind < 2; kind++) begin : g_ecc
     assign ecc_valid_s4[kind]    = write_s4.valid && ecc_s4_q[kind].valid;
     assign ecc_s4[kind].cls      = ecc_s4_q[kind].cls;
-    assign ecc_s4[kind].count    = ecc_s4_q[kind].count;
+    assign ecc_s4[kind].count    = bad_count_s4_q[kind];
     assign ecc_s4[kind].bank     = op_s4.line[LINE_BANK_LSB+:BANK_W];
     assign ecc_s4[kind].line     = {ecc_s4_q[kind].tag, set_s4, op_s4.line[LINE_BANK_LSB+:BANK_W]};
     assign ecc_s4[kind].core     = '0;

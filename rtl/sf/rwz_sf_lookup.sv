@@ -68,6 +68,7 @@ module rwz_sf_lookup
 
   logic free_found;
   way_idx_t alloc_way;
+  way_vec_t alloc_hot;
   sf_entry_t victim;
 
   sf_entry_t old_entry;
@@ -118,17 +119,25 @@ module rwz_sf_lookup
       .sharers   (sharers),
       .plru      (plru),
       .free_found(free_found),
-      .way       (alloc_way)
+      .way       (alloc_way),
+      .way_hot   (alloc_hot)
   );
 
-  assign victim = entry[alloc_way];
+  always_comb begin
+    victim = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (alloc_hot[w]) begin
+        victim = victim | entry[w];
+      end
+    end
+  end
 
   // OUTCOME
   always_comb begin
     old_entry            = hit ? hit_entry : victim;
     new_entry            = old_entry;
     way                  = hit ? hit_way : alloc_way;
-    way_hot              = hit ? hit_vec : (way_vec_t'(1) << alloc_way);
+    way_hot              = hit ? hit_vec : alloc_hot;
     way_write            = 1'b0;
     plru_write           = 1'b0;
     need_victim          = 1'b0;

@@ -110,11 +110,21 @@ module rwz_sf_pipe
       .trk_pipe_alloc_entry (trk_pipe_alloc_entry),
       .pipe_trk_alloc_valid (pipe_trk_alloc_valid),
       .pipe_trk_alloc       (pipe_trk_alloc),
-      .dec_pipe_core_dmask  (dec_pipe_core_dmask),
       .dec_pipe_strict      (dec_pipe_strict),
       .lane_valid_a         (lane_valid_a),
       .lane_op_a            (lane_op_a)
   );
+
+  // DOMAIN MASKS
+  // The masks of stage A's cycle are kept for S1, where each lane picks its requester's. Stage A
+  // itself would pick by a core index that comes late out of the ingress arbiter.
+  core_vec_t [NUM_CORES-1:0] core_dmask_s1_q;
+
+  always_ff @(posedge clk) begin
+    if (|lane_valid_a) begin
+      core_dmask_s1_q <= dec_pipe_core_dmask;
+    end
+  end
 
   // LANES
   logic         [    LANES-1:0]               valid_s1;
@@ -155,6 +165,7 @@ module rwz_sf_pipe
         .rst_n         (rst_n),
         .valid_a       (lane_valid_a[lane]),
         .op_a          (lane_op_a[lane]),
+        .core_dmask    (core_dmask_s1_q),
         .valid_s1      (valid_s1[lane]),
         .op_s1         (op_s1[lane]),
         .read_s1       (read_s1[lane]),

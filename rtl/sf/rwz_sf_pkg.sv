@@ -32,14 +32,13 @@ package rwz_sf_pkg;
     set_idx_t set;
   } sub_slot_t;
 
-  // tag errors of one kind found by one lookup
+  // tag errors of one kind found by one lookup, counted apart in S3
   typedef struct packed {
-    logic                   valid;
-    err_class_e             cls;
-    logic [ERR_COUNT_W-1:0] count;
-    way_idx_t               way;
-    tag_t                   tag;
-    logic [SF_ECC_W-1:0]    syndrome;
+    logic                valid;
+    err_class_e          cls;
+    way_idx_t            way;
+    tag_t                tag;
+    logic [SF_ECC_W-1:0] syndrome;
   } ecc_note_t;
 
 endpackage

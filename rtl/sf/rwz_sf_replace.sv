@@ -6,7 +6,8 @@ module rwz_sf_replace
     input  logic     [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
     input  plru_t                                     plru,
     output logic                                      free_found,
-    output way_idx_t                                  way
+    output way_idx_t                                  way,
+    output way_vec_t                                  way_hot      // the same way, one-hot
 );
 
   // Tree node n has children 2n+1 (lower ways) and 2n+2. A node bit of 1 marks the upper child as older.
@@ -15,21 +16,19 @@ module rwz_sf_replace
 
   typedef logic [SHARER_CNT_W-1:0] sharer_cnt_t;
 
-  way_idx_t free_way;
+  way_vec_t free_hot;
   logic older_half;
   sharer_cnt_t [HALF_WAYS-1:0] half_sharers;
   logic [HALF_WAYS-1:0] fewest;
   way_vec_t candidate;
   plru_t node_dir;
-  way_idx_t victim_way;
+  way_vec_t victim_hot;
 
   // FREE WAY
+  // the lowest invalid way, each bit looking at every way below it at once
   always_comb begin
-    free_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (!way_valid[w]) begin
-        free_way = WAY_W'(w);
-      end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      free_hot[w] = !way_valid[w] && ((~way_valid & way_vec_t'((1 << w) - 1)) == '0);
     end
   end
 
@@ -84,14 +83,28 @@ module rwz_sf_replace
     end
   end
 
+  // A way is the victim when every node on its path points toward it. All nodes are decided at
+  // once, so the walk is one AND per way rather than a chain of selects.
   always_comb begin
-    victim_way = '0;
-    victim_way[WAY_W-1] = older_half;
-    for (int level = 1; level < WAY_W; level++) begin
-      victim_way[WAY_W-1-level] = node_dir[(1<<level)-1+(int'(victim_way)>>(WAY_W-level))];
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      victim_hot[w] = (w[WAY_W-1] == older_half);
+      for (int level = 1; level < WAY_W; level++) begin
+        if (node_dir[(1<<level)-1+(w>>(WAY_W-level))] != w[WAY_W-1-level]) begin
+          victim_hot[w] = 1'b0;
+        end
+      end
     end
   end
 
-  assign way = free_found ? free_way : victim_way;
+  assign way_hot = free_found ? free_hot : victim_hot;
+
+  always_comb begin
+    way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (way_hot[w]) begin
+        way = way | WAY_W'(w);
+      end
+    end
+  end
 
 endmodule

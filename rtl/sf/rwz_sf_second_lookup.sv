@@ -21,6 +21,25 @@ module rwz_sf_second_lookup
 );
 
   localparam int unsigned PAGE_IN_LINE_LSB = PAGE_LSB - LINE_OFFSET_W;
+  localparam int unsigned COMPARE_W = 1 << $clog2(PAGE_W);
+
+  // Page order as a balanced tree of greater and equal pairs, so that the 16 range compares of a
+  // pass take log2 of the page width in depth rather than a ripple along it.
+  function automatic logic page_at_least(page_t value, page_t bound);
+    logic [COMPARE_W-1:0] greater;
+    logic [COMPARE_W-1:0] equal;
+    greater = '0;
+    equal = '1;
+    greater[PAGE_W-1:0] = value & ~bound;
+    equal[PAGE_W-1:0] = ~(value ^ bound);
+    for (int width = COMPARE_W; width > 1; width = width / 2) begin
+      for (int pair = 0; pair < width / 2; pair++) begin
+        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] && equal[2*pair];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
 
   // Lowest set bit as a one-hot vector and as an index. Each bit looks at all bits below it at once
   // rather than through a priority chain.
@@ -103,8 +122,9 @@ module rwz_sf_second_lookup
       logic  in_scope;
       way_page = page_t'(line_addr_t'({entry[w].tag, set, BANK}) >> PAGE_IN_LINE_LSB);
       hit_vec[w] = entry[w].valid && (entry[w].tag == op_tag);
-      in_scope    = scope.by_range ? ((way_page >= scope.base) && (way_page <= scope.limit)) :
-                                     ((entry[w].presence & scope.cores) != '0);
+      in_scope = scope.by_range ?
+          (page_at_least(way_page, scope.base) && page_at_least(scope.limit, way_page)) :
+          ((entry[w].presence & scope.cores) != '0);
       selected[w] = entry[w].valid && in_scope && (!scope.clean_only || entry[w].owned);
       core_selected[w] = entry[w].valid && ((entry[w].presence & scope.cores) != '0) &&
                          !scope.clean_only;

@@ -28,9 +28,8 @@ module rwz_sf_stage_a
     output logic       pipe_trk_alloc_valid,
     output trk_alloc_t pipe_trk_alloc,
 
-    // DOMAIN POLICY
-    input core_vec_t [NUM_CORES-1:0] dec_pipe_core_dmask,
-    input logic                      dec_pipe_strict,
+    // DOMAIN POLICY, the masks are picked in S1
+    input logic dec_pipe_strict,
 
     // OPS INTO S1, traffic lane first
     output logic   [1:0] lane_valid_a,
@@ -185,40 +184,37 @@ module rwz_sf_stage_a
   sf_op_t pass_op;
 
   always_comb begin
-    rel_op             = '0;
-    rel_op.kind        = OP_REL;
-    rel_op.core        = ing_pipe_rel.core;
-    rel_op.rel_opcode  = ing_pipe_rel.opcode;
-    rel_op.id          = req_id_t'(ing_pipe_rel.id);
-    rel_op.line        = ing_pipe_rel.line;
-    rel_op.domain_mask = dec_pipe_core_dmask[ing_pipe_rel.core];
-    rel_op.strict      = dec_pipe_strict;
+    rel_op            = '0;
+    rel_op.kind       = OP_REL;
+    rel_op.core       = ing_pipe_rel.core;
+    rel_op.rel_opcode = ing_pipe_rel.opcode;
+    rel_op.id         = req_id_t'(ing_pipe_rel.id);
+    rel_op.line       = ing_pipe_rel.line;
+    rel_op.strict     = dec_pipe_strict;
   end
 
   always_comb begin
     traffic_op        = '0;
     traffic_op.strict = dec_pipe_strict;
     if (replay_offer) begin
-      traffic_op.kind        = trk_pipe_replay.byp ? OP_BYP : OP_REQ;
-      traffic_op.byp_write   = trk_pipe_replay.byp_write;
-      traffic_op.piece       = trk_pipe_replay.piece;
-      traffic_op.replay      = 1'b1;
-      traffic_op.entry       = trk_pipe_replay.entry;
-      traffic_op.core        = trk_pipe_replay.core;
-      traffic_op.req_opcode  = trk_pipe_replay.opcode;
-      traffic_op.id          = trk_pipe_replay.id;
-      traffic_op.line        = trk_pipe_replay.line;
-      traffic_op.domain_mask = dec_pipe_core_dmask[trk_pipe_replay.core];
+      traffic_op.kind       = trk_pipe_replay.byp ? OP_BYP : OP_REQ;
+      traffic_op.byp_write  = trk_pipe_replay.byp_write;
+      traffic_op.piece      = trk_pipe_replay.piece;
+      traffic_op.replay     = 1'b1;
+      traffic_op.entry      = trk_pipe_replay.entry;
+      traffic_op.core       = trk_pipe_replay.core;
+      traffic_op.req_opcode = trk_pipe_replay.opcode;
+      traffic_op.id         = trk_pipe_replay.id;
+      traffic_op.line       = trk_pipe_replay.line;
     end else begin
-      traffic_op.kind        = ing_pipe_req.byp ? OP_BYP : OP_REQ;
-      traffic_op.byp_write   = ing_pipe_req.byp_write;
-      traffic_op.piece       = ing_pipe_req.piece;
-      traffic_op.entry       = trk_pipe_alloc_entry;
-      traffic_op.core        = ing_pipe_req.core;
-      traffic_op.req_opcode  = ing_pipe_req.opcode;
-      traffic_op.id          = ing_pipe_req.id;
-      traffic_op.line        = ing_pipe_req.line;
-      traffic_op.domain_mask = dec_pipe_core_dmask[ing_pipe_req.core];
+      traffic_op.kind       = ing_pipe_req.byp ? OP_BYP : OP_REQ;
+      traffic_op.byp_write  = ing_pipe_req.byp_write;
+      traffic_op.piece      = ing_pipe_req.piece;
+      traffic_op.entry      = trk_pipe_alloc_entry;
+      traffic_op.core       = ing_pipe_req.core;
+      traffic_op.req_opcode = ing_pipe_req.opcode;
+      traffic_op.id         = ing_pipe_req.id;
+      traffic_op.line       = ing_pipe_req.line;
     end
   end
 
