@@ -2,13 +2,18 @@
 module rwz_sf_lane
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
-(
+#(
+    parameter int unsigned LANES = 2
+) (
     input logic clk,
     input logic rst_n,
 
     // STAGE A
     input logic   valid_a,
     input sf_op_t op_a,
+
+    // DOMAIN POLICY, the masks as they were in stage A
+    input core_vec_t [NUM_CORES-1:0] core_dmask,
 
     // S1
     output logic   valid_s1,
@@ -17,30 +22,33 @@ module rwz_sf_lane
 
     // S2, both sub-arrays as read, and the sub-array ops ahead
     input sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data,
-    input plru_t        [SUBARRAYS-1:0]               plru_rd_data,
+    input plru_word_t   [SUBARRAYS-1:0]               plru_rd_data,
     input set_write_t   [SUBARRAYS-1:0]               fwd_s4,
     input set_write_t   [SUBARRAYS-1:0]               fwd_s5,
     input sub_slot_t    [SUBARRAYS-1:0]               occupant_s3,
 
+    // S3 merge sources, the S4 state of each lane
+    input set_state_t [LANES-1:0] lane_state_s4,
+
     // S3 decision from the lane's lookup
-    output logic         valid_s3,
-    output sf_op_t       op_s3,
-    output set_state_t   merged_s3,
-    input  logic         way_write_s3,
-    input  way_idx_t     way_s3,
-    input  sf_codeword_t way_codeword_s3,
-    input  sharer_cnt_t  way_sharers_s3,
-    input  logic         plru_write_s3,
-    input  plru_t        plru_next_s3,
-    input  logic         park_s3,
+    output logic        valid_s3,
+    output sf_op_t      op_s3,
+    output set_state_t  merged_s3,
+    input  logic        way_write_s3,
+    input  way_idx_t    way_s3,
+    input  way_vec_t    way_hot_s3,
+    input  sf_entry_t   way_entry_s3,
+    input  sharer_cnt_t way_sharers_s3,
+    input  logic        plru_write_s3,
+    input  plru_t       plru_next_s3,
+    input  logic        park_s3,
 
     // S4
     output logic       valid_s4,
     output logic       park_s4,
     output sf_op_t     op_s4,
-    output set_write_t write_s4,       // valid when the op is a forwarding source
+    output set_write_t write_s4,    // valid when the op is a forwarding source
     output way_vec_t   wr_mask_s4,
-    output logic       plru_write_s4,
     output way_idx_t   way_s4,
 
     // ERRORS of ops that did not park, [0] corrected, [1] uncorrected
@@ -66,6 +74,14 @@ module rwz_sf_lane
   // bypass pieces skip the filter read
   assign read_s1 = valid_s1 && (op_s1.kind != OP_BYP);
 
+  // the requester's domain mask
+  sf_op_t op_masked_s1;
+
+  always_comb begin
+    op_masked_s1             = op_s1;
+    op_masked_s1.domain_mask = core_dmask[op_s1.core];
+  end
+
   // S2
   logic valid_s2_q;
   sf_op_t op_s2_q;
@@ -83,7 +99,9 @@ module rwz_sf_lane
   logic forwarded_s2;
   way_vec_t scrub_s2;
   ecc_note_t [1:0] ecc_s2;
+  way_vec_t [1:0] bad_ways_s2;
   logic merge_next_s2;
+  logic [PLRU_SLOT_W-1:0] plru_slot_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,7 +113,7 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      op_s2_q <= op_s1;
+      op_s2_q <= op_masked_s1;
     end
   end
 
@@ -105,7 +123,11 @@ module rwz_sf_lane
 
   // check and correct every way
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_s2
+    core_vec_t raw_presence;
     core_vec_t fixed_presence;
+    sharer_cnt_t raw_sharers;
+    logic gained;
+    logic lost;
 
     rwz_sf_secded_dec #(
         .DATA_W(SF_ENTRY_W)
@@ -119,17 +141,43 @@ module rwz_sf_lane
 
     // an uncorrectable way reads as invalid and is written back that way
     assign clean_s2[w] = uncorrectable_s2[w] ? '0 : fixed_s2[w];
-    assign fixed_presence = clean_s2[w][NUM_CORES-1:0];  // low field of an entry
+
+    // Sharers are counted on the raw read, beside the check, and moved by one where the correction
+    // flips a presence bit. This keeps the adders off the decoder's output.
+    assign raw_presence = tag_rd_data[sub_s2][w][NUM_CORES-1:0];  // low field of an entry
+    assign fixed_presence = fixed_s2[w][NUM_CORES-1:0];
+    assign gained = (fixed_presence & ~raw_presence) != '0;
+    assign lost = (raw_presence & ~fixed_presence) != '0;
 
     rwz_sf_sharer_count u_count (
-        .presence(fixed_presence),
-        .sharers (ram_sharers_s2[w])
+        .presence(raw_presence),
+        .sharers (raw_sharers)
     );
+
+    always_comb begin
+      if (uncorrectable_s2[w]) begin
+        ram_sharers_s2[w] = '0;
+      end else if (gained) begin
+        ram_sharers_s2[w] = raw_sharers + 1'b1;
+      end else if (lost) begin
+        ram_sharers_s2[w] = raw_sharers - 1'b1;
+      end else begin
+        ram_sharers_s2[w] = raw_sharers;
+      end
+    end
   end
 
-  assign ram_state_s2.codeword = clean_s2;
-  assign ram_state_s2.sharers  = ram_sharers_s2;
-  assign ram_state_s2.plru     = plru_rd_data[sub_s2];
+  // the pLRU word holds several sets, picked here by the op's own row
+  assign plru_slot_s2 = set_s2[1+:PLRU_SLOT_W];
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      ram_state_s2.entry[w] = sf_entry_t'(clean_s2[w][SF_ENTRY_W-1:0]);
+    end
+  end
+
+  assign ram_state_s2.sharers = ram_sharers_s2;
+  assign ram_state_s2.plru    = plru_rd_data[sub_s2][plru_slot_s2];
 
   // The RAM misses the writes of the three ops ahead on the sub-array. The op in S4 replaces the
   // whole set, else the op that wrote in the cycle before, and S3 merges the third one.
@@ -147,7 +195,11 @@ module rwz_sf_lane
 
   assign scrub_s2 = (forwarded_s2 || !read_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
 
-  // every erring way is counted, the lowest one of each kind is captured
+  // The lowest erring way of each kind is captured here. The ways are counted in S3, off the
+  // decoders' path.
+  assign bad_ways_s2[0] = (read_s2 && !forwarded_s2) ? corrected_s2 : '0;
+  assign bad_ways_s2[1] = (read_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
+
   rwz_sf_ecc_note u_note_corrected (
       .enable  (read_s2 && !forwarded_s2),
       .cls     (ERR_ECC_CORRECTED),
@@ -166,17 +218,20 @@ module rwz_sf_lane
       .note    (ecc_s2[1])
   );
 
-  // the op now in S3 on this sub-array reaches S4 as this op reaches S3
-  assign merge_next_s2 = occupant_s3[sub_s2].valid && (occupant_s3[sub_s2].set == set_s2);
+  // the op now in S3 on this sub-array reaches S4 as this op reaches S3, unless it parks
+  assign merge_next_s2 = valid_s2_q && read_s2 && occupant_s3[sub_s2].valid &&
+                         (occupant_s3[sub_s2].set == set_s2);
 
   // S3
   logic valid_s3_q;
   set_state_t state_s3_q;
   way_vec_t scrub_s3_q;
   ecc_note_t [1:0] ecc_s3_q;
-  logic merge_s3_q;
-  logic merge_s3;
-  logic sub_s3;
+  way_vec_t [1:0] bad_ways_s3_q;
+  logic [1:0][ERR_COUNT_W-1:0] bad_count_s3;
+  logic merge_s3_q;  // the S4 state of a lane replaces the read one
+  logic [NUM_WAYS:0] keep_s3_q;  // per way, then the pLRU: take the read state
+  logic [LANES-1:0][NUM_WAYS:0] take_s3_q;  // per way, then the pLRU: take that lane's S4 state
   way_vec_t scrub_s3;
   ecc_note_t [1:0] ecc_s3;
   set_state_t state_next_s3;
@@ -186,36 +241,68 @@ module rwz_sf_lane
     if (!rst_n) begin
       valid_s3_q <= 1'b0;
       merge_s3_q <= 1'b0;
+      keep_s3_q  <= '0;
+      take_s3_q  <= '0;
     end else begin
       valid_s3_q <= valid_s2_q;
-      merge_s3_q <= valid_s2_q && read_s2 && merge_next_s2;
+      merge_s3_q <= merge_next_s2;
+      keep_s3_q  <= {(NUM_WAYS + 1) {!merge_next_s2}};
+      for (int lane = 0; lane < LANES; lane++) begin
+        take_s3_q[lane] <= {(NUM_WAYS + 1) {merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
-      op_s3      <= op_s2_q;
-      state_s3_q <= state_s2;
-      scrub_s3_q <= scrub_s2;
-      ecc_s3_q   <= ecc_s2;
+      op_s3         <= op_s2_q;
+      state_s3_q    <= state_s2;
+      scrub_s3_q    <= scrub_s2;
+      ecc_s3_q      <= ecc_s2;
+      bad_ways_s3_q <= bad_ways_s2;
     end
   end
 
   assign valid_s3 = valid_s3_q;
-  assign sub_s3 = op_s3.line[LINE_SET_LSB];
 
   // MERGE OF THE OP AHEAD
-  // The S4 source of this sub-array is the op that was in S3 beside this one's S2, and it only
-  // counts when it did not park.
-  assign merge_s3 = merge_s3_q && fwd_s4[sub_s3].valid;
-  assign merged_s3 = merge_s3 ? fwd_s4[sub_s3].state : state_s3_q;
-  assign scrub_s3 = merge_s3 ? '0 : scrub_s3_q;
+  // The source is chosen in S2 and held in one select flop per way, so the merge is a single
+  // AND-OR level whose selects each drive one way.
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      merged_s3.entry[w]   = keep_s3_q[w] ? state_s3_q.entry[w] : '0;
+      merged_s3.sharers[w] = keep_s3_q[w] ? state_s3_q.sharers[w] : '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (take_s3_q[lane][w]) begin
+          merged_s3.entry[w]   = merged_s3.entry[w] | lane_state_s4[lane].entry[w];
+          merged_s3.sharers[w] = merged_s3.sharers[w] | lane_state_s4[lane].sharers[w];
+        end
+      end
+    end
+    merged_s3.plru = keep_s3_q[NUM_WAYS] ? state_s3_q.plru : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (take_s3_q[lane][NUM_WAYS]) begin
+        merged_s3.plru = merged_s3.plru | lane_state_s4[lane].plru;
+      end
+    end
+  end
+
+  assign scrub_s3 = merge_s3_q ? '0 : scrub_s3_q;
 
   always_comb begin
     ecc_s3 = ecc_s3_q;
-    if (merge_s3) begin
+    if (merge_s3_q) begin
       ecc_s3[0].valid = 1'b0;
       ecc_s3[1].valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int kind = 0; kind < 2; kind++) begin
+      bad_count_s3[kind] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        bad_count_s3[kind] = bad_count_s3[kind] + ERR_COUNT_W'(bad_ways_s3_q[kind][w]);
+      end
     end
   end
 
@@ -223,10 +310,12 @@ module rwz_sf_lane
   always_comb begin
     state_next_s3 = merged_s3;
     wr_mask_s3    = scrub_s3;
-    if (way_write_s3) begin
-      state_next_s3.codeword[way_s3] = way_codeword_s3;
-      state_next_s3.sharers[way_s3]  = way_sharers_s3;
-      wr_mask_s3[way_s3]             = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (way_write_s3 && way_hot_s3[w]) begin
+        state_next_s3.entry[w]   = way_entry_s3;
+        state_next_s3.sharers[w] = way_sharers_s3;
+        wr_mask_s3[w]            = 1'b1;
+      end
     end
     if (plru_write_s3) begin
       state_next_s3.plru = plru_next_s3;
@@ -238,6 +327,7 @@ module rwz_sf_lane
   logic park_s4_q;
   set_state_t state_s4_q;
   ecc_note_t [1:0] ecc_s4_q;
+  logic [1:0][ERR_COUNT_W-1:0] bad_count_s4_q;
   set_idx_t set_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,12 +342,12 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      op_s4         <= op_s3;
-      state_s4_q    <= state_next_s3;
-      wr_mask_s4    <= wr_mask_s3;
-      plru_write_s4 <= plru_write_s3;
-      way_s4        <= way_s3;
-      ecc_s4_q      <= ecc_s3;
+      op_s4          <= op_s3;
+      state_s4_q     <= state_next_s3;
+      wr_mask_s4     <= wr_mask_s3;
+      way_s4         <= way_s3;
+      ecc_s4_q       <= ecc_s3;
+      bad_count_s4_q <= bad_count_s3;
     end
   end
 
@@ -274,7 +364,7 @@ module rwz_sf_lane
   for (genvar kind = 0; kind < 2; kind++) begin : g_ecc
     assign ecc_valid_s4[kind]    = write_s4.valid && ecc_s4_q[kind].valid;
     assign ecc_s4[kind].cls      = ecc_s4_q[kind].cls;
-    assign ecc_s4[kind].count    = ecc_s4_q[kind].count;
+    assign ecc_s4[kind].count    = bad_count_s4_q[kind];
     assign ecc_s4[kind].bank     = op_s4.line[LINE_BANK_LSB+:BANK_W];
     assign ecc_s4[kind].line     = {ecc_s4_q[kind].tag, set_s4, op_s4.line[LINE_BANK_LSB+:BANK_W]};
     assign ecc_s4[kind].core     = '0;
