@@ -10,14 +10,15 @@ module rwz_sf_env
     input line_addr_t                             op_line,
     input core_vec_t                              op_domain_mask,
     input logic                                   op_strict,
-    input sf_codeword_t [NUM_WAYS-1:0]            codeword,
+    input sf_entry_t    [NUM_WAYS-1:0]            entry,
     input logic         [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
     input plru_t                                  plru
 );
 
   logic                    way_write;
   way_idx_t                way;
-  sf_codeword_t            way_codeword;
+  way_vec_t                way_hot;
+  sf_entry_t               way_entry;
   logic [SHARER_CNT_W-1:0] way_sharers;
   logic                    plru_write;
   plru_t                   plru_next;
@@ -34,12 +35,13 @@ module rwz_sf_env
       .op_line         (op_line),
       .op_domain_mask  (op_domain_mask),
       .op_strict       (op_strict),
-      .codeword        (codeword),
+      .entry           (entry),
       .sharers         (sharers),
       .plru            (plru),
       .way_write       (way_write),
       .way             (way),
-      .way_codeword    (way_codeword),
+      .way_hot         (way_hot),
+      .way_entry       (way_entry),
       .way_sharers     (way_sharers),
       .plru_write      (plru_write),
       .plru_next       (plru_next),
@@ -59,9 +61,26 @@ module rwz_sf_env
   always_comb begin
     ways_exclusive = 1'b1;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      ways_exclusive &= exclusive(sf_entry_t'(codeword[w][SF_ENTRY_W-1:0]));
+      ways_exclusive &= exclusive(entry[w]);
     end
   end
+
+  // Valid tags of a set are distinct, which the lookup relies on when it ORs out the hit way.
+  logic tags_distinct;
+
+  always_comb begin
+    tags_distinct = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      for (int v = w + 1; v < NUM_WAYS; v++) begin
+        if (entry[w].valid && entry[v].valid && (entry[w].tag == entry[v].tag)) begin
+          tags_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_tags_distinct :
+  assume property (@(posedge clk) tags_distinct);
 
   // EXCLUSIVE OWNERSHIP
   // A domain violation with strict mode clear leaves the skipped holders in place, which the
@@ -69,7 +88,7 @@ module rwz_sf_env
   a_ways_exclusive :
   assume property (@(posedge clk) ways_exclusive);
   p_owned_one_holder :
-  assert property (@(posedge clk) !way_write || exclusive(sf_entry_t'(way_codeword[SF_ENTRY_W-1:0]))
+  assert property (@(posedge clk) !way_write || exclusive(way_entry)
       || (policy_err_valid && (policy_err_cls == ERR_DOMAIN)));
 
 endmodule

@@ -4,12 +4,9 @@ module rwz_sf_prop_chk
 (
     input logic                          clk,
     input logic                          rst_n,
-    input sf_codeword_t [NUM_WAYS-1:0]   codeword,
+    input sf_entry_t    [NUM_WAYS-1:0]   entry,
     input logic                          way_write,
-    // the check bits of the new way are not read
-    /* verilator lint_off UNUSEDSIGNAL */
-    input sf_codeword_t                  way_codeword,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input sf_entry_t                     way_entry,
     input logic                          policy_err_valid,
     input err_class_e                    policy_err_cls
 );
@@ -19,8 +16,8 @@ module rwz_sf_prop_chk
 
   // the tag is not read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic exclusive(input sf_entry_t entry);
-    return !(entry.valid && entry.owned) || $onehot(entry.presence);
+  function automatic logic exclusive(input sf_entry_t candidate);
+    return !(candidate.valid && candidate.owned) || $onehot(candidate.presence);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -29,7 +26,7 @@ module rwz_sf_prop_chk
   always_comb begin
     ways_exclusive = 1'b1;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      ways_exclusive &= exclusive(sf_entry_t'(codeword[w][SF_ENTRY_W-1:0]));
+      ways_exclusive &= exclusive(entry[w]);
     end
   end
 
@@ -37,7 +34,7 @@ module rwz_sf_prop_chk
   a_owned_one_holder :
   assert property (@(posedge clk) disable iff (!rst_n)
       ways_exclusive && way_write && !(policy_err_valid && (policy_err_cls == ERR_DOMAIN))
-      |-> exclusive(sf_entry_t'(way_codeword[SF_ENTRY_W-1:0])));
+      |-> exclusive(way_entry));
 
   /* verilator lint_on SYNCASYNCNET */
 
