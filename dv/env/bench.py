@@ -5,14 +5,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from .channels import (
-    BEAT_W, CORE_REL, CORE_REQ, CORE_RSP, CORE_SNP, CORE_SRSP, LINE_W, NUM_CORES, RSP_DATA_E, RSP_DATA_S,
-    RSP_NAMES, SNP_NAMES, Snp, RspBeat, line_bank,
-)
+from .channels import LINE_W, NUM_CORES, RSP_NAMES, SNP_NAMES, line_bank
 from .checker import Checker
 from .invariants import Invariants
 from .l1_model import L1Config, L1Model
-from .memory import CycleCounter, LatencyAxiRam
+from .memory import CycleCounter
 from .ref_model import HomeModel
 from .scoreboard import Scoreboard
 
@@ -41,33 +38,6 @@ def _u(handle):
     except ValueError:
         _unknown_seen.add(handle._name)
         return int(str(value).translate(_UNKNOWN_TO_ZERO), 2)
-
-
-def _lanes(handle, width, cores):
-    """Per-core elements of a packed array port as (value, mask of unknown bits)."""
-    value = handle.value
-    try:
-        word = int(value)
-        return {core: ((word >> (core * width)) & ((1 << width) - 1), 0) for core in cores}
-    except ValueError:
-        text = str(value)
-        size = len(text)
-        lanes = {}
-        for core in cores:
-            segment = text[size - (core + 1) * width:size - core * width]
-            known = segment.translate(_UNKNOWN_TO_ZERO)
-            unknown = "".join("0" if bit in "01" else "1" for bit in segment)
-            lanes[core] = (int(known, 2), int(unknown, 2))
-        return lanes
-
-
-def _bits(word):
-    core = 0
-    while word:
-        if word & 1:
-            yield core
-        word >>= 1
-        core += 1
 
 
 class Bench:
@@ -106,6 +76,9 @@ class Bench:
         self.port_stats = {f"mem{bank}_r_{kind}": 0 for bank in (0, 1) for kind in ("beats", "stalls")}
         self.driven = {}
         self.loop_task = None
+        self.env = None                 # TopEnv, which fills in the drivers and monitors
+        self.drivers = []
+        self.monitors = []
         self.cycle_hooks = []
         self.irq_allowed = False
         self.reset_release = 0
@@ -128,12 +101,7 @@ class Bench:
         dut.rst_n.value = 0
         for name in ("mem0", "mem1"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
-        self.mems = [
-            LatencyAxiRam(dut, f"mem{bank}", dut.clk, dut.rst_n, self.counter, self.latency,
-                          on_read=self.scoreboard.memory_read_monitor(bank),
-                          on_write=self.scoreboard.memory_write_monitor(bank))
-            for bank in range(2)
-        ]
+        self.mems = [agent.open(self) for agent in self.env.memory]
         for line, data in self.memory_init.items():
             self.mems[line_bank(line)].write_line(line, data)
         self.loop_task = cocotb.start_soon(self._loop())
@@ -189,7 +157,7 @@ class Bench:
         self.reset_release = self.counter.cycle
 
     # CYCLE LOOP
-    def _set(self, name, value):
+    def drive(self, name, value):
         if self.driven.get(name) != value:
             getattr(self.dut, name).value = value
             self.driven[name] = value
@@ -210,37 +178,11 @@ class Bench:
                 l1.tick(cycle)
             for hook in self.cycle_hooks:
                 hook(cycle)
-
-            req_valid = rel_valid = srsp_valid = snp_ready = rsp_ready = 0
-            req_words = [0] * NUM_CORES
-            rel_words = [0] * NUM_CORES
-            srsp_words = [0] * NUM_CORES
-            for core, l1 in enumerate(self.l1):
-                message = l1.req_out
-                if message is not None:
-                    req_valid |= 1 << core
-                    req_words[core] = message.word()
-                beat = l1.rel_out(cycle)
-                if beat is not None:
-                    rel_valid |= 1 << core
-                    rel_words[core] = beat.word()
-                beat = l1.srsp_out(cycle)
-                if beat is not None:
-                    srsp_valid |= 1 << core
-                    srsp_words[core] = beat.word()
-                snp_ready |= int(l1.snp_ready_now) << core
-                rsp_ready |= int(l1.rsp_ready_now) << core
-            self._set("core_node_req_valid", req_valid)
-            self._set("core_node_req", CORE_REQ.pack_array(req_words))
-            self._set("core_node_rel_valid", rel_valid)
-            self._set("core_node_rel", CORE_REL.pack_array(rel_words))
-            self._set("core_node_srsp_valid", srsp_valid)
-            self._set("core_node_srsp", CORE_SRSP.pack_array(srsp_words))
-            self._set("core_node_snp_ready", snp_ready)
-            self._set("core_node_rsp_ready", rsp_ready)
+            for driver in self.drivers:
+                driver.drive(cycle)
 
             await ReadOnly()
-            self._sample(cycle, req_valid, rel_valid, srsp_valid, snp_ready, rsp_ready)
+            self._sample(cycle)
             if self.checker.failed and self.checker.fail_fast:
                 return
 
@@ -249,39 +191,15 @@ class Bench:
             if _u(getattr(self.dut, name)):
                 self.checker.error(f"{name} is high while reset is asserted", cycle)
 
-    def _sample(self, cycle, req_valid, rel_valid, srsp_valid, snp_ready, rsp_ready):
+    def _sample(self, cycle):
         dut = self.dut
-        model = self.model
-        scoreboard = self.scoreboard
         if cycle - self.reset_release < INIT_WALK_CYCLES:
             for name in ("node_core_req_ready", "node_core_rel_ready", "node_core_srsp_ready"):
                 if _u(getattr(dut, name)):
                     self.checker.error(f"{name} is high {cycle - self.reset_release} cycles after reset, before the "
                                        "init walk can have finished", cycle)
-        for core in _bits(req_valid & _u(dut.node_core_req_ready)):
-            scoreboard.req(core, cycle)
-            self.req_accepts[core].append(cycle)
-        for core in _bits(rel_valid & _u(dut.node_core_rel_ready)):
-            scoreboard.rel(core, cycle)
-        for core in _bits(srsp_valid & _u(dut.node_core_srsp_ready)):
-            scoreboard.srsp(core, cycle)
-        fired = _u(dut.node_core_snp_valid) & snp_ready
-        if fired:
-            for core, (word, unknown) in _lanes(dut.node_core_snp, CORE_SNP.width, _bits(fired)).items():
-                if unknown:
-                    self.checker.error(f"SNP to core {core} has unknown bits {unknown:#x}", cycle)
-                scoreboard.snp(core, Snp.from_word(word), cycle)
-        fired = _u(dut.node_core_rsp_valid) & rsp_ready
-        if fired:
-            for core, (word, unknown) in _lanes(dut.node_core_rsp, CORE_RSP.width, _bits(fired)).items():
-                beat = RspBeat.from_word(word)
-                defined = unknown if beat.opcode in (RSP_DATA_E, RSP_DATA_S) else unknown >> BEAT_W
-                if defined:
-                    self.checker.error(f"RSP to core {core} has unknown bits in its defined fields", cycle)
-                scoreboard.rsp(core, beat, cycle)
-
-        for bank in range(2):
-            self._sample_memory(bank, cycle)
+        for monitor in self.monitors:
+            monitor.sample(cycle)
 
         if _unknown_seen:
             self.checker.error(f"X or Z on {sorted(_unknown_seen)}", cycle)
@@ -296,50 +214,6 @@ class Bench:
             self.checker.error("node_irq is high although no enabled interrupt cause can have fired", cycle)
         if cycle % 512 == 0:
             self.invariants.periodic(cycle)
-
-    def _sample_memory(self, bank, cycle):
-        dut = self.dut
-        port = f"mem{bank}"
-        writes = self.writes_open[bank]
-
-        # write ordering per line, from AW to B
-        if _u(getattr(dut, f"{port}_bvalid")) and _u(getattr(dut, f"{port}_bready")):
-            writes.pop(_u(getattr(dut, f"{port}_bid")), None)
-        if _u(getattr(dut, f"{port}_awvalid")) and _u(getattr(dut, f"{port}_awready")):
-            write_id = _u(getattr(dut, f"{port}_awid"))
-            address = _u(getattr(dut, f"{port}_awaddr")) >> 6
-            if write_id in writes:
-                self.checker.error(f"{port} AW id {write_id} reused before its B", cycle)
-            if address in writes.values():
-                self.checker.error(f"{port} AW for line {address:#x} before the B of its earlier write", cycle)
-            writes[write_id] = address
-
-        if _u(getattr(dut, f"{port}_wvalid")) and _u(getattr(dut, f"{port}_wready")):
-            self.w_beats[bank].append(cycle)
-
-        # reads, R before AR so that an id freed by its last beat may be issued again
-        if _u(getattr(dut, f"{port}_rvalid")):
-            r_ready = _u(getattr(dut, f"{port}_rready"))
-            self.port_stats[f"{port}_r_beats" if r_ready else f"{port}_r_stalls"] += 1
-            key = (bank, _u(getattr(dut, f"{port}_rid")))
-            if r_ready and key in self.ar_open and _u(getattr(dut, f"{port}_rlast")):
-                issued, address = self.ar_open.pop(key)
-                self.r_latency.append(cycle - issued)
-                self.r_last[address] = cycle
-        valid = _u(getattr(dut, f"{port}_arvalid"))
-        if valid and not self.ar_pending[bank]:
-            address = _u(getattr(dut, f"{port}_araddr")) >> 6
-            self.ar_starts.append((cycle, bank, address))
-            if address in writes.values():
-                self.checker.error(f"{port} AR for line {address:#x} before the B of its earlier write", cycle)
-        ready = _u(getattr(dut, f"{port}_arready"))
-        if valid and ready:
-            read_id = _u(getattr(dut, f"{port}_arid"))
-            if (bank, read_id) in self.ar_open:
-                self.checker.error(f"{port} AR id {read_id} reused before its last R beat", cycle)
-            self.ar_accepts[bank].append(cycle)
-            self.ar_open[(bank, read_id)] = (cycle, _u(getattr(dut, f"{port}_araddr")) >> 6)
-        self.ar_pending[bank] = bool(valid and not ready)
 
     # WAITING
     async def cycles(self, count):

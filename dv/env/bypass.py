@@ -4,13 +4,13 @@ from dataclasses import dataclass, field
 from typing import NamedTuple
 
 import cocotb
-from cocotb.triggers import Event, FallingEdge, ReadOnly
+from cocotb.triggers import Event, FallingEdge
 from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_master import AxiMasterRead, AxiMasterWrite, AxiWriteRespCmd
 
 from .bench import INIT_WALK_CYCLES, Bench, _u
 from .channels import line_bank
-from .driver import RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID, FirmwareDriver
+from .driver import RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID
 from .scoreboard import Scoreboard
 
 BUS_BYTES = 32
@@ -355,13 +355,9 @@ class BypassBench(Bench):
 
     async def start(self, reset_cycles=8):
         await super().start(reset_cycles)
-        self.master = BypassMaster(self.dut, self.dut.clk, self.dut.rst_n, self)
-        try:
-            self.driver = FirmwareDriver(self.dut, self)
-        except TypeError:
-            self.driver = FirmwareDriver(self.dut)
+        self.master = self.env.bypass.driver.open(self)
+        self.driver = self.env.firmware.open(self)
         self.irq_allowed = True
-        cocotb.start_soon(self._bypass_monitor())
 
     async def reset(self, cycles=8, resync=True):
         await super().reset(cycles, resync)
@@ -529,32 +525,7 @@ class BypassBench(Bench):
                     return
 
     # PORT MONITOR
-    async def _bypass_monitor(self):
-        dut = self.dut
-        while True:
-            await FallingEdge(dut.clk)
-            await ReadOnly()
-            if self.in_reset:
-                continue
-            cycle = self.cycle
-            early = cycle - self.reset_release < INIT_WALK_CYCLES
-            if early:
-                for name in ("byp_awready", "byp_wready", "byp_arready"):
-                    if _u(getattr(dut, name)):
-                        self.checker.error(f"{name} is high {cycle - self.reset_release} cycles after reset, before "
-                                           "the init walk can have finished", cycle)
-            if _u(dut.byp_awvalid) and _u(dut.byp_awready):
-                self._aw(cycle)
-            if _u(dut.byp_wvalid) and _u(dut.byp_wready):
-                self._w(cycle)
-            if _u(dut.byp_bvalid) and _u(dut.byp_bready):
-                self._b(cycle, _u(dut.byp_bid), _u(dut.byp_bresp))
-            if _u(dut.byp_arvalid) and _u(dut.byp_arready):
-                self._ar(cycle)
-            if _u(dut.byp_rvalid) and _u(dut.byp_rready):
-                self._r(cycle, _u(dut.byp_rid), _u(dut.byp_rresp), _u(dut.byp_rlast), _u(dut.byp_rdata))
-
-    def _aw(self, cycle):
+    def bypass_aw(self, cycle):
         if not self.aw_order:
             self.checker.error("AW taken with no burst sent", cycle)
             return
@@ -563,7 +534,7 @@ class BypassBench(Bench):
         self.b_due.append(burst)
         self.write_open.append(burst)
 
-    def _w(self, cycle):
+    def bypass_w(self, cycle):
         if not self.w_order:
             self.checker.error("W beat taken with no write burst sent", cycle)
             return
@@ -572,7 +543,7 @@ class BypassBench(Bench):
         if burst.w_taken == burst.length:
             self.w_order.popleft()
 
-    def _b(self, cycle, bid, resp):
+    def bypass_b(self, cycle, bid, resp):
         if not self.b_due:
             self.checker.error(f"B id {bid} with no write burst outstanding", cycle)
             return
@@ -592,7 +563,7 @@ class BypassBench(Bench):
         elif resp == DECERR:
             self.byp_stats["decerr"] += 1
 
-    def _ar(self, cycle):
+    def bypass_ar(self, cycle):
         if not self.ar_order:
             self.checker.error("AR taken with no burst sent", cycle)
             return
@@ -601,7 +572,7 @@ class BypassBench(Bench):
         self.r_due.append(burst)
         self.read_open.append(burst)
 
-    def _r(self, cycle, rid, resp, last, data):
+    def bypass_r(self, cycle, rid, resp, last, data):
         if not self.r_due:
             self.checker.error(f"R beat id {rid} with no read burst outstanding", cycle)
             return

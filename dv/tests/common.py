@@ -5,10 +5,8 @@ from cocotb.triggers import SimTimeoutError, with_timeout
 
 from env.bench import CLOCK_NS, Bench
 from env.channels import SNP_NAMES, make_line
-from env.firmware import FirmwareDriver
 from env.l1_model import L1Config
-
-benches = []
+from env.top_env import current_env, top_test  # noqa: F401
 
 
 def seed():
@@ -21,15 +19,21 @@ def line(bank=0, set_index=0x40, tag=0x100):
 
 async def start(dut, lines=(), config=None, latency=80, **fields):
     config = config or L1Config(**fields)
-    bench = Bench(dut, seed=seed(), l1_config=config, latency=latency, lines=lines)
-    benches.append(bench)
-    await bench.start()
-    return bench
+    return await start_bench(Bench(dut, seed=seed(), l1_config=config, latency=latency, lines=lines))
+
+
+async def start_bench(bench):
+    return await current_env().start(bench)
 
 
 async def start_with_firmware(dut, lines=(), config=None, latency=80, **fields):
     bench = await start(dut, lines, config, latency, **fields)
-    return bench, FirmwareDriver(dut, bench)
+    return bench, open_firmware(bench)
+
+
+def open_firmware(bench=None):
+    """The APB agent's firmware driver. Without a bench, policy writes are not passed to the model."""
+    return current_env().firmware.open(bench)
 
 
 def watchdog(cycles):
@@ -37,14 +41,14 @@ def watchdog(cycles):
     def wrap(function):
         @functools.wraps(function)
         async def guarded(dut):
-            benches.clear()
             try:
                 await with_timeout(function(dut), cycles * CLOCK_NS, "ns")
             except SimTimeoutError:
-                detail = benches[-1].describe_outstanding() if benches else "no bench started"
+                bench = current_env().bench
+                detail = bench.describe_outstanding() if bench else "no bench started"
                 commands = ""
-                if benches and benches[-1].firmware is not None:
-                    commands = f"; commands {benches[-1].firmware.commands[-3:]}"
+                if bench and bench.firmware is not None:
+                    commands = f"; commands {bench.firmware.commands[-3:]}"
                 raise AssertionError(f"watchdog: {function.__name__} hung, not finished after {cycles} cycles; "
                                      f"{detail}{commands}") from None
         return guarded

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common import expect, seed
+from common import expect, seed, start_bench, top_test
 from env.bypass import (
     DECERR, ERR_CLASS_BYPASS, FIXED, INCR, LINE_BYTES, OKAY, PAGE_BYTES, RESERVED_BURST, RESP_NAMES, SLVERR, WRAP,
     BypassBench, unpause,
@@ -26,9 +26,8 @@ WATCHDOG_US = 4000
 
 
 async def start(dut, lines=(), config=None, latency=80):
-    bench = BypassBench(dut, seed=seed(), l1_config=config or L1Config(), latency=latency, lines=lines)
-    await bench.start()
-    return bench
+    return await start_bench(BypassBench(dut, seed=seed(), l1_config=config or L1Config(), latency=latency,
+                                         lines=lines))
 
 
 async def open_window(bench, index=0, base=WINDOW, size=WINDOW_SIZE, fill=True):
@@ -42,6 +41,7 @@ def lines_of(base, size):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_burst_types(dut):
     bench = await start(dut)
     rng = random.Random(seed() * 31 + 1)
@@ -79,6 +79,7 @@ async def test_bypass_burst_types(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_decerr(dut):
     bench = await start(dut)
     rng = random.Random(seed() * 31 + 2)
@@ -124,6 +125,7 @@ async def test_bypass_decerr(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_outstanding_order(dut):
     bench = await start(dut)
     rng = random.Random(seed() * 31 + 3)
@@ -189,6 +191,7 @@ def max_outstanding(bench):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_coherent_order(dut):
     """Bypass writes behind WriteBacks and dirty snoop data of the same line, and coherent reads behind bypass
     writes."""
@@ -307,6 +310,7 @@ async def test_bypass_coherent_order(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_window_change_in_flight(dut):
     bench = await start(dut)
     rng = random.Random(seed() * 31 + 5)
@@ -403,6 +407,7 @@ async def dma_traffic(bench, rng, regions, stop, outstanding=8, bad=0.03):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_random_mixed(dut):
     rng = random.Random(seed() * 31 + 6)
     lines = address_pool(rng, spread=256)
@@ -433,6 +438,7 @@ async def test_bypass_random_mixed(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_bandwidth(dut):
     """Bypass traffic alone, full-line INCR bursts with up to 16 outstanding, reported with no target."""
     bench = await start(dut)
@@ -454,6 +460,7 @@ async def test_bypass_bandwidth(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_reset_mid_traffic(dut):
     rng = random.Random(seed() * 31 + 8)
     lines = address_pool(rng, spread=128)
@@ -489,6 +496,7 @@ async def test_bypass_reset_mid_traffic(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_memory_error(dut):
     bench = await start(dut)
     rng = random.Random(seed() * 31 + 9)
@@ -526,6 +534,7 @@ async def test_bypass_memory_error(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_bypass_no_starvation(dut):
     rng = random.Random(seed() * 31 + 10)
     lines = address_pool(rng, spread=1024)

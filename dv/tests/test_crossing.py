@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, line, snoops, start
+from common import describe, expect, line, snoops, start, top_test
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES,
     SRSP_NO_COPY, SRSP_RELEASE_PENDING, make_line,
@@ -43,6 +43,7 @@ async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, 
 
 
 @cocotb.test()
+@top_test
 async def test_wb_crossing_snoop_relcomp_first(dut):
     bench = await start(dut)
     for index, opcode in enumerate((REQ_READ_SHARED, REQ_READ_UNIQUE)):
@@ -54,6 +55,7 @@ async def test_wb_crossing_snoop_relcomp_first(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_wb_crossing_snoop_snoop_first(dut):
     bench = await start(dut)
     for index, opcode in enumerate((REQ_READ_SHARED, REQ_READ_UNIQUE)):
@@ -65,6 +67,7 @@ async def test_wb_crossing_snoop_snoop_first(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr4_writeback_crossing_snoop(dut):
     bench = await start(dut, srsp_delay=(0, 0))
     index = 0
@@ -78,6 +81,7 @@ async def test_dr4_writeback_crossing_snoop(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_wb_crossing_back_invalidation(dut):
     bench = await start(dut)
     for round_index, delay in enumerate((0, 2, 4, 6, 10)):
@@ -100,6 +104,7 @@ async def test_wb_crossing_back_invalidation(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_clean_unique_losing_copy(dut):
     bench = await start(dut)
     for index in range(6):
@@ -124,6 +129,7 @@ async def test_clean_unique_losing_copy(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr9_read_queue_collision(dut):
     """A read left by an owner's crossing release meets a miss whose read leaves at its lookup."""
     bench = await start(dut)

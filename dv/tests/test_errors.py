@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, line, snoops, start, start_with_firmware, watchdog
+from common import describe, expect, line, snoops, start, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import (
     REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, SNP_SHARED,
@@ -16,6 +16,7 @@ Z = line(0, 0x52, 0x700)
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_memory_errors(dut):
     bench = await start(dut, lines=[X, Y, Z])
@@ -49,6 +50,7 @@ async def test_memory_errors(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_protocol_errors(dut):
     bench = await start(dut, lines=[X, Y, Z])
@@ -114,6 +116,7 @@ def expect_capture(state, cls, what, bank=None, address=None, core=None):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_ecc_corrected(dut):
     a = line(0, 0x150, 0x300)
@@ -166,6 +169,7 @@ async def test_ecc_corrected(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_ecc_uncorrected(dut):
     a = line(1, 0x160, 0x310)
@@ -206,6 +210,7 @@ async def test_ecc_uncorrected(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(60000)
 async def test_ecc_uncorrected_by_sweep(dut):
     a = line(0, 0x170, 0x320)
@@ -283,6 +288,7 @@ async def domain_case(bench, firmware, strict):
 
 
 @cocotb.test()
+@top_test
 @watchdog(60000)
 async def test_domain_violations(dut):
     bench, firmware = await start_with_firmware(dut)
@@ -296,6 +302,7 @@ async def test_domain_violations(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_memory_error_log(dut):
     bench, firmware = await start_with_firmware(dut, lines=[X, Y, Z])
@@ -331,6 +338,7 @@ async def test_memory_error_log(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_protocol_error_log(dut):
     bench, firmware = await start_with_firmware(dut, lines=[X, Y, Z])

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, reads, start
+from common import expect, reads, start, top_test
 from env.channels import CORE_MAX_RELS, REQ_READ_SHARED, RSP_DATA_E, RSP_NAMES, make_line
 
 FLUSHERS = (1, 2, 3, 4)
@@ -14,6 +14,7 @@ MISS_BOUND = 120
 
 
 @cocotb.test()
+@top_test
 async def test_release_flush_fairness(dut):
     bench = await start(dut)
     bank = 0

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, start_with_firmware, watchdog
+from common import expect, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
 from env.firmware import (
@@ -33,6 +33,7 @@ async def expect_refused(bench, firmware, value, what, before_count):
 
 
 @cocotb.test()
+@top_test
 @watchdog(60000)
 async def test_firmware_calls(dut):
     lines = [make_line(bank, 0x120 + index, 0x21) for index in range(4) for bank in (0, 1)]
@@ -87,6 +88,7 @@ async def test_firmware_calls(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(80000)
 async def test_firmware_refused_commands(dut):
     bench, firmware = await start_with_firmware(dut)

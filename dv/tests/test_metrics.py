@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from common import expect, start
+from common import expect, start, top_test
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
 from env.l1_model import L1Config
 
@@ -11,6 +11,7 @@ THROUGHPUT_TARGET = 0.45
 
 
 @cocotb.test()
+@top_test
 async def test_read_miss_latency(dut):
     warm = [make_line(bank, 0x7, 0x7) for bank in (0, 1)]
     probes = [make_line(bank, 0x9 + step, 0x9) for step in range(3) for bank in (0, 1)]
@@ -104,11 +105,13 @@ async def unloaded_latency(bench, name):
 
 
 @cocotb.test()
+@top_test
 async def test_throughput(dut):
     await throughput(dut, p_unique=0.5)
 
 
 @cocotb.test()
+@top_test
 async def test_dr9_throughput_with_snoops(dut):
     """Lines are drawn from a small pool so that requests find other holders and snoop them."""
     rng = random.Random(9)

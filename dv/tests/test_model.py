@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, reads, snoops, start
+from common import describe, expect, reads, snoops, start, top_test
 from env.channels import (
     CORE_SNP, NUM_WAYS, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_NAMES, SNP_INVALID,
     SRSP_NAMES, SRSP_RELEASE_PENDING, Snp, line_set, make_line,
@@ -122,6 +122,7 @@ async def sharer_crossing_bi(bench, set_index, answer_delay):
 
 
 @cocotb.test()
+@top_test
 async def test_model_release_crossing_no_error(dut):
     # The protocol error log and its counter are not readable before the register block, so each run checks
     # that the release and the request finish with the expected answers, data and snoops.
@@ -202,6 +203,7 @@ async def expect_parked(bench, records, cycles=300):
 
 
 @cocotb.test()
+@top_test
 async def test_model_bi_waiter_wake(dut):
     bench = await start(dut)
     for round_index, bank in enumerate((0, 1)):
@@ -223,6 +225,7 @@ async def test_model_bi_waiter_wake(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_model_bi_age_order(dut):
     bench = await start(dut)
     stream = 12
@@ -255,6 +258,7 @@ async def test_model_bi_age_order(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_model_bi_claim_passes(dut):
     bench = await start(dut)
     for round_index, bank in enumerate((0, 1)):

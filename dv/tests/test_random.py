@@ -2,9 +2,8 @@ import os
 import random
 
 import cocotb
-from pyuvm import uvm_component, uvm_env, uvm_root, uvm_test
 
-from common import seed, start
+from common import seed, start, top_test
 from env.channels import make_line
 from env.l1_model import L1Config
 
@@ -18,33 +17,6 @@ def address_pool(rng, hot=4, crowded_sets=3, spread=384):
     return list(dict.fromkeys(pool))
 
 
-class TrafficAgent(uvm_component):
-    """Turns on random traffic in the L1 models for a number of cycles."""
-
-    async def run_phase(self):
-        self.raise_objection()
-        try:
-            await RandomTest.bench.cycles(RandomTest.cycles)
-            await RandomTest.bench.finish()
-        except AssertionError as failure:
-            RandomTest.failure = failure
-        self.drop_objection()
-
-
-class RandomEnv(uvm_env):
-    def build_phase(self):
-        self.traffic = TrafficAgent("traffic", self)
-
-
-class RandomTest(uvm_test):
-    bench = None
-    cycles = 0
-    failure = None
-
-    def build_phase(self):
-        self.env = RandomEnv("env", self)
-
-
 async def random_run(dut, run_seed, cycles=5000, memory_stall=0.2, snp_ready=0.7, rsp_ready=0.7, lines=None,
                      stall_start=0.0, srsp_delay=(0, 6)):
     rng = random.Random(run_seed)
@@ -55,33 +27,33 @@ async def random_run(dut, run_seed, cycles=5000, memory_stall=0.2, snp_ready=0.7
     bench = await start(dut, lines=lines, config=config)
     for bank, memory in enumerate(bench.mems):
         memory.backpressure(memory_stall, run_seed * 2 + bank)
-    RandomTest.bench = bench
     # RWZ_DV_SCALE lengthens the runs for soak testing outside the regular suite
-    RandomTest.cycles = cycles * int(os.environ.get("RWZ_DV_SCALE", "1"))
-    RandomTest.failure = None
-    await uvm_root().run_test(RandomTest)
-    if RandomTest.failure is not None:
-        raise RandomTest.failure
+    await bench.cycles(cycles * int(os.environ.get("RWZ_DV_SCALE", "1")))
+    await bench.finish()
     stats = bench.model.stats
     bench.log.info("seed %d: %s", run_seed, stats)
 
 
 @cocotb.test()
+@top_test
 async def test_random_seed_1(dut):
     await random_run(dut, 1 + 100 * (seed() - 1))
 
 
 @cocotb.test()
+@top_test
 async def test_random_seed_2(dut):
     await random_run(dut, 2 + 100 * (seed() - 1))
 
 
 @cocotb.test()
+@top_test
 async def test_random_seed_3(dut):
     await random_run(dut, 3 + 100 * (seed() - 1), snp_ready=0.4, rsp_ready=0.5, memory_stall=0.4)
 
 
 @cocotb.test()
+@top_test
 async def test_random_hot_set(dut):
     """Two sets per bank get 40 lines each, so most misses evict and most evictions cross releases."""
     rng = random.Random(4 + 100 * (seed() - 1))
@@ -91,6 +63,7 @@ async def test_random_hot_set(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_random_private(dut):
     """Each core works on its own lines, so only capacity evictions and back-invalidations meet."""
     run_seed = 5 + 100 * (seed() - 1)
@@ -104,15 +77,12 @@ async def test_random_private(dut):
         bench.l1[core].config.lines = pool
     for bank, memory in enumerate(bench.mems):
         memory.backpressure(0.2, run_seed * 2 + bank)
-    RandomTest.bench = bench
-    RandomTest.cycles = 3000 * int(os.environ.get("RWZ_DV_SCALE", "1"))
-    RandomTest.failure = None
-    await uvm_root().run_test(RandomTest)
-    if RandomTest.failure is not None:
-        raise RandomTest.failure
+    await bench.cycles(3000 * int(os.environ.get("RWZ_DV_SCALE", "1")))
+    await bench.finish()
 
 
 @cocotb.test()
+@top_test
 async def test_random_long_stalls(dut):
     """SNP and RSP ready drop for up to 200 cycles at a time and memory stalls half the time."""
     await random_run(dut, 6 + 100 * (seed() - 1), cycles=5000, memory_stall=0.5, snp_ready=0.8, rsp_ready=0.8,

@@ -5,7 +5,7 @@ import cocotb
 from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.constants import AxiResp
 
-from common import describe, expect, seed, snoops, start_with_firmware, watchdog
+from common import describe, expect, seed, snoops, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import (
     REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, SRSP_RELEASE_PENDING, line_set,
@@ -24,6 +24,7 @@ async def shared_by(bench, address, cores):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_move_read_unique_waits_for_snoops(dut):
     """MOVE issued while the moving core's ReadUnique waits for the answers of three sharers."""
@@ -59,6 +60,7 @@ async def test_move_read_unique_waits_for_snoops(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_move_while_moving_core_snooped(dut):
     """MOVE of a core whose SNP port holds a SnpShared of another core's ReadShared."""
@@ -86,6 +88,7 @@ async def test_move_while_moving_core_snooped(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(80000)
 async def test_dr8_set_full_during_move(dut):
     bench, firmware = await start_with_firmware(dut)
@@ -116,6 +119,7 @@ async def test_dr8_set_full_during_move(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_move_writeback_crossing_sweep_bi(dut):
     """WriteBacks of dirty lines timed around the sweep's BI of the same line, for MOVE, clean-invalidate and
@@ -192,6 +196,7 @@ async def test_move_writeback_crossing_sweep_bi(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(80000)
 async def test_dr10_move_drain(dut):
     rng = random.Random(seed() + 10)
@@ -222,6 +227,7 @@ WINDOW_LIMIT = WINDOW_BASE + 4 * 4096 - 1
 
 
 @cocotb.test()
+@top_test
 @watchdog(80000)
 async def test_dr6_window_queued_requests(dut):
     """Core requests into the window's new range are queued around the WINDOW command. The window must go live
@@ -258,6 +264,7 @@ async def test_dr6_window_queued_requests(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(60000)
 async def test_dr14_one_window_of_two_staged(dut):
     first = 0x2_0000_0000

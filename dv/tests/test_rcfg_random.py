@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from common import expect, seed, start_with_firmware, watchdog
+from common import expect, seed, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, make_line
 from env.firmware import (
@@ -41,6 +41,7 @@ async def random_bench(dut, run_seed, extra=(), private=None):
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_rcfg_random_move(dut):
     """MOVEs under random traffic with strict mode clear. The moving cores work on lines of their own, so no
@@ -66,6 +67,7 @@ async def test_rcfg_random_move(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_rcfg_random_move_strict(dut):
     """MOVEs under random traffic on one shared pool with strict mode set, so lines are shared across domains
@@ -89,6 +91,7 @@ async def test_rcfg_random_move_strict(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_rcfg_random_window(dut):
     """WINDOWs over ranges that the random traffic uses. When one goes live with NC set no core holds a line of
@@ -114,6 +117,7 @@ async def test_rcfg_random_window(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(200000)
 async def test_rcfg_random_maint(dut):
     """MAINT clean and clean-invalidate by range, core and domain under random traffic. Every line in scope
@@ -206,18 +210,21 @@ async def reset_mid_command(dut, kind, run_seed):
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_rcfg_reset_mid_move(dut):
     await reset_mid_command(dut, "move", 25 + 100 * (seed() - 1))
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_rcfg_reset_mid_window(dut):
     await reset_mid_command(dut, "window", 26 + 100 * (seed() - 1))
 
 
 @cocotb.test()
+@top_test
 @watchdog(150000)
 async def test_rcfg_reset_mid_maint(dut):
     await reset_mid_command(dut, "maint", 27 + 100 * (seed() - 1))

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from common import expect, seed, start_with_firmware, watchdog
+from common import expect, seed, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
 from env.l1_model import L1Config
@@ -61,6 +61,7 @@ async def run_phase(bench, traffic_lines):
 
 
 @cocotb.test()
+@top_test
 @watchdog(200000)
 async def test_rcfg_move_target(dut):
     """MOVE of a core with 1,024 tracked lines, half dirty, while the other 15 cores run random

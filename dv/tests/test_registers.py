@@ -2,14 +2,14 @@ import random
 
 import cocotb
 
-from common import expect, seed, start, start_with_firmware, watchdog
+from common import expect, open_firmware, seed, start, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, make_line
 from env.firmware import (
     ERR_COMMAND, IRQ_CMD_DONE, IRQ_COMMAND_REFUSED, OP_MAINT, REGISTERS, RWZ_CNT, RWZ_DMASK, RWZ_ECC_INJ_CTRL,
     RWZ_ERR_INFO, RWZ_ID, RWZ_IRQ_ENABLE, RWZ_IRQ_STATUS, RWZ_MAINT_BASE, RWZ_MAINT_LIMIT, RWZ_MODE,
     RWZ_RCFG_CMD, RWZ_SHADOW_DMASK, RWZ_SHADOW_WIN_BASE, RWZ_SHADOW_WIN_CTRL, RWZ_SHADOW_WIN_LIMIT, RWZ_STATUS,
-    STATUS_INIT, FirmwareDriver, command_word, register_name,
+    STATUS_INIT, command_word, register_name,
 )
 from env.l1_model import L1Config
 from test_random import address_pool
@@ -34,6 +34,7 @@ async def snapshot(firmware, offsets):
 
 
 @cocotb.test()
+@top_test
 @watchdog(20000)
 async def test_registers_after_reset(dut):
     bench, firmware = await start_with_firmware(dut)
@@ -50,6 +51,7 @@ async def test_registers_after_reset(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_registers_read_write(dut):
     bench, firmware = await start_with_firmware(dut)
@@ -116,6 +118,7 @@ async def test_registers_read_write(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_registers_pslverr(dut):
     bench, firmware = await start_with_firmware(dut)
@@ -182,6 +185,7 @@ async def test_registers_pslverr(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_registers_first_cycle_after_reset(dut):
     address = make_line(1, 0x44, 0x44)
@@ -228,6 +232,7 @@ async def test_registers_first_cycle_after_reset(dut):
 
 
 @cocotb.test()
+@top_test
 @watchdog(60000)
 async def test_registers_during_traffic(dut):
     rng = random.Random(seed() + 40)
@@ -235,7 +240,7 @@ async def test_registers_during_traffic(dut):
     config = L1Config(p_request=0.3, p_unique=0.4, p_clean_unique=0.4, p_release=0.03, p_access=0.4,
                       snp_ready=0.8, rsp_ready=0.8, srsp_delay=(0, 4), lines=lines, capacity=48)
     bench = await start(dut, lines=lines, config=config)
-    firmware = FirmwareDriver(dut, bench)
+    firmware = open_firmware(bench)
     for bank, memory in enumerate(bench.mems):
         memory.backpressure(0.2, seed() + bank)
     await bench.cycles(INIT_WALK_CYCLES + 100)

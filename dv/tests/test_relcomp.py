@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, start
+from common import expect, start, top_test
 from env.channels import REL_EVICT, REQ_READ_SHARED, RSP_DATA_E, RSP_NAMES, make_line
 
 STREAM_LENGTH = 16
@@ -11,6 +11,7 @@ RESPONSES_BEFORE_RELCOMP = 2 + 2
 
 
 @cocotb.test()
+@top_test
 async def test_relcomp_not_starved(dut):
     bench = await start(dut, rsp_ready=1.0, stall_start=0.0)
     core = 0

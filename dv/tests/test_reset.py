@@ -3,13 +3,14 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common import expect, seed, start
+from common import expect, seed, start, top_test
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, make_line
 from env.l1_model import L1Config
 from test_random import address_pool
 
 
 @cocotb.test()
+@top_test
 async def test_dr7_reset_mid_traffic(dut):
     rng = random.Random(seed())
     lines = address_pool(rng, spread=128)
@@ -40,6 +41,7 @@ READY_DELAY_CYCLES = 2  # the specification's Reset section
 
 
 @cocotb.test()
+@top_test
 async def test_reset_first_access(dut):
     address = make_line(0, 0x5, 0x5)
     bench = await start(dut, lines=[address])

@@ -3,14 +3,14 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from common import expect, seed, start
+from common import expect, open_firmware, seed, start, start_bench, top_test
 from env.bench import Bench
 from env.bypass import ERR_CLASS_MEM_READ, ERR_CLASS_PROTOCOL, RWZ_ID_VALUE, counter_offset
 from env.channels import (
     CORE_MAX_RELS, CORE_REQ, CORE_SNP, REL_EVICT, REL_WRITE_BACK, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E,
     RSP_DATA_S, RSP_NAMES, RSP_REL_COMP, SNP_INVALID, Snp, make_line, split_line,
 )
-from env.driver import RWZ_ID, FirmwareDriver
+from env.driver import RWZ_ID
 from env.l1_model import MODIFIED, L1Config, L1Model, RelBeat, Release
 from test_crossing import crossing
 
@@ -36,6 +36,7 @@ def holders(bench, address):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_dr12_bi_dirty_beats_meet_read(dut):
     """The reader of a back-invalidated dirty line must get the dirty data whatever the timing of its lookup."""
     bench = await start(dut, srsp_delay=(0, 0))
@@ -80,6 +81,7 @@ async def test_dr12_bi_dirty_beats_meet_read(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_dr13_bi_waiter_passes_wakeup(dut):
     """P parks for a BI entry, Q parks behind it, an Evict lets P through without a victim, and Q must finish."""
     bench = await start(dut, srsp_delay=(0, 0))
@@ -156,10 +158,11 @@ async def test_dr13_bi_waiter_passes_wakeup(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_dr15_retry_after_read_error(dut):
     lines = [make_line(0, 0x50, 0x710), make_line(1, 0x51, 0x710), make_line(0, 0x52, 0x710)]
     bench = await start(dut, lines=lines)
-    driver = FirmwareDriver(dut)
+    driver = open_firmware()
     retries = []
     for index, (address, first, again) in enumerate(zip(lines, (REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_SHARED),
                                                         (REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_UNIQUE))):
@@ -200,6 +203,7 @@ async def test_dr15_retry_after_read_error(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_dr18_release_on_held_subarray(dut):
     """Snoop-served requests keep the traffic lane on even sets while WriteBacks there cross snoops."""
     rng = random.Random(seed() * 17 + 18)
@@ -269,13 +273,14 @@ class GreedyReleaser(L1Model):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_c3_fifth_release_held_off(dut):
     greedy = 1
     bench = Bench(dut, seed=seed(), l1_config=L1Config())
     model = GreedyReleaser(greedy, bench.model, bench.checker, L1Config(), seed())
     model.error_lines = bench.error_lines
     bench.l1[greedy] = model
-    await bench.start()
+    await start_bench(bench)
     lines = [make_line(index & 1, 0x240 + index, 0x77) for index in range(24)]
     await bench.wait_done([bench.request(greedy, REQ_READ_SHARED, address) for address in lines[:16]])
     await bench.wait_done([bench.request(greedy, REQ_READ_SHARED, address) for address in lines[16:]])
@@ -309,7 +314,7 @@ async def test_c3_fifth_release_held_off(dut):
     model.rsp_block = False
     await bench.wait_done(releases, 3000)
     watcher.cancel()
-    driver = FirmwareDriver(dut)
+    driver = open_firmware()
     ident = await driver.read(RWZ_ID)
     expect(ident == RWZ_ID_VALUE, f"RWZ_ID reads {ident:#x}, the error counters cannot be read")
     protocol = await driver.read(counter_offset(ERR_CLASS_PROTOCOL))
@@ -321,6 +326,7 @@ async def test_c3_fifth_release_held_off(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_c2_req_ready_ignores_payload(dut):
     """REQ ready must be the same for an offer to either bank, checked by flipping PA[6] within the cycle."""
     rng = random.Random(seed() * 17 + 2)

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, snoops, start
+from common import expect, snoops, start, top_test
 from env.channels import REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, SNP_INVALID, make_line
 from env.l1_model import L1Config
 
@@ -29,6 +29,7 @@ async def still_tracked(bench, address, probe_core):
 
 
 @cocotb.test()
+@top_test
 async def test_dr8_set_full_tracker_near_full(dut):
     bench = await start(dut, latency=80)
     lines = await fill_set(bench, 0, 0x155, 16, 2)
@@ -49,6 +50,7 @@ async def test_dr8_set_full_tracker_near_full(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr1_same_set_back_to_back(dut):
     bench = await start(dut)
     for round_index in range(4):
@@ -63,6 +65,7 @@ async def test_dr1_same_set_back_to_back(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr1_request_then_release(dut):
     bench = await start(dut)
     index = 0
@@ -85,6 +88,7 @@ async def test_dr1_request_then_release(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr1_traffic_and_release_same_set(dut):
     bench = await start(dut)
     lines = await fill_set(bench, 0, 0x33, 16, 1)
@@ -99,6 +103,7 @@ async def test_dr1_traffic_and_release_same_set(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_same_line_many_cores(dut):
     bench = await start(dut)
     address = make_line(0, 0x10, 0x10)
@@ -111,6 +116,7 @@ async def test_same_line_many_cores(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr2_same_line_burst(dut):
     lines = [make_line(bank, 0x12, 0x20) for bank in (0, 1)] + [make_line(0, 0x13, 0x20)]
     config = L1Config(p_request=0.3, p_unique=0.4, p_clean_unique=0.5, p_release=0.05, p_access=0.5,
@@ -121,6 +127,7 @@ async def test_dr2_same_line_burst(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr2_same_line_burst_timed(dut):
     bench = await start(dut)
     index = 0
@@ -146,6 +153,7 @@ async def test_dr2_same_line_burst_timed(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr3_clean_unique_snp_backpressure(dut):
     bench = await start(dut)
     for index, block in enumerate((20, 200)):
@@ -170,6 +178,7 @@ async def test_dr3_clean_unique_snp_backpressure(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr5_two_bank_snoop(dut):
     bench = await start(dut)
     for core in range(16):
@@ -186,6 +195,7 @@ async def test_dr5_two_bank_snoop(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_dr11_replacement_bias(dut):
     bench = await start(dut)
     await fill_set(bench, 1, 0x177, 16, 4)
@@ -208,6 +218,7 @@ async def test_dr11_replacement_bias(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_back_invalidation_entries_exhausted(dut):
     bench = await start(dut)
     sets = [0x2C0 + index for index in range(12)]
@@ -228,6 +239,7 @@ async def test_back_invalidation_entries_exhausted(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_back_invalidation(dut):
     bench = await start(dut)
     set_index = 0x3A5
@@ -259,6 +271,7 @@ async def test_back_invalidation(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_same_line_admission_order(dut):
     bench = await start(dut)
     address = make_line(1, 0x18, 0x18)

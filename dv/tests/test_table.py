@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, line, reads, snoops, start
+from common import describe, expect, line, reads, snoops, start, top_test
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID,
     SNP_SHARED,
@@ -23,6 +23,7 @@ async def share(bench, cores, address):
 
 # READSHARED
 @cocotb.test()
+@top_test
 async def test_table_read_shared_miss(dut):
     bench = await start(dut, lines=[X, Y])
     for address in (X, Y):
@@ -34,6 +35,7 @@ async def test_table_read_shared_miss(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_table_read_shared_shared(dut):
     bench = await start(dut, lines=[X])
     await share(bench, [1, 2], X)
@@ -46,6 +48,7 @@ async def test_table_read_shared_shared(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_table_read_shared_owned(dut):
     bench = await start(dut, lines=[X, Y])
     for address, dirty in ((X, True), (Y, False)):
@@ -64,6 +67,7 @@ async def test_table_read_shared_owned(dut):
 
 # READUNIQUE
 @cocotb.test()
+@top_test
 async def test_table_read_unique_miss(dut):
     bench = await start(dut, lines=[X])
     record = await bench.acquire(4, REQ_READ_UNIQUE, X)
@@ -73,6 +77,7 @@ async def test_table_read_unique_miss(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_table_read_unique_shared(dut):
     bench = await start(dut, lines=[X])
     await share(bench, [1, 2, 3], X)
@@ -87,6 +92,7 @@ async def test_table_read_unique_shared(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_table_read_unique_owned(dut):
     bench = await start(dut, lines=[X, Y])
     await bench.acquire(1, REQ_READ_UNIQUE, X)
@@ -110,6 +116,7 @@ async def test_table_read_unique_owned(dut):
 
 # CLEANUNIQUE
 @cocotb.test()
+@top_test
 async def test_table_clean_unique_held(dut):
     bench = await start(dut, lines=[X])
     await share(bench, [1, 2], X)
@@ -124,6 +131,7 @@ async def test_table_clean_unique_held(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_table_clean_unique_lost(dut):
     bench = await start(dut, lines=[X])
     await share(bench, [1, 2], X)
@@ -145,6 +153,7 @@ async def test_table_clean_unique_lost(dut):
 
 # RELEASES
 @cocotb.test()
+@top_test
 async def test_table_releases(dut):
     bench = await start(dut, lines=[X, Y, line(0, 0x42, 0x300)])
     Z = line(0, 0x42, 0x300)
@@ -162,6 +171,7 @@ async def test_table_releases(dut):
 
 
 @cocotb.test()
+@top_test
 async def test_release_and_answers_sunk(dut):
     bench = await start(dut)
     lines = [line(index & 1, 0x60 + index, 0x400) for index in range(4)]
