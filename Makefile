@@ -85,7 +85,8 @@ unit-ingress:
 	cd dv/unit/ingress && RWZ_BUILD_DIR=$(UNIT_DIR)/ingress $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 # The second simulator runs the directed modules; the long random and target tests stay on Verilator.
-ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness
+ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness test_relcomp \
+  test_registers test_firmware test_review test_bypass
 
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
