@@ -25,8 +25,10 @@ async def offered_snoop(bench, core, timeout, what):
         await FallingEdge(dut.clk)
         await ReadOnly()
         if int(dut.node_core_snp_valid.value) >> core & 1:
-            word = CORE_SNP.element(int(dut.node_core_snp.value), core)
-            return Snp.from_word(word)
+            # only this core's lane is converted, since a four-state simulator shows X in idle lanes
+            text = str(dut.node_core_snp.value)
+            low = core * CORE_SNP.width
+            return Snp.from_word(int(text[len(text) - low - CORE_SNP.width:len(text) - low], 2))
     bench.checker.error(f"no snoop offered to core {core} within {timeout} cycles while waiting for {what}")
     bench.checker.raise_if_failed()
 
