@@ -23,6 +23,20 @@ def _pause(probability, seed):
         yield generator.random() < probability
 
 
+def known_data(value, strobe, byte_lanes):
+    """W data as an integer. A four-state simulator can show X in lanes whose strobe is low, which read as 0."""
+    try:
+        return int(value)
+    except ValueError:
+        text = str(value)
+    unknown = int("".join("0" if bit in "01" else "1" for bit in text), 2)
+    strobed = sum(0xFF << (8 * lane) for lane in range(byte_lanes) if strobe >> lane & 1)
+    if unknown & strobed:
+        raise AssertionError(f"W beat with strobe {strobe:#x} has unknown bits {unknown & strobed:#x} in its "
+                             "strobed lanes")
+    return int(text.translate(str.maketrans("XZUW-LH", "0000001")), 2)
+
+
 class DelayedReturn:
     """Due responses of a fixed-latency AxiRam side, and the coroutine that returns them, restarted on reset."""
 
@@ -105,8 +119,8 @@ class LatencyRamWrite(DelayedReturn, AxiRamWrite):
             beats = []
             for beat in range(length):
                 w = await self.w_channel.recv()
-                data = int(w.wdata)
                 strobe = int(w.wstrb)
+                data = known_data(w.wdata, strobe, self.byte_lanes)
                 last = int(w.wlast)
                 word = (address // self.byte_lanes) * self.byte_lanes
                 raw = data.to_bytes(self.byte_lanes, "little")
