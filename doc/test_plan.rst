@@ -25,14 +25,68 @@ checks:
 Backpressure is applied on the core RSP and SNP ready, AXI ready and valid
 delays, and release timing, with profiles chosen per test.
 
+Testbench
+---------
+
+Every top-level test is a pyuvm ``uvm_test`` built on one environment,
+``TopEnv``. It contains:
+
+- an agent with a driver and a monitor for each core channel (REQ, REL, SRSP,
+  SNP and RSP), each covering all 16 cores,
+- an agent for each bank's AXI memory, whose driver is the AxiRam and whose
+  monitor checks AXI ordering on the port,
+- an agent for the bypass port, whose driver is the DMA master,
+- an agent for the firmware driver on APB,
+- the 16 L1 models and the reference model,
+- a scoreboard fed by the monitors through analysis ports.
+
+One port loop calls the drivers at the falling edge and the monitors in the
+read-only phase of the same half cycle, in a fixed channel order, so the
+models see the same sequence of transfers on both simulators. The cocotb test
+functions keep their names, which ``dv/tests/run.py`` and the mutant table
+use.
+
 Runs
 ----
 
-``make test`` runs the whole suite on Verilator with assertions. The last run
-passed 47 tests, failed none, and failed the 3 known issues as listed.
-``make test-alt`` runs the directed modules (outcome table, crossings, sets,
-errors, reset, model traces and fairness) on the second simulator, and its
-last run passed all 38 of their tests.
+``make test`` runs the whole suite on Verilator with assertions.
+``make test-alt`` runs the directed modules listed in ``ALT_TESTS`` of the
+Makefile on the second simulator. These are the outcome table, crossings,
+sets, errors, reset, model traces, fairness, RelComp order, registers,
+firmware calls, review cases and bypass port. The modules below run on
+Verilator only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Reason
+   * - ``test_random``
+     - Six random runs of 3,000 to 5,000 cycles under traffic from every core
+   * - ``test_metrics``
+     - The latency and throughput targets, with ``test_throughput`` filling
+       1,024 lines per core before its window
+   * - ``test_rcfg``
+     - MOVE and WINDOW sequences that sweep both banks, several per test
+   * - ``test_rcfg_random``
+     - Repeated commands and resets in mid-command under random traffic, the
+       longest modules of the suite
+   * - ``test_rcfg_target``
+     - The MOVE target, with 1,024 lines tracked for the moving core
+
+These modules hold most of the suite's simulated cycles. The second simulator
+runs a test two to four times slower than Verilator and compiles the design
+again for every test, so with them ``make test-alt`` would take longer than
+the whole of ``make test``.
+
+On this revision the top-level suite passed all 92 tests on Verilator
+(``make test``, two jobs). On the second simulator all 68 tests of
+``ALT_TESTS`` passed (``make test-alt``, run in parts of one to three jobs).
+Their run times add up to 94 minutes, of which the bypass module takes 44 and
+``test_bypass_reset_mid_traffic`` alone 14, so with eight jobs the run takes
+at least as long as that one test. Both runs were made on a shared machine,
+so their times are upper bounds.
 
 A status below names the runs in which the test passed. A known issue fails
 as expected in ``make test`` and is listed with its reason in
