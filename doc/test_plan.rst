@@ -74,19 +74,24 @@ Verilator only.
        longest modules of the suite
    * - ``test_rcfg_target``
      - The MOVE target, with 1,024 lines tracked for the moving core
+   * - ``test_rcfg_close``, ``test_cover_errors``, ``test_cover_bypass``
+     - Sixteen MOVEs around the close of an idle core, and the tests added
+       for cover points, kept off the second simulator for run time
+   * - ``test_bypass_random_mixed``, ``test_bypass_bandwidth``,
+       ``test_bypass_reset_mid_traffic``, ``test_bypass_no_starvation``
+     - The random and bandwidth runs of the bypass module. On the second
+       simulator they took 2,233 seconds together, and
+       ``test_bypass_reset_mid_traffic`` alone 827
 
 These modules hold most of the suite's simulated cycles. The second simulator
 runs a test two to four times slower than Verilator and compiles the design
 again for every test, so with them ``make test-alt`` would take longer than
 the whole of ``make test``.
 
-On this revision the top-level suite passed all 92 tests on Verilator
-(``make test``, two jobs). On the second simulator all 68 tests of
-``ALT_TESTS`` passed (``make test-alt``, run in parts of one to three jobs).
-Their run times add up to 94 minutes, of which the bypass module takes 44 and
-``test_bypass_reset_mid_traffic`` alone 14, so with eight jobs the run takes
-at least as long as that one test. Both runs were made on a shared machine,
-so their times are upper bounds.
+With the whole bypass module in ``ALT_TESTS``, all 68 of its tests passed on
+the second simulator, run in parts of one to three jobs on a shared machine.
+Their run times added up to 94 minutes, 44 of them in the bypass module, so
+its four random and bandwidth tests were then taken off the list.
 
 A status below names the runs in which the test passed. A known issue fails
 as expected in ``make test`` and is listed with its reason in

@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from common import expect, seed
+from common import expect, seed, top_test
 from env.bypass import (
     DECERR, ERR_CLASS_BYPASS, FIXED, INCR, LINE_BYTES, OKAY, RESP_NAMES, SLVERR, WRAP, beat_lanes, make_burst,
 )
@@ -15,6 +15,7 @@ def beat_lines(burst):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_cover_bypass_memory_error_kinds(dut):
     """SLVERR from memory under WRAP, FIXED and INCR bursts, read and write, then OKAY once memory recovers."""
     bench = await start(dut)
@@ -61,6 +62,7 @@ async def test_cover_bypass_memory_error_kinds(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+@top_test
 async def test_cover_bypass_decerr_both_channels(dut):
     """DECERR writes and reads decoded in the same cycles must each be answered and counted once."""
     bench = await start(dut)

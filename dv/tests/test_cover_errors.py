@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, line, start_with_firmware, watchdog
+from common import expect, line, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_NAMES
 from env.firmware import ERR_PROTOCOL
@@ -11,6 +11,7 @@ BANK_TAG_BIT = 0x40      # bank bit above the entry index of a snoop tag
 
 
 @cocotb.test()
+@top_test
 @watchdog(40000)
 async def test_cover_stray_answer_active_entry(dut):
     """Snoop answers naming an active entry that never snooped their sender are logged, dropped and harmless."""

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, start_with_firmware, watchdog
+from common import expect, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, make_line
 from rcfg_checks import move_word
@@ -10,6 +10,7 @@ OFFSETS = range(16)
 
 
 @cocotb.test()
+@top_test
 @watchdog(120000)
 async def test_move_request_at_close(dut):
     """An idle moving core sends one request in each cycle around the close of its REQ port.
