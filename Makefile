@@ -91,6 +91,16 @@ test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
 	  --alt-cmd $(ALT_SIM_COCOTB) $(ALT_TESTS)
 
+# SEED SWEEP, outside CI
+SEEDS ?= 30
+SEED_TESTS ?=
+SEED_LIMITS ?=
+
+.PHONY: seeds
+seeds: | $(BUILD)
+	$(PYTHON) dv/tests/seeds.py --build-dir $(BUILD)/dv --jobs $(JOBS) --seeds $(SEEDS) \
+	  $(if $(SEED_LIMITS),--limit $(SEED_LIMITS)) $(SEED_TESTS)
+
 # MUTANTS
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS)

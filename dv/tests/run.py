@@ -100,16 +100,16 @@ def file_lists():
     return [str(path) for path in lists]
 
 
-def run_one(name, module, seed, alt_cmd=None):
+def run_one(name, module, seed, alt_cmd=None, work=None):
     """Runs one test in its own simulator process and returns (name, status, seconds, log path)."""
-    work = build_dir() / "runs" / name
+    work = Path(work) if work else build_dir() / "runs" / name
     work.mkdir(parents=True, exist_ok=True)
     results = work / "results.xml"
     if results.exists():
         results.unlink()
     log = work / "sim.log"
     started = time.time()
-    env = dict(os.environ, RWZ_SEED=str(seed))
+    env = dict(os.environ, RWZ_SEED=str(seed), RWZ_DV_RUN_DIR=str(work))
     if alt_cmd:
         # the second simulator compiles the file lists itself and leaves results.xml in the work folder
         command = [alt_cmd, str(work), TOP, module, rf"\.{name}$",
@@ -133,7 +133,7 @@ def run_one(name, module, seed, alt_cmd=None):
 def child(name, module, seed):
     from cocotb_tools.runner import get_runner
     runner = get_runner("verilator")
-    work = build_dir() / "runs" / name
+    work = Path(os.environ.get("RWZ_DV_RUN_DIR", build_dir() / "runs" / name))
     sys.path[:0] = [str(HERE.parent), str(HERE)]
     env = {"RWZ_SEED": str(seed), "RWZ_DV_SCALE": os.environ.get("RWZ_DV_SCALE", "1")}
     # every flop and memory word starts from a random value drawn from the test's seed
