@@ -5,6 +5,7 @@ from cocotb.triggers import FallingEdge, Lock
 from cocotbext.apb import ApbBus, ApbMaster
 
 from .channels import NUM_CORES
+from .ref_model import core_domain
 
 # REGISTER MAP
 RWZ_ID = 0x000
@@ -185,6 +186,10 @@ class FirmwareDriver:
                 self.model.set_policy(strict=strict, earliest=record.cycle - 1, latest=record.cycle + 2)
         elif offset == RWZ_RCFG_CMD and record.value & 3 and self.model is not None:
             self.model.sweep_active = True
+            # a MOVE sweep snoops only the moving cores
+            current = self.model.masks_now()
+            self.model.sweep_cores = None if record.value & 3 != OP_MOVE else {
+                core for core in range(NUM_CORES) if core_domain(self.shadow, core) != core_domain(current, core)}
             self.pending = (record.value & 3, list(self.shadow), record.cycle)
 
     def _finished(self, refused, cycle):
@@ -193,6 +198,7 @@ class FirmwareDriver:
         if self.model is None or pending is None:
             return
         self.model.sweep_active = False
+        self.model.sweep_cores = None
         op, masks, written = pending
         if op == OP_MOVE and not refused:
             # CMD_DONE raises node_irq once the masks are live

@@ -16,6 +16,8 @@ class Snoop:
     tag: int
     line: int
     sweep: bool = False        # sent while a command's sweep may run, so it may come from a sweep BI
+    swept: bool = False        # sent to a core that the running command's sweep may snoop
+    answered: int = None
 
 
 @dataclass
@@ -54,6 +56,7 @@ class LineRecord:
     memory_index: int = 0
     memory_written: bool = False
     released_owner: int = None
+    first_read: int = None     # cycle of the first memory read since the last completion
 
 
 @dataclass
@@ -88,7 +91,10 @@ class HomeModel:
         reset_masks = ((1 << NUM_CORES) - 1,) + (0,) * 7
         self.policy = [PolicyConfig(0, None, reset_masks, False)]
         self.sweep_active = False
+        self.sweep_cores = None           # cores that the running sweep may snoop, None for any
+        self.set_lines = {}               # (bank, set) -> distinct lines met
         self.violations = [0, 0]          # domain violations the lookups must have logged, at least and at most
+        self.violation_gap = {}           # why the two differ, requests per reason
         self.out_of_domain_snoops = []    # (cycle, requester, core, line) of snoops that strict mode allowed
         self.bypass_pages = []            # (base page, limit page) of windows that bypass reads may use
 
@@ -134,6 +140,8 @@ class HomeModel:
         if record is None:
             record = LineRecord(versions=[self.memory_init.get(line, 0)])
             self.lines[line] = record
+            key = (line_bank(line), line_set(line))
+            self.set_lines[key] = self.set_lines.get(key, 0) + 1
         return record
 
     # GOLDEN DATA
@@ -180,9 +188,12 @@ class HomeModel:
         key = (core, tag)
         if key in self.snoops:
             self.error(f"{SNP_NAMES[opcode]} to core {core} reuses tag {tag:#x} that is still unanswered", cycle)
-        self.snoops[key] = Snoop(cycle, core, opcode, tag, line, self.sweep_active)
+        # a MOVE sweep sends only SnpInvalid, and only to the moving cores
+        swept = self.sweep_active and (self.sweep_cores is None or core in self.sweep_cores and opcode == SNP_INVALID)
+        sent = Snoop(cycle, core, opcode, tag, line, self.sweep_active, swept)
+        self.snoops[key] = sent
         if line in self.incoherent:
-            record.window.append(Snoop(cycle, core, opcode, tag, line, self.sweep_active))
+            record.window.append(sent)
             if opcode == SNP_INVALID:
                 record.presence.discard(core)
             if record.owner == core:
@@ -203,7 +214,7 @@ class HomeModel:
                        cycle)
         if opcode == SNP_SHARED and core not in (record.owner, record.released_owner):
             self.error(f"SnpShared line {line:#x} to core {core}, which is not the owner ({record.owner})", cycle)
-        record.window.append(Snoop(cycle, core, opcode, tag, line, self.sweep_active))
+        record.window.append(sent)
         if opcode == SNP_INVALID:
             record.presence.discard(core)
             if record.owner == core:
@@ -217,6 +228,7 @@ class HomeModel:
         if snoop is None:
             self.error(f"core {core} answers tag {tag:#x} that no snoop carried", cycle)
             return None
+        snoop.answered = cycle
         record = self.record(snoop.line)
         if kind in (SRSP_DATA_SHARED, SRSP_DATA_INVALID) and data != record.versions[-1] and \
                 snoop.line not in self.incoherent:
@@ -248,14 +260,11 @@ class HomeModel:
         outside, maybe_outside, outside_definite = view["outside"], view["maybe_outside"], view["outside_definite"]
         skipped = view["skipped"]
 
-        # violations: an out-of-domain holder that the outcome table would snoop
-        owned_outside = record.owner is not None and record.owner != core and record.owner in outside
-        if request.opcode in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE):
-            self.violations[0] += int(bool(outside_definite))
-            self.violations[1] += int(bool(maybe_outside))
-        else:
-            self.violations[0] += int(owned_outside and record.owner in definite)
-            self.violations[1] += int(record.owner is not None and record.owner in maybe_outside)
+        low, high, reason = self._violation(request, record, window, view, others, definite, released, opcode)
+        self.violations[0] += low
+        self.violations[1] += high
+        if high > low:
+            self.violation_gap[reason] = self.violation_gap.get(reason, 0) + 1
 
         if line in self.incoherent:
             self._after_response(record, core, opcode, releasing | skipped, cycle)
@@ -356,6 +365,96 @@ class HomeModel:
             request.opcode != REQ_READ_SHARED or bool(owners & possible))
         return view
 
+    def _violation(self, request, record, window, view, others, definite, released, opcode):
+        """Whether the lookup that decided this request logged a domain violation, as (at least, at most).
+
+        The lookup logs one when the outcome table, before domain masking, would snoop a core outside the
+        requester's domain: for ReadShared the owner, for ReadUnique and CleanUnique any other holder.
+        """
+        core = request.core
+        unique = request.opcode in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE)
+        in_all, in_any = view["in_all"], view["in_any"]
+
+        def surely_outside(c):
+            return not in_any >> c & 1
+
+        def maybe_outside(c):
+            return not in_all >> c & 1
+
+        # A victim BI of the line ahead of the lookup snoops every holder and makes the request miss. Its
+        # snoops land in the same window, and only the snoop tag, which is free, tells them apart.
+        invalidations = [s for s in window if s.opcode == SNP_INVALID and s.core != core]
+        if view["strict_all"]:
+            if unique:
+                snooped = invalidations
+                # Such a BI has finished before the lookup, so CompE, data with no memory read, or a snoop
+                # answered after the memory read rule it out.
+                own = (opcode == RSP_COMP_E or record.reads == 0 or not self.victim_possible(request.line)
+                       or any(s.answered is None or s.answered > record.first_read for s in snooped))
+            else:
+                snooped = [s for s in window if s.opcode == SNP_SHARED]
+                own = True
+            sure = high = False
+            for snoop in snooped:
+                snoop_all, snoop_any = self._masks_at_snoop(request, snoop)
+                swept = snoop.swept and not self._same_multicast(snoop, snooped, record.first_read)
+                sure = sure or (not snoop_any >> snoop.core & 1 and not swept)
+                high = high or not snoop_all >> snoop.core & 1
+            reason = "victim BI" if sure and not own else "sweep"
+            return int(own and sure), int(high), reason
+
+        if unique:
+            sure = {c for c in definite if surely_outside(c)}
+            maybe = {c for c in others | released if maybe_outside(c)}
+        else:
+            owner = record.owner if record.owner != core else None
+            sure = {owner} if owner in definite and surely_outside(owner) else set()
+            candidates = {owner, record.released_owner} - {None, core}
+            maybe = {c for c in candidates if maybe_outside(c)}
+        if view["strict_any"]:
+            return 0, int(bool(maybe)), "mode change"
+        # with strict mode clear a request never snoops out of domain, so such a snoop is a BI or a sweep
+        # ahead of the lookup, which took the holder away
+        bi_ahead = any(maybe_outside(s.core) for s in invalidations)
+        bi_sure = any(surely_outside(s.core) for s in invalidations if not s.swept)
+        low = bool(sure) and not bi_ahead
+        high = bool(maybe) and not bi_sure
+        return int(low), int(high), "release or BI"
+
+    @staticmethod
+    def _same_multicast(snoop, snooped, first_read):
+        """A sweep BI of the line finishes before the next lookup and is never active beside another
+        transaction of the line. A snoop that overlaps a snoop of another core, or is answered after the
+        request's memory read, therefore comes from the request or from a victim BI, not from the sweep."""
+        end = snoop.answered if snoop.answered is not None else snoop.cycle + (1 << 30)
+        if first_read is not None and end > first_read:
+            return True
+        for other in snooped:
+            if other.core == snoop.core or other.swept:
+                continue
+            other_end = other.answered if other.answered is not None else other.cycle + (1 << 30)
+            if other.cycle <= end and snoop.cycle <= other_end:
+                return True
+        return False
+
+    def _masks_at_snoop(self, request, snoop):
+        """The requester's domain masks that the lookup which sent this snoop may have used, as (AND, OR)."""
+        configs = [config for config in self.configs_between(request.accepted, snoop.cycle)
+                   if not (request.core in config.movers and request.accepted > config.next_begin)]
+        in_all, in_any = (1 << NUM_CORES) - 1, 0
+        for config in configs:
+            mask = domain_mask(config.masks, request.core)
+            in_all &= mask
+            in_any |= mask
+            # a moving core holds no line after the swap, so a lookup that snooped it came before
+            if snoop.core in config.movers:
+                break
+        return in_all, in_any
+
+    def victim_possible(self, line):
+        """The line's set has met as many distinct lines as it has ways, so one of them may have been a victim."""
+        return self.set_lines.get((line_bank(line), line_set(line)), 0) >= NUM_WAYS
+
     def before_response(self, core, rid, cycle):
         """Marks the line incoherent ahead of the L1 model's checks when the lookup skipped a holder."""
         request = self.requests.get((core, rid))
@@ -381,6 +480,7 @@ class HomeModel:
         record.released_owner = None
         record.window = [s for s in record.window if s.cycle >= cycle]
         record.reads = 0
+        record.first_read = None
 
     # MEMORY EVENTS
     def in_bypass_window(self, line):
@@ -394,6 +494,8 @@ class HomeModel:
             return
         self.stats["reads"] += 1
         record.reads += 1
+        if record.first_read is None:
+            record.first_read = cycle
         if not any(r.line == line for r in self.requests.values()):
             self.error(f"AR for line {line:#x} with no request of that line outstanding", cycle)
         if record.reads > 1:
@@ -457,6 +559,8 @@ class HomeModel:
         self.snoops = {}
         self.incoherent = set()
         self.sweep_active = False
+        self.sweep_cores = None
+        self.set_lines = {}
         reset_masks = ((1 << NUM_CORES) - 1,) + (0,) * 7
         self.policy = [PolicyConfig(0, None, reset_masks, False)]
         self.memory_init = dict(memory_contents)

@@ -81,10 +81,10 @@ async def test_rcfg_random_move_strict(dut):
     await bench.finish()
     low, high = bench.model.violations
     counts = await firmware.counters()
-    bench.log.info("domain violations logged %d, lookups with an out-of-domain holder %d to %d",
-                   counts[ERR_DOMAIN], low, high)
-    expect(counts[ERR_DOMAIN] >= low, f"{counts[ERR_DOMAIN]} domain violations logged, the model saw at least "
-                                      f"{low} lookups with an out-of-domain holder")
+    bench.log.info("domain violations logged %d, requests that snooped out of domain %d to %d, undecided by "
+                   "reason %s", counts[ERR_DOMAIN], low, high, bench.model.violation_gap)
+    expect(low <= counts[ERR_DOMAIN] <= high, f"{counts[ERR_DOMAIN]} domain violations logged, the model counts "
+                                              f"{low} to {high} requests that snooped out of domain")
     await firmware.mode(0)
 
 
