@@ -1,6 +1,10 @@
-from env.channels import SNP_INVALID
+from env.channels import SNP_INVALID, make_line
 from env.firmware import OP_MAINT, OP_MOVE, OP_WINDOW, SCOPES, command_word
 from env.l1_model import EXCLUSIVE, MODIFIED
+from env.ref_model import core_domain
+
+SHARED_LINES = 16
+PRIVATE_LINES = 32
 
 
 def line_page(address):
@@ -82,3 +86,64 @@ def window_word(w):
 
 def maint_word(op, scope, arg=0):
     return command_word(OP_MAINT, maint_op=1 if op == "clean_inv" else 0, scope=SCOPES[scope], arg=arg)
+
+
+class DomainPools:
+    """A line pool per domain, a small pool that all domains share, and private lines for moving cores.
+
+    A core requests lines of its own domain's pool and of the shared pool. With strict mode clear the domain
+    pools keep coherence across every swap, so the model checks all of their lines. A shared line loses
+    coherence once cores of two domains hold it, which is expected and counted.
+    """
+
+    def __init__(self, rng, base, domains, movers=(), private_lines=PRIVATE_LINES):
+        self.pools = {domain: [line + make_line(0, 0, domain << 16) for line in base] for domain in domains}
+        self.shared = [make_line(index & 1, rng.randrange(1024), 0xF000 + index) for index in range(SHARED_LINES)]
+        self.private = {core: [make_line(rng.randrange(2), rng.randrange(1024), 0xE000 + private_lines * core + index)
+                               for index in range(private_lines)] for core in movers}
+        self.shared_set = set(self.shared)
+        self.lost = set()
+        self.swaps = []
+
+    def all_lines(self):
+        every = [line for pool in self.pools.values() for line in pool] + self.shared
+        return every + [line for lines in self.private.values() for line in lines]
+
+    def place(self, bench, masks):
+        for l1 in bench.l1:
+            l1.config.lines = self.pools[core_domain(masks, l1.core)] + self.shared
+
+    async def prepare_move(self, bench, core, timeout=5000):
+        """Moves the core onto its private lines and waits until no request of its old pools is unaccepted.
+
+        A request presented before the command write but accepted after the swap would carry the new domain
+        to a line of the old one, so it is not allowed to wait at the closed port.
+        """
+        l1 = bench.l1[core]
+        private = set(self.private[core])
+        l1.config.lines = self.private[core]
+        await bench.wait_until(lambda: all(r.accepted >= 0 or r.line in private for r in l1.requests.values()),
+                               timeout, f"core {core}'s requests of its domain pools to be accepted")
+
+    def moved(self, bench, core, masks):
+        self.swaps.append((bench.cycle, core, core_domain(masks, core)))
+        self.place(bench, masks)
+
+    def check(self, bench, name):
+        """Every line that lost coherence is a shared one. Called before each reset and at the end."""
+        incoherent = set(bench.model.incoherent)
+        unexpected = sorted(incoherent - self.shared_set)
+        self.lost |= incoherent & self.shared_set
+        assert not unexpected, (f"{name}: {len(unexpected)} lines outside the shared pool lost coherence, first "
+                                f"{unexpected[0]:#x} at cycle {bench.cycle}")
+
+    def report(self, bench, name):
+        self.check(bench, name)
+        for index, (since, core, domain) in enumerate(self.swaps):
+            until = next((cycle for cycle, other, _ in self.swaps[index + 1:] if other == core), bench.cycle)
+            lines = {item.line for cycle, kind, c, item in bench.events
+                     if kind == "rsp" and c == core and since < cycle <= until}
+            checked = len(lines - self.shared_set)
+            bench.log.info("%s: core %d got %d lines in domain %d after the swap at cycle %d, %d of them checked "
+                           "and %d shared", name, core, len(lines), domain, since, checked, len(lines) - checked)
+        bench.log.info("%s: %d of %d shared lines lost coherence", name, len(self.lost), len(self.shared))

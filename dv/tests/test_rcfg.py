@@ -11,9 +11,9 @@ from env.channels import (
     REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, SRSP_RELEASE_PENDING, line_set,
     make_line,
 )
-from env.firmware import ERR_BYPASS_DECODE, PAGE_SHIFT, RWZ_SHADOW_WIN_BASE
+from env.firmware import ALL_CORES, ERR_BYPASS_DECODE, PAGE_SHIFT, RWZ_SHADOW_WIN_BASE
 from env.l1_model import L1Config
-from rcfg_checks import expect_no_lines, invalidated_after, move_word, window_word
+from rcfg_checks import DomainPools, expect_no_lines, invalidated_after, move_word, window_word
 
 MOVING = 5
 
@@ -197,15 +197,20 @@ async def test_dr10_move_drain(dut):
     rng = random.Random(seed() + 10)
     pool = list(dict.fromkeys(make_line(rng.randrange(2), rng.randrange(1024), rng.randrange(1, 1 << 12))
                               for _ in range(8192)))
+    # the moving core keeps its queues full of private lines while its MOVE runs
+    pools = DomainPools(rng, pool, (0, 4), (MOVING,), private_lines=256)
     config = L1Config(p_request=1.0, p_unique=0.5, p_clean_unique=0.0, p_release=0.0, p_access=0.1,
                       lines=pool, capacity=96)
-    bench, firmware = await start_with_firmware(dut, lines=pool, config=config)
+    bench, firmware = await start_with_firmware(dut, lines=pools.all_lines(), config=config)
+    pools.place(bench, [ALL_CORES] + [0] * 7)
     await bench.cycles(INIT_WALK_CYCLES + 2500)
+    await pools.prepare_move(bench, MOVING)
     await firmware.stage_move(MOVING, 4)
     expect_no_lines(bench, [MOVING], "MOVE of core 5")
     written = await firmware.issue(move_word())
     queued = [r for r in bench.l1[MOVING].requests.values() if r.accepted >= 0]
     done = await firmware.wait_command(move_word(), timeout=20000)
+    pools.moved(bench, MOVING, firmware.shadow)
     drain = max((r.done for r in queued), default=written) - written
     late = [c for c in bench.req_accepts[MOVING] if written + 3 < c < bench.irq_rises[-1] - 3]
     bench.metric("move_drain_cycles", drain, "<=700")
@@ -215,6 +220,7 @@ async def test_dr10_move_drain(dut):
     expect(drain <= 700, f"moving core's {len(queued)} admitted requests took {drain} cycles to drain, more than "
                          "the 700 that round-robin arbitration without priority needs")
     await bench.finish(60000)
+    pools.report(bench, "MOVE under full queues")
 
 
 WINDOW_BASE = 0x1_2340_0000

@@ -9,11 +9,12 @@ from env.firmware import (
     ALL_CORES, ERR_DOMAIN, PAGE_SHIFT, RWZ_STATUS, STATUS_INIT,
 )
 from env.l1_model import L1Config
-from rcfg_checks import ScopeWatch, expect_no_lines, lines_in, move_word, window_word
+from rcfg_checks import DomainPools, ScopeWatch, expect_no_lines, lines_in, move_word, window_word
 from test_random import address_pool
 
 RANGE_A = 0x1_0000_0000
 RANGE_B = 0x1_0001_0000
+RESET_MASKS = [ALL_CORES] + [0] * 7
 
 
 def range_lines(base, pages):
@@ -38,6 +39,18 @@ async def random_bench(dut, run_seed, extra=(), private=None):
         memory.backpressure(0.2, run_seed * 2 + bank)
     await bench.cycles(INIT_WALK_CYCLES + 600)
     return bench, firmware, rng, lines
+
+
+async def pooled_bench(dut, run_seed, domains, movers, extra=()):
+    rng = random.Random(run_seed)
+    base = address_pool(rng, spread=256) + list(extra)
+    pools = DomainPools(rng, base, domains, movers)
+    bench, firmware = await start_with_firmware(dut, lines=pools.all_lines(), config=traffic(base))
+    pools.place(bench, RESET_MASKS)
+    for bank, memory in enumerate(bench.mems):
+        memory.backpressure(0.2, run_seed * 2 + bank)
+    await bench.cycles(INIT_WALK_CYCLES + 600)
+    return bench, firmware, rng, base, pools
 
 
 @cocotb.test()
@@ -152,9 +165,14 @@ async def test_rcfg_random_maint(dut):
 
 async def reset_mid_command(dut, kind, run_seed):
     window_lines = range_lines(RANGE_A, 4)
-    bench, firmware, rng, lines = await random_bench(dut, run_seed, extra=window_lines)
+    pools = None
+    if kind == "move":
+        bench, firmware, rng, lines, pools = await pooled_bench(dut, run_seed, (0, 1), (5,), extra=window_lines)
+    else:
+        bench, firmware, rng, lines = await random_bench(dut, run_seed, extra=window_lines)
     for round_index in range(2):
         if kind == "move":
+            await pools.prepare_move(bench, 5)
             await firmware.stage_move(5, 1)
             value = move_word()
         elif kind == "window":
@@ -174,7 +192,11 @@ async def reset_mid_command(dut, kind, run_seed):
         def during():
             reader["task"] = cocotb.start_soon(firmware.access(False, RWZ_STATUS))
 
+        if pools:
+            pools.check(bench, f"before reset {round_index + 1}")
         await bench.reset(6, during=during)
+        if pools:
+            pools.place(bench, RESET_MASKS)
         first = [bench.request(0, REQ_READ_UNIQUE, lines[-1]), bench.request(1, REQ_READ_SHARED, lines[-2])]
         data, slverr = await reader["task"]
         expect(not slverr and data == STATUS_INIT, f"RWZ_STATUS {data:#x} (PSLVERR {slverr}) in the first cycles "
@@ -191,6 +213,7 @@ async def reset_mid_command(dut, kind, run_seed):
 
         # the same command runs to completion afterwards
         if kind == "move":
+            await pools.prepare_move(bench, 5)
             await firmware.stage_move(5, 1)
             expect_no_lines(bench, [5], "MOVE after reset")
         elif kind == "window":
@@ -198,11 +221,17 @@ async def reset_mid_command(dut, kind, run_seed):
         else:
             await firmware.stage_maint("clean_inv", "domain", 0)
         await firmware.command(value, timeout=20000)
+        if kind == "move":
+            pools.moved(bench, 5, firmware.shadow)
         await bench.cycles(400)
         if kind == "move":
+            await pools.prepare_move(bench, 5)
             await firmware.stage_move(5, 0)
             await firmware.command(move_word(), timeout=20000)
+            pools.moved(bench, 5, firmware.shadow)
     await bench.finish()
+    if pools:
+        pools.report(bench, f"reset during {kind}")
 
 
 @cocotb.test()
