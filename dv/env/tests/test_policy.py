@@ -1,4 +1,6 @@
-from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, SNP_INVALID, SRSP_NO_COPY
+from env.channels import (
+    NUM_WAYS, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, SNP_INVALID, SNP_SHARED, SRSP_NO_COPY, make_line,
+)
 from env.checker import Checker
 from env.ref_model import HomeModel, core_domain
 
@@ -70,3 +72,39 @@ def test_read_shared_of_unowned_line_across_domains_is_no_violation():
     assert not checker.errors
     assert model.violations == [0, 0]
     assert LINE not in model.incoherent
+
+
+def test_strict_read_shared_of_out_of_domain_owner_counts_once():
+    checker, model = model_with(SPLIT, strict=True)
+    serve(model, 3, REQ_READ_SHARED, 0, LINE, RSP_DATA_E, 10)
+    serve(model, 1, REQ_READ_SHARED, 0, LINE, RSP_DATA_S, 100, snoops=[(3, SNP_SHARED)])
+    assert not checker.errors
+    assert model.violations == [1, 1]
+
+
+def unique_after_snoop(read_first):
+    """ReadUnique of a line in a set that has met 16 lines, with one out-of-domain holder snooped."""
+    checker, model = model_with(SPLIT, strict=True)
+    for way in range(NUM_WAYS):
+        model.record(make_line(0, 0x20, 0x100 + way))
+    line = make_line(0, 0x20, 0x100)
+    serve(model, 3, REQ_READ_SHARED, 0, line, RSP_DATA_E, 10)
+    model.request_accepted(1, REQ_READ_UNIQUE, 0, line, 100)
+    model.snoop(3, SNP_INVALID, 0x05, line, 110)
+    if read_first:
+        model.memory_read(line, 112)
+    model.snoop_response(3, SRSP_NO_COPY, 0, 0x05, 0, 115)
+    if not read_first:
+        model.memory_read(line, 120)
+    model.response(1, 0, RSP_DATA_E, 0, 0, 300)
+    return checker, model
+
+
+def test_strict_unique_snoop_may_be_a_victim_bi():
+    checker, model = unique_after_snoop(read_first=False)
+    assert model.violations == [0, 1] and model.violation_gap == {"victim BI": 1}
+
+
+def test_strict_unique_snoop_answered_after_the_read_is_its_own():
+    checker, model = unique_after_snoop(read_first=True)
+    assert model.violations == [1, 1]
