@@ -95,11 +95,12 @@ test-alt: | $(BUILD)
 SEEDS ?= 30
 SEED_TESTS ?=
 SEED_LIMITS ?=
+SEED_OPTIONS ?=
 
 .PHONY: seeds
 seeds: | $(BUILD)
 	$(PYTHON) dv/tests/seeds.py --build-dir $(BUILD)/dv --jobs $(JOBS) --seeds $(SEEDS) \
-	  $(if $(SEED_LIMITS),--limit $(SEED_LIMITS)) $(SEED_TESTS)
+	  $(if $(SEED_LIMITS),--limit $(SEED_LIMITS)) $(SEED_OPTIONS) $(SEED_TESTS)
 
 # MUTANTS
 mutants: | $(BUILD)

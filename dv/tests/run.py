@@ -45,6 +45,16 @@ def discover():
     return tests
 
 
+def fixed_seeds():
+    """Tests marked @fixed_seed(N) run on seed N whatever --seed says, simulator start state included."""
+    seeds = {}
+    for path in sorted(HERE.glob("test_*.py")):
+        for number, name in re.findall(r"@fixed_seed\((\d+)\)\s*\n(?:@[^\n]*\n)*async def (test_\w+)",
+                                       path.read_text()):
+            seeds[name] = int(number)
+    return seeds
+
+
 def known_issues():
     path = HERE / "known_issues.txt"
     issues = {}
@@ -186,7 +196,9 @@ def main():
     issues = known_issues()
     outcomes = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_one, name, catalogue[name], options.seed, alt_cmd) for name in selected]
+        seeds = fixed_seeds()
+        futures = [pool.submit(run_one, name, catalogue[name], seeds.get(name, options.seed), alt_cmd)
+                   for name in selected]
         for future in futures:
             name, status, seconds, log = future.result()
             known = name in issues

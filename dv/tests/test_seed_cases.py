@@ -1,0 +1,62 @@
+import functools
+import os
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+from common import expect, start, watchdog
+from env.bench import INIT_WALK_CYCLES, RESET_QUIET
+from test_random import random_run
+
+
+def fixed_seed(number):
+    """Runs the test on one seed. run.py reads the mark and starts the simulator from that seed's state too."""
+    def wrap(function):
+        @functools.wraps(function)
+        async def seeded(dut):
+            os.environ["RWZ_SEED"] = str(number)
+            await function(dut)
+        return seeded
+    return wrap
+
+
+def high_outputs(dut):
+    high = []
+    for name in RESET_QUIET:
+        value = str(getattr(dut, name).value)
+        if "1" in value:
+            high.append(f"{name}={value}")
+    return high
+
+
+# SEED SWEEP CASES
+@cocotb.test()
+@fixed_seed(4)
+async def test_random_seed_1_seed4(dut):
+    """Seed 4 starts the simulator with rst_n high, and the outputs keep their random start values when rst_n
+    falls at time 0, up to the first rising edge of clk. Every random test failed there on this seed."""
+    await random_run(dut, 1 + 100 * 3)
+
+
+# REDUCED CASES
+@cocotb.test()
+@watchdog(5000)
+async def test_outputs_drop_with_rst_n(dut):
+    """Valid and ready fall with rst_n, before the next rising edge of clk, once the node has been reset."""
+    bench = await start(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    ready = dut.node_core_req_ready.value.to_unsigned()
+    expect(ready == 0xFFFF, f"REQ ready {ready:#06x} on an idle node after the init walk")
+
+    # rst_n falls half a cycle before the next rising edge
+    await Timer(1, "ns")
+    bench.in_reset = True
+    dut.rst_n.value = 0
+    await Timer(2, "ns")
+    high = high_outputs(dut)
+    await bench.reset(6)
+    expect(not high, f"{len(high)} outputs high 2 ns after rst_n fell, before any rising edge of clk: "
+                     f"{', '.join(high)}")
+    await bench.finish()
