@@ -188,9 +188,15 @@ class HomeModel:
         key = (core, tag)
         if key in self.snoops:
             self.error(f"{SNP_NAMES[opcode]} to core {core} reuses tag {tag:#x} that is still unanswered", cycle)
+        # A SnpShared with no request of the line outstanding is a clean's sweep BI. Such a BI waits for the
+        # request active at its pass, so it can snoop after the command's CMD_DONE.
+        requested = any(r.line == line for r in self.requests.values())
+        late_clean = opcode == SNP_SHARED and not requested
+        sweep = self.sweep_active or late_clean
         # a MOVE sweep sends only SnpInvalid, and only to the moving cores
-        swept = self.sweep_active and (self.sweep_cores is None or core in self.sweep_cores and opcode == SNP_INVALID)
-        sent = Snoop(cycle, core, opcode, tag, line, self.sweep_active, swept)
+        swept = late_clean or self.sweep_active and (
+            self.sweep_cores is None or core in self.sweep_cores and opcode == SNP_INVALID)
+        sent = Snoop(cycle, core, opcode, tag, line, sweep, swept)
         self.snoops[key] = sent
         if line in self.incoherent:
             record.window.append(sent)
@@ -209,7 +215,7 @@ class HomeModel:
             self.error(f"{SNP_NAMES[opcode]} line {line:#x} to core {core}, which has no presence bit", cycle)
         earlier = [s for s in record.window if s.core == core]
         # a sweep's clean may SnpShared an owner that a request then invalidates, with no completion between
-        if earlier and not any(s.sweep for s in earlier) and not self.sweep_active:
+        if earlier and not any(s.sweep for s in earlier) and not sweep:
             self.error(f"second snoop of line {line:#x} to core {core} since the last completion of the line",
                        cycle)
         if opcode == SNP_SHARED and core not in (record.owner, record.released_owner):
@@ -219,7 +225,7 @@ class HomeModel:
             record.presence.discard(core)
             if record.owner == core:
                 record.owner = None
-        elif self.sweep_active and not any(r.line == line for r in self.requests.values()):
+        elif sweep and not requested:
             # a clean by the sweep leaves the owner in S and the line not owned
             record.owner = None
 

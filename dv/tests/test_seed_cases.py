@@ -4,13 +4,15 @@ import os
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
+import test_rcfg_random
 from common import expect, start, watchdog
 from env.bench import INIT_WALK_CYCLES, RESET_QUIET
 from test_random import random_run
 
 
-def fixed_seed(number):
-    """Runs the test on one seed. run.py reads the mark and starts the simulator from that seed's state too."""
+def fixed_seed(number, start_state=True):
+    """Runs the test on one seed. run.py reads the mark and also starts the simulator from that seed's state,
+    unless start_state is False."""
     def wrap(function):
         @functools.wraps(function)
         async def seeded(dut):
@@ -36,6 +38,16 @@ async def test_random_seed_1_seed4(dut):
     """Seed 4 starts the simulator with rst_n high, and the outputs keep their random start values when rst_n
     falls at time 0, up to the first rising edge of clk. Every random test failed there on this seed."""
     await random_run(dut, 1 + 100 * 3)
+
+
+@cocotb.test()
+@fixed_seed(4, start_state=False)
+async def test_rcfg_random_maint_seed4(dut):
+    """The clean sweep's BI of a line waited for core 5's ReadShared and sent its SnpShared 64 cycles after
+    CMD_DONE. The model took it for a request's snoop and kept core 5 as the owner, so it flagged the next
+    ReadShared (core 7), which the node rightly answered DataS from memory. The seed 4 start state is left out,
+    since it stops every test at the first cycle."""
+    await test_rcfg_random.test_rcfg_random_maint.func(dut)
 
 
 # REDUCED CASES
