@@ -41,6 +41,14 @@ async def test_random_seed_1_seed4(dut):
 
 
 @cocotb.test()
+@fixed_seed(7)
+async def test_random_seed_1_seed7(dut):
+    """Seed 7's start state fires the ingress checker's a_piece_not_starved for bank 0 at time 0, before the
+    first reset. Every random test failed there on this seed."""
+    await random_run(dut, 1 + 100 * 6)
+
+
+@cocotb.test()
 @fixed_seed(4, start_state=False)
 async def test_rcfg_random_maint_seed4(dut):
     """The clean sweep's BI of a line waited for core 5's ReadShared and sent its SnpShared 64 cycles after
