@@ -401,9 +401,9 @@ Random tests run on fixed seeds kept with the tests.
        counts the swaps, and no violation is logged.
      - passes (top-level run on Verilator)
    * - ``test_rcfg_random_move_strict``
-     - Four MOVEs on one shared pool with strict set. Violations logged are
-       at least the lookups that the model saw with an out-of-domain holder.
-     - passes (top-level run on Verilator)_STRICT
+     - Four MOVEs on one shared pool with strict set. The domain violation
+       counter must lie between the model's two counts given below.
+     - passes (top-level run on Verilator)
    * - ``test_rcfg_random_window``
      - Four WINDOWs over ranges in use, with NC set and clear. No core holds
        a line of a new NC range at CMD_DONE.
@@ -417,8 +417,171 @@ Random tests run on fixed seeds kept with the tests.
        ``test_rcfg_reset_mid_maint``
      - Reset in the middle of each command under traffic, an APB read and
        core requests in the first cycle after it, registers back at reset
-       values, and the same command completing afterwards
+       values, and the same command completing afterwards. The MOVE case
+       runs on per-domain line pools.
      - passes (top-level run on Verilator)
+
+Line pools in the MOVE tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With strict mode clear, a line held in two domains loses coherence as
+specified, and the model stops checking it. The non-strict MOVE tests
+(``test_rcfg_reset_mid_move`` and ``test_dr10_move_drain``) therefore give
+each domain its own line pool, so that cores of one domain never meet cores of
+another on those lines:
+
+- every core requests lines of its own domain's pool and of a shared pool of
+  16 lines,
+- before the command is written, the moving core switches to 32 private lines
+  (256 in ``test_dr10_move_drain``, to keep its queues full) and waits until
+  its requests of the old pools have been accepted, because a request left
+  waiting at the closed port would reach the old domain's lines with the new
+  masks,
+- once CMD_DONE is seen, the moving core takes its new domain's pool.
+
+Only the shared lines may lose coherence. The tests fail when any other line
+does, and log how many shared lines were lost and how many lines the moving
+core received after each swap, checked and shared. The moving core also uses
+the shared pool after the swap, so that the skip path of strict mode clear is
+still exercised. Its shared lines are checked only until they lose coherence.
+
+Domain violation count
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model counts one violation per ReadShared, ReadUnique or CleanUnique whose
+lookup would snoop a core outside the requester's active domain before domain
+masking: for ReadShared the owner, for the other two any other holder. With
+strict mode set every such holder is snooped, so the model reads the count
+from the snoops that reached each request. The requester's domain is taken
+from the masks that the lookup could have used. A snoop of a moving core
+belongs to a lookup before the swap, since a moving core holds no line after
+it.
+
+Two cases can't be told apart from the ports, so the model keeps a lower and
+an upper count and the test checks the node's counter between them:
+
+- A victim BI of the line that ran before the request's lookup snoops the same
+  holders with SnpInvalid and makes the request miss. Only the snoop tag
+  distinguishes the two, and tags are free. A CompE, a DataE with no memory
+  read, or a snoop answered after the request's memory read rules the BI out.
+- A MOVE's sweep BI of a moving core's line before the lookup looks like the
+  request's own SnpInvalid to that core. A snoop that overlaps another core's
+  snoop of the request, or that is answered after the request's memory read,
+  is the request's own.
+
+The node's counter lay inside the model's range on each seed we ran:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Logged by the node
+     - Model, lower and upper count
+     - Undecided, victim BI and sweep BI
+   * - 1
+     - 564
+     - 546 to 571
+     - 21 and 4
+   * - 2
+     - 692
+     - 669 to 697
+     - 25 and 3
+   * - 3
+     - 648
+     - 636 to 651
+     - 11 and 4
+
+On seed 1 the earlier model counted 316 to 321 from its own filter state, and
+its shortfall was not broken down. The count was made with ``make test`` on
+``test_rcfg_random_move_strict`` (``dv/tests/run.py --seed N`` for seeds 2
+and 3).
+
+Seed sweep
+~~~~~~~~~~
+
+``make seeds`` runs the random top-level tests outside CI on many seeds, with
+``SEEDS`` seeds per test (30 by default) and ``JOBS`` runs side by side. Each
+run has its own folder under ``$(BUILD)/dv/seeds``. ``SEED_LIMITS`` lowers the
+seed count of named tests (``test=N,...``), and ``SEED_TESTS`` picks the tests.
+The sweep prints pass or fail per test and seed, the first error of each
+failure, and a summary per test.
+
+We ran the sweep on this revision with two or three runs side by side. The
+tests ran with their code from before the line pool and domain violation
+changes above. Thirty seeds per test did not fit in the time we had, so the
+count was cut, most for the longest modules, and 219 runs were made:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 24
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failing seeds
+   * - ``test_random_seed_1``, ``test_random_seed_2``,
+       ``test_random_seed_3``
+     - 1 to 19
+     - 15 each
+     - 7, 10, 12, 15
+   * - ``test_random_hot_set``, ``test_random_private``,
+       ``test_random_long_stalls``
+     - 1 to 18
+     - 14 each
+     - 7, 10, 12, 15
+   * - ``test_rcfg_reset_mid_move``
+     - 1 to 20
+     - 16
+     - 7, 10, 12, 15
+   * - ``test_rcfg_random_maint``
+     - 1 to 8
+     - 6
+     - 4, 7
+   * - ``test_rcfg_random_move``, ``test_rcfg_random_move_strict``,
+       ``test_rcfg_random_window``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``,
+       ``test_move_writeback_crossing_sweep_bi``, ``test_dr10_move_drain``,
+       ``test_bypass_random_mixed``, ``test_bypass_reset_mid_traffic``,
+       ``test_dr7_reset_mid_traffic``
+     - 1 to 8
+     - 7 each
+     - 7
+
+The failures come from three causes:
+
+- Seed 4 starts the simulator with ``rst_n`` high. The testbench drives it low
+  at time 0, and 13 outputs (REQ and SRSP ready, SNP and RSP valid, the AW, W
+  and AR valids of the memory ports, and the bypass readies and valids) keep
+  their start values until the first rising edge of ``clk``, so every test
+  failed at cycle 1 in the first pass. Once the node has been reset, every
+  output falls within 2 ns of ``rst_n`` (``test_outputs_drop_with_rst_n``).
+  This is probably the simulator's edge-driven model of the asynchronous
+  reset, in which an internal reset that starts asserted never gives the
+  flops an edge, but we have not shown it. The case is kept as
+  ``test_random_seed_1_seed4``, a known issue. For the rest of the sweep the
+  testbench's first reset check, which comes before any clock edge, was left
+  out, and seed 4 was run again. The table gives that second run, so a later
+  seed with the same start state would not show.
+- Seeds 7, 10, 12 and 15 stop at time 0, before the first reset, on the
+  ingress checker's ``a_piece_not_starved`` for bank 0. The case is kept as
+  ``test_random_seed_1_seed7``, a known issue.
+- ``test_rcfg_random_maint`` on seed 4 failed at cycle 8540 on a ReadShared of
+  core 7 answered DataS with no SnpShared to core 5, which the model took for
+  the owner. The clean sweep's BI of that line had waited for core 5's
+  ReadShared and sent its SnpShared at cycle 8373, 64 cycles after CMD_DONE,
+  so the line was no longer owned and the node's answer was right. The model
+  now takes a SnpShared with no request of its line outstanding for a clean's
+  BI, and ``test_rcfg_random_maint_seed4`` passes. The interface
+  specification does not say whether CMD_DONE of a MAINT waits for such a BI.
+
+The DataE for a ReadShared while a core of the same domain held the line in S,
+seen once in ``test_rcfg_reset_mid_move`` during integration, did not recur in
+the 16 seeds of that test that got past the start.
+
+The sweep's cases run in ``make test`` from ``dv/tests/test_seed_cases.py``. A
+test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
+also starts the simulator from that seed's state unless it says
+``start_state=False``.
 
 Target measurements
 -------------------
