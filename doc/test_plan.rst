@@ -492,9 +492,9 @@ The node's counter lay inside the model's range on each seed we ran:
      - 11 and 4
 
 On seed 1 the earlier model counted 316 to 321 from its own filter state, and
-its shortfall was not broken down. The count was made with ``make test`` on
-``test_rcfg_random_move_strict`` (``dv/tests/run.py --seed N`` for seeds 2
-and 3).
+its shortfall was not broken down. The counts come from
+``dv/tests/run.py --seed N test_rcfg_random_move_strict``, the runner that
+``make test`` calls.
 
 Seed sweep
 ~~~~~~~~~~
