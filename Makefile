@@ -123,6 +123,17 @@ formal: | $(BUILD)
 formal-quiesce: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce
 
+# SEED SWEEP, outside CI
+SEEDS ?= 30
+SEED_TESTS ?=
+SEED_LIMITS ?=
+SEED_OPTIONS ?=
+
+.PHONY: seeds
+seeds: | $(BUILD)
+	$(PYTHON) dv/tests/seeds.py --build-dir $(BUILD)/dv --jobs $(JOBS) --seeds $(SEEDS) \
+	  $(if $(SEED_LIMITS),--limit $(SEED_LIMITS)) $(SEED_OPTIONS) $(SEED_TESTS)
+
 # MUTANTS
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS)

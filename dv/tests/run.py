@@ -45,6 +45,16 @@ def discover():
     return tests
 
 
+def fixed_seeds():
+    """Tests marked @fixed_seed(N) run on seed N whatever --seed says, simulator start state included."""
+    seeds = {}
+    for path in sorted(HERE.glob("test_*.py")):
+        for number, name in re.findall(r"@fixed_seed\((\d+)\)\s*\n(?:@[^\n]*\n)*async def (test_\w+)",
+                                       path.read_text()):
+            seeds[name] = int(number)
+    return seeds
+
+
 def known_issues():
     path = HERE / "known_issues.txt"
     issues = {}
@@ -110,9 +120,9 @@ def file_lists():
     return [str(path) for path in lists]
 
 
-def run_one(name, module, seed, alt_cmd=None):
+def run_one(name, module, seed, alt_cmd=None, work=None):
     """Runs one test in its own simulator process and returns (name, status, seconds, log path)."""
-    work = build_dir() / "runs" / name
+    work = Path(work) if work else build_dir() / "runs" / name
     work.mkdir(parents=True, exist_ok=True)
     results = work / "results.xml"
     if results.exists():
@@ -122,7 +132,7 @@ def run_one(name, module, seed, alt_cmd=None):
         coverage.unlink()
     log = work / "sim.log"
     started = time.time()
-    env = dict(os.environ, RWZ_SEED=str(seed))
+    env = dict(os.environ, RWZ_SEED=str(seed), RWZ_DV_RUN_DIR=str(work))
     if alt_cmd:
         # the second simulator compiles the file lists itself and leaves results.xml in the work folder
         command = [alt_cmd, str(work), TOP, module, rf"\.{name}$",
@@ -146,7 +156,7 @@ def run_one(name, module, seed, alt_cmd=None):
 def child(name, module, seed):
     from cocotb_tools.runner import get_runner
     runner = get_runner("verilator")
-    work = build_dir() / "runs" / name
+    work = Path(os.environ.get("RWZ_DV_RUN_DIR", build_dir() / "runs" / name))
     sys.path[:0] = [str(HERE.parent), str(HERE)]
     env = {"RWZ_SEED": str(seed), "RWZ_DV_SCALE": os.environ.get("RWZ_DV_SCALE", "1")}
     # every flop and memory word starts from a random value drawn from the test's seed
@@ -209,7 +219,9 @@ def main():
     issues = known_issues()
     outcomes = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = [pool.submit(run_one, name, catalogue[name], options.seed, alt_cmd) for name in selected]
+        seeds = fixed_seeds()
+        futures = [pool.submit(run_one, name, catalogue[name], seeds.get(name, options.seed), alt_cmd)
+                   for name in selected]
         for future in futures:
             name, status, seconds, log = future.result()
             known = name in issues
