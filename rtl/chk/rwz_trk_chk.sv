@@ -99,6 +99,7 @@ module rwz_trk_chk
   logic bi_start_early;
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
+  logic bi_waiter_taken;
   gen_vec_t request_free;
   gen_vec_t open_entries;
   gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
@@ -356,13 +357,19 @@ module rwz_trk_chk
   assert property (@(posedge clk) disable iff (checks_off)
     (bi_wait_q & ~(waiting_entries | parked_entries)) == '0);
 
+  taken_replay_waits :
+  assert property (@(posedge clk) disable iff (checks_off) (replay_onehot & ~waiting_entries) == '0);
+
+  assign bi_waiter_taken = trk_pipe_replay_valid && pipe_trk_replay_ready
+                        && bi_wait_q[trk_pipe_replay.entry];
+
   // While a reserved BI entry is free and an entry is parked for one, an entry in line for a BI
   // must replay within the bound. The count restarts on each such replay.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bi_wake_wait_q <= '0;
     end else if ((bi_free_clean == '0) || ((parked_entries & bi_wait_q) == '0)
-                 || ((replay_onehot & bi_wait_q) != '0)) begin
+                 || bi_waiter_taken) begin
       bi_wake_wait_q <= '0;
     end else if (bi_wake_wait_q != BOUND_W'(BI_WAKE_BOUND)) begin
       bi_wake_wait_q <= bi_wake_wait_q + 1'b1;

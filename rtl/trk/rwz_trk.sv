@@ -188,7 +188,7 @@ module rwz_trk
   gen_vec_t alloc_onehot;
   gen_vec_t activate_onehot;
   gen_vec_t park_onehot;
-  gen_vec_t replay_onehot;
+  gen_vec_t replay_onehot;  // taken for replay last cycle
   gen_vec_t snoop_done_onehot;
   gen_vec_t read_done_onehot;
   gen_vec_t read_load_onehot;
@@ -246,12 +246,14 @@ module rwz_trk
   gen_vec_t rsp_taken_d;
 
   // STATE VECTORS
+  // An entry taken for replay last cycle is still PARKED in its state and counts as waiting.
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
       free_entries[i] = (state_q[i] == ENTRY_FREE);
       kept_entries[i] = (state_q[i] == ENTRY_KEPT);
-      waiting_entries[i] = (state_q[i] == ENTRY_WAITING);
-      parked_entries[i] = (state_q[i] == ENTRY_PARKED);
+      waiting_entries[i] = (state_q[i] == ENTRY_WAITING)
+                        || ((state_q[i] == ENTRY_PARKED) && replay_onehot[i]);
+      parked_entries[i] = (state_q[i] == ENTRY_PARKED) && !replay_onehot[i];
       request_active[i] = (state_q[i] == ENTRY_ACTIVE);
       sweep_bi_entries[i] = (state_q[i] == ENTRY_SWEEP_BI);
     end

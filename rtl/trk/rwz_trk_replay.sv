@@ -28,7 +28,7 @@ module rwz_trk_replay
     output logic                          replay_valid,
     output trk_replay_t                   replay,
     input  logic                          replay_ready,
-    output logic        [TRK_GENERAL-1:0] replay_onehot  // taken this cycle
+    output logic        [TRK_GENERAL-1:0] replay_onehot  // taken last cycle
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
@@ -44,6 +44,7 @@ module rwz_trk_replay
   gen_vec_t offer;
   logic hold_q;
   gen_vec_t hold_entry_q;
+  gen_vec_t taken_q;
 
   // LINE WAKES
   rwz_trk_oldest #(
@@ -90,7 +91,6 @@ module rwz_trk_replay
 
   assign offer = hold_q ? hold_entry_q : oldest;
   assign replay_valid = hold_q || (candidates != '0);
-  assign replay_onehot = (replay_valid && replay_ready) ? offer : '0;
 
   // The offer is one-hot, so the fields are gathered by AND-OR rather than by index.
   always_comb begin
@@ -110,16 +110,21 @@ module rwz_trk_replay
     replay.opcode = req_opcode_e'(opcode_bits);
   end
 
+  // HANDSHAKE
+  // Stage A's ready arrives late, so it only sets the hold and the taken entry here. The taken
+  // entry leaves PARKED a cycle later, and the tracker counts it as waiting meanwhile.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_q <= 1'b0;
       hold_entry_q <= '0;
+      taken_q <= '0;
     end else begin
       hold_q <= replay_valid && !replay_ready;
-      if (replay_valid && !replay_ready) begin
-        hold_entry_q <= offer;
-      end
+      hold_entry_q <= offer;
+      taken_q <= (replay_valid && replay_ready) ? offer : '0;
     end
   end
+
+  assign replay_onehot = taken_q;
 
 endmodule
