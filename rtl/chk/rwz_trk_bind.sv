@@ -59,6 +59,7 @@ bind rwz_trk rwz_trk_chk u_chk (
     .free_onehot              (free_onehot),
     .alloc_onehot             (alloc_onehot),
     .replay_onehot            (replay_onehot),
+    .read_load_onehot         (read_load_onehot),
     .bi_active                (bi_active),
     .bi_free_clean            (bi_free_clean),
     .birth_valid              (birth_valid),

@@ -68,6 +68,7 @@ module rwz_trk_chk
     input logic       [    TRK_GENERAL-1:0] free_onehot,
     input logic       [    TRK_GENERAL-1:0] alloc_onehot,
     input logic       [    TRK_GENERAL-1:0] replay_onehot,
+    input logic       [    TRK_GENERAL-1:0] read_load_onehot,
     input logic       [TRK_BI_RESERVED-1:0] bi_active,
     input logic       [TRK_BI_RESERVED-1:0] bi_free_clean,
     input logic                             birth_valid,
@@ -100,6 +101,7 @@ module rwz_trk_chk
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
   logic bi_waiter_taken;
+  logic [1:0] read_queued_q;
   gen_vec_t request_free;
   gen_vec_t open_entries;
   gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
@@ -423,6 +425,27 @@ module rwz_trk_chk
   assert property (@(posedge clk) disable iff (checks_off)
     mem_trk_byp_wr_done_valid |-> (mem_trk_byp_wr_done_entry < TRK_W'(GENERAL))
         && request_active[mem_trk_byp_wr_done_entry] && byp_write_q[mem_trk_byp_wr_done_entry]);
+
+  // DEFERRED READ QUEUE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_queued_q <= '0;
+    end else begin
+      read_queued_q <= read_queued_q + 2'(read_load_onehot != '0)
+                     - 2'(trk_mem_rd_valid && mem_trk_rd_ready);
+    end
+  end
+
+  read_load_one_entry :
+  assert property (@(posedge clk) disable iff (checks_off) $onehot0(read_load_onehot));
+
+  read_queue_within_two :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (read_queued_q != 2'd3) && (trk_mem_rd_valid == (read_queued_q != 2'd0)));
+
+  read_load_needs_room :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (read_load_onehot != '0) |-> (read_queued_q != 2'd2));
 
   // HANDSHAKES
   replay_held :

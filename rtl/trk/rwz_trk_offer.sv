@@ -37,8 +37,12 @@ module rwz_trk_offer
 
   gen_vec_t read_grant;
   logic read_load;
-  logic read_valid_q;
-  mem_rd_req_t read_q;
+  logic read_push;
+  logic read_pop;
+  logic [1:0] read_count_q;
+  logic read_head_q;
+  logic read_tail_q;
+  mem_rd_req_t read_slot_q[2];
   mem_rd_req_t read_fields;
 
   core_vec_t core_free;
@@ -51,7 +55,11 @@ module rwz_trk_offer
   rtr_rsp_req_t rsp_fields;
 
   // DEFERRED MEMORY READ
-  assign read_load = !read_valid_q || mem_rd_ready;
+  // Reads wait in a two-slot queue, so a slot is loaded whenever one is free and the memory
+  // master's late ready moves only the head pointer and the count.
+  assign read_load = read_count_q != 2'd2;
+  assign read_push = read_load && (read_wanted != '0);
+  assign read_pop = (read_count_q != 2'd0) && mem_rd_ready;
 
   rwz_trk_oldest #(
       .ENTRIES(GENERAL)
@@ -75,20 +83,30 @@ module rwz_trk_offer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-    end else if (read_load) begin
-      read_valid_q <= read_wanted != '0;
+      read_count_q <= 2'd0;
+      read_head_q <= 1'b0;
+      read_tail_q <= 1'b0;
+    end else begin
+      read_count_q <= read_count_q + {1'b0, read_push} - {1'b0, read_pop};
+      if (read_pop) begin
+        read_head_q <= !read_head_q;
+      end
+      if (read_push) begin
+        read_tail_q <= !read_tail_q;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_load && (read_wanted != '0)) begin
-      read_q <= read_fields;
+    for (int i = 0; i < 2; i++) begin
+      if (read_push && (read_tail_q == 1'(i))) begin
+        read_slot_q[i] <= read_fields;
+      end
     end
   end
 
-  assign mem_rd_valid = read_valid_q;
-  assign mem_rd = read_q;
+  assign mem_rd_valid = read_count_q != 2'd0;
+  assign mem_rd = read_slot_q[read_head_q];
 
   // RESPONSE OFFER
   // The offer is chosen a cycle ahead from the cores that are free now, and the core just
