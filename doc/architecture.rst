@@ -339,6 +339,11 @@ replay at once. Otherwise, when an entry frees, the oldest PARKED entry of that
 line becomes ready. Only PARKED entries replay, so an op is never replayed
 twice. A replay goes back to WAITING when stage A takes it.
 
+Stage A's ready for the replay comes late in its cycle, so we register the
+take and write WAITING into the entry in the next cycle. In that cycle the
+entry is already counted as WAITING by the CAM, the status and the wake and
+offer picks, which therefore see the same states as with a direct write.
+
 BI entries
 ~~~~~~~~~~
 
@@ -393,7 +398,10 @@ Completion
 A request is ready to respond when its snoops are done (or it had none), no
 memory read is pending and, when it needs data, the data is in its line-data
 slot. When the snoop finishes without data and no read left in S3, the tracker
-issues the read itself. It offers the response to the router only for a core
+issues the read itself. These deferred reads wait in a two-entry queue, and
+the oldest wanted read is loaded whenever a slot is free. The memory master's
+ready moves only the queue's head, which keeps the S3 read valid behind it off
+the 60 entries' flags. It offers the response to the router only for a core
 whose output buffer can take it, and frees the entry when the core accepts the
 last beat.
 
