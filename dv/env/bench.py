@@ -3,7 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from .channels import LINE_W, NUM_CORES, RSP_NAMES, SNP_NAMES, line_bank
 from .checker import Checker
@@ -96,9 +96,16 @@ class Bench:
     # START AND RESET
     async def start(self, reset_cycles=8):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # Power-up: the start state is random, so rst_n is driven high and then low before the first clock
+        # edge. The falling edge resets the flops as the asynchronous reset pin would, and no assertion
+        # samples the random state.
+        dut.clk.value = 0
+        dut.rst_n.value = 1
         self._tie_off()
+        await Timer(1, "ns")
         dut.rst_n.value = 0
+        await Timer(1, "ns")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         for name in ("mem0", "mem1"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         self.mems = [agent.open(self) for agent in self.env.memory]

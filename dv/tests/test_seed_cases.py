@@ -5,7 +5,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 import test_rcfg_random
-from common import expect, start, watchdog
+from common import expect, start, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES, RESET_QUIET
 from test_random import random_run
 
@@ -33,6 +33,7 @@ def high_outputs(dut):
 
 # SEED SWEEP CASES
 @cocotb.test()
+@top_test
 @fixed_seed(4)
 async def test_random_seed_1_seed4(dut):
     """Seed 4 starts the simulator with rst_n high, and the outputs keep their random start values when rst_n
@@ -41,6 +42,7 @@ async def test_random_seed_1_seed4(dut):
 
 
 @cocotb.test()
+@top_test
 @fixed_seed(7)
 async def test_random_seed_1_seed7(dut):
     """Seed 7's start state fires the ingress checker's a_piece_not_starved for bank 0 at time 0, before the
@@ -49,17 +51,20 @@ async def test_random_seed_1_seed7(dut):
 
 
 @cocotb.test()
+@top_test
 @fixed_seed(4, start_state=False)
 async def test_rcfg_random_maint_seed4(dut):
     """The clean sweep's BI of a line waited for core 5's ReadShared and sent its SnpShared 64 cycles after
     CMD_DONE. The model took it for a request's snoop and kept core 5 as the owner, so it flagged the next
     ReadShared (core 7), which the node rightly answered DataS from memory. The seed 4 start state is left out,
     since it stops every test at the first cycle."""
-    await test_rcfg_random.test_rcfg_random_maint.func(dut)
+    # the module's test is already a pyuvm test, so its body is called inside this one
+    await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
 
 # REDUCED CASES
 @cocotb.test()
+@top_test
 @watchdog(5000)
 async def test_outputs_drop_with_rst_n(dut):
     """Valid and ready fall with rst_n, before the next rising edge of clk, once the node has been reset."""
