@@ -36,8 +36,9 @@ def high_outputs(dut):
 @top_test
 @fixed_seed(4)
 async def test_random_seed_1_seed4(dut):
-    """Seed 4 starts the simulator with rst_n high, and the outputs keep their random start values when rst_n
-    falls at time 0, up to the first rising edge of clk. Every random test failed there on this seed."""
+    """Seed 4 starts the simulator with rst_n high. Before the bench drove a falling edge of rst_n ahead of
+    the first clock edge, the outputs kept their random start values up to the first rising edge of clk, and
+    every random test failed there on this seed."""
     await random_run(dut, 1 + 100 * 3)
 
 
@@ -45,8 +46,8 @@ async def test_random_seed_1_seed4(dut):
 @top_test
 @fixed_seed(7)
 async def test_random_seed_1_seed7(dut):
-    """Seed 7's start state fires the ingress checker's a_piece_not_starved for bank 0 at time 0, before the
-    first reset. Every random test failed there on this seed."""
+    """Seed 7's start state fired the ingress checker's a_piece_not_starved for bank 0 at time 0, before the
+    first reset, while the clock ran ahead of it. Every random test failed there on this seed."""
     await random_run(dut, 1 + 100 * 6)
 
 
