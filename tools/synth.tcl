@@ -1,5 +1,6 @@
 # ARGUMENTS
-set options [dict merge {-threads 1 -effort medium -dont_use {} -descend {} -resets {}} $argv]
+set options [dict merge {-threads 1 -effort medium -dont_use {} -descend {} -resets {} -params {} -stages {}} \
+  $argv]
 foreach key {-top -filelist -sdc -libs -netlist} {
   if {![dict exists $options $key]} {
     error "synth.tcl needs $key"
@@ -42,9 +43,17 @@ set_design_rules -same_polarity
 if {[dict get $options -resets] ne {}} {
   set_reset_inputs [dict get $options -resets]
 }
-read_rtl -top $top [list_sources [dict get $options -filelist]]
+set parameters {}
+foreach assignment [dict get $options -params] {
+  lappend parameters -parameter $assignment
+}
+read_rtl -top $top {*}$parameters [list_sources [dict get $options -filelist]]
 read_sdc [dict get $options -sdc]
-synthesize -effort [dict get $options -effort]
+set stages {}
+if {[dict get $options -stages] ne {}} {
+  set stages [list -stages [dict get $options -stages]]
+}
+synthesize -effort [dict get $options -effort] {*}$stages
 write_netlist $netlist
 
 # UNIT OF A NAME

@@ -40,3 +40,34 @@ SYNTH_CMD = $(SYNTH_BIN) tools/synth.tcl -top rwz_top -filelist rtl/rwz_$(1).f -
   > $(2)/rwz_top_$(1).rpt 2> $(2)/rwz_top_$(1).log; rc=$$?; \
   grep -E "ERROR|Warning|FLOW-04[0-6]" $(2)/rwz_top_$(1).log; \
   sed -n '/^UNITS/,/^outputs/p' $(2)/rwz_top_$(1).rpt; exit $$rc
+
+# BANK SYNTHESIS FOR THE LAYOUT
+# Synthesizes rwz_bank of the layout build with BANK=$(1) into folder $(2): netlist, report, log, and
+# the stages that the equivalence check takes as hints.
+BANK_SYNTH_CMD = $(SYNTH_BIN) tools/synth.tcl -top rwz_bank -filelist rtl/rwz_layout.f \
+  -sdc syn/rwz_bank.sdc -params 'BANK=$(1)' -stages $(2)/stages -netlist $(2)/rwz_bank.v \
+  -resets rst_n -effort $(SYNTH_EFFORT) -threads $(SYNTH_THREADS) -dont_use '$(SYNTH_DONT_USE)' \
+  -libs '$(SYNTH_LIBS)' > $(2)/rwz_bank.rpt 2> $(2)/rwz_bank.log; rc=$$?; \
+  grep -E "ERROR|Warning|FLOW-04[0-6]" $(2)/rwz_bank.log; \
+  sed -n '/^UNITS/,/^outputs/p' $(2)/rwz_bank.rpt; exit $$rc
+
+# LAYOUT
+# The flow scripts call the router through OPENROAD_EXE.
+PNR_EXE = $(shell command -v $(PNR_BIN))
+
+# EQUIVALENCE OF A ROUTED BANK
+# Proves netlist $(2) of bank $(4) equal to its RTL in work folder $(1), with the stages of the bank's
+# synthesis in $(3) as hints. An undecided proof after EQUIV_BUDGET_S seconds fails.
+EQUIV_BUDGET_S ?= 1800
+EQUIV_BANK_CMD = tools/equiv_bank.sh $(1) $(2) $(3) $(4) $(EQUIV_BUDGET_S) $(SYNTH_THREADS) $(SYNTH_LIBS)
+
+# NETLIST SIMULATION
+# Writes file list $(2) for netlist $(1) with the platform's RVT cell models, timing checks off, and the
+# project's own macro model.
+NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_SIM_LIST = printf '%s\n' -nospecify $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) \
+  $(NETLIST_CELL_DIR)/empty.v $(abspath rtl/models/fakeregfile_128x64.sv) $(abspath $(1)) > $(2)
+
+# Runs testbench top $(2) from sources $(3) and netlist list $(1), with every register unknown at the
+# start. An $$error fails the run.
+NETLIST_RESET_CMD = $(ALT_SIM_BIN) sim -F $(1) $(3) --top $(2) --seed 1
