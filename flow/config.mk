@@ -1,0 +1,36 @@
+export FLOW_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export PROJECT_ROOT := $(abspath $(FLOW_CONFIG_DIR)/..)
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME = rwz_bank
+export DESIGN_NICKNAME = rwz_bank$(BANK_INDEX)
+export SYNTH_NETLIST_FILES = $(BANK_NETLIST)
+export SDC_FILE = $(PROJECT_ROOT)/syn/rwz_bank.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# HOOKS
+# The reset leaves synthesis as one unbuffered net to every flop of the bank. The floorplan repair and
+# the timing-driven placement would see its recovery and removal checks as one failing path of huge
+# delay, so they time data pins only. The reset is timed again from clock tree synthesis on, after the
+# placer's repair has buffered it.
+export PRE_FLOORPLAN_TCL = $(FLOW_CONFIG_DIR)/reset_untimed.tcl
+export PRE_CTS_TCL = $(FLOW_CONFIG_DIR)/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(FLOW_CONFIG_DIR)/signoff_report.tcl
