@@ -103,6 +103,63 @@ synth: | $(BUILD)
 	mkdir -p $(BUILD)/synth
 	$(call SYNTH_CMD,$(SYNTH_BUILD),$(BUILD)/synth)
 
+# LAYOUT, outside CI
+# Each bank of the layout build is synthesized, placed and routed by the flow scripts, checked against
+# its reports and proved equal to its RTL. The banks differ only in parameter BANK, so both are run.
+PNR_BANKS ?= 0 1
+PNR_CORES ?= 4
+PNR_DIR = $(abspath $(BUILD))/pnr
+PNR_TARGETS = $(addprefix pnr-bank,$(PNR_BANKS))
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath flow/config.mk) WORK_HOME=$(PNR_DIR)/bank$(1) BANK_INDEX=$(1) \
+  BANK_NETLIST=$(PNR_DIR)/bank$(1)/synth/rwz_bank.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+PNR_RESULTS = $(PNR_DIR)/bank$(1)/results/asap7/rwz_bank$(1)/base
+
+.PHONY: pnr $(PNR_TARGETS)
+
+pnr: $(PNR_TARGETS)
+
+$(PNR_TARGETS): pnr-bank%: | $(BUILD)
+	rm -rf $(PNR_DIR)/bank$*
+	mkdir -p $(PNR_DIR)/bank$*/synth
+	$(call BANK_SYNTH_CMD,$*,$(PNR_DIR)/bank$*/synth)
+	$(call PNR_FLOW,$*) finish > $(PNR_DIR)/bank$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/bank$*/flow.log; exit 1; }
+	rc=0; \
+	$(PYTHON) flow/check_reports.py $(PNR_DIR)/bank$* || rc=1; \
+	$(call EQUIV_BANK_CMD,$(PNR_DIR)/bank$*/equiv,$(call PNR_RESULTS,$*)/6_final.v,$(PNR_DIR)/bank$*/synth/stages,$*) \
+	  > $(PNR_DIR)/bank$*/equiv.out 2>&1 || rc=1; \
+	tail -n 5 $(PNR_DIR)/bank$*/equiv.out; exit $$rc
+
+# NETLIST SIMULATION, outside CI
+# The top of the layout build is synthesized once, then runs one directed cocotb test and a reset check
+# from unknown register values on the second simulator.
+NETLIST_DIR = $(abspath $(BUILD))/netlist
+NETLIST = $(NETLIST_DIR)/synth/rwz_top_layout.v
+NETLIST_TEST ?= test_table_read_shared_owned
+NETLIST_TEST_MODULE ?= test_table
+NETLIST_TB_SOURCES = rtl/pkg/rwz_cfg_layout_pkg.sv rtl/pkg/rwz_pkg.sv dv/netlist/rwz_netlist_reset_tb.sv
+
+.PHONY: netlist-sim netlist-test netlist-reset
+
+netlist-sim: netlist-test netlist-reset
+
+$(NETLIST): $(shell sed 's|^|rtl/|' rtl/rwz_layout.f) | $(BUILD)
+	mkdir -p $(NETLIST_DIR)/synth
+	$(call SYNTH_CMD,layout,$(NETLIST_DIR)/synth)
+
+$(NETLIST_DIR)/netlist.f: $(NETLIST)
+	$(call NETLIST_SIM_LIST,$(NETLIST),$@)
+
+netlist-test: $(NETLIST_DIR)/netlist.f
+	$(ALT_SIM_COCOTB) $(NETLIST_DIR)/test rwz_top $(NETLIST_TEST_MODULE) '\.$(NETLIST_TEST)$$' \
+	  $(abspath dv):$(abspath dv/tests) $(NETLIST_DIR)/netlist.f > $(NETLIST_DIR)/test.log 2>&1; \
+	$(PYTHON) dv/netlist/results_pass.py $(NETLIST_DIR)/test/results.xml $(NETLIST_TEST)
+
+netlist-reset: $(NETLIST_DIR)/netlist.f
+	mkdir -p $(NETLIST_DIR)/reset
+	$(call NETLIST_RESET_CMD,$(NETLIST_DIR)/netlist.f,rwz_netlist_reset_tb,$(NETLIST_TB_SOURCES)) \
+	  > $(NETLIST_DIR)/reset/sim.log 2>&1; rc=$$?; tail -n 5 $(NETLIST_DIR)/reset/sim.log; exit $$rc
+
 # PROTOCOL MODELS, outside CI
 model:
 	$(MAKE) -f model/Makefile.inc BUILD=$(BUILD)
