@@ -52,8 +52,11 @@ BANK_SYNTH_CMD = $(SYNTH_BIN) tools/synth.tcl -top rwz_bank -filelist rtl/rwz_la
   sed -n '/^UNITS/,/^outputs/p' $(2)/rwz_bank.rpt; exit $$rc
 
 # LAYOUT
-# The flow scripts call the router through OPENROAD_EXE.
+# The flow scripts call the router through OPENROAD_EXE. The clock tree is built to a skew limit of
+# 60 ps (about 2% of the period), because the bank's port delays count from the clock at one register.
+# Left free, the tree came out with 395 ps of skew, and hold repair stalled on thousands of ends.
 PNR_EXE = $(shell command -v $(PNR_BIN))
+PNR_FLOW_VARS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 60'
 
 # EQUIVALENCE OF A ROUTED BANK
 # Proves netlist $(2) of bank $(4) equal to its RTL in work folder $(1), with the stages of the bank's
