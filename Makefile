@@ -112,7 +112,8 @@ PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_TARGETS = $(addprefix pnr-bank,$(PNR_BANKS))
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath flow/config.mk) WORK_HOME=$(PNR_DIR)/bank$(1) BANK_INDEX=$(1) \
-  BANK_NETLIST=$(PNR_DIR)/bank$(1)/synth/rwz_bank.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+  BANK_NETLIST=$(PNR_DIR)/bank$(1)/synth/rwz_bank.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+  $(PNR_FLOW_VARS)
 PNR_RESULTS = $(PNR_DIR)/bank$(1)/results/asap7/rwz_bank$(1)/base
 
 .PHONY: pnr $(PNR_TARGETS)
