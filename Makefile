@@ -151,8 +151,9 @@ $(NETLIST): $(shell sed 's|^|rtl/|' rtl/rwz_layout.f) | $(BUILD)
 $(NETLIST_DIR)/netlist.f: $(NETLIST)
 	$(call NETLIST_SIM_LIST,$(NETLIST),$@)
 
+# The layout build has 256 sets per bank, so its init walk takes 128 cycles.
 netlist-test: $(NETLIST_DIR)/netlist.f
-	$(ALT_SIM_COCOTB) $(NETLIST_DIR)/test rwz_top $(NETLIST_TEST_MODULE) '\.$(NETLIST_TEST)$$' \
+	RWZ_INIT_WALK_CYCLES=128 $(ALT_SIM_COCOTB) $(NETLIST_DIR)/test rwz_top $(NETLIST_TEST_MODULE) '\.$(NETLIST_TEST)$$' \
 	  $(abspath dv):$(abspath dv/tests) $(NETLIST_DIR)/netlist.f > $(NETLIST_DIR)/test.log 2>&1; \
 	$(PYTHON) dv/netlist/results_pass.py $(NETLIST_DIR)/test/results.xml $(NETLIST_TEST)
 

@@ -1,4 +1,5 @@
 import logging
+import os
 import random
 
 import cocotb
@@ -17,7 +18,8 @@ from .ref_model import HomeModel
 from .scoreboard import Scoreboard
 
 CLOCK_NS = 10
-INIT_WALK_CYCLES = 512
+# rows per sub-array of the build under test; the layout build's netlist has 128
+INIT_WALK_CYCLES = int(os.environ.get("RWZ_INIT_WALK_CYCLES", "512"))
 
 # node outputs that must stay low while reset is asserted
 RESET_QUIET = (
