@@ -74,7 +74,8 @@ in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the protoco
 | `dv/` | cocotb testbench (`env/`, `tests/`), unit testbenches (`unit/`), mutant table and scripts (`mutants/`) |
 | `doc/` | specification and engineering notes |
 | `model/` | Murphi models of the protocol |
-| `syn/` | clock and port constraints |
+| `syn/` | clock and port constraints of the top (`rwz_top.sdc`) and of one bank for the layout (`rwz_bank.sdc`) |
+| `flow/` | layout configuration of a bank for the flow scripts, its hooks and the report check |
 | `sw/` | register header |
 | `tools/` | commands of the synthesis, second-simulator, routing and equivalence tools, with their versions |
 
@@ -92,6 +93,8 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test`,
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis of the full build (outside CI) |
+| `make pnr` | synthesis, place and route of each bank of the layout build, report check and equivalence of the routed netlist (outside CI) |
+| `make netlist-sim` | the layout build's synthesized top in the second simulator: one directed test (`make netlist-test`) and the reset check from unknown state (`make netlist-reset`) (outside CI) |
 
 `tools/README.rst` lists which tool runs each step.
 
@@ -139,6 +142,104 @@ sub-array's write lane, which fans out to every bit of the S4 state. After this 
 the pLRU enable were given flops of their own (unit and top-level tests pass), but `make synth` was not
 run again on that revision, so the figure above is the last measured one.
 
+## Physical design
+
+Each bank (`rwz_bank`: pipeline, tracker, snoop engine and memory master) is placed and routed at 256
+sets per bank, the layout build of `rtl/rwz_layout.f` with `rtl/pkg/rwz_cfg_layout_pkg.sv`. `make pnr`
+synthesizes the bank against `syn/rwz_bank.sdc`, then runs the stock OpenROAD-flow-scripts on the ASAP7
+platform from `$(FLOW_HOME)` with `flow/config.mk`. The synthesized netlist enters the flow as
+`SYNTH_NETLIST_FILES`, and the router takes OpenROAD's place (`tools/README.rst` names the tools). The
+shared units (ingress, decode, response router, registers, reconfiguration engine, sweep walker and
+bypass) are not laid out. They are timed at full size by `make synth` only.
+
+The two banks are one module with parameter `BANK`, which sets the bank bit of line addresses, snoop
+tags and error records. Both are synthesized, laid out, checked and proved, one after the other
+(`PNR_BANKS = 0 1`, `PNR_CORES = 4`). `make -j2 pnr PNR_CORES=2` runs them side by side.
+
+We set up the flow as follows:
+
+- Corners WC and BC (`CORNER = WC`, `CORNERS = WC BC`), each with its RVT cell libraries and the macro
+  library. The platform gives the macro one library only, so the same file serves both corners.
+- Every array over 4,096 bits goes through `rtl/lib/rwz_ram_1r1w.sv` to the platform's
+  `fakeregfile_128x64` (one read and one write port, bit write mask), with `MACRO_PLACE_HALO = 2 2` and
+  `GDS_ALLOW_EMPTY = fake.*`. A bank holds 39 of them: 26 for the two tag sub-arrays, 8 for the
+  line-data buffer and 5 for the writeback buffer. The pLRU arrays hold 1,920 bits each at 256 sets and
+  stay in flops. The macro's simulation model is our own (`rtl/models/`).
+- One clock of 2.78 ns. Every input and output port has a maximum delay of 30% of the period and a
+  minimum delay of 20 ps, counted from the clock at a register of the bank, because the units across
+  the ports hang on the same tree.
+- The clock tree is built to a skew limit of 60 ps.
+- The reset leaves synthesis as one unbuffered net to every register. From the floorplan through
+  placement a hook (`flow/reset_untimed.tcl`) takes it out of timing, so that the floorplan repair and
+  the timing-driven placement see data paths only. From clock tree synthesis on, after the placer's
+  repair has buffered it, `flow/reset_timed.tcl` times it again like any other input.
+
+A bank passes when every net is routed, the router reports no DRC violation, and setup and hold slack
+are zero or more at WC and at BC. `flow/check_reports.py` reads the report that
+`flow/signoff_report.tcl` writes at the end of the flow and the router's DRC report, and fails on a
+missing report or figure, a line it cannot read, a negative slack, a violation or an unrouted net. The
+equivalence checker then proves the routed netlist of the bank equal to its RTL, and only a proof
+passes. An undecided answer after `EQUIV_BUDGET_S` (1,800 s) fails.
+
+The bank netlists that `make pnr` laid out on this revision came from its synthesis step (slow
+corner, ideal clocks, wires by fan-out, before any repair):
+
+| bank | cells | registers | macros | area, um2 | worst setup slack, ps | layout estimate of synthesis |
+|---|---|---|---|---|---|---|
+| 0 | 270,467 | 37,988 | 39 | 47,886.9 | -26.2 (`u_mem_master`, `u_wb_buf.aw_line_q` from `slot_issued_q`) | met, +60 ps |
+| 1 | 273,457 | 37,995 | 39 | 47,967.6 | +38.6 (`u_mem_master`) | met, +10 ps |
+
+The routed figures come from `flow/check_reports.py` at the end of `make pnr`. On this revision only
+the intermediate figures below were read, from the logs and reports of the flow while it ran.
+
+| figure | bank 0 | bank 1 |
+|---|---|---|
+| design area after clock tree synthesis, utilisation of a 106,768 um2 core | 54,409 um2, 51% | 54,224 um2, 51% |
+| clock tree latency at WC, skew | 420 to 462 ps, 42 ps | 381 to 426 ps, 45 ps |
+| hold buffers inserted after the clock tree | 36,078 | 35,418 |
+| worst setup slack after clock tree repair (flow's report over both corners) | +243.9 ps | +236.5 ps |
+| worst hold slack after clock tree repair (repair log) | +4.5 ps | +5.5 ps |
+
+The run had passed global routing of both banks but had not finished detailed routing, so the routed
+figures (area, utilisation, cells, macros, setup and hold slack per corner, DRC count and
+unrouted nets) and the equivalence proof of the routed netlists were not measured. A run of the flow
+took about an hour per bank on a loaded machine, of which global placement took 27 minutes and clock
+tree synthesis with repair 14.
+
+The first attempt built the clock tree without a skew limit and counted the port delays from the clock
+port. The tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the whole latency,
+and hold repair stalled at -744 ps after inserting 62,000 buffers. The skew limit and the port delays
+counted from a register of the bank are the fix.
+
+The equivalence check was run once on the synthesized netlist of bank 0 (not the routed one) with one
+thread and the 1,800 s budget, to try the job. The checker accepted the job and the netlist but ended
+undecided (exit 2, 39,041 compare points open, 9 minutes of processor time in 30 minutes of wall time),
+which counts as a failure.
+
+## Netlist simulation
+
+`make netlist-sim` synthesizes the top of the layout build (256 sets per bank, `syn/rwz_top.sdc`) and
+runs the netlist in the second simulator with the platform's RVT cell models, timing checks off, and our
+macro model. We chose the layout build because its banks are the ones laid out and its init walk takes
+128 cycles instead of 512 (`RWZ_INIT_WALK_CYCLES` tells the testbench), which keeps the simulation
+short. Its netlist is larger than the full build's, because the pLRU arrays are flops at this size.
+
+- `make netlist-test` runs `test_table_read_shared_owned` (a read miss, a dirty line snooped from its
+  owner with data forwarded and written back, and a clean one) against the netlist.
+- `make netlist-reset` runs `dv/netlist/rwz_netlist_reset_tb.sv`. Every register starts unknown, inputs
+  are quiet with valids low, sinks ready and payloads unknown, and reset is held for 16 cycles. Every
+  valid and ready of the core ports, the AXI masters and the bypass slave, PREADY, PSLVERR and the
+  interrupt must be known from the second reset cycle to 600 cycles after release, which covers the
+  init walk.
+
+| check | result | time | make target |
+|---|---|---|---|
+| `test_table_read_shared_owned` on the layout build's top netlist (720,519 cells, 511 cycles) | pass | 20 min (1,113 s of simulation) | `make netlist-test` |
+| control outputs known from X, reset 16 cycles, 600 cycles after release | pass | 72 s | `make netlist-reset` |
+
+The reset check was also run once on a copy of its testbench that never asserts reset, where it
+failed on every control output from the first cycle, so the netlist does start from X.
+
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built, a check not run or a known
@@ -152,8 +253,23 @@ weakness, with its reason.
   dependency flops, and in the tracker and ingress from the request queue heads into the tracker's
   entry state. Only one synthesis run was made after the changes, and the pipeline's write-port fix
   has not been measured yet.
-- Not run yet: line and branch coverage, SymbiYosys proofs (no property files exist yet), `make pnr`,
-  the equivalence check of routed netlists, and the netlist simulation from X.
+- Not run yet: line and branch coverage, SymbiYosys proofs (no property files exist yet).
+- `make pnr` has not finished on this revision. Both banks passed global routing with no setup or hold
+  violation at either corner, but detailed routing, the report check and the equivalence proof of the
+  routed netlists were not reached, so no routed figure exists yet.
+- The equivalence check of a bank (about 270,000 cells) ended undecided within its 1,800 s budget when
+  tried on a synthesized netlist with one thread on a loaded machine. With more threads it may decide,
+  else the bank has to be proved unit by unit.
+- At 256 sets the pLRU arrays hold 1,920 bits each and are built from flops, so the pLRU macros of the
+  full build (and their write-mask timing) are not in the layout.
+- The platform has one library for the register file macro, which is read for both WC and BC, so the
+  macro's own timing does not change between corners.
+- Hold repair after the clock tree adds about 36,000 buffers (5.5% of the area) per bank, mostly on
+  inputs that load registers directly, because the minimum port delay is 20 ps and the hold uncertainty
+  is 50 ps.
+- `pipe_ing_rel_ready` leaves the bank through about 1.5 ns of logic from the tracker's entry state
+  (`u_trk/state_q`). It meets the 30% output budget only once the clock latencies on both sides are
+  counted.
 - The second simulator runs only the directed modules in `ALT_TESTS` of the Makefile. The modules of
   the register block, reconfiguration, bypass and review cases run on Verilator only.
 - In the strict-mode random MOVE test the node logs more domain violations (564) than the model's
