@@ -196,15 +196,20 @@ the intermediate figures below were read, from the logs and reports of the flow 
 |---|---|---|
 | design area after clock tree synthesis, utilisation of a 106,768 um2 core | 54,409 um2, 51% | 54,224 um2, 51% |
 | clock tree latency at WC, skew | 420 to 462 ps, 42 ps | 381 to 426 ps, 45 ps |
-| hold buffers inserted after the clock tree | 36,078 | 35,418 |
-| worst setup slack after clock tree repair (flow's report over both corners) | +243.9 ps | +236.5 ps |
-| worst hold slack after clock tree repair (repair log) | +4.5 ps | +5.5 ps |
+| hold buffers inserted after the clock tree, and after global routing | 36,078 and 3,850 | 35,418 and 3,360 |
+| after the clock tree, setup slack WC / BC (placement wires) | +243.9 / +650.3 ps | +236.5 ps, worst corner |
+| after the clock tree, hold slack WC / BC (placement wires) | +23.7 / +4.5 ps | +5.5 ps, worst corner |
+| after global routing and its repair, setup / hold slack, worst corner | +228.0 / +6.4 ps | +223.9 / +8.2 ps |
+| detailed routing, violations after the first pass | 51,864 | 47,974 |
+
+Bank 0's per-corner figures come from `flow/signoff_report.tcl` run on the flow's clock tree result
+(`4_cts.odb`), the others from the flow's own reports and repair logs.
 
 The run had passed global routing of both banks but had not finished detailed routing, so the routed
 figures (area, utilisation, cells, macros, setup and hold slack per corner, DRC count and
-unrouted nets) and the equivalence proof of the routed netlists were not measured. A run of the flow
-took about an hour per bank on a loaded machine, of which global placement took 27 minutes and clock
-tree synthesis with repair 14.
+unrouted nets) and the equivalence proof of the routed netlists were not measured. By then the flow had
+run 75 minutes per bank, both banks side by side with 2 cores each on a loaded machine. Global
+placement took 27 minutes, clock tree synthesis with its repair 14 and global routing 8.
 
 The first attempt built the clock tree without a skew limit and counted the port delays from the clock
 port. The tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the whole latency,
