@@ -201,11 +201,15 @@ the intermediate figures below were read, from the logs and reports of the flow 
 | after the clock tree, hold slack WC / BC (placement wires) | +23.7 / +4.5 ps | +5.5 ps, worst corner |
 | after global routing and its repair, setup / hold slack, worst corner | +228.0 / +6.4 ps | +223.9 / +8.2 ps |
 | detailed routing, violations after the first pass | 51,864 | 47,974 |
+| detailed routing, violations left | 1,844 after 6 passes, still running | 3,053 after 4 passes, stopped |
 
 Bank 0's per-corner figures come from `flow/signoff_report.tcl` run on the flow's clock tree result
 (`4_cts.odb`), the others from the flow's own reports and repair logs.
 
-The run had passed global routing of both banks but had not finished detailed routing, so the routed
+Detailed routing of bank 1 did not close. The router stopped with 3,053 violations, most of them
+metal spacing and end-of-line rules on M4, 2,112 of them against the VDD and VSS straps and about 500
+at the pins of the tag-array macros, and the flow ended with unrouted nets. Bank 0 was still routing
+with 1,844 violations at the time of this revision, so the routed
 figures (area, utilisation, cells, macros, setup and hold slack per corner, DRC count and
 unrouted nets) and the equivalence proof of the routed netlists were not measured. By then the flow had
 run 75 minutes per bank, both banks side by side with 2 cores each on a loaded machine. Global
@@ -259,9 +263,12 @@ weakness, with its reason.
   entry state. Only one synthesis run was made after the changes, and the pipeline's write-port fix
   has not been measured yet.
 - Not run yet: line and branch coverage, SymbiYosys proofs (no property files exist yet).
-- `make pnr` has not finished on this revision. Both banks passed global routing with no setup or hold
-  violation at either corner, but detailed routing, the report check and the equivalence proof of the
-  routed netlists were not reached, so no routed figure exists yet.
+- `make pnr` fails on this revision. Both banks passed global routing with no setup or hold violation
+  at either corner, but detailed routing of bank 1 left 3,053 violations and unrouted nets, mostly on
+  M4 where the tag-array macros' pins meet the power straps, and bank 0 had not finished routing. The
+  report check and the equivalence proof of the routed netlists were not reached. A power grid for the
+  macros (the platform's block grid strategy) or wider channels between the tag-array macros are the
+  next things to try, since the macro halo stays at 2 um.
 - The equivalence check of a bank (about 270,000 cells) ended undecided within its 1,800 s budget when
   tried on a synthesized netlist with one thread on a loaded machine. With more threads it may decide,
   else the bank has to be proved unit by unit.
