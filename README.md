@@ -209,11 +209,11 @@ Bank 0's per-corner figures come from `flow/signoff_report.tcl` run on the flow'
 Detailed routing of bank 1 did not close. The router stopped with 3,053 violations, most of them
 metal spacing and end-of-line rules on M4, 2,112 of them against the VDD and VSS straps and about 500
 at the pins of the tag-array macros, and the flow ended with unrouted nets. Bank 0 was still routing
-with 1,844 violations at the time of this revision, so the routed
-figures (area, utilisation, cells, macros, setup and hold slack per corner, DRC count and
-unrouted nets) and the equivalence proof of the routed netlists were not measured. By then the flow had
-run 75 minutes per bank, both banks side by side with 2 cores each on a loaded machine. Global
-placement took 27 minutes, clock tree synthesis with its repair 14 and global routing 8.
+with 1,844 violations at the time of this revision. The routed figures (area, utilisation, cells,
+macros, slack per corner, DRC count and unrouted nets) and the equivalence proof of the routed
+netlists were therefore not measured. Bank 1's flow ran 81 minutes to its stop, both banks side by side
+with 2 cores each on a loaded machine. Global placement took 27 minutes, clock tree synthesis with its
+repair 14, global routing 8 and detailed routing 12.
 
 The first attempt built the clock tree without a skew limit and counted the port delays from the clock
 port. The tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the whole latency,
