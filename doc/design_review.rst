@@ -256,20 +256,25 @@ against the design as it stood.
      - DR12
      - The landed memory master already made the order check where the read
        arrives. The timing rework (C1) kept it and added the compare with the
-       beat in the new beat stage. The unit and top-level tests pass.
+       beat in the new beat stage. ``dirty_beats_before_direct_read``
+       (``dv/unit/mem``) and ``test_dr12_bi_dirty_beats_meet_read`` pass.
    * - A BI waiter is never woken when the older waiter no longer needs a BI.
      - DR13
      - The level wake-up was already in the tracker. We tightened it so that
-       an entry that parks on a line hazard leaves the BI queue. The tests
-       pass.
+       an entry that parks on a line hazard leaves the BI queue.
+       ``bi_wake_after_waiter_needs_none`` (``dv/unit/trk``) and
+       ``test_dr13_bi_waiter_passes_wakeup`` pass.
    * - WINDOW swaps all eight windows.
      - DR14
-     - The built WINDOW copies only the named window. The test passes.
+     - The built WINDOW copies only the named window.
+       ``test_dr14_one_window_of_two_staged`` passes.
    * - A retry after a memory read error matches no row of the outcome table.
      - DR15
      - The pipeline already served it as if the presence bit were clear. The
        specification now says that the case of the recorded owner is the
        "owner skipped" row, with DataS for ReadShared.
+       ``test_request_with_bit_set`` (``dv/unit/sf_pipe``) and
+       ``test_dr15_retry_after_read_error`` pass.
 
 Found after the review
 ----------------------
@@ -368,6 +373,83 @@ reconfiguration engine, sweep walker and second lane found the cases below.
      - It copies tracked files only, as they are in the work tree.
      - ``dv/mutants/run.py --self-check`` on a scratch repository
      - passes
+
+Code review of the complete node
+--------------------------------
+
+A review of the node with every unit at the top level found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 27 28 25 15
+
+   * - Id
+     - Case
+     - Fix
+     - Test or run
+     - Status
+   * - N1
+     - The strict MOVE test counted 564 domain violations against the
+       model's 316 to 321 and checked only the lower bound.
+     - The specification now says which lookups log a violation. The node
+       already followed it. The model missed request snoops sent while a
+       sweep ran and judged a ReadShared's owner at the response, and now
+       counts per request between two bounds.
+     - ``test_rcfg_random_move_strict``, model cases in ``dv/env/tests``
+     - passes (make test)
+   * - N2
+     - DataE for a ReadShared while a core of the same domain held the line,
+       seen once and not reproduced.
+     - A seed sweep of every random test (``make seeds``). It did not recur.
+       Its three failures were two start states, where the testbench drove
+       reset after the first clock edge, and one model error.
+     - ``test_random_seed_1_seed4``, ``test_random_seed_1_seed7``,
+       ``test_rcfg_random_maint_seed4``, ``test_outputs_drop_with_rst_n``
+     - passes (make test); the DataE case is open
+   * - N3
+     - The non-strict MOVE tests shared one line pool across domains, so the
+       model stopped checking the moving core's lines after the swap.
+     - One pool per domain and a small shared pool whose lost lines are
+       counted.
+     - ``test_rcfg_reset_mid_move``, ``test_dr10_move_drain``
+     - passes (make test)
+   * - N4
+     - The reconfiguration engine trusts the ingress and tracker statuses
+       after six idle cycles, and nothing checked it.
+     - Top-level assertions at sweep start, swap and window copy, and a
+       drain bound.
+     - ``rwz_quiesce_chk`` in every top-level test, ``test_move_request_at_close``;
+       the deliberate test bug of the test plan
+     - passes (make test, make test-alt); a count cut to two was not caught
+   * - N5
+     - The tracker inferred a running sweep from the passes it saw, with a
+       64-cycle timer, so the first pass of each sweep found no BI entry.
+     - The walker's sweep-active flag keeps the entry from the sweep's start
+       until it is done.
+     - ``test_rcfg_move_target``, tracker and reconfiguration unit testbenches
+     - passes (make test)
+   * - N6
+     - The snoop engine's writeback queue repeated the ingress queue, the
+       bypass sides repeated the window-busy loop, and a pipeline signal was
+       read only by a checker.
+     - One shared queue module, one window-busy module, and the signal
+       dropped.
+     - ``dv/unit/ingress``, ``dv/unit/byp``, ``dv/unit/sf_pipe``
+     - passes (make test)
+   * - N7
+     - The top-level tests did not run through a pyuvm environment.
+     - Per-channel agents, the L1 and reference models and a scoreboard on
+       analysis ports, with every test a ``uvm_test``.
+     - every top-level test
+     - passes (make test, make test-alt)
+   * - N8
+     - Timing. Synthesis before repair left the pipeline about 1.5 ns short
+       and four more units short.
+     - Pipeline S2 and S3 paths, tracker admission and replay take, ingress
+       queue slots, memory master arrival stage and snoop engine input
+       register.
+     - ``make synth``
+     - two units still short (README)
 
 Model runs
 ----------

@@ -1,0 +1,177 @@
+Physical design
+===============
+
+Each bank (``rwz_bank``: pipeline, tracker, snoop engine and memory master) is
+placed and routed at 256 sets per bank, which is the layout build of
+``rtl/rwz_layout.f`` with ``rtl/pkg/rwz_cfg_layout_pkg.sv``. ``make pnr``
+synthesizes the bank against ``syn/rwz_bank.sdc`` and then runs the stock
+OpenROAD-flow-scripts on the ASAP7 platform from ``$(FLOW_HOME)`` with
+``flow/config.mk``. The synthesized netlist enters the flow as
+``SYNTH_NETLIST_FILES``, and the router takes OpenROAD's place
+(``tools/README.rst`` names the tools). The shared units (ingress, decode,
+response router, registers, reconfiguration engine, sweep walker and bypass)
+are not laid out. They are timed at full size by ``make synth`` only.
+
+The two banks are one module with parameter ``BANK``, which sets the bank bit
+of line addresses, snoop tags and error records. Both are synthesized, laid
+out, checked and proved, one after the other (``PNR_BANKS = 0 1``,
+``PNR_CORES = 4``). ``make -j2 pnr PNR_CORES=2`` runs them side by side.
+
+Flow set-up
+-----------
+
+- Corners WC and BC (``CORNER = WC``, ``CORNERS = WC BC``), each with its RVT
+  cell libraries and the macro library. The platform gives the macro one
+  library only, so the same file serves both corners.
+- Every array over 4,096 bits goes through ``rtl/lib/rwz_ram_1r1w.sv`` to the
+  platform's ``fakeregfile_128x64`` (one read and one write port, bit write
+  mask), with ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``. A
+  bank holds 39 of them: 26 for the two tag sub-arrays, 8 for the line-data
+  buffer and 5 for the writeback buffer. The pLRU arrays hold 1,920 bits each
+  at 256 sets and stay in flops. The macro's simulation model is our own
+  (``rtl/models/``).
+- One clock of 2.78 ns. Every input and output port has a maximum delay of 30%
+  of the period and a minimum delay of 20 ps, counted from the clock at a
+  register of the bank, because the units across the ports hang on the same
+  tree.
+- The clock tree is built to a skew limit of 60 ps.
+- The reset leaves synthesis as one unbuffered net to every register. From the
+  floorplan through placement a hook (``flow/reset_untimed.tcl``) takes it out
+  of timing, so that the floorplan repair and the timing-driven placement see
+  data paths only. From clock tree synthesis on, after the placer's repair has
+  buffered it, ``flow/reset_timed.tcl`` times it again like any other input.
+
+A bank passes when every net is routed, the router reports no DRC violation,
+and setup and hold slack are zero or more at WC and at BC.
+``flow/check_reports.py`` reads the report that ``flow/signoff_report.tcl``
+writes at the end of the flow and the router's DRC report, and fails on a
+missing report or figure, a line it cannot read, a negative slack, a violation
+or an unrouted net. The equivalence checker then proves the routed netlist of
+the bank equal to its RTL, and only a proof passes. An undecided answer after
+``EQUIV_BUDGET_S`` (1,800 s) fails.
+
+Results
+-------
+
+Two attempts were made, both on the RTL before the last timing changes of the
+pipeline, tracker, memory master and snoop engine. The first built the clock
+tree without a skew limit and counted the port delays from the clock port. The
+tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the
+whole latency, and hold repair stalled at -744 ps after inserting 62,000
+buffers. The second set the skew limit and counted the port delays from a
+register of the bank. Its bank netlists came from the synthesis step of
+``make pnr`` (slow corner, ideal clocks, wires by fan-out, before any repair).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Cells
+     - Registers
+     - Macros
+     - Area, um2
+     - Worst setup slack before repair
+     - Layout estimate of synthesis
+   * - 0
+     - 270,467
+     - 37,988
+     - 39
+     - 47,886.9
+     - -26.2 ps (``u_mem_master``)
+     - met, +60 ps
+   * - 1
+     - 273,457
+     - 37,995
+     - 39
+     - 47,967.6
+     - +38.6 ps (``u_mem_master``)
+     - met, +10 ps
+
+The second attempt gave the figures below, read from the flow's logs and
+reports while it ran. Bank 0's per-corner figures come from
+``flow/signoff_report.tcl`` run on the clock tree result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Design area after clock tree synthesis, utilisation of a 106,768 um2 core
+     - 54,409 um2, 51%
+     - 54,224 um2, 51%
+   * - Clock tree latency and skew at WC
+     - 420 to 462 ps, 42 ps
+     - 381 to 426 ps, 45 ps
+   * - Hold buffers after the clock tree, and after global routing
+     - 36,078 and 3,850
+     - 35,418 and 3,360
+   * - Setup slack after the clock tree, WC / BC (placement wires)
+     - +243.9 / +650.3 ps
+     - +236.5 ps, worst corner
+   * - Hold slack after the clock tree, WC / BC (placement wires)
+     - +23.7 / +4.5 ps
+     - +5.5 ps, worst corner
+   * - Setup / hold slack after global routing and its repair, worst corner
+     - +228.0 / +6.4 ps
+     - +223.9 / +8.2 ps
+   * - Detailed routing, violations after the first pass
+     - 51,864
+     - 47,974
+   * - Detailed routing, violations left
+     - about 1,800, still routing when the run was read
+     - 3,053 after 4 passes, stopped with unrouted nets
+
+Detailed routing did not close. Bank 1's violations are mostly metal spacing
+and end-of-line rules on M4, 2,112 of them against the VDD and VSS straps and
+about 500 at the pins of the tag-array macros. The routed figures (area,
+utilisation, cells, macros, slack per corner, DRC count and unrouted nets) and
+the equivalence proof of the routed netlists were therefore not measured. A
+power grid for the macros (the platform's block grid strategy) or wider
+channels between the tag-array macros are the next things to try, since the
+halo stays at 2 um. Bank 1's flow ran 81 minutes to its stop, both banks side by
+side with 2 cores each on a loaded machine. Global placement took 27 minutes,
+clock tree synthesis with its repair 14, global routing 8 and detailed routing
+12.
+
+The equivalence check was run once on the synthesized netlist of bank 0 (not
+the routed one) with one thread and the 1,800 s budget. It ended undecided
+(39,041 compare points open), which counts as a failure.
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` synthesizes the top of the layout build (256 sets per
+bank, ``syn/rwz_top.sdc``) and runs the netlist in the second simulator with
+the platform's RVT cell models, timing checks off, and our macro model. The
+layout build's init walk takes 128 cycles instead of 512
+(``RWZ_INIT_WALK_CYCLES`` tells the testbench), which keeps the run short.
+
+- ``make netlist-test`` runs ``test_table_read_shared_owned`` (a read miss, a
+  dirty line snooped from its owner with data forwarded and written back, and
+  a clean one) against the netlist.
+- ``make netlist-reset`` runs ``dv/netlist/rwz_netlist_reset_tb.sv``. Every
+  register starts unknown, inputs are quiet with valids low, sinks ready and
+  payloads unknown, and reset is held for 16 cycles. Every valid and ready of
+  the core ports, the AXI masters and the bypass slave, PREADY, PSLVERR and the
+  interrupt must be known from the second reset cycle to 600 cycles after
+  release, which covers the init walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Time
+   * - ``make netlist-test``: ``test_table_read_shared_owned`` on the layout
+       build's top netlist (720,519 cells, 511 cycles)
+     - pass
+     - 20 min
+   * - ``make netlist-reset``: control outputs known from X, reset 16 cycles,
+       600 cycles after release
+     - pass
+     - 72 s
+
+Both ran on the RTL before the last timing changes. The reset check was also
+run once on a copy of its testbench that never asserts reset, where it failed
+on every control output from the first cycle, so the netlist does start from X.
