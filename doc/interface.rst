@@ -590,6 +590,12 @@ takes them again. Back-invalidations, bypass pieces, releases and sweep passes
 never log. One lookup logs one event however many holders are out of domain,
 and the violation counter counts events.
 
+Snoop tags are free, so at the ports a back-invalidation that snoops an
+out-of-domain holder ahead of a request's lookup cannot be told from that
+request's own snoop. A model that counts from the snoops it sees therefore
+gets two counts, one that takes every such snoop for a back-invalidation and
+one that takes it for the request's own, and the counter lies between them.
+
 Outcome table
 ~~~~~~~~~~~~~
 
