@@ -106,12 +106,11 @@ read. Tests of a unit testbench carry the unit's name. Every top-level test
 ends with the checks listed above, so the invariants are checked by all of
 them, and the rows name the tests that stress each invariant most.
 
-The modules ``test_table``, ``test_crossing``, ``test_sets``, ``test_errors``,
-``test_reset``, ``test_model`` and ``test_fairness`` run under ``make test``
-and again under ``make test-alt``. Every other test runs under ``make test``
-alone. The last column names each target that runs at least one of the
-row's tests. This revision has no ``make coverage`` or ``make formal`` target, so
-no requirement is checked by either.
+The tests listed in ``ALT_TESTS`` of the Makefile run under ``make test`` and
+again under ``make test-alt``, and every other test under ``make test`` alone.
+The last column names each target that runs at least one of the row's tests.
+The cover points of ``make coverage`` and the proofs of ``make formal`` are
+given in their own sections below.
 
 Units
 ~~~~~
@@ -319,8 +318,9 @@ Invariants
      - make model
    * - Hazard ordering and quiesce progress are proved within a stated bound
        on the formal build
-     - not checked, no property files exist yet
-     -
+     - ``p_order`` and ``p_piece_order`` (bounded, depth 14); ``p_quiesce``
+       is not decided (see Formal)
+     - make formal, make formal-quiesce
 
 Corner cases
 ~~~~~~~~~~~~
