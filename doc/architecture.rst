@@ -1103,10 +1103,10 @@ test``).
      - Engine in DRAIN. The moving core has nothing in flight in this test,
        so only the 6 quiet cycles of the status check remain.
    * - Sweep
-     - 4,231
+     - 4,232
      - Engine in SWEEP, from the walker's start to its done
    * - Settle
-     - 20
+     - 19
      - Engine in SETTLE
    * - Check, swap, interrupt and the register access
      - 5
@@ -1115,12 +1115,12 @@ test``).
      - 4,262
      -
 
-The sweep made 4,176 passes in both banks, 2,048 first passes (one per set)
-and 2,128 revisits. A bank takes at most one pass every two cycles, so the
+The sweep made 4,184 passes in both banks, 2,048 first passes (one per set)
+and 2,136 revisits. A bank takes at most one pass every two cycles, so the
 first passes account for about 2,048 cycles of the sweep and the revisits for
-about 2,128. The revisits are spread over the whole sweep, because a cursor
+about 2,136. The revisits are spread over the whole sweep, because a cursor
 takes new rows ahead of its revisit queue until the queue fills. Every set had
-had its first pass 4,222 cycles after the start, and 8 cycles of revisits
+had its first pass 4,223 cycles after the start, and 8 cycles of revisits
 followed.
 
 The revisits come from the sweep BI entries. The moving core's lines lie one
@@ -1131,9 +1131,9 @@ tracker counters show two causes.
 * The KEPT entry is not ready. A new one is picked from the free entries and
   cleared in the snoop engine only after the previous one became a BI, which
   takes at least two cycles, so the pass right behind a birth finds none. This
-  held for 1,362 cycles of the sweep in bank 0 and 1,360 in bank 1.
+  held for 1,307 cycles of the sweep in bank 0 and 1,336 in bank 1.
 * All 8 sweep BIs are in use, each waiting for its snoop answer and, for a
-  dirty line, the writeback. This held for 535 cycles in bank 0 and 545 in
+  dirty line, the writeback. This held for 590 cycles in bank 0 and 560 in
   bank 1.
 
 The budget above assumed about 110 revisits per bank, which holds only when a

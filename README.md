@@ -58,20 +58,23 @@ with one active-low reset.
   hazard CAM of their bank.
 - APB4 register block with an interrupt, an error log that captures the first error and counts every
   event of eight classes, and ECC error injection.
-- Bound checker modules with concurrent assertions on every unit.
+- Bound checker modules with concurrent assertions on every unit, top-level quiesce checks for MOVE and
+  WINDOW, and cover points for the outcome table, errors, commands, bypass responses and corner cases.
 
 The interface (ports, channel protocol, outcome table, ordering, register map, errors, reset) is
 specified in `doc/interface.rst`. The microarchitecture is in `doc/architecture.rst`, the design review
-in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the protocol models in
-`doc/model_messages.rst` and `doc/model_pipeline.rst`. The register header for software is
+in `doc/design_review.rst`, the test plan in `doc/test_plan.rst`, the layout in
+`doc/physical_design.rst` and the protocol models in `doc/model_messages.rst` and
+`doc/model_pipeline.rst`. The register header for software is
 `sw/rwz_regs.h`.
 
 ## Layout
 
 | folder | contents |
 |---|---|
-| `rtl/` | SystemVerilog, one module per file; `rwz_full.f`, `rwz_layout.f`, `rwz_formal.f` pick a build, `rwz_sim.f` adds the macro model, `rwz_chk.f` the bound checkers |
-| `dv/` | cocotb testbench (`env/`, `tests/`), unit testbenches (`unit/`), mutant table and scripts (`mutants/`) |
+| `rtl/` | SystemVerilog, one module per file; `rwz_full.f`, `rwz_layout.f`, `rwz_formal.f` pick a build, `rwz_sim.f` adds the macro model, `rwz_chk.f` the bound checkers and cover points |
+| `dv/` | pyuvm testbench (`env/`, `tests/`), unit testbenches (`unit/`), coverage report and exclusions (`coverage/`), mutant table and scripts (`mutants/`), netlist reset testbench (`netlist/`) |
+| `formal/` | SymbiYosys proof files and their harnesses |
 | `doc/` | specification and engineering notes |
 | `model/` | Murphi models of the protocol |
 | `syn/` | clock and port constraints of the top (`rwz_top.sdc`) and of one bank for the layout (`rwz_bank.sdc`) |
@@ -81,20 +84,26 @@ in `doc/design_review.rst`, the test plan in `doc/test_plan.rst` and the protoco
 
 ## Running
 
-The test command is `make ci`, which runs `make lint`, `make elab`, `make test`, `make test-alt` and
-`make mutants`. `.ci/run` installs the Python packages into a virtual environment and calls it.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test`, `make test-alt`,
+`make coverage`, `make formal` and `make mutants`. `.ci/run` installs the Python packages into a
+virtual environment and calls it.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds with checkers; waivers with reasons in `rtl/lint/waivers.vlt` and next to the code |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | model self-tests, the unit testbenches side by side, and the top-level suite on Verilator with assertions on |
-| `make test-alt` | the directed top-level modules listed in `ALT_TESTS` on the second simulator |
+| `make test` | model self-tests, the unit testbenches side by side, and the top-level suite on Verilator with assertions on, all built with line coverage and the cover points |
+| `make test-alt` | the directed top-level tests listed in `ALT_TESTS` on the second simulator |
+| `make coverage` | `make test`, then the merged line and branch coverage per unit and the cover points, against the exclusions of `dv/coverage/exclusions.txt` |
+| `make formal` | the SymbiYosys proofs of the formal build |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis of the full build (outside CI) |
 | `make pnr` | synthesis, place and route of each bank of the layout build, report check and equivalence of the routed netlist (outside CI) |
 | `make netlist-sim` | the layout build's synthesized top in the second simulator: one directed test (`make netlist-test`) and the reset check from unknown state (`make netlist-reset`) (outside CI) |
+| `make formal-quiesce` | the quiesce-progress proof (outside CI) |
+| `make mutants-equiv` | the equivalence proofs of the two waived mutants (outside CI) |
+| `make seeds` | every random top-level test on many seeds, in parallel (outside CI) |
 
 `tools/README.rst` lists which tool runs each step.
 
@@ -106,215 +115,156 @@ requirements'.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
-| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.469 (bank 0), 0.478 (bank 1) | `make test` (`test_throughput`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,207 cycles (drain 152) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 97.0% (1.048 against 1.080 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.202 and 0.207 lines per cycle (0.125 and 0.131 without the MOVE) | `make test` (`test_rcfg_move_target`) |
-| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,282 cycles, drain 152 | `make test` (`test_dr10_move_drain`) |
-| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.394, 0.371 | `make test` (`test_dr9_throughput_with_snoops`) |
+| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.475 (bank 0), 0.473 (bank 1) | `make test` (`test_throughput`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,262 cycles (drain 6, sweep 4,232, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 97.0% (1.039 against 1.071 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,136 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.202 and 0.202 lines per cycle (0.133 and 0.130 without the MOVE) | `make test` (`test_rcfg_move_target`) |
+| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,306 cycles, drain 148 | `make test` (`test_dr10_move_drain`) |
+| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.390, 0.348 | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.8 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
-| top-level suite on Verilator with assertions, random start state | all pass | 92 passed, no known issues | `make test` |
-| directed modules on the second simulator with assertions | all pass | 44 passed (modules `test_table`, `test_crossing`, `test_sets`, `test_errors`, `test_reset`, `test_model`, `test_fairness`) | `make test-alt` |
-| mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 100 passed, no known issues | `make test` |
+| directed tests on the second simulator with assertions | all pass | 64 passed (modules `test_table`, `test_crossing`, `test_sets`, `test_errors`, `test_reset`, `test_model`, `test_fairness`, `test_relcomp`, `test_registers`, `test_firmware`, `test_review`, and six directed tests of `test_bypass`) | `make test-alt` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,402 of 1,402 (100.0%), branches 1,181 of 1,183 (99.8%); per unit in `$(BUILD)/coverage` | `make coverage` |
+| cover points of the test plan | every one hit | 59 of 59 hit | `make coverage` |
+| proofs on the formal build | all pass | S3 ownership proved (k-induction), snoop engine send, count and done once proved (abc pdr), tracker ordering, bypass order, one ACTIVE entry per line and one response per admission with no counterexample to depth 14 | `make formal` |
+| quiesce progress of a closed core within 160 cycles (formal build) | proved | not decided, time-out at 300 s | `make formal-quiesce` |
+| mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | @@MUT@@ | `make mutants` |
+| the two waived mutants | shown equivalent | `trk-04` by the equivalence check, `rcfg-03` by a SymbiYosys miter | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 688,488 cells, 161,377 um2; met by the layout estimate (+83 ps), netlist timing before repair short (below) | `make synth` |
+| synthesis of the full build, slow corner | 2.78 ns | 694,892 cells, 162,174 um2; met by the layout estimate (+311 ps), netlist timing before repair short in two units (below) | `make synth` |
 
-Worst setup slack per unit from the synthesis report of `make synth` (ideal clocks, wires by fan-out,
-before any repair; the layout estimate of the same run is in the table above):
+Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
+wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 311 ps to
+spare (694,892 cells, 162,174 um2).
 
 | unit | cells (bank 0 / bank 1) | worst slack, ps |
 |---|---|---|
-| pipeline `u_sf_pipe` | 46,645 / 45,755 | -1,518.0 / -1,495.1 |
-| tracker `u_trk` | 83,401 / 83,401 | -100.0 / -245.1 |
-| memory master `u_mem_master` | 51,024 / 51,092 | -209.2 / -209.2 |
-| snoop engine `u_snp_eng` | 66,084 / 66,102 | -76.3 / -112.4 |
-| ingress `u_ingress` | 98,170 | -205.2 |
-| response router `u_rsp_router` | 21,901 | +831.6 |
-| bypass unit `u_byp` | 28,848 | +86.7 |
-| register block `u_regs` | 5,366 | +471.5 |
-| reconfiguration engine `u_rcfg` | 1,922 | +295.5 |
-| sweep walker `u_sweep` | 1,065 | +421.9 |
-| decode `u_decode` | 3,381 | +1,766.2 |
+| pipeline `u_sf_pipe` | 50,516 / 51,375 | +97.6 / +129.4 |
+| tracker `u_trk` | 84,146 / 84,146 | +187.4 / +187.4 |
+| memory master `u_mem_master` | 51,281 / 51,216 | +70.2 / +70.2 |
+| snoop engine `u_snp_eng` | 65,205 / 64,968 | +431.8 / -4.4 |
+| ingress `u_ingress` | 98,856 | -97.9 |
+| response router `u_rsp_router` | 21,851 | +789.6 |
+| bypass unit `u_byp` | 28,880 | +265.2 |
+| register block `u_regs` | 5,388 | +320.2 |
+| reconfiguration engine `u_rcfg` | 1,921 | +216.9 |
+| sweep walker `u_sweep` | 1,048 | +183.1 |
+| decode `u_decode` | 3,141 | +1,640.1 |
 
-The pipeline figure is the pLRU macros' write-mask pins, reached from the flop that selects each
-sub-array's write lane, which fans out to every bit of the S4 state. After this run the write rows and
-the pLRU enable were given flops of their own (unit and top-level tests pass), but `make synth` was not
-run again on that revision, so the figure above is the last measured one.
+The two short paths are stage A's acceptance decision, which runs from a core's request-queue
+occupancy (`u_queue/fill_q`) through the bank arbiter and stage A's lane choice back into ingress's
+registered REQ ready (`req_ready_q`), the queued-core status of the reconfiguration engine and the queue
+occupancy, and the snoop engine's done pick, from `done_ready_q` to the registered done vector
+(`snp_trk_done`). The latest path of the whole run lies inside the tracker, from an entry's state to
+the sweep BI start register (+187.4 ps).
 
 ## Physical design
 
-Each bank (`rwz_bank`: pipeline, tracker, snoop engine and memory master) is placed and routed at 256
-sets per bank, the layout build of `rtl/rwz_layout.f` with `rtl/pkg/rwz_cfg_layout_pkg.sv`. `make pnr`
-synthesizes the bank against `syn/rwz_bank.sdc`, then runs the stock OpenROAD-flow-scripts on the ASAP7
-platform from `$(FLOW_HOME)` with `flow/config.mk`. The synthesized netlist enters the flow as
-`SYNTH_NETLIST_FILES`, and the router takes OpenROAD's place (`tools/README.rst` names the tools). The
-shared units (ingress, decode, response router, registers, reconfiguration engine, sweep walker and
-bypass) are not laid out. They are timed at full size by `make synth` only.
+`make pnr` places and routes each bank (`rwz_bank`: pipeline, tracker, snoop engine and memory
+master) at 256 sets per bank, the layout build, from one config file (`flow/config.mk`) and one SDC
+(`syn/rwz_bank.sdc`) under the stock OpenROAD-flow-scripts on ASAP7, with the router taking
+OpenROAD's place. The shared units (ingress, decode, response router, registers, reconfiguration
+engine, sweep walker and bypass) are not laid out; `make synth` times them at full size. Detailed
+routing did not close in two attempts, so there are no routed figures yet. The flow set-up, the figures
+reached up to global routing and the netlist simulations are in `doc/physical_design.rst`.
 
-The two banks are one module with parameter `BANK`, which sets the bank bit of line addresses, snoop
-tags and error records. Both are synthesized, laid out, checked and proved, one after the other
-(`PNR_BANKS = 0 1`, `PNR_CORES = 4`). `make -j2 pnr PNR_CORES=2` runs them side by side.
-
-We set up the flow as follows:
-
-- Corners WC and BC (`CORNER = WC`, `CORNERS = WC BC`), each with its RVT cell libraries and the macro
-  library. The platform gives the macro one library only, so the same file serves both corners.
-- Every array over 4,096 bits goes through `rtl/lib/rwz_ram_1r1w.sv` to the platform's
-  `fakeregfile_128x64` (one read and one write port, bit write mask), with `MACRO_PLACE_HALO = 2 2` and
-  `GDS_ALLOW_EMPTY = fake.*`. A bank holds 39 of them: 26 for the two tag sub-arrays, 8 for the
-  line-data buffer and 5 for the writeback buffer. The pLRU arrays hold 1,920 bits each at 256 sets and
-  stay in flops. The macro's simulation model is our own (`rtl/models/`).
-- One clock of 2.78 ns. Every input and output port has a maximum delay of 30% of the period and a
-  minimum delay of 20 ps, counted from the clock at a register of the bank, because the units across
-  the ports hang on the same tree.
-- The clock tree is built to a skew limit of 60 ps.
-- The reset leaves synthesis as one unbuffered net to every register. From the floorplan through
-  placement a hook (`flow/reset_untimed.tcl`) takes it out of timing, so that the floorplan repair and
-  the timing-driven placement see data paths only. From clock tree synthesis on, after the placer's
-  repair has buffered it, `flow/reset_timed.tcl` times it again like any other input.
-
-A bank passes when every net is routed, the router reports no DRC violation, and setup and hold slack
-are zero or more at WC and at BC. `flow/check_reports.py` reads the report that
-`flow/signoff_report.tcl` writes at the end of the flow and the router's DRC report, and fails on a
-missing report or figure, a line it cannot read, a negative slack, a violation or an unrouted net. The
-equivalence checker then proves the routed netlist of the bank equal to its RTL, and only a proof
-passes. An undecided answer after `EQUIV_BUDGET_S` (1,800 s) fails.
-
-The bank netlists that `make pnr` laid out on this revision came from its synthesis step (slow
-corner, ideal clocks, wires by fan-out, before any repair):
-
-| bank | cells | registers | macros | area, um2 | worst setup slack, ps | layout estimate of synthesis |
-|---|---|---|---|---|---|---|
-| 0 | 270,467 | 37,988 | 39 | 47,886.9 | -26.2 (`u_mem_master`, `u_wb_buf.aw_line_q` from `slot_issued_q`) | met, +60 ps |
-| 1 | 273,457 | 37,995 | 39 | 47,967.6 | +38.6 (`u_mem_master`) | met, +10 ps |
-
-The routed figures come from `flow/check_reports.py` at the end of `make pnr`. On this revision only
-the intermediate figures below were read, from the logs and reports of the flow while it ran.
-
-| figure | bank 0 | bank 1 |
-|---|---|---|
-| design area after clock tree synthesis, utilisation of a 106,768 um2 core | 54,409 um2, 51% | 54,224 um2, 51% |
-| clock tree latency at WC, skew | 420 to 462 ps, 42 ps | 381 to 426 ps, 45 ps |
-| hold buffers inserted after the clock tree, and after global routing | 36,078 and 3,850 | 35,418 and 3,360 |
-| after the clock tree, setup slack WC / BC (placement wires) | +243.9 / +650.3 ps | +236.5 ps, worst corner |
-| after the clock tree, hold slack WC / BC (placement wires) | +23.7 / +4.5 ps | +5.5 ps, worst corner |
-| after global routing and its repair, setup / hold slack, worst corner | +228.0 / +6.4 ps | +223.9 / +8.2 ps |
-| detailed routing, violations after the first pass | 51,864 | 47,974 |
-| detailed routing, violations left | 1,844 after 6 passes, still running | 3,053 after 4 passes, stopped |
-
-Bank 0's per-corner figures come from `flow/signoff_report.tcl` run on the flow's clock tree result
-(`4_cts.odb`), the others from the flow's own reports and repair logs.
-
-Detailed routing of bank 1 did not close. The router stopped with 3,053 violations, most of them
-metal spacing and end-of-line rules on M4, 2,112 of them against the VDD and VSS straps and about 500
-at the pins of the tag-array macros, and the flow ended with unrouted nets. Bank 0 was still routing
-with 1,844 violations at the time of this revision. The routed figures (area, utilisation, cells,
-macros, slack per corner, DRC count and unrouted nets) and the equivalence proof of the routed
-netlists were therefore not measured. Bank 1's flow ran 81 minutes to its stop, both banks side by side
-with 2 cores each on a loaded machine. Global placement took 27 minutes, clock tree synthesis with its
-repair 14, global routing 8 and detailed routing 12.
-
-The first attempt built the clock tree without a skew limit and counted the port delays from the clock
-port. The tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the whole latency,
-and hold repair stalled at -744 ps after inserting 62,000 buffers. The skew limit and the port delays
-counted from a register of the bank are the fix.
-
-The equivalence check was run once on the synthesized netlist of bank 0 (not the routed one) with one
-thread and the 1,800 s budget, to try the job. The checker accepted the job and the netlist but ended
-undecided (exit 2, 39,041 compare points open, 9 minutes of processor time in 30 minutes of wall time),
-which counts as a failure.
-
-## Netlist simulation
-
-`make netlist-sim` synthesizes the top of the layout build (256 sets per bank, `syn/rwz_top.sdc`) and
-runs the netlist in the second simulator with the platform's RVT cell models, timing checks off, and our
-macro model. We chose the layout build because its banks are the ones laid out and its init walk takes
-128 cycles instead of 512 (`RWZ_INIT_WALK_CYCLES` tells the testbench), which keeps the simulation
-short. Its netlist is larger than the full build's, because the pLRU arrays are flops at this size.
-
-- `make netlist-test` runs `test_table_read_shared_owned` (a read miss, a dirty line snooped from its
-  owner with data forwarded and written back, and a clean one) against the netlist.
-- `make netlist-reset` runs `dv/netlist/rwz_netlist_reset_tb.sv`. Every register starts unknown, inputs
-  are quiet with valids low, sinks ready and payloads unknown, and reset is held for 16 cycles. Every
-  valid and ready of the core ports, the AXI masters and the bypass slave, PREADY, PSLVERR and the
-  interrupt must be known from the second reset cycle to 600 cycles after release, which covers the
-  init walk.
-
-| check | result | time | make target |
+| figure, second attempt (RTL before the last timing changes) | bank 0 | bank 1 | make target |
 |---|---|---|---|
-| `test_table_read_shared_owned` on the layout build's top netlist (720,519 cells, 511 cycles) | pass | 20 min (1,113 s of simulation) | `make netlist-test` |
-| control outputs known from X, reset 16 cycles, 600 cycles after release | pass | 72 s | `make netlist-reset` |
-
-The reset check was also run once on a copy of its testbench that never asserts reset, where it
-failed on every control output from the first cycle, so the netlist does start from X.
+| cells, registers, macros after the bank's synthesis | 270,467, 37,988, 39 | 273,457, 37,995, 39 | `make pnr` |
+| design area after clock tree synthesis, utilisation | 54,409 um2, 51% | 54,224 um2, 51% | `make pnr` |
+| setup / hold slack after global routing and repair, worst corner | +228.0 / +6.4 ps | +223.9 / +8.2 ps | `make pnr` |
+| detailed routing, violations left | about 1,800, still routing | 3,053, stopped with unrouted nets | `make pnr` |
+| directed test on the layout build's synthesized top | pass | | `make netlist-test` |
+| control outputs known from X after reset | pass | | `make netlist-reset` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built, a check not run or a known
 weakness, with its reason.
 
-- Timing: `make synth` meets 2.78 ns by its layout estimate (+83 ps), but its netlist timing before
-  repair is short in five units (table above). The review's path, from the snoop-answer staging in
-  ingress through the snoop engine into the writeback buffer's dependency registers, is now cut by
-  flops: the memory master went from about -490 to -209 ps and the snoop engine from about -190 to
-  -112 ps. What is left in the memory master runs from the B FIFO pointer into the read queue's
-  dependency flops, and in the tracker and ingress from the request queue heads into the tracker's
-  entry state. Only one synthesis run was made after the changes, and the pipeline's write-port fix
-  has not been measured yet.
-- Not run yet: line and branch coverage, SymbiYosys proofs (no property files exist yet).
-- `make pnr` fails on this revision. Both banks passed global routing with no setup or hold violation
-  at either corner, but detailed routing of bank 1 left 3,053 violations and unrouted nets, mostly on
-  M4 where the tag-array macros' pins meet the power straps, and bank 0 had not finished routing. The
-  report check and the equivalence proof of the routed netlists were not reached. A power grid for the
-  macros (the platform's block grid strategy) or wider channels between the tag-array macros are the
-  next things to try, since the macro halo stays at 2 um.
+- Timing, two attempts: `make synth` meets 2.78 ns by its layout estimate (+311 ps), but its netlist
+  timing before repair is still short in two units, ingress (-97.9 ps) and bank 1's snoop engine
+  (-4.4 ps). Both paths end in a register loaded from a late handshake: in ingress, stage A's acceptance comes
+back into REQ ready, and in the snoop engine the done pick ends in the done register. Results move by up to about 250 ps between runs after small RTL changes, so
+  the margins of the other units are not wide either (memory master +70.2 ps, pipeline +97.6 ps).
+- Layout, two attempts: `make pnr` fails. Both banks passed global routing with no setup or hold
+  violation at either corner, but detailed routing left 3,053 violations and unrouted nets in bank 1,
+  mostly on M4 where the tag-array macros' pins meet the power straps, and bank 0 had about 1,800 left
+  when the run was read. The report check and the equivalence proof of the routed netlists were not
+  reached. The layout and the netlist simulations ran on the RTL before the last timing changes of the
+  pipeline, tracker, memory master and snoop engine.
 - The equivalence check of a bank (about 270,000 cells) ended undecided within its 1,800 s budget when
-  tried on a synthesized netlist with one thread on a loaded machine. With more threads it may decide,
-  else the bank has to be proved unit by unit.
-- At 256 sets the pLRU arrays hold 1,920 bits each and are built from flops, so the pLRU macros of the
-  full build (and their write-mask timing) are not in the layout.
-- The platform has one library for the register file macro, which is read for both WC and BC, so the
-  macro's own timing does not change between corners.
-- Hold repair after the clock tree adds about 36,000 buffers (5.5% of the area) per bank, mostly on
-  inputs that load registers directly, because the minimum port delay is 20 ps and the hold uncertainty
-  is 50 ps.
-- `pipe_ing_rel_ready` leaves the bank through about 1.5 ns of logic from the tracker's entry state
-  (`u_trk/state_q`). It meets the 30% output budget only once the clock latencies on both sides are
-  counted.
-- The second simulator runs only the directed modules in `ALT_TESTS` of the Makefile. The modules of
-  the register block, reconfiguration, bypass and review cases run on Verilator only.
-- In the strict-mode random MOVE test the node logs more domain violations (564) than the model's
-  count of lookups with an out-of-domain holder (316 to 321). The test checks only the lower bound.
-  The difference is not explained.
-- During integration one intermediate tree failed `test_rcfg_reset_mid_move` with DataE for a
-  ReadShared while a core of the same domain held the line in S. It does not reproduce on this
-  revision with seeds 1 to 3, and its cause was not found.
-- The MOVE tests in non-strict mode share one line pool across domains, so after the swap many lines
-  lose coherence as specified and the model stops checking them. The moving core's data after the
-  swap is checked only on the lines that kept coherence.
+  tried on a synthesized netlist with one thread. Its job lets an x of the RTL take any value, because
+  the RTL reads past the end of some index ranges and assigns x in places. Those places have not been
+  listed or removed.
+- Layout set-up: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
+  the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
+  repair adds about 36,000 buffers per bank (5.5% of the area), because the minimum port delay is
+  20 ps. `pipe_ing_rel_ready` leaves the bank through about 1.5 ns of logic from the tracker's entry
+  state and meets the output budget only once the clock latencies on both sides are counted.
+- Formal: the quiesce-progress proof (`make formal-quiesce`, outside CI) timed out at 300 s and fails.
+  Drain progress is checked in simulation only, by the quiesce checker's `a_closed_drained` (1,000
+  cycles). The tracker's ordering, exclusivity and once-only properties are proved only to depth 14
+  (`make formal`, `trk:safety_bmc`), which covers the first few requests after reset. No proof covers
+  S2 forwarding, the second lane, the S4 write or the writeback buffer's memory order.
+- The quiesce checks did not catch the reconfiguration engine's idle count cut to two on a copy (a
+  deliberate test bug); a cut to one was caught by `test_move_request_at_close`. By reading, no status
+  path between ingress, tracker and engine has a two-cycle gap, so two may be enough, and the shipped
+  six leaves four cycles of margin. This was not proved.
+- Coverage: two branches stay uncovered and are not excluded (the sweep-pass wait counter holding at
+  its maximum in `rwz_sf_stage_a.sv`, and a sweep BI picked with empty targets in
+  `rwz_trk_sweep_bi.sv`). Verilator gives continuous assignments no line point, so the line figure
+  counts procedural code only. The crossing cover points count Evicts as well as WriteBacks. Several
+  cover points of the test plan are not written yet (listed there). Exclusions are line ranges, so one
+  that moves onto another line goes unnoticed.
+- The random, target and reconfiguration modules (`test_random`, `test_metrics`, `test_rcfg`,
+  `test_rcfg_random`, `test_rcfg_target`), the cover-point and close tests, and the bypass module's
+  random and bandwidth tests run on Verilator only, for run time (the test plan gives the figures).
+- The strict MOVE test checks the domain violation counter between the model's two counts. Up to 29
+  requests per run can't be decided at the ports, because a BI ahead of the lookup looks like the
+  request's own snoop.
+- The DataE for a ReadShared seen once in `test_rcfg_reset_mid_move` during an earlier integration did
+  not recur in the 16 seeds of the sweep that reached it, and its cause is unknown.
+- The seed sweep (`make seeds`) ran 8 to 20 seeds per random test, not 30 (the test plan lists them).
+  Its two start-state failures (seeds 4 and 7) came from the testbench driving reset after the first
+  clock edge and now pass as fixed-seed cases.
+- In the non-strict MOVE tests the moving core's lines of its own domain pool are all checked after the
+  swap. Its lines of the shared pool are checked only until they lose coherence.
+- A traffic back-invalidation can start while a sweep back-invalidation of the same line is active
+  (after a clean, or a clean-invalidate scoped to a core or domain, leaves the line in the filter), so a
+  core can hold two unanswered snoops of one line. The tracker orders requests behind both.
+- RWZ_CNT_PROTOCOL can undercount when one core sends several protocol errors within a few tens of
+  cycles, because ingress keeps one pending error per core and source until the error log takes it.
+- The specification does not say whether a MAINT's CMD_DONE waits for a clean's BI that is itself
+  waiting for a request of its line. In `test_rcfg_random_maint_seed4` that BI snooped 64 cycles after
+  CMD_DONE.
 - REQ ready is conservative: a full queue of one bank holds the core's requests to both banks.
 - The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
-  lookups two more and line-data writes one more.
-- While a sweep runs, one general tracker entry is kept out of the credits for the next sweep BI, on a
-  64-cycle timer. The first pass of a sweep never gets a BI, and passes that find no BI entry come back
-  as revisits that take second-lane slots. The settle step waits for whole snoop target vectors, and
-  the tracker's range status stays busy for 65 cycles after each range change.
-- After a clean sweep two BIs of one line can exist at once. The tracker orders requests behind both,
-  and a core can receive two BI snoops of the line.
+  lookups two more, line-data writes one more, a snoop starts and reports done one cycle later, a read
+  that cannot go straight to AR enters the read queue a cycle later, and a replay moves its entry to
+  WAITING a cycle later.
+- While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
+  BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
+  ready comes back as a revisit: in `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits, mostly because the next kept entry is picked only after
+  the previous one became a BI. The settle step waits for
+  whole snoop target vectors, and the tracker's range status stays busy for 65 cycles after each range
+  change.
+- The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
+  the notes break down by step: the sweep takes nearly all of it, about half of its passes revisits.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
   R side move one beat per cycle, each burst costs a one-cycle bubble, and write data leaves through
   one RAM port for both banks. Beside saturating core traffic the bypass gets about a tenth of its
   bandwidth alone, as the 17-way round robin gives it. The lanes outside a read beat's size are not
-  checked by any test, and the number of bursts the port accepts before decode is not specified.
+  checked by any test.
 - An injected flip is overwritten when a same-set op rewrites that way within three cycles. A lookup
   with several erring ways cannot be produced through the injection registers, so counting per way is
   checked by the pipeline's unit testbench only.
+- Checks that are thin: the ingress tracker credit has no test of its own, the arbiter's bound of one
+  grant in 17 for each core is not checked, the header check does not compare field positions, and the
+  epoch wrap of the reconfiguration unit testbench runs only with its `--long` option, not in
+  `make test`.
 - The message model never depends on the bypass hazard order, so a fault there is not caught by it.
   Both Murphi models are cut down to stay under five minutes; their notes say what each leaves out.
 - RAM use: the line-data buffer's 8 macros per bank are half filled, the bypass RAMs about a quarter.
-- The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured 4,207. The gap
-  is not broken down.
-- Two mutants are waived, both as equivalent by reading, not proved with an equivalence tool: `trk-04`
-  (a reset value that is never read) and `rcfg-03` (the reconfiguration engine's command register,
-  loaded before any read of it).
