@@ -1192,24 +1192,9 @@ sources and a list of every uncovered line and branch are left in
 Results
 ~~~~~~~
 
-The figures below come from one merge of these runs. The RTL was the same in
-all of them. The top-level runs were made on two coverage builds that differ
-only in ``rwz_cover_top.sv``, whose accepted-command and corner points were
-corrected after the first run.
-
-- 92 top-level tests of ``make test`` on the first build, run with
-  ``dv/tests/run.py --coverage``
-- the nine unit testbench data files of ``make test-unit``, all passing
-- 11 top-level tests on the corrected build: the three ``test_cover_*``
-  tests below and eight existing tests of commands, windows, resets and
-  decode errors
-
-We read the figures with ``make coverage-report``'s script on these 112 data
-files, not with one ``make coverage`` run. ``make coverage-report`` on the 92
-tests and the unit data alone gave 100.0% of lines and 99.6% of branches,
-and failed on four cover points that the suite did not hit: SLVERR under
-WRAP and FIXED bursts, read and write. ``test_cover_bypass_memory_error_kinds``
-was written for them.
+The figures below come from one ``make coverage`` run of this revision, in a
+``.ci/run`` of a clean clone, which merged 109 data files (the 100 top-level
+tests and the nine unit testbench files). All 59 cover points were hit.
 
 .. list-table::
    :header-rows: 1
@@ -1221,24 +1206,24 @@ was written for them.
      - Branches
      - Branch %
    * - ``rtl/byp``
-     - 98 of 98
+     - 95 of 95
      - 100.0
-     - 132 of 132
+     - 130 of 130
      - 100.0
    * - ``rtl/ingress``
      - 88 of 88
      - 100.0
-     - 95 of 95
+     - 100 of 100
      - 100.0
    * - ``rtl/lib``
-     - 19 of 19
+     - 23 of 23
      - 100.0
-     - 29 of 29
+     - 40 of 40
      - 100.0
    * - ``rtl/mem``
-     - 88 of 88
+     - 103 of 103
      - 100.0
-     - 132 of 132
+     - 143 of 143
      - 100.0
    * - ``rtl/rcfg``
      - 102 of 102
@@ -1256,14 +1241,14 @@ was written for them.
      - 69 of 69
      - 100.0
    * - ``rtl/sf``
-     - 239 of 239
+     - 316 of 316
      - 100.0
-     - 193 of 194
-     - 99.5
+     - 228 of 229
+     - 99.6
    * - ``rtl/snp``
-     - 46 of 46
+     - 52 of 52
      - 100.0
-     - 62 of 62
+     - 53 of 53
      - 100.0
    * - ``rtl/sweep``
      - 22 of 22
@@ -1276,14 +1261,14 @@ was written for them.
      - 0 of 0
      - none
    * - ``rtl/trk``
-     - 331 of 331
+     - 334 of 334
      - 100.0
-     - 164 of 165
+     - 163 of 164
      - 99.4
    * - all units
-     - 1300 of 1300
+     - 1,402 of 1,402
      - 100.0
-     - 1131 of 1133
+     - 1,181 of 1,183
      - 99.8
 
 Continuous assignments carry no line point in Verilator, so the line figure
