@@ -157,8 +157,8 @@ The two short paths are stage A's acceptance decision, which runs from a core's 
 occupancy (`u_queue/fill_q`) through the bank arbiter and stage A's lane choice back into ingress's
 registered REQ ready (`req_ready_q`), the queued-core status of the reconfiguration engine and the queue
 occupancy, and the snoop engine's done pick, from `done_ready_q` to the registered done vector
-(`snp_trk_done`). The latest path of the whole run lies inside the tracker, from an entry's state to
-the sweep BI start register (+187.4 ps).
+(`snp_trk_done`). By the layout estimate, the latest path lies inside the tracker, from an entry's
+state to the sweep BI start register.
 
 ## Physical design
 
@@ -186,9 +186,10 @@ weakness, with its reason.
 
 - Timing, two attempts: `make synth` meets 2.78 ns by its layout estimate (+311 ps), but its netlist
   timing before repair is still short in two units, ingress (-97.9 ps) and bank 1's snoop engine
-  (-4.4 ps). Both paths end in a register loaded from a late handshake: in ingress, stage A's acceptance comes
-back into REQ ready, and in the snoop engine the done pick ends in the done register. Results move by up to about 250 ps between runs after small RTL changes, so
-  the margins of the other units are not wide either (memory master +70.2 ps, pipeline +97.6 ps).
+  (-4.4 ps). Both paths end in a register loaded from a late handshake: in ingress, stage A's
+  acceptance comes back into REQ ready, and in the snoop engine the done pick ends in the done
+  register. Results move by up to about 250 ps between runs after small RTL changes, so the margins of
+  the other units are not wide either (memory master +70.2 ps, pipeline +97.6 ps).
 - Layout, two attempts: `make pnr` fails. Both banks passed global routing with no setup or hold
   violation at either corner, but detailed routing left 3,053 violations and unrouted nets in bank 1,
   mostly on M4 where the tag-array macros' pins meet the power straps, and bank 0 had about 1,800 left
@@ -247,10 +248,10 @@ back into REQ ready, and in the snoop engine the done pick ends in the done regi
   WAITING a cycle later.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit: in `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits, mostly because the next kept entry is picked only after
-  the previous one became a BI. The settle step waits for
-  whole snoop target vectors, and the tracker's range status stays busy for 65 cycles after each range
-  change.
+  ready comes back as a revisit. In `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits,
+  mostly because the next kept entry is picked only after the previous one became a BI. The settle
+  step waits for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles
+  after each range change.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it, about half of its passes revisits.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
