@@ -18,9 +18,8 @@ Findings
 --------
 
 Status names the runs in which the covering tests last passed. The
-``make test`` entries are from the integrated design, with every unit built.
-These notes record no ``make test-alt`` run of the integrated design, so the
-``make test-alt`` entries date from the revision before it.
+``make test`` and ``make test-alt`` entries are from one ``make ci`` run of
+the complete node.
 
 .. list-table::
    :header-rows: 1

@@ -129,7 +129,7 @@ requirements'.
 | cover points of the test plan | every one hit | 59 of 59 hit | `make coverage` |
 | proofs on the formal build | all pass | S3 ownership proved (k-induction), snoop engine send, count and done once proved (abc pdr), tracker ordering, bypass order, one ACTIVE entry per line and one response per admission with no counterexample to depth 14 | `make formal` |
 | quiesce progress of a closed core within 160 cycles (formal build) | proved | not decided, time-out at 300 s | `make formal-quiesce` |
-| mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | @@MUT@@ | `make mutants` |
+| mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
 | the two waived mutants | shown equivalent | `trk-04` by the equivalence check, `rcfg-03` by a SymbiYosys miter | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error | `make model` |
@@ -220,6 +220,8 @@ weakness, with its reason.
   counts procedural code only. The crossing cover points count Evicts as well as WriteBacks. Several
   cover points of the test plan are not written yet (listed there). Exclusions are line ranges, so one
   that moves onto another line goes unnoticed.
+- `make ci` took 39 minutes in a clean-clone `.ci/run` on the 8-core development machine, above the
+  half hour it aims at. The coverage build of the top level and the second simulator take most of it.
 - The random, target and reconfiguration modules (`test_random`, `test_metrics`, `test_rcfg`,
   `test_rcfg_random`, `test_rcfg_target`), the cover-point and close tests, and the bypass module's
   random and bandwidth tests run on Verilator only, for run time (the test plan gives the figures).
