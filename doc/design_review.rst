@@ -112,8 +112,7 @@ the complete node.
        node, then an access in the first cycle after reset),
        ``test_reset_first_access``, ``test_bypass_reset_mid_traffic`` (DMA
        master reset with the node)
-     - passes (make test), except ``test_reset_first_access``, which failed
-       in the integrated run and was fixed afterwards
+     - passes (make test, and make test-alt for the first two)
    * - DR8
      - medium
      - A moving core's request parked for a BI entry loses each freed entry
@@ -143,7 +142,7 @@ the complete node.
      - Moving cores' queued requests get arbiter priority during the drain.
        The budget was updated.
      - ``test_dr10_move_drain`` (MOVE under full queues, reports the drain
-       time, 152 cycles)
+       time, 148 cycles)
      - passes (make test)
    * - DR11
      - low
@@ -164,7 +163,7 @@ the complete node.
        S3's cycle on the direct AR path) against every buffer slot held then.
      - ``test_dr12_bi_dirty_beats_meet_read``, unit test
        ``dirty_beats_before_direct_read`` (``dv/unit/mem``)
-     - passes (make test)
+     - passes (make test, and make test-alt for the top-level test)
    * - DR13
      - high
      - With every BI entry busy, P parks for one and Q parks behind P. An
@@ -179,7 +178,7 @@ the complete node.
        ``bi_wake_when_both_parked_before_free`` and
        ``bi_wake_after_waiter_parks_on_line``, the ``pipeline_one_way``
        model run
-     - passes (make test, make model)
+     - passes (make test, make test-alt, make model)
    * - DR14
      - high
      - A WINDOW that copies all eight shadow windows restores a window that
@@ -200,7 +199,7 @@ the complete node.
        served as if the bit were clear, from memory.
      - ``test_dr15_retry_after_read_error``, unit test
        ``test_request_with_bit_set`` (``dv/unit/sf_pipe``)
-     - passes (make test)
+     - passes (make test, and make test-alt for the top-level test)
    * - DR16
      - high
      - Budget. When a fifth of random requests are served by an owner, 0.45
@@ -209,7 +208,7 @@ the complete node.
        per cycle.
      - Releases also use the second lane, on the sub-array that the traffic
        lane leaves free, beside the sweep passes.
-     - ``test_throughput`` (0.469 and 0.478), ``test_rcfg_move_target``
+     - ``test_throughput`` (0.475 and 0.473), ``test_rcfg_move_target``
        (other cores at 0.970 of their rate)
      - passes (make test)
    * - DR17
@@ -234,8 +233,8 @@ the complete node.
      - ``test_dr18_release_on_held_subarray``, and the pipeline checker's
        release bound (``a_release_run_bounded``, ``a_release_wait_bounded``:
        a release offered is taken within 3 cycles). The quiesce-progress
-       proof has not been written yet.
-     - passes (make test)
+       proof (``make formal-quiesce``) is not decided within its limit.
+     - passes (make test, make test-alt)
 
 Cases of the second review
 --------------------------
@@ -299,7 +298,7 @@ reviewed.
        cycle on a lane that takes one. ``make test`` measured 0.406 and 0.427
        AR lines per cycle against the 0.45 target.
      - The second lane for releases and sweep passes (DR16)
-     - ``test_throughput``, now 0.469 and 0.478 AR lines per cycle
+     - ``test_throughput``, now 0.475 and 0.473 AR lines per cycle
      - passes (make test)
    * - F2
      - medium
@@ -341,7 +340,8 @@ reconfiguration engine, sweep walker and second lane found the cases below.
        layout estimate, and the ``snp_mem_wb`` path went from 475 to 904 ps of
        slack. Ingress +455 ps, snoop engine +202 ps and router +548 ps before
        repair. Full-build figures are in the README (make synth).
-     - met per unit (the memory master by its layout estimate)
+     - memory master met in ``make synth`` before repair, bank 1's snoop
+       engine 4.4 ps short (README)
    * - C2
      - ``node_core_req_ready`` depended on the address bit of the offered
        request, a combinational path from a core input to a core output.
@@ -349,7 +349,7 @@ reconfiguration engine, sweep walker and second lane found the cases below.
        have room.
      - ``test_c2_req_ready_ignores_payload``, and ``a_req_ready_registered``
        in the ingress checker
-     - passes (make test)
+     - passes (make test, make test-alt)
    * - C3
      - The RelComp queues hold four RelComps per core and bank and relied on
        the four-release limit, so a core that broke the limit could lose a
@@ -357,7 +357,7 @@ reconfiguration engine, sweep walker and second lane found the cases below.
      - REL ready waits for RelComp space for every release taken and one
        more. A release beyond the limit is logged (class 3) and served.
      - ``test_c3_fifth_release_held_off``
-     - passes (make test)
+     - passes (make test, make test-alt)
    * - C4
      - Mutant ``rsp-03`` (the router's RelComp turn) survived every test and
        was waived without a proof of equivalence.

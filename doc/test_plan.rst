@@ -7,7 +7,7 @@ predicts the responses, snoops and memory writes. The 16 cores are Python MESI
 L1 models that keep the core rules and check each message they receive. Each
 bank's memory is built on cocotbext-axi's AxiRam with an 80-cycle latency.
 Bypass traffic comes from its AxiMaster. Registers are driven through the
-firmware driver over cocotbext-apb once the register block lands. Expected
+firmware driver over cocotbext-apb. Expected
 values come from the model and the L1 models, never from the design.
 
 Each test runs with assertions on, on a fixed seed, and ends with the same
@@ -144,13 +144,13 @@ Units
    * - Decode matches bypass bursts against the active NC windows
      - ``test_bypass_decerr``, ``test_dr14_one_window_of_two_staged``,
        ``decode_errors`` (bypass unit)
-     - make test
+     - make test, make test-alt
    * - Decode gives each core the domain of the active masks
      - ``test_domain_violations``, ``test_firmware_calls``
      - make test, make test-alt
    * - Active and shadow masks and windows swap in one cycle
      - ``test_swap_and_copy`` (register unit), ``test_firmware_calls``
-     - make test
+     - make test, make test-alt
    * - The filter has 1,024 sets by 16 ways per bank
      - ``test_throughput`` (16,384 lines held over both banks of the full
        build), ``test_back_invalidation`` (a full set of 16 ways)
@@ -171,7 +171,7 @@ Units
    * - The tracker holds 64 entries per bank
      - ``wide_traffic`` (tracker unit, tracker mostly full),
        ``test_registers_after_reset`` (``RWZ_BUILD``)
-     - make test
+     - make test, make test-alt
    * - The hazard CAM orders same-line traffic in admission order
      - ``test_same_line_admission_order``, ``test_dr2_same_line_burst``,
        ``test_dr2_same_line_burst_timed``, ``same_line_storm`` (tracker unit)
@@ -212,7 +212,7 @@ Units
        write never overtakes an earlier coherent write of its line
      - ``test_bypass_coherent_order``, ``test_bypass_pieces`` (pipeline
        unit), ``bypass_pieces`` (tracker unit)
-     - make test
+     - make test, make test-alt
    * - A MOVE closes the moving cores' REQ ports
      - ``test_dr10_move_drain``, ``close_and_drain_priority`` (ingress unit)
      - make test
@@ -229,7 +229,7 @@ Units
    * - A MOVE swaps the masks, increments the epoch and reopens the ports
      - ``test_firmware_calls``, ``test_rcfg_random_move``,
        ``test_move_sequence`` (reconfiguration unit)
-     - make test
+     - make test, make test-alt
    * - The epoch wraps
      - ``test_epoch_wrap`` (reconfiguration unit) runs only with the unit
        runner's long option, so ``make test`` does not check it
@@ -249,11 +249,11 @@ Units
    * - The response router returns data and RelComp to the 16 cores
      - ``test_relcomp_not_starved``, ``relcomp_turn_against_fast_tracker``
        and ``release_limit_never_loses_relcomp`` (response router unit)
-     - make test
+     - make test, make test-alt
    * - Registers, interrupt and error log
      - ``test_registers_read_write``, ``test_registers_pslverr``,
        ``test_irq``, ``test_capture``, ``test_counters`` (register unit)
-     - make test
+     - make test, make test-alt
 
 Targets
 ~~~~~~~
@@ -302,9 +302,10 @@ Invariants
      - make test
    * - After a swap no snoop reaches a core outside the requester's active
        domain unless a violation was logged
-     - ``test_rcfg_random_move``, ``test_rcfg_random_move_strict`` (lower
-       bound of the violations only), ``test_domain_violations``
-     - make test
+     - ``test_rcfg_random_move``, ``test_rcfg_random_move_strict`` (the
+       violation counter between the model's two counts),
+       ``test_domain_violations``
+     - make test, make test-alt
    * - No request, snoop or release is lost or duplicated, and memory
        matches the model at the end
      - every top-level test, most of all ``test_random_long_stalls`` and
@@ -346,7 +347,7 @@ Corner cases
      - make test
    * - A WINDOW while a DMA write into that window is in flight
      - ``test_bypass_window_change_in_flight``
-     - make test
+     - make test, make test-alt
    * - An uncorrectable tag error found by the sweep walker
      - ``test_ecc_uncorrected_by_sweep``
      - make test, make test-alt
@@ -364,17 +365,17 @@ Firmware calls
    * - ``sf.domain_move`` writes the shadow masks and MOVE, and the
        interrupt rises once the masks are live
      - ``test_firmware_calls``
-     - make test
+     - make test, make test-alt
    * - ``sf.window_set`` stages a window, which goes live only after every
        tracked line of its range is cleaned and invalidated
      - ``test_firmware_calls``, ``test_dr6_window_queued_requests``,
        ``test_rcfg_random_window``
-     - make test
+     - make test, make test-alt
    * - ``sf.maint`` runs a clean or clean-invalidate sweep by range, core or
        domain
      - ``test_firmware_calls``, ``test_rcfg_random_maint``,
        ``test_move_writeback_crossing_sweep_bi``
-     - make test
+     - make test, make test-alt
    * - ``sf.mode`` with strict set snoops and logs out-of-domain holders,
        with strict clear logs and skips them
      - ``test_domain_violations``, ``test_firmware_calls``
@@ -386,7 +387,7 @@ Firmware calls
    * - Bad arguments and commands while busy are refused and logged
      - ``test_firmware_refused_commands``, ``test_refusals``
        (reconfiguration unit)
-     - make test
+     - make test, make test-alt
 
 Reset
 ~~~~~
@@ -425,7 +426,7 @@ Reset
      - ``test_registers_after_reset``, ``test_rcfg_reset_mid_move``,
        ``test_registers_first_cycle_after_reset``, ``test_status_during_init``
        (register unit)
-     - make test
+     - make test, make test-alt
 
 Core channels
 ~~~~~~~~~~~~~
@@ -464,7 +465,7 @@ Core channels
    * - REQ ready does not depend on the offered request
      - ``test_c2_req_ready_ignores_payload``,
        ``req_ready_is_registered_and_conservative`` (ingress unit)
-     - make test
+     - make test, make test-alt
 
 Bypass port
 ~~~~~~~~~~~
@@ -480,20 +481,20 @@ Bypass port
        strobes
      - ``test_bypass_burst_types``, ``every_burst_type_and_size`` (bypass
        unit)
-     - make test
+     - make test, make test-alt
    * - Bursts outside an NC window or against the burst rules get DECERR and
        are logged
      - ``test_bypass_decerr``
-     - make test
+     - make test, make test-alt
    * - Several bursts outstanding, responses in AW and AR order, and
        overlapping writes landing in AW order
      - ``test_bypass_outstanding_order``, ``responses_in_order`` and
        ``overlapping_writes_in_order`` (bypass unit)
-     - make test
+     - make test, make test-alt
    * - A memory error gives SLVERR on the write's B or on the read beats of
        the failing piece
      - ``test_bypass_memory_error``, ``memory_errors`` (bypass unit)
-     - make test
+     - make test, make test-alt
    * - Bypass and core traffic share each bank without starvation
      - ``test_bypass_no_starvation``, ``test_bypass_random_mixed``
      - make test
@@ -620,7 +621,7 @@ Directed tests
      - Evict sent while 16 data responses stream to the same core, at six
        offsets. At most four responses may reach the core between the REL
        transfer and RelComp.
-     - passes (make test)
+     - passes (make test, make test-alt)
    * - ``test_dr1_same_set_back_to_back``
      - Misses to one set one cycle apart with one free way
      - passes (make test, make test-alt)
@@ -666,7 +667,7 @@ Directed tests
      - passes (make test, make test-alt)
    * - ``test_dr8_set_full_during_move``
      - The same case while the missing core is moved to another domain
-     - passes (top-level run on Verilator), MOVE 2,240 cycles
+     - passes (make test), MOVE 2,240 cycles
    * - ``test_dr9_read_queue_collision``
      - A read left by an owner's crossing release meets a miss whose read
        leaves at its lookup, and each read must issue once
@@ -678,130 +679,130 @@ Directed tests
    * - ``test_registers_after_reset``
      - Reset value of every mapped register after the init walk, and
        ``node_irq`` low
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_registers_read_write``
      - Each RW and shadow register written with four patterns and read back
        with unlisted bits zero, writes to read-only registers refused and
        ignored, W1C and write-clear registers, ``RWZ_RCFG_CMD`` with OP none
        starting nothing, ``node_irq`` following status and enable
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_registers_pslverr``
      - PSLVERR and no change for unmapped and misaligned addresses (reads
        return zero), partial strobes, shadow writes and a second command
        while a MAINT runs, with the refused command counted and captured
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_registers_first_cycle_after_reset``
      - An APB read started during reset completes once the node leaves reset
        and reads ``RWZ_STATUS`` 0x3, a core request waits from the first
        cycle after reset, and during the init walk shadow writes and commands
        are refused
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_registers_during_traffic``
      - 300 register reads and writes while all cores run random traffic with
        memory backpressure
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_firmware_calls``
      - ``domain_move``, ``window_set``, ``maint`` of each scope, ``mode`` and
        ``status``: masks, shadows, window, epoch, OP, the moved core holding
        no line, ``node_irq`` raised by CMD_DONE and cleared
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_firmware_refused_commands``
      - MOVE with a core in two domains and in none, WINDOW with NC and base
        above limit, MAINT scope 3, range base above limit, domains 8 and 15,
        three commands while busy. Each sets the refused bit, counts, leaves
        masks, window and epoch alone, and the capture shows class 7 then
        OVERFLOW.
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_ecc_corrected``
      - One flipped bit injected into a request's entry in each bank. The next
        lookup answers correctly, counts one corrected error and captures bank,
        line and syndrome, and later lookups of the scrubbed set count nothing.
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_ecc_uncorrected``
      - Two flipped bits. The next lookup drops the entry and misses while the
        old owner keeps its copy, counts and captures it, and raises
        ``node_irq`` until the status bit is cleared.
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_ecc_uncorrected_by_sweep``
      - Two flipped bits found by the sweep of a MAINT range and of a MOVE
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_domain_violations``
      - Core 3 in domain 1 holds lines that domain-0 cores read. With strict
        clear the holder is skipped, with strict set it is snooped, and both
        log one violation per lookup with the requester and line captured. A
        ReadShared of a line shared across domains logs nothing.
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_memory_error_log``
      - SLVERR on R of two lines and on B of one, counted per class and
        captured with bank and line
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_protocol_error_log``
      - Reserved opcode, requests with the requester's bit set and stray snoop
        answers, each counted once as class 3
-     - passes (top-level run on Verilator)
+     - passes (make test, make test-alt)
    * - ``test_move_read_unique_waits_for_snoops``
      - MOVE written while the moving core's ReadUnique waits for three sharers
        whose SNP ports are closed. The request completes under the old masks
        before the swap, and its new line is swept.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_move_while_moving_core_snooped``
      - MOVE of a core that holds a SnpShared of another core's ReadShared at
        its closed SNP port. The MOVE waits for the answer.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_move_writeback_crossing_sweep_bi``
      - 160 dirty lines of one core written back at times spread around the
        sweep's pass of their sets, for MOVE, clean-invalidate and clean by
        core. Memory takes each dirty copy once.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_dr10_move_drain``
      - MOVE while all 16 cores keep their queues full. The moving core's REQ
        port takes nothing until the swap and its admitted requests drain
        within 700 cycles (drain time printed).
-     - passes (top-level run on Verilator), drain 152 cycles
+     - passes (make test), drain 148 cycles
    * - ``test_dr6_window_queued_requests``
      - Requests into a window's new range queued by 16 cores as the WINDOW
        is written. No core holds a line of the range when the window goes
        live, and memory holds the range's last written data.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_dr14_one_window_of_two_staged``
      - Two windows staged and one commanded. Only the commanded window is
        active, and a bypass read into the other range answers DECERR and is
        counted.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_dr12_bi_dirty_beats_meet_read``
      - A miss into a set of 16 dirty lines of one core back-invalidates a
        line, and a ReadShared of that line is sent from 8 cycles before to
        11 cycles after the owner's last dirty beat. The reader must get the
        dirty data.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_dr13_bi_waiter_passes_wakeup``
      - All four BI entries held by closed SNP ports, P parked for one, then
        Q into another full set and an Evict in P's set at 84 pairs of
        offsets around the BIs' frees. P goes through without a victim in
        some rounds and Q must complete in every round.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_dr15_retry_after_read_error``
      - SLVERR on a read, then the same core requests the line again, as
        owner and as sharer. The retry is served from memory without a snoop
        of its requester, and the protocol and memory read counters count
        each once. A ReadShared retry of a line the requester owns may get
        DataE or DataS, since the specification does not say which.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_dr18_release_on_held_subarray``
      - Thirteen cores keep snoop-served requests on even sets of bank 0
        while WriteBacks there cross ReadShared and ReadUnique snoops, each
        under a 3,000-cycle watchdog
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_c3_fifth_release_held_off``
      - A core sends 24 releases at once with RSP ready low, past the limit
        of four. REL ready must hold it off with at most four releases per
        bank taken, every release gets its RelComp once RSP opens, and each
        release past the limit is counted as a protocol error.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_c2_req_ready_ignores_payload``
      - With bank 0 saturated, PA[6] of an offered request is flipped and
        restored within the cycle for 3,000 cycles. REQ ready must not change.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
 
 Bypass port
 -----------
@@ -824,20 +825,20 @@ carry bytes of an open bypass burst.
      - INCR, WRAP and FIXED bursts of every size, aligned and unaligned,
        starting in each bank, written with random strobes and read back,
        and 256-beat INCR bursts over a page
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_bypass_decerr``
      - Reads and writes outside every window, in a window with NC clear, and
        inside a window with burst type 3, WRAP of 3 beats or unaligned, FIXED
        of 17 beats or INCR across 4 KiB answer DECERR with all read beats and
        zero data, leave memory alone, count one class 6 error each and capture
        the first burst's line
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_bypass_outstanding_order``
      - 48 bursts at a time with long ones first, repeated IDs, DECERR bursts
        between them and random B and R backpressure, in four rounds, then six
        overlapping writes of one line with different IDs, which must land in
        AW order
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_bypass_coherent_order``
      - Partial-strobe bypass writes sent 0 to 11 cycles after a WriteBack
        and after its RelComp, and 0 to 39 cycles after a ReadShared that
@@ -845,37 +846,37 @@ carry bytes of an open bypass burst.
        coherent write is complete the bypass write must land last. Coherent
        reads right after a bypass write's B and bypass reads after coherent
        writes must see the newer data.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_bypass_window_change_in_flight``
      - WINDOW moving window 1 while a 64-beat write into its old range
        trickles in. The write completes under the old window before
        CMD_DONE, a burst into the old range sent during the command answers
        DECERR, one into the new range is served, and a read in another window
        is not held.
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_bypass_random_mixed``
      - Random bypass bursts in two windows with up to 8 outstanding, random
        core traffic, memory, B and R backpressure. Memory must equal the
        model and the image at the end.
-     - passes (top-level run)
+     - passes (make test)
    * - ``test_bypass_reset_mid_traffic``
      - Reset under core and bypass traffic three times, with a burst presented
        in the first cycle after each reset. It is taken only after the init
        walk and answers DECERR, since no window is active after reset.
-     - passes (top-level run)
+     - passes (make test)
    * - ``test_bypass_memory_error``
      - SLVERR from memory on one line gives SLVERR on the B of the write
        burst that covers it and on exactly the read beats of that line's
        piece, and OKAY once memory recovers
-     - passes (top-level run)
+     - passes (make test, make test-alt)
    * - ``test_bypass_no_starvation``
      - Cores saturating both banks and 16 bypass bursts outstanding. Each
        500-cycle slice must finish bypass bytes and a response to every core.
-     - passes (top-level run)
+     - passes (make test)
    * - ``test_bypass_bandwidth``
      - Full-line INCR bursts alone, 16 outstanding, bandwidth printed with no
        target
-     - passes (top-level run)
+     - passes (make test)
 
 Random tests
 ------------
@@ -909,27 +910,27 @@ Random tests run on fixed seeds kept with the tests.
      - Five MOVEs under random traffic with strict clear, the moving cores on
        lines of their own. No moving core holds a line at CMD_DONE, the epoch
        counts the swaps, and no violation is logged.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_rcfg_random_move_strict``
      - Four MOVEs on one shared pool with strict set. The domain violation
        counter must lie between the model's two counts given below.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_rcfg_random_window``
      - Four WINDOWs over ranges in use, with NC set and clear. No core holds
        a line of a new NC range at CMD_DONE.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_rcfg_random_maint``
      - Clean and clean-invalidate by range, core and domain under traffic.
        Every line in scope held when the command is written is snooped or
        released before CMD_DONE.
-     - passes (top-level run on Verilator)
+     - passes (make test)
    * - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
        ``test_rcfg_reset_mid_maint``
      - Reset in the middle of each command under traffic, an APB read and
        core requests in the first cycle after it, registers back at reset
        values, and the same command completing afterwards. The MOVE case
        runs on per-domain line pools.
-     - passes (top-level run on Verilator)
+     - passes (make test)
 
 Line pools in the MOVE tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1067,14 +1068,17 @@ The failures come from three causes:
   output falls within 2 ns of ``rst_n`` (``test_outputs_drop_with_rst_n``).
   This is probably the simulator's edge-driven model of the asynchronous
   reset, in which an internal reset that starts asserted never gives the
-  flops an edge, but we have not shown it. The case is kept as
-  ``test_random_seed_1_seed4``, a known issue. For the rest of the sweep the
+  flops an edge, but we have not shown it. For the rest of the sweep the
   testbench's first reset check, which comes before any clock edge, was left
   out, and seed 4 was run again. The table gives that second run, so a later
   seed with the same start state would not show.
 - Seeds 7, 10, 12 and 15 stop at time 0, before the first reset, on the
-  ingress checker's ``a_piece_not_starved`` for bank 0. The case is kept as
-  ``test_random_seed_1_seed7``, a known issue.
+  ingress checker's ``a_piece_not_starved`` for bank 0.
+
+The testbench now drives a falling edge of ``rst_n`` before the first clock
+edge, as the asynchronous reset pin would see it. Both start states are kept
+as ``test_random_seed_1_seed4`` and ``test_random_seed_1_seed7``, which start
+from the seed's state and pass in ``make test``.
 - ``test_rcfg_random_maint`` on seed 4 failed at cycle 8540 on a ReadShared of
   core 7 answered DataS with no SnpShared to core 5, which the model took for
   the owner. The clean sweep's BI of that line had waited for core 5's
@@ -1113,8 +1117,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        memory. AR lines per cycle per bank over the steady part, then the
        cycles from REQ to ARVALID of single misses once the node has drained.
      - at least 0.45; at most 5
-     - 0.469 (bank 0), 0.478 (bank 1); 5
-     - passes (top-level run)
+     - 0.475 (bank 0), 0.473 (bank 1); 5
+     - passes (make test)
    * - ``test_read_miss_latency``
      - Single ReadShared and ReadUnique misses on an idle node. Cycles from
        the REQ transfer to ARVALID.
@@ -1128,13 +1132,13 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        the same run from the same seed without the MOVE. The W channel's
        lines per cycle are printed.
      - at most 6,000; at least 0.85
-     - 4,207 cycles; 0.970
-     - passes (top-level run on Verilator)
+     - 4,262 cycles; 0.970
+     - passes (make test)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
        snoop other holders
      - none, reported only
-     - 0.355 (bank 0), 0.325 (bank 1)
+     - 0.390 (bank 0), 0.348 (bank 1)
      - passes (make test)
    * - ``test_bypass_bandwidth``, ``test_bypass_random_mixed``,
        ``test_bypass_no_starvation``
@@ -1144,14 +1148,13 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - none, reported only
      - 38.8 alone, 2.9 mixed, 3.8 beside saturating cores (1.13 core
        responses per cycle)
-     - passes (top-level run)
+     - passes (make test)
 
 The second lookup lane of the design review's DR16 fix brought both banks above
-the throughput target. In the MOVE target run the first sweep snoop reached the
-moving core 21 cycles after the command write, and the W channel carried 0.20
-and 0.21 lines per cycle in banks 0 and 1 during the MOVE against 0.13 without
-it. ``test_dr10_move_drain`` measured a drain of 152 cycles with all 16 cores
-keeping their queues full.
+the throughput target. In the MOVE target run the W channel carried 0.202 lines
+per cycle in each bank during the MOVE, against 0.133 and 0.130 without it.
+``test_dr10_move_drain`` measured a MOVE of 2,306 cycles with a drain of 148
+while all 16 cores kept their queues full.
 
 Coverage
 --------
@@ -1299,17 +1302,17 @@ They pass on Verilator with and without coverage.
        wrap back into it, a FIXED burst on it and an INCR burst across it,
        read and write. Exactly the read beats of that line answer SLVERR,
        and all answer OKAY once memory recovers.
-     - passes (top-level run)
+     - passes (make test)
    * - ``test_cover_bypass_decerr_both_channels``
      - Twelve pairs of a DECERR write and a DECERR read sent together. Each
        is answered DECERR, memory is unchanged and class 6 counts 24.
-     - passes (top-level run)
+     - passes (make test)
    * - ``test_cover_stray_answer_active_entry``
      - Snoop answers from core 9 naming the first eight tracker entries of
        a bank while one of them is a ReadUnique waiting for a blocked
        sharer. The protocol error counter adds 8, and the ReadUnique
        completes with DataE once the sharer answers.
-     - passes (top-level run)
+     - passes (make test)
 
 Cover points
 ~~~~~~~~~~~~
@@ -1582,8 +1585,8 @@ the three proof twins), ``test_move_request_at_close``, ``test_rcfg`` (7),
 ``test_crossing`` (6), ``test_bypass`` (10), ``test_sets`` (13) and
 ``test_review`` (6), 43 tests in all, passed on Verilator, and
 ``test_move_request_at_close`` and ``test_dr6_window_queued_requests`` passed
-on the second simulator. The rest of the suite was not run with the new
-checkers.
+on the second simulator. Since then every build of ``make test`` and
+``make test-alt`` includes them through ``rtl/rwz_chk.f``.
 
 Deliberate test bug
 ~~~~~~~~~~~~~~~~~~~
@@ -1622,17 +1625,22 @@ at the arbiter. The count of 6 therefore has a margin of 4 cycles.
 Mutants
 -------
 
-``make mutants`` applies one-line faults from ``dv/mutants/mutants.tsv`` to a
-copy of the RTL and runs the test that should catch each one. The last run
-killed 19 of 21. The survivor ``trk-04`` changes the reset value of a BI
-entry's start flag, which is never read before it is written, so it is
-equivalent and is waived with that reason. The survivor ``rsp-03`` stops the RSP
-port from giving a pending RelComp the next turn after a data response. The
-random test it was first run against did not notice, and neither did
-``test_relcomp_not_starved``, written to catch it. Each tracker offers a core
-at most one response every few cycles, so a waiting RelComp always finds a free
-cycle of the port. It is waived with that reason, without a proof of
-equivalence, in ``dv/mutants/waived.tsv``.
+``make mutants`` applies the 30 deliberate one-line test faults of
+``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that should
+catch each one. The run of
+this revision killed 28 and left two survivors, which ``dv/mutants/waived.tsv``
+waives with their reasons:
+
+- ``trk-04`` changes the reset value of a BI entry's start flag, which is
+  never read before a birth sets it. The equivalence check of ``rwz_trk_bi``
+  shows it equal to the RTL.
+- ``rcfg-03`` changes a register that the decode reads only while
+  ``rcfg_dec_win_copy_valid`` is high. A SymbiYosys miter of the engine and
+  the decode shows it equal to the RTL.
+
+Both proofs run under ``make mutants-equiv`` and are described under Formal.
+``rsp-03``, which survived an earlier run, is killed by
+``relcomp_turn_against_fast_tracker`` (``dv/unit/ingress``).
 
 Murphi counterexamples
 ----------------------
