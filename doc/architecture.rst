@@ -190,7 +190,7 @@ matters because entries waiting on a release's notification, and the BIs
 behind them, would otherwise hang while requests keep the traffic lane on one
 sub-array.
 
-The unit testbench measured 0.791 requests and 0.441 releases per cycle in one
+The unit testbench measured 0.791 requests and 0.439 releases per cycle in one
 bank under random traffic (``test_lane_capacity``, ``make test``).
 
 Forwarding windows
@@ -306,8 +306,8 @@ at the slow corner:
 - The pLRU array returns whole words and each lane picks its set with its own
   row bits in S2.
 
-With these, ``make synth`` gave the pipeline a worst setup slack of +51.7 ps
-in bank 0 and +102.4 ps in bank 1 (ideal clocks, before repair).
+With these, ``make synth`` gave the pipeline a worst setup slack of +97.6 ps
+in bank 0 and +129.4 ps in bank 1 (ideal clocks, before repair).
 
 ECC injection
 ~~~~~~~~~~~~~
@@ -569,8 +569,8 @@ A release is staged per core. WriteBack data is pushed into the bank's
 writeback buffer first and the release is offered to stage A after it. Snoop
 answers go to the bank named in their tag, and a two-beat answer keeps the
 arbiter until its last beat. Snoop answers and WriteBack beats leave ingress
-from 2-entry output queues. A snoop answer takes one cycle more than before
-and a WriteBack reaches its lookup two cycles later.
+from 2-entry output queues, which add one cycle to each snoop answer and two
+to the way of a WriteBack to its lookup.
 
 REL ready of a core also waits for ``rtr_ing_relcomp_space``. The router counts
 the releases that ingress has taken but that no lookup has reached yet, and
@@ -675,21 +675,20 @@ first and queued revisits when it is blocked or finished. The walker offers
 both sub-arrays of a bank to stage A, which takes the one its traffic lane
 leaves free, and stays silent on that bank for the cycle after a take. The
 sweep is done when every cursor has passed its last row with nothing queued or
-in flight. An unloaded sweep of the full build took 2,053 cycles for both
-banks. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
+in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
 the trackers keep their entry for sweep BIs on it.
 
 When the sweep BIs are all in use, revisit passes that cannot get a BI still
-take second-lane slots. They are futile and cost releases some slots, which we
-accept for now.
+take second-lane slots. They cost releases some slots, and the MOVE target
+run meets both MOVE targets with them.
 
 Register block
 --------------
 
 The register block is an APB4 slave that decodes each transfer in its setup
 cycle and answers from flops in the first access cycle, so PREADY, PRDATA and
-PSLVERR all come from flops. A transfer whose setup cycle fell in reset
-completes one access cycle later. BUSY is the engine's busy, the init walk or
+PSLVERR all come from flops. A transfer started during reset is decoded in the
+first cycle out of reset and completes in the next. BUSY is the engine's busy, the init walk or
 the command pulse itself, so the transfer after a command write already sees
 it. The shadow masks and windows live here, and the active sets live in
 decode.
@@ -1035,7 +1034,7 @@ Verilator, with the named test.
        releases per cycle, more than one lane takes. The second lane carries
        releases on the sub-array that the traffic lane leaves free. A request
        lives about 95 cycles, so about 43 of the 60 general entries are busy.
-     - 0.469 (bank 0) and 0.478 (bank 1) AR lines per cycle
+     - 0.475 (bank 0) and 0.473 (bank 1) AR lines per cycle
        (``test_throughput``)
    * - ARVALID 5 cycles after REQ
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4, ARVALID 5. Nothing may be
@@ -1049,16 +1048,16 @@ Verilator, with the named test.
        2,500 in all.
      - 4,262 cycles for one core with 1,024 tracked lines, half dirty,
        while 15 cores run random traffic (``test_rcfg_move_target``),
-       broken down below. 2,240 cycles with a set full
+       broken down below. 2,234 cycles with a set full
        (``test_dr8_set_full_during_move``).
    * - Other cores at 85% during MOVE
      - The sweep uses the second lane on the sub-array that traffic leaves
        free, so it takes few lookup slots. Sweep BIs hold at most 8 general
        entries, leaving 52 against the 43 needed. W carries about 0.23 lines
        per cycle of traffic and 0.13 of moved dirty data, under its 0.5.
-     - Ratio 0.970 (1.048 against 1.080 accepted requests per cycle). W at
-       0.202 and 0.207 lines per cycle per bank, against 0.125 and 0.131
-       without the MOVE (``test_rcfg_move_target``).
+     - Ratio 0.970 (1.039 against 1.071 accepted requests per cycle). W at
+       0.202 lines per cycle in each bank, against 0.133 and 0.130 without
+       the MOVE (``test_rcfg_move_target``).
 
 Figures with no target, from the same run:
 
@@ -1069,19 +1068,17 @@ Figures with no target, from the same run:
    * - Figure
      - Measured (``make test``)
    * - AR lines per cycle with CleanUnique and shared lines mixed in
-     - 0.394 and 0.371 (``test_dr9_throughput_with_snoops``)
+     - 0.390 and 0.348 (``test_dr9_throughput_with_snoops``)
    * - Bypass bandwidth, bypass traffic alone
      - 38.8 bytes per cycle (``test_bypass_bandwidth``)
    * - Bypass bandwidth, mixed random traffic
      - 2.93 bytes per cycle (``test_bypass_random_mixed``)
    * - Bypass beside saturating core traffic
-     - 3.8 bytes per cycle beside 1.13 core responses per cycle
+     - 3.8 bytes per cycle beside 1.15 core responses per cycle
        (``test_bypass_no_starvation``)
 
-``test_dr10_move_drain`` also reports a MOVE under full queues, 2,354 cycles
-with a drain of 152. Its earlier data mismatch was the reference model
-checking a line before it marked the line as having lost coherence (strict
-mode clear, owner skipped), not the node.
+``test_dr10_move_drain`` also reports a MOVE under full queues, 2,306 cycles
+with a drain of 148.
 
 MOVE breakdown
 ~~~~~~~~~~~~~~
@@ -1139,60 +1136,10 @@ tracker counters show two causes.
 The budget above assumed about 110 revisits per bank, which holds only when a
 BI entry is ready for nearly every pass that needs one.
 
-The sweep-active flag (see Sweep BIs) lets the first pass of a sweep get a
-BI and returns the KEPT entry as soon as the sweep is done. It does not
-shorten this MOVE, which took 4,207 cycles on the previous revision with the
-64-cycle timer. A second KEPT entry, picked and cleared while the first waits
-for its pass, would remove most revisits of the first kind, and more sweep BI
-entries those of the second. Both hold more general entries out of the credits
-during a sweep, so the 85% target for the other cores must then be measured
-again.
-
-Each new or changed unit was synthesized on its own at 2.78 ns with ideal
-clocks. The slacks below are before repair unless a layout estimate is given.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 18 60
-
-   * - Unit
-     - Cells
-     - Worst slack
-   * - ``rwz_sf_pipe`` (layout build)
-     - not recorded
-     - -15.6 ps in the second lane's S3 sweep-scope compare, +8 ps by the
-       layout estimate
-   * - ``rwz_trk``
-     - 81,993
-     - +189 ps, +79 ps by the layout estimate
-   * - ``rwz_mem_master``
-     - not recorded
-     - -9 ps in the AW issue arbiter, +88 ps by the layout estimate. The path
-       from ``snp_mem_wb`` to the dependency registers went from 475 to 904 ps
-       of slack.
-   * - ``rwz_ingress``
-     - not recorded
-     - +455 ps, +180 ps on paths to its outputs
-   * - ``rwz_snp_eng``
-     - not recorded
-     - +202 ps, +139 ps on paths to its outputs
-   * - ``rwz_rsp_router``
-     - not recorded
-     - +548 ps, +445 ps on paths to its outputs
-   * - ``rwz_byp``
-     - 32,016
-     - -0.9 ps from the ``dec_byp_win`` input with its full 834 ps input
-       budget, +21 ps by the layout estimate
-   * - ``rwz_regs``
-     - 8,445
-     - +39 ps, in the capture choice
-   * - ``rwz_rcfg``
-     - 2,594
-     - +108 ps
-   * - ``rwz_sweep``
-     - 1,263
-     - +1,154 ps
-
-Not run on the integrated design, as far as these notes record: synthesis of
-the full build, line and branch coverage, the formal proofs, place and route,
-and the equivalence check of routed netlists.
+The sweep-active flag (see Sweep BIs) lets the first pass of a sweep get a BI
+and returns the KEPT entry as soon as the sweep is done, but it removes
+neither cause of revisits. A second KEPT entry, picked and cleared while the
+first waits for its pass, would remove most revisits of the first kind, and
+more sweep BI entries those of the second. Both hold more general entries out
+of the credits during a sweep, so the 85% target for the other cores must then
+be measured again.

@@ -122,7 +122,7 @@ the complete node.
        waiter.
      - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
        age order and progress), ``test_dr8_set_full_during_move`` (MOVE done
-       in 2,240 cycles)
+       in 2,234 cycles)
      - passes (make test, make model)
    * - DR9
      - medium
