@@ -667,7 +667,7 @@ Directed tests
      - passes (make test, make test-alt)
    * - ``test_dr8_set_full_during_move``
      - The same case while the missing core is moved to another domain
-     - passes (make test), MOVE 2,240 cycles
+     - passes (make test), MOVE 2,234 cycles
    * - ``test_dr9_read_queue_collision``
      - A read left by an owner's crossing release meets a miss whose read
        leaves at its lookup, and each read must issue once
@@ -1146,7 +1146,7 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        outstanding, in the random mix, and beside cores that saturate both
        banks (core responses per cycle printed as well)
      - none, reported only
-     - 38.8 alone, 2.9 mixed, 3.8 beside saturating cores (1.13 core
+     - 38.8 alone, 2.9 mixed, 3.8 beside saturating cores (1.15 core
        responses per cycle)
      - passes (make test)
 
@@ -1377,6 +1377,96 @@ and W outstanding.
 
 All 59 cover points were hit in the merged runs. The five points corrected
 after the first run were each hit on the corrected build alone.
+
+The table below maps each cover point to its tests. We read the data file of
+every top-level test of the ``make ci`` run of this revision and name the
+tests that hit the point. Where many tests hit it, the directed test written
+for that case is named, with the number of tests in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover points
+     - Tests that hit them
+   * - ``cover_row_rs_miss``, ``cover_row_rs_hit_not_owned``,
+       ``cover_row_rs_owned``, ``cover_row_ru_miss``,
+       ``cover_row_ru_hit_not_owned``, ``cover_row_ru_owned``,
+       ``cover_row_cu_held``, ``cover_row_cu_not_held``
+     - the ``test_table_*`` test of the row (23 to 73 tests each)
+   * - ``cover_row_write_back``, ``cover_row_evict``
+     - ``test_table_releases`` (44 and 80 tests)
+   * - ``cover_row_rs_owner_skipped``, ``cover_row_ru_owner_skipped``
+     - ``test_domain_violations``, ``test_dr15_retry_after_read_error``
+   * - ``cover_err_ecc_corrected``
+     - ``test_ecc_corrected``
+   * - ``cover_err_ecc_uncorrected``
+     - ``test_ecc_uncorrected``, ``test_ecc_uncorrected_by_sweep``
+   * - ``cover_err_domain``
+     - ``test_domain_violations`` (4 tests)
+   * - ``cover_err_protocol``
+     - ``test_protocol_errors``, ``test_protocol_error_log`` (5 tests)
+   * - ``cover_err_mem_read``, ``cover_err_mem_write``
+     - ``test_memory_errors``, ``test_memory_error_log`` (5 and 4 tests)
+   * - ``cover_err_bypass_decode``
+     - ``test_bypass_decerr`` (7 tests)
+   * - ``cover_err_command``
+     - ``test_firmware_refused_commands`` (4 tests)
+   * - ``cover_cmd_move_accepted``, ``cover_cmd_window_accepted``,
+       ``cover_cmd_maint_accepted``
+     - ``test_firmware_calls`` (15, 18 and 8 tests)
+   * - ``cover_cmd_*_refused_busy``, ``cover_cmd_move_refused_masks``,
+       ``cover_cmd_window_refused_range``, ``cover_cmd_maint_refused_scope``,
+       ``cover_cmd_maint_refused_range``, ``cover_cmd_maint_refused_domain``
+     - ``test_firmware_refused_commands``, and ``test_registers_pslverr`` for
+       the MAINT refused while busy
+   * - ``cover_cmd_refused_init``
+     - ``test_registers_first_cycle_after_reset``
+   * - ``cover_byp_*_decerr`` (six points)
+     - ``test_bypass_decerr``
+   * - ``cover_byp_*_slverr`` (six points)
+     - ``test_cover_bypass_memory_error_kinds``, and
+       ``test_bypass_memory_error`` for the two INCR points
+   * - ``cover_cross_snoop_relcomp_first``
+     - ``test_wb_crossing_snoop_relcomp_first`` (13 tests)
+   * - ``cover_cross_snoop_pending_unseen``
+     - ``test_wb_crossing_snoop_snoop_first``,
+       ``test_dr4_writeback_crossing_snoop`` (26 tests)
+   * - ``cover_cross_snoop_pending_seen``
+     - ``test_model_release_crossing_no_error`` (an Evict),
+       ``test_dr1_request_then_release``, ``test_dr2_same_line_burst`` and
+       the random tests (26 tests)
+   * - ``cover_corner_cross_bi_relcomp_first``
+     - ``test_wb_crossing_back_invalidation`` (8 tests)
+   * - ``cover_corner_cross_bi_pending_seen``
+     - ``test_move_writeback_crossing_sweep_bi`` (19 tests)
+   * - ``cover_corner_cross_bi_pending_unseen``
+     - ``test_dr13_bi_waiter_passes_wakeup``,
+       ``test_model_release_crossing_no_error`` and the random tests (15
+       tests)
+   * - ``cover_corner_full_set_tracker_nearly_full``
+     - ``test_dr8_set_full_tracker_near_full`` (20 tests)
+   * - ``cover_corner_move_during_unique_snoop``
+     - ``test_move_read_unique_waits_for_snoops``,
+       ``test_rcfg_random_move_strict``
+   * - ``cover_corner_window_during_dma_write``
+     - ``test_bypass_window_change_in_flight``
+   * - ``cover_corner_sweep_uncorrected``
+     - ``test_ecc_uncorrected_by_sweep``
+   * - ``cover_bi_entries_exhausted``, ``cover_park_for_bi``
+     - ``test_back_invalidation_entries_exhausted``,
+       ``test_dr13_bi_waiter_passes_wakeup`` (20 and 16 tests)
+   * - ``cover_reset_during_move``, ``cover_reset_during_window``,
+       ``cover_reset_during_maint``
+     - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``, one each
+
+Two crossing orders are not reached by the directed tests written for them.
+None of the three WriteBack crossing tests hits
+``cover_cross_snoop_pending_seen`` (RELEASE_PENDING after the release was
+seen), and neither BI crossing test hits
+``cover_corner_cross_bi_pending_unseen``. Both orders are checked only by the
+model's checks in the other tests that hit them.
 
 Cost
 ~~~~
@@ -1627,9 +1717,8 @@ Mutants
 
 ``make mutants`` applies the 30 deliberate one-line test faults of
 ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that should
-catch each one. The run of
-this revision killed 28 and left two survivors, which ``dv/mutants/waived.tsv``
-waives with their reasons:
+catch each one. The run of this revision killed 28 and left two survivors,
+which ``dv/mutants/waived.tsv`` waives with their reasons:
 
 - ``trk-04`` changes the reset value of a BI entry's start flag, which is
   never read before a birth sets it. The equivalence check of ``rwz_trk_bi``
