@@ -78,7 +78,8 @@ the complete node.
        clear waits.
      - ``test_dr4_writeback_crossing_snoop``,
        ``test_wb_crossing_snoop_relcomp_first``,
-       ``test_wb_crossing_snoop_snoop_first``, message Murphi model in both
+       ``test_wb_crossing_snoop_snoop_first``,
+       ``test_model_release_crossing_no_error``, message Murphi model in both
        orders
      - passes (make test, make test-alt, make model)
    * - DR5

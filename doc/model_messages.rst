@@ -310,32 +310,27 @@ entries, found no error (165,757 and 497,390 states, and 465,372 and 962,227).
 Directed tests
 --------------
 
-``test_model_release_crossing_no_error``
+``test_model_release_crossing_no_error`` follows the first counterexample.
 
-1. Core 0 reads line A with ReadUnique and takes DataE.
-2. Core 0 sends Evict of A while core 1 sends ReadUnique of A, with core 0's
-   REL delayed until core 1's lookup has passed S3.
-3. Core 0 answers the SnpInvalid with "release pending" after RelComp arrives
-   in one run, and before it in a second run.
-4. Both runs end with core 1 in E, RelComp at core 0, and no protocol error in
-   the error log or its counter.
+1. Core 0 reads line A with ReadUnique and keeps it clean in E, or writes it
+   to M.
+2. Core 1 sends ReadUnique of A. Core 0 holds its SnpInvalid at the SNP port
+   and then sends Evict or WriteBack of A, 0, 2 or 6 cycles later, so the
+   release is looked up after core 1's lookup.
+3. Core 0 answers RELEASE_PENDING after RelComp arrives in one run, and before
+   it in another.
+4. Every run must end with exactly one RELEASE_PENDING answer in the expected
+   order against RelComp, one SnpInvalid to core 0, DataE to core 1 with core
+   1 in E, and one memory read of A. A second part lets a sharer's Evict
+   cross the SnpInvalid of a BI with answer delays of 0 to 8 cycles.
 
-``test_model_window_queued_request``
+The test does not read the protocol error counter, so the rule that such a
+release logs nothing is not checked at the ports.
 
-1. Window 1 is staged with NC over a range R, and no window is active. Core 0
-   holds line A of R in M after a store.
-2. WINDOW naming window 1 is written, and core 1 sends ReadShared of line B
-   of R a few cycles later, while the sweep runs.
-3. Core 1 gets no response for B before CMD_DONE, and gets DataE with
-   memory's data after it.
-4. A bypass read of A after CMD_DONE returns core 0's stored data, and core 0
-   holds no copy of A from its SnpInvalid on.
-
-``test_model_window_old_range_read``
-
-1. Window 0 is active with NC over page P, and window 0 is staged over another
-   page. A 64-beat bypass write into P starts, with its W beats slowed.
-2. WINDOW naming window 0 is written, and core 0 sends ReadShared of a line A
-   that the write covers while its beats still trickle in.
-3. The write gets OKAY. Core 0 gets no response for A before CMD_DONE, and
-   its DataE after it carries the written data.
+``test_dr6_window_queued_requests`` follows the second counterexample. Cores
+hold lines of a window's new range, some of them dirty, and 16 cores queue
+ReadShared requests into the range two cycles before the WINDOW is written.
+No core may hold a line of the range at CMD_DONE, the window must go live
+with the staged base, limit and NC, memory must then hold the last written
+value of every line of the range that no core holds in M, and every queued
+request must complete afterwards.

@@ -1433,7 +1433,7 @@ for that case is named, with the number of tests in all.
      - ``test_wb_crossing_snoop_snoop_first``,
        ``test_dr4_writeback_crossing_snoop`` (26 tests)
    * - ``cover_cross_snoop_pending_seen``
-     - ``test_model_release_crossing_no_error`` (an Evict),
+     - ``test_model_release_crossing_no_error``,
        ``test_dr1_request_then_release``, ``test_dr2_same_line_burst`` and
        the random tests (26 tests)
    * - ``cover_corner_cross_bi_relcomp_first``
@@ -1461,12 +1461,12 @@ for that case is named, with the number of tests in all.
      - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
        ``test_rcfg_reset_mid_maint``, one each
 
-Two crossing orders are not reached by the directed tests written for them.
-None of the three WriteBack crossing tests hits
+The three WriteBack crossing tests do not hit
 ``cover_cross_snoop_pending_seen`` (RELEASE_PENDING after the release was
-seen), and neither BI crossing test hits
-``cover_corner_cross_bi_pending_unseen``. Both orders are checked only by the
-model's checks in the other tests that hit them.
+seen). That order is reached by ``test_model_release_crossing_no_error``,
+which crosses a ReadUnique's snoop with a WriteBack and with an Evict. Neither
+BI crossing test hits ``cover_corner_cross_bi_pending_unseen``, so that order
+is checked only by the model's checks in the other tests that reach it.
 
 Cost
 ~~~~
