@@ -124,8 +124,7 @@ async def sharer_crossing_bi(bench, set_index, answer_delay):
 @cocotb.test()
 @top_test
 async def test_model_release_crossing_no_error(dut):
-    # The protocol error log and its counter are not readable before the register block, so each run checks
-    # that the release and the request finish with the expected answers, data and snoops.
+    # Each run checks the answers, data and snoops of the crossing. The protocol error counter is not read.
     bench = await start(dut)
     index = 0
     for dirty in (False, True):

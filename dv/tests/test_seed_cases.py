@@ -57,8 +57,7 @@ async def test_random_seed_1_seed7(dut):
 async def test_rcfg_random_maint_seed4(dut):
     """The clean sweep's BI of a line waited for core 5's ReadShared and sent its SnpShared 64 cycles after
     CMD_DONE. The model took it for a request's snoop and kept core 5 as the owner, so it flagged the next
-    ReadShared (core 7), which the node rightly answered DataS from memory. The seed 4 start state is left out,
-    since it stops every test at the first cycle."""
+    ReadShared (core 7), which the node rightly answered DataS from memory."""
     # the module's test is already a pyuvm test, so its body is called inside this one
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
