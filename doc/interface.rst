@@ -979,6 +979,11 @@ at least once, at most one set per two cycles per bank, so a sweep takes at
 least 2,048 cycles in the full build (512 in the layout build, 8 in the formal
 build). MAINT does not change the epoch.
 
+A MAINT sets CMD_DONE once the walker has passed every set. Its
+back-invalidations may still wait then, for an active request of their line or
+for snoop answers, so a snoop of the sweep and its dirty write to memory can
+come after CMD_DONE.
+
 Each line is handled when the walker passes its set, and a core may fetch it
 again afterwards. A line in scope that is held at the command write and still
 held when the walker passes its set is handled. Whether a line fetched after
