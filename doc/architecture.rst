@@ -711,7 +711,9 @@ Unit interfaces
 ---------------
 
 All handshakes are valid/ready with valid held and payload stable until the
-transfer, unless the table says "always taken" (no ready).
+transfer, unless the table says "always taken" (no ready). A name stands for
+the signal group that shares it, such as ``trk_snp_alloc_valid`` and
+``trk_snp_alloc_entry``.
 
 .. list-table::
    :header-rows: 1
