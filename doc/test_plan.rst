@@ -130,8 +130,11 @@ Units
        17 is not checked.
      - make test
    * - Ingress grants only with a tracker credit of the bank
-     - not checked by a test of its own
-     -
+     - no test of its own. The pipeline checker's ``a_req_ready_rule`` (a
+       request is taken only with a credit) and the tracker checker's
+       ``credit_only_with_free_entry`` and ``alloc_of_offered_free_entry``
+       run in every top-level test.
+     - make test, make test-alt
    * - REL and SRSP are always sunk and never wait behind requests
      - ``test_release_and_answers_sunk``,
        ``release_space_and_limit_error`` (ingress unit),
