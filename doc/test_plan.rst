@@ -1077,11 +1077,6 @@ The failures come from three causes:
   seed with the same start state would not show.
 - Seeds 7, 10, 12 and 15 stop at time 0, before the first reset, on the
   ingress checker's ``a_piece_not_starved`` for bank 0.
-
-The testbench now drives a falling edge of ``rst_n`` before the first clock
-edge, as the asynchronous reset pin would see it. Both start states are kept
-as ``test_random_seed_1_seed4`` and ``test_random_seed_1_seed7``, which start
-from the seed's state and pass in ``make test``.
 - ``test_rcfg_random_maint`` on seed 4 failed at cycle 8540 on a ReadShared of
   core 7 answered DataS with no SnpShared to core 5, which the model took for
   the owner. The clean sweep's BI of that line had waited for core 5's
@@ -1089,7 +1084,14 @@ from the seed's state and pass in ``make test``.
   so the line was no longer owned and the node's answer was right. The model
   now takes a SnpShared with no request of its line outstanding for a clean's
   BI, and ``test_rcfg_random_maint_seed4`` passes. The interface
-  specification does not say whether CMD_DONE of a MAINT waits for such a BI.
+  specification now says that a MAINT's CMD_DONE does not wait for its
+  back-invalidations.
+
+The start-state failures of seeds 4 and 7 are gone since the testbench drives
+a falling edge of ``rst_n`` before the first clock edge, as the asynchronous
+reset pin would see it. Both start states are kept as
+``test_random_seed_1_seed4`` and ``test_random_seed_1_seed7``, which start from
+the seed's state and pass in ``make test``.
 
 The DataE for a ReadShared while a core of the same domain held the line in S,
 seen once in ``test_rcfg_reset_mid_move`` during integration, did not recur in
