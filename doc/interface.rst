@@ -1267,7 +1267,7 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
      - RWZ_BUILD
      - RO
      - per build
-     - Build sizes
+     - Build sizes: 0x00400A10 full, 0x00400810 layout, 0x00100204 formal
    * - 0x008
      - RWZ_MODE
      - RW
