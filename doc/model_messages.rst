@@ -108,10 +108,10 @@ run's sed expressions in ``model/Makefile.inc``:
 =================  ==========  ===================  =====================
 run                states      checker time         ``make`` wall time
 =================  ==========  ===================  =====================
-``messages``       1,795,425   63 s to 121 s        95 s
-``window``         782,207     32 s to 53 s         54 s
-``window_queued``  664,241     32 s to 52 s         57 s
-``window_open``    1,104,403   59 s to 84 s         81 s
+``messages``       1,795,425   63 s to 173 s        95 s
+``window``         782,207     32 s to 82 s         54 s
+``window_queued``  664,241     32 s to 84 s         57 s
+``window_open``    1,104,403   59 s to 108 s        81 s
 =================  ==========  ===================  =====================
 
 The checker runs eight threads on a machine shared with other jobs, so its
