@@ -552,6 +552,49 @@ Register header
        reset value. Field positions are not checked.
      - make test
 
+Sign-off runs
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Check
+     - Run by
+   * - Verilator ``-Wall`` and slang on each shipped build, every waiver with
+       a reason
+     - the full, layout and formal builds with the checkers, waivers in
+       ``rtl/lint/waivers.vlt`` and next to the code
+     - make lint
+   * - No unintended latch, combinational loop, undriven or multiply driven
+       net
+     - synthesis reads each build and refuses them
+     - make elab
+   * - 90% of the RTL's lines and branches, and the test plan's cover points
+     - see Coverage
+     - make coverage
+   * - Ordering, exclusive ownership, nothing lost or duplicated and progress
+       proved at small sizes
+     - see Formal. The quiesce-progress proof is not decided.
+     - make formal, make formal-quiesce
+   * - 30 one-line RTL faults, each caught or shown equivalent
+     - see Mutants
+     - make mutants, make mutants-equiv
+   * - The full design is synthesized and timed
+     - synthesis of the full build at 2.78 ns
+     - make synth
+   * - Each bank is placed and routed at 256 sets, and its routed netlist is
+       proved equal to its RTL
+     - the layout flow, its report check and the equivalence proof. It does
+       not pass, because detailed routing did not close.
+     - make pnr
+   * - The synthesized netlist passes one top-level test and leaves reset with
+       every control output known
+     - ``test_table_read_shared_owned`` on the layout build's top netlist, and
+       ``dv/netlist/rwz_netlist_reset_tb.sv`` from unknown register values
+     - make netlist-test, make netlist-reset
+
 Directed tests
 --------------
 
