@@ -1816,4 +1816,4 @@ rules below were fixed. Each counterexample became a directed test.
      - passes (make test, make test-alt)
 
 ``test_model_release_crossing_no_error`` checks the answers, data and snoops
-of both orders. It does not read the protocol error counter.
+of both orders, and that the protocol error counter stays at zero.

@@ -1,10 +1,11 @@
 import cocotb
 
-from common import describe, expect, reads, snoops, start, top_test
+from common import describe, expect, reads, snoops, start, start_with_firmware, top_test
 from env.channels import (
     CORE_SNP, NUM_WAYS, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_NAMES, SNP_INVALID,
     SRSP_NAMES, SRSP_RELEASE_PENDING, Snp, line_set, make_line,
 )
+from env.firmware import ERR_PROTOCOL
 
 # reserved back-invalidation entries per bank
 BI_ENTRIES = 4
@@ -124,8 +125,7 @@ async def sharer_crossing_bi(bench, set_index, answer_delay):
 @cocotb.test()
 @top_test
 async def test_model_release_crossing_no_error(dut):
-    # Each run checks the answers, data and snoops of the crossing. The protocol error counter is not read.
-    bench = await start(dut)
+    bench, firmware = await start_with_firmware(dut)
     index = 0
     for dirty in (False, True):
         for relcomp_first in (True, False):
@@ -135,6 +135,10 @@ async def test_model_release_crossing_no_error(dut):
                 await owner_crossing(bench, address, relcomp_first, offset, dirty)
     for step, answer_delay in enumerate((0, 1, 2, 4, 8)):
         await sharer_crossing_bi(bench, 0x180 + step, answer_delay)
+
+    # a release that crosses an invalidation is no protocol error
+    counts = await firmware.counters()
+    expect(counts[ERR_PROTOCOL] == 0, f"{counts[ERR_PROTOCOL]} protocol errors counted for release crossings")
     await bench.finish()
 
 
