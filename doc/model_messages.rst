@@ -323,10 +323,8 @@ Directed tests
    order against RelComp, one SnpInvalid to core 0, DataE to core 1 with core
    1 in E, and one memory read of A. A second part lets a sharer's Evict
    cross the SnpInvalid of a BI with answer delays of 0 to 8 cycles.
-5. The protocol error counter must read zero after every run.
-
-The test does not read the protocol error counter, so the rule that such a
-release logs nothing is not checked at the ports.
+5. The protocol error counter must read zero at the end, so a release that
+   crosses an invalidation is checked to log nothing.
 
 ``test_dr6_window_queued_requests`` follows the second counterexample. Cores
 hold lines of a window's new range, some of them dirty, and 16 cores queue
