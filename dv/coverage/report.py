@@ -29,28 +29,69 @@ def shipped_files():
     return [(RTL / name).resolve() for name in read_list(RTL / "rwz_full.f")]
 
 
+EXCLUSION = re.compile(r'(\S+)\s+(\S+)(?:\s+"([^"]*)")?(?:\s+"([^"]*)")?\s+(\S.*)')
+
+
+def squeeze(text):
+    return " ".join(text.split())
+
+
 def read_exclusions(path):
-    """Each line is a pattern, an optional line range and the reason, separated by whitespace."""
+    """Each line is a file pattern, a line range or '-', the quoted text of the range's first line and,
+    for a range of several lines, of its last line, then the reason."""
     exclusions = []
     for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        fields = line.split(None, 2)
-        if len(fields) < 3:
+        match = EXCLUSION.fullmatch(line)
+        if not match:
             raise SystemExit(f"{path}:{number}: an exclusion needs a file, a line range or '-', and a reason")
-        pattern, span, reason = fields
+        pattern, span, first_text, last_text, reason = match.groups()
         if span == "-":
+            if first_text is not None:
+                raise SystemExit(f"{path}:{number}: a whole-file exclusion takes no line text")
             first, last = 1, 10**9
         else:
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
-            if not match:
+            found = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+            if not found:
                 raise SystemExit(f"{path}:{number}: bad line range {span}")
-            first = int(match.group(1))
-            last = int(match.group(2) or first)
+            first = int(found.group(1))
+            last = int(found.group(2) or first)
+            if first_text is None or (last > first and last_text is None):
+                raise SystemExit(f"{path}:{number}: a line range needs the quoted text of its first line, and of "
+                                 "its last line when it spans several")
         exclusions.append({"pattern": pattern, "first": first, "last": last, "reason": reason,
-                           "where": f"{Path(path).name}:{number}", "lines": 0, "branches": 0})
+                           "texts": [(first, first_text), (last, last_text if last > first else None)],
+                           "where": f"{Path(path).name}:{number}", "lines": 0, "branches": 0, "stale": False})
     return exclusions
+
+
+def check_exclusion_texts(exclusions):
+    """Marks an exclusion stale when its lines no longer hold the text it names, and says where it went."""
+    failures = []
+    for exclusion in exclusions:
+        if exclusion["first"] == 1 and exclusion["last"] == 10**9:
+            continue
+        source = ROOT / exclusion["pattern"]
+        if not source.is_file():
+            failures.append(f"exclusion {exclusion['where']}: {exclusion['pattern']} is not one file")
+            exclusion["stale"] = True
+            continue
+        text = source.read_text().splitlines()
+        for number, expected in exclusion["texts"]:
+            if expected is None:
+                continue
+            actual = text[number - 1] if number <= len(text) else ""
+            if squeeze(expected) in squeeze(actual):
+                continue
+            moved = [str(index) for index, line in enumerate(text, 1) if squeeze(expected) in squeeze(line)]
+            failures.append(f"exclusion {exclusion['where']}: line {number} of {exclusion['pattern']} reads "
+                            f"'{actual.strip()}', expected '{expected}'"
+                            + (f" (found at {'line' if len(moved) == 1 else 'lines'} {', '.join(moved)})" if moved
+                               else " (found nowhere)"))
+            exclusion["stale"] = True
+    return failures
 
 
 def parse_points(path):
@@ -133,7 +174,9 @@ def main():
                     str(merged)], capture_output=True)
 
     # POINTS OF THE RTL
+    # A stale exclusion is not applied, so its points show in the figures and the uncovered list.
     exclusions = read_exclusions(options.exclusions)
+    stale_failures = check_exclusion_texts(exclusions)
     lines = defaultdict(int)
     branches = defaultdict(int)
     covers = defaultdict(int)
@@ -154,6 +197,8 @@ def main():
 
     def excluded(source, number, kind):
         for exclusion in exclusions:
+            if exclusion["stale"]:
+                continue
             if fnmatch.fnmatch(source, exclusion["pattern"]) and exclusion["first"] <= number <= exclusion["last"]:
                 exclusion[kind] += 1
                 return True
@@ -163,7 +208,7 @@ def main():
     branches = {key: count for key, count in branches.items() if not excluded(key[0], key[1], "branches")}
 
     # PER UNIT
-    failures = []
+    failures = stale_failures
     units = defaultdict(lambda: [0, 0, 0, 0])
     for (source, _), count in lines.items():
         units[source.split("/")[1]][0] += 1
@@ -195,7 +240,7 @@ def main():
     if line_total == 0 or branch_total == 0:
         failures.append("no line or branch points in the data")
     for exclusion in exclusions:
-        if exclusion["lines"] == 0 and exclusion["branches"] == 0:
+        if not exclusion["stale"] and exclusion["lines"] == 0 and exclusion["branches"] == 0:
             failures.append(f"exclusion {exclusion['where']} ({exclusion['pattern']}) matches no point")
     if percent(line_hit, line_total) < options.target:
         failures.append(f"line coverage {percent(line_hit, line_total):.1f}% is below {options.target:.0f}%")
