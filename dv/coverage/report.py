@@ -51,17 +51,21 @@ def read_exclusions(path):
         if span == "-":
             if first_text is not None:
                 raise SystemExit(f"{path}:{number}: a whole-file exclusion takes no line text")
-            first, last = 1, 10**9
+            first, last, arm = 1, 10**9, None
         else:
-            found = re.fullmatch(r"(\d+)(?:-(\d+))?", span)
+            # a range may end in ':kind' to exclude only the branch arms of that kind on its lines
+            found = re.fullmatch(r"(\d+)(?:-(\d+))?(?::(\w+))?", span)
             if not found:
                 raise SystemExit(f"{path}:{number}: bad line range {span}")
             first = int(found.group(1))
             last = int(found.group(2) or first)
+            arm = found.group(3)
+            if arm is not None and arm not in BRANCH_KINDS:
+                raise SystemExit(f"{path}:{number}: {arm} is not a branch kind")
             if first_text is None or (last > first and last_text is None):
                 raise SystemExit(f"{path}:{number}: a line range needs the quoted text of its first line, and of "
                                  "its last line when it spans several")
-        exclusions.append({"pattern": pattern, "first": first, "last": last, "reason": reason,
+        exclusions.append({"pattern": pattern, "first": first, "last": last, "arm": arm, "reason": reason,
                            "texts": [(first, first_text), (last, last_text if last > first else None)],
                            "where": f"{Path(path).name}:{number}", "lines": 0, "branches": 0, "stale": False})
     return exclusions
@@ -195,9 +199,9 @@ def main():
         if page.startswith("v_branch/") or (page.startswith("v_line/") and fields.get("o") in BRANCH_KINDS):
             branches[(source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
 
-    def excluded(source, number, kind):
+    def excluded(source, number, kind, arm=None):
         for exclusion in exclusions:
-            if exclusion["stale"]:
+            if exclusion["stale"] or exclusion["arm"] not in (None, arm):
                 continue
             if fnmatch.fnmatch(source, exclusion["pattern"]) and exclusion["first"] <= number <= exclusion["last"]:
                 exclusion[kind] += 1
@@ -205,7 +209,7 @@ def main():
         return False
 
     lines = {key: count for key, count in lines.items() if not excluded(key[0], key[1], "lines")}
-    branches = {key: count for key, count in branches.items() if not excluded(key[0], key[1], "branches")}
+    branches = {key: count for key, count in branches.items() if not excluded(key[0], key[1], "branches", key[3])}
 
     # PER UNIT
     failures = stale_failures
