@@ -1,4 +1,4 @@
-// Cover points of one bank: outcome table rows, full sets, BI pressure, release crossings, sweep errors.
+// Cover points of one bank: outcome rows, snoop answers, forwarding, BI pressure, crossings, memory reads.
 module rwz_cover_bank
   import rwz_pkg::*;
 (
@@ -39,11 +39,41 @@ module rwz_cover_bank
     input srsp_kind_e                   srsp_kind,
     input trk_idx_t                     srsp_entry,
     input core_idx_t                    srsp_core,
-    input core_vec_t  [TRK_ENTRIES-1:0] relseen
+    input core_vec_t  [TRK_ENTRIES-1:0] relseen,
+    input logic                         srsp_end,
+    input logic                         srsp_owner,       // from the entry's snooped owner
+    input logic                         srsp_dirty,
+
+    // TRACKER RELEASE NOTES, per lane
+    input logic      [1:0] relseen_valid,
+    input trk_vec_t  [1:0] relseen_entries,
+    input core_idx_t [1:0] relseen_core,
+
+    // S2 READS, per lane
+    input logic [1:0] s2_read,
+    input logic [1:0] s2_from_s4,    // set written by the op in S4
+    input logic [1:0] s2_from_s5,    // set written in the last cycle
+    input logic [1:0] s2_merge_next, // the op ahead in S3 merges at S3
+
+    // TRACKER HAZARDS
+    input logic search_freed,  // a holder of a searched line freed in S2 or S3
+    input logic bi_for_older,  // a free BI entry held back for an older waiter
+    input logic bi_blocked_birth,  // a BI born behind an active request of its line
+
+    // MEMORY MASTER READS
+    input logic mem_s3_read,
+    input logic mem_trk_read,
+    input logic mem_read_after_write, // a queued read waits for the B of its line
+
+    // UNREACHABLE ARMS
+    input logic [2:0] pass_wait,
+    input logic       pass_waiting,        // a pass valid with the walker running and none taken
+    input logic       sweep_bi_empty_pick
 );
 
   // a set counts as nearly full in the tracker with this many general entries left
   localparam int unsigned NEARLY_FULL_FREE = 4;
+  localparam logic [2:0] PASS_WAIT_MAX = 3'd6;  // stage A's forced-pass limit
 
   /* verilator lint_off SYNCASYNCNET */
 
@@ -127,43 +157,194 @@ module rwz_cover_bank
 
   // RELEASE CROSSING A SNOOP
   // The tracker does not tell the snoop engine's answers whether their entry is a BI, so the start
-  // is kept here per entry.
-  logic [TRK_ENTRIES-1:0] entry_bi_q;
-  logic                   answer_taken;
-  logic                   release_seen;
-  logic                   answer_bi;
+  // is kept here per entry. The opcode of the release that set a release-seen bit is kept beside it.
+  logic      [TRK_ENTRIES-1:0] entry_bi_q;
+  core_vec_t [TRK_ENTRIES-1:0] seen_write_back_q;
+  core_vec_t [TRK_ENTRIES-1:0] pending_unseen_q;
+  core_vec_t [TRK_ENTRIES-1:0] pending_unseen_next;
+  core_vec_t [TRK_ENTRIES-1:0] seen_now;
+  core_vec_t [TRK_ENTRIES-1:0] seen_now_write_back;
+  logic                        answer_taken;
+  logic                        release_seen;
+  logic                        answer_bi;
+  logic                        seen_write_back;
+  logic                        late_evict;
+  logic                        late_evict_bi;
+  logic                        late_write_back;
+  logic                        late_write_back_bi;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_bi_q <= '0;
-    end else if (snp_start_valid) begin
-      entry_bi_q[snp_start_entry] <= snp_start_bi;
+  always_comb begin
+    seen_now            = '0;
+    seen_now_write_back = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int entry = 0; entry < TRK_ENTRIES; entry++) begin
+        if (relseen_valid[lane] && relseen_entries[lane][entry]) begin
+          seen_now[entry][relseen_core[lane]] = 1'b1;
+          seen_now_write_back[entry][relseen_core[lane]] = (rel_opcode_s4[lane] == REL_WRITE_BACK);
+        end
+      end
     end
   end
 
-  assign answer_taken = srsp_take && srsp_expected;
-  assign release_seen = relseen[srsp_entry][srsp_core];
-  assign answer_bi    = entry_bi_q[srsp_entry];
+  always_comb begin
+    pending_unseen_next = pending_unseen_q & ~seen_now;
+    if (snp_start_valid) begin
+      pending_unseen_next[snp_start_entry] = '0;
+    end
+    if (answer_taken && (srsp_kind == SRSP_RELEASE_PENDING) && !release_seen) begin
+      pending_unseen_next[srsp_entry][srsp_core] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_bi_q        <= '0;
+      seen_write_back_q <= '0;
+      pending_unseen_q  <= '0;
+    end else begin
+      if (snp_start_valid) begin
+        entry_bi_q[snp_start_entry] <= snp_start_bi;
+      end
+      seen_write_back_q <= (seen_write_back_q & ~seen_now) | (seen_now_write_back & seen_now);
+      pending_unseen_q  <= pending_unseen_next;
+    end
+  end
+
+  assign answer_taken    = srsp_take && srsp_expected;
+  assign release_seen    = relseen[srsp_entry][srsp_core];
+  assign answer_bi       = entry_bi_q[srsp_entry];
+  assign seen_write_back = seen_write_back_q[srsp_entry][srsp_core];
+
+  // a release looked up after its core answered release pending
+  always_comb begin
+    late_evict         = 1'b0;
+    late_evict_bi      = 1'b0;
+    late_write_back    = 1'b0;
+    late_write_back_bi = 1'b0;
+    for (int entry = 0; entry < TRK_ENTRIES; entry++) begin
+      for (int core = 0; core < NUM_CORES; core++) begin
+        if (seen_now[entry][core] && pending_unseen_q[entry][core]) begin
+          if (entry_bi_q[entry]) begin
+            late_evict_bi    = late_evict_bi || !seen_now_write_back[entry][core];
+            late_write_back_bi = late_write_back_bi || seen_now_write_back[entry][core];
+          end else begin
+            late_evict    = late_evict || !seen_now_write_back[entry][core];
+            late_write_back = late_write_back || seen_now_write_back[entry][core];
+          end
+        end
+      end
+    end
+  end
 
   // RelComp before the snoop, then snoop before RelComp with the release looked up or not yet
-  cover_cross_snoop_relcomp_first :
+  cover_cross_snoop_write_back_relcomp_first :
   cover property (@(posedge clk) disable iff (!rst_n)
-      answer_taken && !answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen);
-  cover_cross_snoop_pending_seen :
+      answer_taken && !answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && seen_write_back);
+  cover_cross_snoop_write_back_pending_seen :
   cover property (@(posedge clk) disable iff (!rst_n)
-      answer_taken && !answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen);
-  cover_cross_snoop_pending_unseen :
+      answer_taken && !answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && seen_write_back);
+  cover_cross_snoop_write_back_pending_unseen :
+  cover property (@(posedge clk) disable iff (!rst_n) late_write_back);
+  cover_cross_snoop_evict_relcomp_first :
   cover property (@(posedge clk) disable iff (!rst_n)
-      answer_taken && !answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && !release_seen);
-  cover_corner_cross_bi_relcomp_first :
+      answer_taken && !answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && !seen_write_back);
+  cover_cross_snoop_evict_pending_seen :
   cover property (@(posedge clk) disable iff (!rst_n)
-      answer_taken && answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen);
-  cover_corner_cross_bi_pending_seen :
+      answer_taken && !answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && !seen_write_back);
+  cover_cross_snoop_evict_pending_unseen :
+  cover property (@(posedge clk) disable iff (!rst_n) late_evict);
+  cover_corner_cross_bi_write_back_relcomp_first :
   cover property (@(posedge clk) disable iff (!rst_n)
-      answer_taken && answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen);
-  cover_corner_cross_bi_pending_unseen :
+      answer_taken && answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && seen_write_back);
+  cover_corner_cross_bi_write_back_pending_seen :
   cover property (@(posedge clk) disable iff (!rst_n)
-      answer_taken && answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && !release_seen);
+      answer_taken && answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && seen_write_back);
+  cover_corner_cross_bi_write_back_pending_unseen :
+  cover property (@(posedge clk) disable iff (!rst_n) late_write_back_bi);
+  cover_corner_cross_bi_evict_relcomp_first :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_taken && answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && !seen_write_back);
+  cover_corner_cross_bi_evict_pending_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_taken && answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && !seen_write_back);
+  cover_corner_cross_bi_evict_pending_unseen :
+  cover property (@(posedge clk) disable iff (!rst_n) late_evict_bi);
+
+  // SNOOP ANSWERS
+  // Counted at the last transfer of an expected answer. Only an E or M copy can give data, so a
+  // holder that is not the snooped owner gives data only for a line the filter lost track of.
+  logic answer_end;
+  logic answer_data;
+
+  assign answer_end  = srsp_end && srsp_expected;
+  assign answer_data = (srsp_kind == SRSP_DATA_SHARED) || (srsp_kind == SRSP_DATA_INVALID);
+
+  cover_srsp_owner_no_copy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && srsp_owner && (srsp_kind == SRSP_NO_COPY));
+  cover_srsp_owner_data_shared_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && srsp_owner && (srsp_kind == SRSP_DATA_SHARED) && !srsp_dirty);
+  cover_srsp_owner_data_shared_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && srsp_owner && (srsp_kind == SRSP_DATA_SHARED) && srsp_dirty);
+  cover_srsp_owner_data_invalid_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && srsp_owner && (srsp_kind == SRSP_DATA_INVALID) && !srsp_dirty);
+  cover_srsp_owner_data_invalid_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && srsp_owner && (srsp_kind == SRSP_DATA_INVALID) && srsp_dirty);
+  cover_srsp_owner_release_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING));
+  cover_srsp_sharer_no_copy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && !srsp_owner && (srsp_kind == SRSP_NO_COPY));
+  cover_srsp_sharer_shared :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && !srsp_owner && (srsp_kind == SRSP_SHARED));
+  cover_srsp_sharer_release_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && !srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING));
+  cover_srsp_sharer_data_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && !srsp_owner && answer_data && !srsp_dirty);
+  cover_srsp_sharer_data_dirty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      answer_end && !srsp_owner && answer_data && srsp_dirty);
+
+  // S2 FORWARDING
+  // Distance is counted in cycles from the op ahead on the same set: it sits in S3, S4 or has just
+  // written the RAM.
+  cover_forward_distance_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) (s2_read & s2_merge_next) != '0);
+  cover_forward_distance_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) (s2_read & s2_from_s4) != '0);
+  cover_forward_distance_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) (s2_read & s2_from_s5 & ~s2_from_s4) != '0);
+
+  // TRACKER HAZARDS
+  cover_search_free_before_s4 :
+  cover property (@(posedge clk) disable iff (!rst_n) search_freed);
+  cover_bi_kept_for_older_waiter :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_valid && lookup_park_for_bi && bi_for_older);
+  cover_bi_waits_for_request :
+  cover property (@(posedge clk) disable iff (!rst_n) bi_blocked_birth);
+
+  // MEMORY READS
+  cover_mem_s3_and_tracker_read :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_s3_read && mem_trk_read);
+  cover_mem_read_waits_for_b :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_read_after_write);
+
+  // UNREACHABLE ARMS
+  // Both are excluded from line and branch coverage, and these assertions keep the reasons checked.
+  // A waiting pass is always taken once it has waited the limit, so the counter never holds there.
+  a_pass_wait_never_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pass_waiting && (pass_wait == PASS_WAIT_MAX)));
+  // a sweep BI is born only with targets, and its targets change only at its next birth
+  a_sweep_bi_never_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !sweep_bi_empty_pick);
 
   // SWEEP TAG ERROR
   logic sweep_uncorrected;

@@ -1,4 +1,4 @@
-// Cover points of the node: commands and refusals, resets during commands, errors and bypass responses.
+// Cover points of the node: commands, resets, errors, bypass responses and core-port contention.
 module rwz_cover_top
   import rwz_pkg::*;
 (
@@ -47,6 +47,15 @@ module rwz_cover_top
     input logic                   byp_rlast,
     input logic                   byp_rvalid,
     input logic                   byp_rready,
+    input logic                   byp_wlast,
+    input logic                   byp_wvalid,
+    input logic                   byp_wready,
+
+    // CORE PORTS
+    input core_vec_t                 snp_both_banks,  // both banks offer a snoop to the core
+    input core_vec_t                 rsp_valid,
+    input core_vec_t                 rsp_ready,
+    input core_rsp_t [NUM_CORES-1:0] rsp,
 
     // ERROR LOG
     input logic [7:0] err_class_hit
@@ -246,6 +255,43 @@ module rwz_cover_top
   cover_byp_read_fixed_decerr :
   cover property (@(posedge clk) disable iff (!rst_n)
       r_last_take && (r_type == BURST_FIXED) && (byp_rresp == RESP_DECERR));
+
+  // RESET WITH A WRITE BURST OPEN
+  // AW may run ahead of W or behind it, so the count of bursts whose AW was taken and whose last W
+  // beat was not is kept signed.
+  localparam int unsigned OPEN_W = SLOT_W + 2;
+
+  logic signed [OPEN_W-1:0] write_open_q;
+  logic                     w_last_take;
+
+  assign w_last_take = byp_wvalid && byp_wready && byp_wlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open_q <= '0;
+    end else if (aw_take != w_last_take) begin
+      write_open_q <= aw_take ? write_open_q + 1'b1 : write_open_q - 1'b1;
+    end
+  end
+
+  // no disable iff, the reset is the event
+  cover_reset_with_write_data_outstanding :
+  cover property (@(posedge clk) (write_open_q > 0) ##1 !rst_n);
+
+  // CORE PORTS
+  core_vec_t data_beat_held;
+
+  always_comb begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      data_beat_held[core] = rsp_valid[core] && !rsp_ready[core] && rsp[core].last &&
+          ((rsp[core].opcode == RSP_DATA_E) || (rsp[core].opcode == RSP_DATA_S));
+    end
+  end
+
+  cover_snp_both_banks_one_core :
+  cover property (@(posedge clk) disable iff (!rst_n) snp_both_banks != '0);
+  cover_rsp_beat1_held :
+  cover property (@(posedge clk) disable iff (!rst_n) data_beat_held != '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -34,5 +34,12 @@ bind rwz_top rwz_cover_top u_cover (
     .byp_rlast           (byp_rlast),
     .byp_rvalid          (byp_rvalid),
     .byp_rready          (byp_rready),
+    .byp_wlast           (byp_wlast),
+    .byp_wvalid          (byp_wvalid),
+    .byp_wready          (byp_wready),
+    .snp_both_banks      (snp_rtr_snp_valid[0] & snp_rtr_snp_valid[1]),
+    .rsp_valid           (node_core_rsp_valid),
+    .rsp_ready           (core_node_rsp_ready),
+    .rsp                 (node_core_rsp),
     .err_class_hit       (u_regs.u_err_log.log_reg_class_hit)
 );
