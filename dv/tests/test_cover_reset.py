@@ -15,8 +15,8 @@ async def test_cover_reset_write_data_outstanding(dut):
     bench = await start(dut)
     rng = random.Random(seed() * 43 + 7)
     w_channel = bench.master.write_if.w_channel
+    await open_window(bench)
     for round_index, free_cycles in enumerate((0, 4)):
-        await open_window(bench, fill=round_index == 0)
         address = WINDOW + 0x800 * (round_index + 1)
         burst = make_burst(rng, True, address, 8, 5, INCR)
         before = {target: bench.mems[line_bank(target)].read_line(target) for target in burst.lines}
@@ -40,7 +40,7 @@ async def test_cover_reset_write_data_outstanding(dut):
                    if bench.mems[line_bank(target)].read_line(target) != value]
         expect(not changed, f"lines {changed} changed by a burst cut by the reset")
 
-        # the window is closed by the reset; the same line takes a full burst afterwards
+        # the reset closed the window, and once it is open again the same lines take a full burst
         await open_window(bench, fill=False)
         again = await bench.run_burst(make_burst(rng, True, address, 8, 5, INCR))
         expect(again.resp == OKAY, f"{again} after the reset answered {RESP_NAMES.get(again.resp, again.resp)}")

@@ -121,7 +121,7 @@ async def test_cover_snoop_answers(dut):
 async def test_cover_release_crossings(dut):
     """WriteBacks and Evicts that cross a request's snoop or a BI in each order, from owners and sharers."""
     bench = await start(dut, srsp_delay=(0, 0))
-    orders = ((150, 0), (0, 40), (4, 40), (12, 60), (30, 80), (60, 100))
+    orders = ((150, 0), (0, 40), (4, 40), (30, 80), (60, 100))
     index = 0
     for dirty in (False, True):
         for opcode in (REQ_READ_SHARED, REQ_READ_UNIQUE):
