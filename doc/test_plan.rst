@@ -74,7 +74,8 @@ Verilator only.
        longest modules of the suite
    * - ``test_rcfg_target``
      - The MOVE target, with 1,024 lines tracked for the moving core
-   * - ``test_rcfg_close``, ``test_cover_errors``, ``test_cover_bypass``
+   * - ``test_rcfg_close``, ``test_cover_errors``, ``test_cover_bypass``,
+       ``test_cover_snoops``, ``test_cover_reset``
      - Sixteen MOVEs around the close of an idle core, and the tests added
        for cover points, kept off the second simulator for run time
    * - ``test_bypass_random_mixed``, ``test_bypass_bandwidth``,
@@ -1175,11 +1176,37 @@ We count as follows:
 
 Each exclusion is a line of ``dv/coverage/exclusions.txt`` with its reason.
 The bound checkers, the cover modules and the register-file macro model are
-excluded there as not shipped. Four ranges of shipped RTL are excluded as
-unreachable: the two constant functions of the SECDED encoder and decoder,
-which run only at elaboration, the default arm of the tracker's entry state
-case, and an empty default of the shadow window field decode, which an
-unmapped address never reaches.
+excluded there as whole files, as not shipped. An exclusion of shipped RTL
+names a line range and quotes the text of the range's first line and, for a
+range of several lines, of its last line. A range may end in ``:else``,
+``:cond_then`` or another branch kind, and then excludes only those branch
+arms of its lines. The report compares the quoted text with the source
+before it applies the exclusion. An exclusion whose text has moved is not
+applied and fails the target, and the message gives the line where the text
+is now, so an edit above the range cannot move the exclusion onto other code.
+
+Six ranges of shipped RTL are excluded as unreachable:
+
+- the two constant functions of the SECDED encoder and decoder, which run
+  only at elaboration,
+- the default arm of the tracker's entry state case,
+- an empty default of the shadow window field decode, which an unmapped
+  address never reaches,
+- the hold of stage A's sweep pass wait counter at its maximum of 6,
+- the free of a sweep BI picked with empty targets.
+
+The last two were uncovered branches, and we excluded them once we could show
+why no stimulus reaches them. The counter reaches 6 only in a cycle after one
+in which no pass was taken, so the walker's gap is open and every valid pass
+is offered. The lane choice then always takes a pass. It is forced into the
+traffic lane's sub-array when only that sub-array has one, and otherwise it
+goes to the second lane or to a free traffic lane, so the counter never holds.
+A sweep BI is born only from a second-lane pass whose BI targets are not
+empty (its ``bi_valid`` is the test that they are not), the birth writes those
+targets into the entry, and nothing else writes an entry's targets while it
+holds a sweep BI. Both arguments are also checked in every top-level run, by
+the assertions ``a_pass_wait_never_holds`` and ``a_sweep_bi_never_empty`` in
+``rtl/chk/rwz_cover_bank.sv``. Should one of them fail, the exclusion is wrong.
 
 The target fails when a data file is missing or empty, a line of the merged
 data cannot be parsed, a folder of the full build has no points, an
@@ -1192,9 +1219,11 @@ sources and a list of every uncovered line and branch are left in
 Results
 ~~~~~~~
 
-The figures below come from one ``make coverage`` run of this revision, in a
-``.ci/run`` of a clean clone, which merged 109 data files (the 100 top-level
-tests and the nine unit testbench files). All 59 cover points were hit.
+The figures below come from one ``make coverage`` run in a ``.ci/run`` of a
+clean clone, which merged 109 data files (the 100 top-level tests and the
+nine unit testbench files). That run was made before the last two exclusions,
+the cover points added later and their tests, and all 59 cover points of that
+revision were hit.
 
 .. list-table::
    :header-rows: 1
@@ -1275,14 +1304,8 @@ Continuous assignments carry no line point in Verilator, so the line figure
 covers procedural code only. Their conditional operators are counted as
 branches.
 
-Two branches stay uncovered. Neither is excluded, because we have not shown
-that they cannot be reached.
-
-- ``rwz_sf_stage_a.sv``, the sweep pass wait counter holding at its maximum
-  of 6 without the pass being taken. A forced pass is normally taken in the
-  cycle the counter reaches 6.
-- ``rwz_trk_sweep_bi.sv``, a sweep BI whose targets are empty when it is
-  picked to start, which frees it without a snoop.
+The table above predates the last two exclusions. In that run these were
+the only uncovered branches, one in ``rtl/sf`` and one in ``rtl/trk``.
 
 Three tests were written for branches and cover points that the suite missed.
 They pass on Verilator with and without coverage.
@@ -1310,6 +1333,51 @@ They pass on Verilator with and without coverage.
        sharer. The protocol error counter adds 8, and the ReadUnique
        completes with DataE once the sharer answers.
      - passes (top-level run)
+
+Four more tests were written for the cover points added later, in
+``test_cover_snoops`` and ``test_cover_reset``. Each passed on Verilator with
+coverage, in a run of ``dv/tests/run.py --coverage`` with two jobs on the
+development machine. The wall times were taken at a load average of 30 to 55
+on 8 cores, so the simulated cycles are the steadier figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 12 12
+
+   * - Test
+     - Stimulus and check
+     - Cycles
+     - Wall time
+   * - ``test_cover_snoop_answers``
+     - An owner in E and in M snooped by ReadShared and ReadUnique, an E
+       owner that drops its line without data, and two sharers invalidated
+       by a ReadUnique. Each answer has the expected kind and dirty flag, and
+       the requester gets DataS or DataE.
+     - 1,560
+     - 34 s
+   * - ``test_cover_release_crossings``
+     - WriteBacks and Evicts from an owner crossing a ReadShared or
+       ReadUnique snoop, with the snoop let through 0 to 150 cycles after the
+       release and RelComp held up to 100 cycles, Evicts from a sharer
+       crossing a ReadUnique, and releases of a full set crossing the BI of a
+       newcomer's miss, clean and dirty. Every request gets DataS or DataE,
+       and at least one answer is RELEASE_PENDING.
+     - 10,062
+     - 176 s
+   * - ``test_cover_snoop_answers_out_of_domain``
+     - Core 3 moved to domain 1. Non-strict lookups skip it as owner or
+       sharer, and strict lookups after them snoop it as a non-owner. It
+       answers DataInvalid dirty and clean and SHARED, and the requesters
+       get DataE or DataS.
+     - 3,637
+     - 50 s
+   * - ``test_cover_reset_write_data_outstanding``
+     - A write burst into an open window whose W channel stops after 0 and
+       then 3 of 8 beats, then a reset. No byte of the burst's lines
+       changes, the burst gets no B, and after the window is opened again
+       the same lines take a full write and read with OKAY.
+     - 8,630
+     - 165 s
 
 Cover points
 ~~~~~~~~~~~~
@@ -1342,38 +1410,97 @@ over both banks and all runs.
      - ``cover_byp_{write,read}_{incr,wrap,fixed}_{slverr,decerr}``, the
        burst type taken from AW or AR and matched to its B or last R beat
    * - Release crossing a snoop
-     - ``cover_cross_snoop_relcomp_first``, ``cover_cross_snoop_pending_seen``
-       and ``cover_cross_snoop_pending_unseen`` for the three orders against
-       a request, and the same three ``cover_corner_cross_bi_*`` against a BI
+     - ``cover_cross_snoop_write_back_*`` and ``cover_cross_snoop_evict_*``
+       against a request, and ``cover_corner_cross_bi_write_back_*`` and
+       ``cover_corner_cross_bi_evict_*`` against a BI, each ending in
+       ``relcomp_first``, ``pending_seen`` or ``pending_unseen`` (below)
    * - Corner cases
      - ``cover_corner_full_set_tracker_nearly_full`` (a miss into a set whose
        16 ways all have sharers with at most 4 general tracker entries
        free), ``cover_corner_move_during_unique_snoop``,
        ``cover_corner_window_during_dma_write`` (the named window has a
        write burst in flight when the WINDOW passes its checks),
-       ``cover_corner_sweep_uncorrected``, and the BI crossings above
+       ``cover_corner_sweep_uncorrected``, and the WriteBack crossings of a
+       BI above
    * - BI pressure and resets
      - ``cover_bi_entries_exhausted`` (all 4 BI entries active),
-       ``cover_park_for_bi``, and ``cover_reset_during_{move,window,maint}``
-       (reset asserted while the command runs)
+       ``cover_park_for_bi``, ``cover_reset_during_{move,window,maint}``
+       (reset asserted while the command runs), and
+       ``cover_reset_with_write_data_outstanding``
+   * - Snoop answers
+     - ``cover_srsp_owner_*`` and ``cover_srsp_sharer_*`` (below)
+   * - Pipeline, tracker and memory master
+     - ``cover_forward_distance_{1,2,3}``, ``cover_search_free_before_s4``,
+       ``cover_bi_kept_for_older_waiter``, ``cover_bi_waits_for_request``,
+       ``cover_mem_s3_and_tracker_read``, ``cover_mem_read_waits_for_b``
+   * - Core ports
+     - ``cover_snp_both_banks_one_core``, ``cover_rsp_beat1_held``
 
-Note that the crossing points take any release, because the snoop engine
-does not know whether the pending release is a WriteBack or an Evict. The
-tests named for the crossings send WriteBacks. A MAINT refused for a core
-index of 16 or more has no cover point, because the 4-bit argument cannot
-express it outside the formal build.
+The three orders of a release crossing a snoop are: RelComp reached the core
+before the snoop (the answer is NO_COPY and the release was looked up), the
+core answered RELEASE_PENDING after its release was looked up, and the core
+answered RELEASE_PENDING before the lookup. The snoop engine does not know
+the opcode of a pending release, so the cover module keeps the opcode of the
+release that set each release-seen bit. The third order is counted when the
+late release is looked up, because only then is its opcode known. A MAINT
+refused for a core index of 16 or more has no cover point, because the 4-bit
+argument cannot express it outside the formal build.
 
-These points of the earlier plan are not written as cover points yet: each
-SRSP kind from owner and from sharer with and without dirty data,
-forwarding at distances 1, 2 and 3, a free landing between an op's search
-and its S4, a freed BI entry kept for the oldest waiter, a BI waiting for an
-active request of its line, both banks offering SNP to one core in one
-cycle, S3 and tracker reads in one cycle, a read waiting for the B of an
-earlier write, RSP beat 1 held by backpressure, and a reset with AW taken
-and W outstanding.
+A snoop answer is counted once, at its last transfer, and only when it was
+expected. It comes from the owner when the entry snooped the line's owner and
+the answering core is that owner. Otherwise it comes from a sharer. Sharers
+hold S in a coherent node, so the sharer points with data, and the sharer's
+SHARED answer to a SnpShared, need a line on which a non-strict lookup skipped
+an out-of-domain holder. The owner's SHARED answer has no point. The filter's
+owner was granted E, and we found no sequence that leaves it in S while the
+filter still counts it as owner. A dirty answer from a core other than the
+owner needs an M copy that the filter no longer counts as owned, which the
+same skipped lookup gives.
 
-All 59 cover points were hit in the merged runs. The five points corrected
-after the first run were each hit on the corrected build alone.
+The forwarding distance is the number of cycles between an op and the op
+ahead of it on the same set. At distance 1 the op ahead is in S3 and is
+merged there, at distance 2 it is in S4 and replaces the RAM read in S2, and
+at distance 3 it wrote the RAM in the cycle before. A free lands between an
+op's search and its S4 when an entry that matched the op's line in S1 is freed
+while the op is in S2 or S3, in either lane.
+
+Each cover point written after the first coverage run is listed below with
+a test that hit it in a coverage run on Verilator, as read from that test's
+own data file (``make coverage-report`` reads the same files).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover points
+     - Test
+   * - ``cover_srsp_owner_no_copy``,
+       ``cover_srsp_owner_data_{shared,invalid}_{clean,dirty}``,
+       ``cover_srsp_sharer_no_copy``
+     - ``test_cover_snoop_answers``
+   * - ``cover_srsp_owner_release_pending``,
+       ``cover_srsp_sharer_release_pending``, every
+       ``cover_cross_snoop_*`` and ``cover_corner_cross_bi_*`` point
+     - ``test_cover_release_crossings``
+   * - ``cover_srsp_sharer_{shared,data_clean,data_dirty}``
+     - ``test_cover_snoop_answers_out_of_domain``
+   * - ``cover_reset_with_write_data_outstanding``
+     - ``test_cover_reset_write_data_outstanding``
+   * - ``cover_forward_distance_{1,2,3}``, ``cover_search_free_before_s4``,
+       ``cover_bi_kept_for_older_waiter``, ``cover_bi_waits_for_request``,
+       ``cover_mem_s3_and_tracker_read``, ``cover_mem_read_waits_for_b``,
+       ``cover_snp_both_banks_one_core``, ``cover_rsp_beat1_held``
+     - ``test_random_hot_set``
+
+We ran the four tests above with ``test_random_hot_set``,
+``test_move_writeback_crossing_sweep_bi`` and
+``test_dr8_set_full_during_move`` on the final cover modules, and the report
+script of ``make coverage-report`` (``dv/coverage/report.py``) on their seven
+data files. Each of the 34 points listed above was hit, all eight exclusions
+matched their text and their points, and neither new assertion fired. We did
+not run the whole suite with these cover modules, so the figures of the
+results table and the count of 87 cover points hit in one ``make coverage``
+run are still to be measured.
 
 Cost
 ~~~~
