@@ -40,7 +40,7 @@ module rwz_ingress_chk
     input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push,
     input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop,
     input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room,
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_next,
+    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_kept,
     input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid,
     input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_held,
     input logic      [NUM_CORES-1:0]                req_ready_q,
@@ -98,7 +98,7 @@ module rwz_ingress_chk
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     a_req_ready_room :
     assert property (@(posedge clk) disable iff (!rst_n) node_core_req_ready[c] |-> $past(
-        swp_ing_init_done && !rcfg_ing_req_close[c] && (req_room_next[c] == '1)
+        swp_ing_init_done && !rcfg_ing_req_close[c] && (req_room_kept[c] == '1)
     ) && (req_room[c] == '1));
 
     a_req_queued_seen :

@@ -11,8 +11,7 @@ module rwz_ing_req_queue
     input  core_req_t push_data,
     input  logic      pop,
     output logic      room,        // room in this cycle
-    output logic      room_next,   // room in the next cycle, whatever that cycle pops
-    output logic      any_next,    // a request is queued in the next cycle
+    output logic      room_kept,   // room in the next cycle even if this cycle pops nothing
     output logic      head_valid,
     output core_req_t head,
 
@@ -26,10 +25,13 @@ module rwz_ing_req_queue
 
   core_req_t [DEPTH-1:0] slot_q;
   logic [PTR_W-1:0] read_ptr_q;
+  logic [PTR_W-1:0] read_ptr;
   logic [PTR_W-1:0] write_ptr_q;
-  logic [DEPTH-1:0] fill_q;  // thermometer code of the occupancy
-  logic [DEPTH-1:0] fill_popped;
+  logic [DEPTH-1:0] fill_q;  // thermometer code of the occupancy, without the last cycle's pop
+  logic [DEPTH-1:0] fill;
   logic [DEPTH-1:0] fill_d;
+  logic popped_q;  // the head left in the last cycle
+  logic hold_seen_q;
   logic head_held_q;
   logic head_in_range;
   page_t head_page;
@@ -39,29 +41,28 @@ module rwz_ing_req_queue
   endfunction
 
   // OCCUPANCY
-  // Requests stay in their slot and the head is picked by a read pointer. A pop, which comes late
-  // from stage A, then moves only the pointers and the occupancy, not the stored requests.
-  assign fill_popped = pop ? (fill_q >> 1) : fill_q;
-  assign fill_d = push ? {fill_popped[DEPTH-2:0], 1'b1} : fill_popped;
+  // Requests stay in their slot and the head is picked by a read pointer. A pop comes late from
+  // stage A, so it is only registered, and the next cycle applies it to the occupancy and the read
+  // pointer before anything reads them. The room kept for REQ ready ignores the pop of this cycle.
+  assign fill = popped_q ? (fill_q >> 1) : fill_q;
+  assign read_ptr = popped_q ? next_ptr(read_ptr_q) : read_ptr_q;
+  assign fill_d = push ? {fill[DEPTH-2:0], 1'b1} : fill;
 
-  assign room = !fill_q[DEPTH-1];
-  assign room_next = !fill_d[DEPTH-1];
-  assign any_next = fill_d[0];
-  assign head_valid = fill_q[0];
-  assign head = slot_q[read_ptr_q];
+  assign room = !fill[DEPTH-1];
+  assign room_kept = push ? !fill[DEPTH-2] : !fill[DEPTH-1];
+  assign head_valid = fill[0];
+  assign head = slot_q[read_ptr];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
       read_ptr_q <= '0;
       write_ptr_q <= '0;
+      popped_q <= 1'b0;
     end else begin
-      if (push || pop) begin
-        fill_q <= fill_d;
-      end
-      if (pop) begin
-        read_ptr_q <= next_ptr(read_ptr_q);
-      end
+      fill_q <= fill_d;
+      read_ptr_q <= read_ptr;
+      popped_q <= pop;
       if (push) begin
         write_ptr_q <= next_ptr(write_ptr_q);
       end
@@ -80,7 +81,7 @@ module rwz_ing_req_queue
   // HEAD FLAG
   // The flag is a flop computed from the registered head and used in the next cycle, so the compare
   // stays off the path from the queue to stage A. A head that is new in a cycle has no flag yet and
-  // is held while any range is valid, which costs one cycle per head only during a window change.
+  // is held while any range was valid, which costs one cycle per head only during a window change.
   assign head_page = head.addr[LINE_ADDR_W-1-:PAGE_W];
 
   always_comb begin
@@ -95,12 +96,14 @@ module rwz_ing_req_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      hold_seen_q <= 1'b0;
       head_held_q <= 1'b0;
     end else begin
-      head_held_q <= hold_active && (!(head_valid && !pop) || head_in_range);
+      hold_seen_q <= hold_active;
+      head_held_q <= hold_active && (!head_valid || head_in_range);
     end
   end
 
-  assign head_held = head_held_q;
+  assign head_held = head_held_q || (hold_seen_q && popped_q);
 
 endmodule

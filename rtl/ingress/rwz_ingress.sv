@@ -84,14 +84,14 @@ module rwz_ingress
 
   // REQUEST QUEUES
   // REQ ready is a flop. It is set only when both bank queues of the core will have room, because
-  // the bank of the next request is not known when ready is decided.
+  // the bank of the next request is not known when ready is decided. The pop of the same cycle is
+  // not counted, so a full queue reopens REQ ready two cycles after its head is granted.
   logic      [NUM_CORES-1:0]                req_ready_q;
   logic      [NUM_CORES-1:0][   BANK_W-1:0] req_bank;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room;
-  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_next;
-  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_any_next;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_kept;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_held;
   core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] req_head;
@@ -114,8 +114,7 @@ module rwz_ingress
           .push_data  (core_node_req[c]),
           .pop        (req_pop[c][b]),
           .room       (req_room[c][b]),
-          .room_next  (req_room_next[c][b]),
-          .any_next   (req_any_next[c][b]),
+          .room_kept  (req_room_kept[c][b]),
           .head_valid (req_head_valid[c][b]),
           .head       (req_head[c][b]),
           .hold_range (rcfg_ing_hold),
@@ -130,14 +129,12 @@ module rwz_ingress
       req_ready_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        req_ready_q[c] <= ports_open && !rcfg_ing_req_close[c] && (req_room_next[c] == '1);
+        req_ready_q[c] <= ports_open && !rcfg_ing_req_close[c] && (req_room_kept[c] == '1);
       end
     end
   end
 
   // REQUEST ARBITERS
-  core_vec_t [NUM_BANKS-1:0] req_granted;
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_arb
     logic      [NUM_CORES-1:0] bid;
     core_req_t [NUM_CORES-1:0] head;
@@ -147,7 +144,6 @@ module rwz_ingress
       assign bid[c] = req_head_valid[c][b] && !req_head_held[c][b];
       assign head[c] = req_head[c][b];
       assign req_pop[c][b] = pop[c];
-      assign req_granted[b][c] = pop[c];
     end
 
     rwz_ing_req_arb u_arb (
@@ -168,19 +164,26 @@ module rwz_ingress
 
   // QUEUED CORES
   // A request granted in the last two cycles still counts, which covers the cycles before the
-  // tracker's registered status shows its entry.
-  core_vec_t granted_q;
+  // tracker's registered status shows its entry. A grant needs a queued head, so a head now or in
+  // the last cycle, or a push now, gives the same set without waiting for stage A's late pop.
+  core_vec_t queued_now;
+  core_vec_t queued_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      queued_now[c] = (req_head_valid[c] != '0) || (req_push[c] != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      granted_q <= '0;
+      queued_q <= '0;
       ing_rcfg_queued_cores <= '0;
     end else begin
-      granted_q <= req_granted[0] | req_granted[1];
       for (int c = 0; c < NUM_CORES; c++) begin
-        ing_rcfg_queued_cores[c] <= (req_any_next[c] != '0) || req_granted[0][c] ||
-            req_granted[1][c] || granted_q[c];
+        queued_q[c] <= (req_head_valid[c] != '0);
       end
+      ing_rcfg_queued_cores <= queued_now | queued_q;
     end
   end
 
