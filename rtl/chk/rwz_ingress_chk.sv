@@ -37,22 +37,28 @@ module rwz_ingress_chk
     input logic      [NUM_BANKS-1:0] snp_ing_srsp_ready,
 
     // INTERNAL
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push,
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop,
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room,
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_kept,
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid,
-    input logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_held,
-    input logic      [NUM_CORES-1:0]                req_ready_q,
-    input logic      [NUM_CORES-1:0]                rel_take,
-    input logic      [NUM_CORES-1:0]                rel_room,
-    input logic      [NUM_CORES-1:0]                rel_mid,
-    input logic      [NUM_CORES-1:0]                srsp_take,
-    input logic      [NUM_CORES-1:0]                srsp_pop,
-    input logic      [NUM_CORES-1:0]                srsp_room,
-    input logic      [NUM_CORES-1:0]                srsp_head_valid,
-    input core_idx_t [NUM_BANKS-1:0]                wb_core,
-    input core_idx_t [NUM_BANKS-1:0]                rel_core
+    input logic       [NUM_CORES-1:0][NUM_BANKS-1:0] req_push,
+    input logic       [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop,
+    input logic       [NUM_CORES-1:0][NUM_BANKS-1:0] req_room,
+    input logic       [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_kept,
+    input logic       [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid,
+    input logic       [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_held,
+    input logic       [NUM_CORES-1:0]                req_ready_q,
+    input logic       [NUM_CORES-1:0]                rel_take,
+    input logic       [NUM_CORES-1:0]                rel_room,
+    input logic       [NUM_CORES-1:0]                rel_mid,
+    input logic       [NUM_CORES-1:0]                srsp_take,
+    input logic       [NUM_CORES-1:0]                srsp_pop,
+    input logic       [NUM_CORES-1:0]                srsp_room,
+    input logic       [NUM_CORES-1:0]                srsp_head_valid,
+    input core_idx_t  [NUM_BANKS-1:0]                wb_core,
+    input core_idx_t  [NUM_BANKS-1:0]                rel_core,
+    input logic                                      err_backlog_over,
+    input logic                                      ing_err_valid,
+    // only the class and count of a report are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input err_event_t                                ing_err
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // disable iff samples the reset on the clock, which only the checker does
@@ -324,6 +330,14 @@ module rwz_ingress_chk
         ing_snp_srsp_valid[b] && ing_snp_srsp[b].srsp.last &&
         (ing_snp_srsp[b].core == srsp_mid_core_q[b]));
   end
+
+  // PROTOCOL ERROR COUNT
+  a_err_backlog_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_backlog_over);
+
+  a_err_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_err_valid |-> (ing_err.cls == ERR_PROTOCOL) && (ing_err.count != '0));
 
   /* verilator lint_on SYNCASYNCNET */
 

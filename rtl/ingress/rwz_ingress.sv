@@ -63,6 +63,10 @@ module rwz_ingress
   localparam int unsigned WB_OUT_DEPTH = 2;
   localparam int unsigned ERR_SOURCES = 2 * NUM_CORES;
   localparam int unsigned ERR_SRC_W = $clog2(ERR_SOURCES);
+  localparam int unsigned ERR_EVENTS = 3 * NUM_CORES;  // release beat, release limit, answer beat
+  localparam int unsigned ERR_RAISED_W = $clog2(ERR_EVENTS + 1);
+  localparam int unsigned ERR_BACKLOG_W = 8;
+  localparam logic [ERR_COUNT_W-1:0] ERR_REPORT_MAX = '1;
 
   logic ports_open;
 
@@ -453,10 +457,11 @@ module rwz_ingress
   end
 
   // PROTOCOL ERROR LOG
-  // Each core has one pending release error and one pending snoop-response error. A release beyond
-  // the limit is logged at the router's report, a cycle after its first transfer, while the staging
-  // still holds its line. A second error
-  // from the same source before the first is reported is dropped, since the log keeps the first.
+  // Every error enters a backlog count, and each report takes up to the largest count that one
+  // report can carry. The reports also carry fields. Each core has one pending release error and
+  // one pending snoop-response error, and a later error of a pending source is counted but keeps the
+  // first one's fields. A release beyond the limit is logged at the router's report, a cycle after
+  // its first transfer, while the staging still holds its line.
   logic       [ERR_SOURCES-1:0]             err_raise;
   logic       [ERR_SOURCES-1:0]             err_pending_q;
   logic       [ERR_SOURCES-1:0]             err_pick;
@@ -477,6 +482,46 @@ module rwz_ingress
     assign err_line_d[NUM_CORES+c] = '0;
   end
 
+  // ERROR COUNT
+  // A release can raise two errors in one cycle, a bad beat 1 and the router's limit report of that
+  // release. Releases and snoop answers leave toward the banks at one per bank and cycle, and a
+  // release raises at most three errors, so over time no more than eight errors arrive per cycle
+  // and the backlog stays far below its limit.
+  logic [   ERR_EVENTS-1:0] err_event;
+  logic [ ERR_RAISED_W-1:0] err_raised;
+  logic [ERR_BACKLOG_W-1:0] err_backlog_q;
+  logic [  ERR_BACKLOG_W:0] err_backlog_d;
+  logic                     err_backlog_over;  // read only by the bound checker
+  logic                     err_report;
+  logic [  ERR_COUNT_W-1:0] err_report_count;
+
+  assign err_event = {srsp_err, rtr_ing_rel_over, rel_err};
+
+  always_comb begin
+    err_raised = '0;
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      err_raised = err_raised + ERR_RAISED_W'(err_event[e]);
+    end
+  end
+
+  assign err_report = (err_backlog_q != '0);
+  assign err_report_count = (err_backlog_q > ERR_BACKLOG_W'(ERR_REPORT_MAX)) ? ERR_REPORT_MAX :
+      ERR_COUNT_W'(err_backlog_q);
+
+  assign err_backlog_d = {1'b0, err_backlog_q} - (ERR_BACKLOG_W + 1)'(err_report_count) +
+      (ERR_BACKLOG_W + 1)'(err_raised);
+  assign err_backlog_over = err_backlog_d[ERR_BACKLOG_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_backlog_q <= '0;
+    end else begin
+      err_backlog_q <= err_backlog_d[ERR_BACKLOG_W-1:0];
+    end
+  end
+
+  // ERROR FIELDS
+  // A source picked while the backlog is empty was already counted by an earlier report.
   rwz_rr_arb #(
       .N(ERR_SOURCES)
   ) u_err_arb (
@@ -508,22 +553,22 @@ module rwz_ingress
     end
   end
 
+  // REPORT
+  // A report with no source pending keeps the fields of the one before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_err_valid <= 1'b0;
       ing_err <= '0;
     end else begin
-      ing_err_valid <= err_any;
-      if (err_any) begin
-        ing_err <= '{
-            cls: ERR_PROTOCOL,
-            count: ERR_COUNT_W'(1),
-            bank: err_bank_q[err_pick_idx],
-            line: err_line_q[err_pick_idx],
-            core: core_idx_t'(err_pick_idx[CORE_W-1:0]),
-            way: '0,
-            syndrome: '0
-        };
+      ing_err_valid <= err_report;
+      if (err_report) begin
+        ing_err.cls   <= ERR_PROTOCOL;
+        ing_err.count <= err_report_count;
+      end
+      if (err_report && err_any) begin
+        ing_err.bank <= err_bank_q[err_pick_idx];
+        ing_err.line <= err_line_q[err_pick_idx];
+        ing_err.core <= core_idx_t'(err_pick_idx[CORE_W-1:0]);
       end
     end
   end

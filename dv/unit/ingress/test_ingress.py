@@ -534,3 +534,98 @@ async def random_releases_reach_buffer_before_lookup(dut):
                 f"WriteBack of {line:#x} offered at {cycle} before its data reached the buffer"
     assert len(offered) > 500, f"only {len(offered)} releases offered"
     assert sum(1 for o in offered if o[2] == REL_WRITE_BACK) == sum(len(v) for v in written.values()) // 2
+
+
+async def error_burst(bench, cores, evicts, writebacks, answers):
+    """Sends malformed releases and snoop answers from the given cores at full rate, with the
+    router's limit report on the cycle of each WriteBack's bad beat 1, and returns the number of
+    errors raised, the reports seen and their total count."""
+    dut = bench.dut
+    rel_script = {}
+    srsp_script = {}
+    for c in cores:
+        beats = []
+        for n in range(evicts):
+            # last clear on an Evict is logged, and the Evict is served as one transfer
+            beats.append((pack_rel(REL_EVICT, n % 4, (0x300 + n) << 1 | (n & 1), 0, 0), False))
+        for n in range(writebacks):
+            # beat 1 with another id is logged in the cycle of the limit report
+            line = (0x400 + n) << 1 | (c & 1)
+            beats.append((pack_rel(REL_WRITE_BACK, 1, line, 0, n), True))
+            beats.append((pack_rel(REL_WRITE_BACK, 2, line, 1, n), False))
+        rel_script[c] = beats
+        srsp_script[c] = [pack_srsp(5 + n % 3, 0, ((n & 1) << 6) | n, 1, 0) for n in range(answers)]
+    raised = len(cores) * (evicts + 2 * writebacks + answers)
+
+    reports = []
+    total = 0
+    over_next = 0
+    for _ in range(2000):
+        rel_valid = 0
+        rel_payload = 0
+        srsp_valid = 0
+        srsp_payload = 0
+        for c in cores:
+            if rel_script[c]:
+                rel_valid |= 1 << c
+                rel_payload |= rel_script[c][0][0] << (c * REL_W)
+            if srsp_script[c]:
+                srsp_valid |= 1 << c
+                srsp_payload |= srsp_script[c][0] << (c * SRSP_W)
+        dut.core_node_rel_valid.value = rel_valid
+        dut.core_node_rel.value = rel_payload
+        dut.core_node_srsp_valid.value = srsp_valid
+        dut.core_node_srsp.value = srsp_payload
+        dut.rtr_ing_rel_over.value = over_next
+        await ReadOnly()
+        rel_ready = int(dut.node_core_rel_ready.value)
+        srsp_ready = int(dut.node_core_srsp_ready.value)
+        over_next = 0
+        for c in cores:
+            if (rel_valid >> c) & 1 and (rel_ready >> c) & 1:
+                if rel_script[c][0][1]:
+                    over_next |= 1 << c
+                rel_script[c].pop(0)
+            if (srsp_valid >> c) & 1 and (srsp_ready >> c) & 1:
+                srsp_script[c].pop(0)
+        if int(dut.ing_err_valid.value):
+            report = int(dut.ing_err.value)
+            assert field(report, ERR_W - 3, 3) == 3, "not a protocol error"
+            reports.append(report)
+            total += field(report, ERR_W - 8, 5)
+        await FallingEdge(dut.clk)
+        if not any(rel_script.values()) and not any(srsp_script.values()) and not over_next:
+            break
+    assert not any(rel_script.values()) and not any(srsp_script.values()), "burst not taken"
+    dut.core_node_rel_valid.value = 0
+    dut.core_node_srsp_valid.value = 0
+    dut.rtr_ing_rel_over.value = 0
+    for _ in range(100):
+        await ReadOnly()
+        if int(dut.ing_err_valid.value):
+            report = int(dut.ing_err.value)
+            reports.append(report)
+            total += field(report, ERR_W - 8, 5)
+        await FallingEdge(dut.clk)
+    return raised, reports, total
+
+
+@cocotb.test()
+async def protocol_error_bursts_counted_exactly(dut):
+    """Bursts of malformed releases, limit reports and malformed snoop answers, first from one core
+    and then from every core at once. The counts of the reports add up to every error raised."""
+    bench = Bench(dut, 9)
+    await bench.reset()
+    dut.mem_ing_wb_ready.value = 0b11
+    dut.pipe_ing_rel_ready.value = 0b11
+    dut.snp_ing_srsp_ready.value = 0b11
+
+    raised, reports, total = await error_burst(bench, [6], evicts=8, writebacks=4, answers=12)
+    assert total == raised, f"one core: reports count {total} errors, {raised} were raised"
+    assert field(reports[0], 4 + 7, 4) == 6, "first report names another core"
+
+    raised, reports, total = await error_burst(bench, list(range(NUM_CORES)), evicts=8, writebacks=4,
+                                               answers=12)
+    assert total == raised, f"every core: reports count {total} errors, {raised} were raised"
+    cores = {field(report, 4 + 7, 4) for report in reports}
+    assert len(cores) > 1, f"reports name only cores {cores}"
