@@ -60,7 +60,7 @@ module rwz_ing_rel_stage
   // STATE
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
+    case (state_q)
       REL_EMPTY: begin
         if (take_first) begin
           state_d = (core_rel.opcode == REL_WRITE_BACK) ? REL_BEAT1 : REL_OFFER;
