@@ -46,17 +46,57 @@ module rwz_ing_req_arb
 
   // Pieces are the seventeenth requester of the round robin, so while both sides wait a piece gets
   // at least one grant in every seventeen and the cores the rest.
-  rwz_rr_arb #(
-      .N(REQUESTERS)
-  ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (arb_req),
-      .advance    (req_ready),
-      .grant      (grant),
-      .grant_idx  (grant_idx),
-      .grant_valid(grant_valid)
-  );
+  function automatic logic [REQUESTERS-1:0] prefix_or(logic [REQUESTERS-1:0] bits);
+    logic [REQUESTERS-1:0] result;
+    result = bits;
+    for (int shift = 1; shift < REQUESTERS; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  logic [REQUESTERS-1:0] mask_q;
+  logic [REQUESTERS-1:0] mask_next_q;
+  logic                  taken_q;
+  logic [REQUESTERS-1:0] mask;
+  logic [REQUESTERS-1:0] req_masked;
+  logic [REQUESTERS-1:0] masked_prefix;
+  logic [REQUESTERS-1:0] plain_prefix;
+  logic                  masked_any;
+
+  // POINTER
+  // Stage A's ready comes late, so the pointer past each winner is kept in a flop every cycle and
+  // taken into use in the next cycle when the grant turned out to be taken. The grants are those of
+  // a pointer that moves in the cycle of the take.
+  assign mask = taken_q ? mask_next_q : mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q      <= '1;
+      mask_next_q <= '1;
+      taken_q     <= 1'b0;
+    end else begin
+      mask_q      <= mask;
+      mask_next_q <= (masked_any ? masked_prefix : plain_prefix) << 1;
+      taken_q     <= req_ready && grant_valid;
+    end
+  end
+
+  // PICK
+  assign req_masked = arb_req & mask;
+  assign masked_prefix = prefix_or(req_masked);
+  assign plain_prefix = prefix_or(arb_req);
+  assign masked_any = masked_prefix[REQUESTERS-1];
+  assign grant_valid = plain_prefix[REQUESTERS-1];
+  assign grant = masked_any ? (req_masked & ~(masked_prefix << 1)) :
+      (arb_req & ~(plain_prefix << 1));
+
+  always_comb begin
+    grant_idx = '0;
+    for (int i = 0; i < REQUESTERS; i++) begin
+      grant_idx = grant_idx | (REQUESTER_W'(i) & {REQUESTER_W{grant[i]}});
+    end
+  end
 
   assign moved = grant_valid && req_ready;
   assign core_pop = grant[NUM_CORES-1:0] & {NUM_CORES{moved}};
