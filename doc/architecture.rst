@@ -493,7 +493,7 @@ entry, so they keep their order and the tracker's late selects reach only those
 flops. This costs one cycle between a lookup and its first SNP, and one cycle
 on the done report. Each core's offer picks the next entry round robin over
 groups of eight entries and then within the group, so no priority chain is
-wider than eight entries.
+wider than eight entries. The done pick is built the same way.
 
 Memory master
 -------------
@@ -555,6 +555,14 @@ closed by a MOVE and the init walk is done, so it never looks at the offered
 payload. A request accepted in cycle 0 is at stage A in cycle 1. The price is
 that a full queue in one bank also holds the core's requests to the other.
 
+Stage A takes an offer late in its cycle, so a queue only registers its pop.
+The next cycle applies the pop to the occupancy, the read pointer and the head
+flag before the arbiter reads them. REQ ready counts the room without the pop
+of its own cycle, so a full queue lets REQ ready rise two cycles after its head
+is granted rather than one. The queue status that ingress gives the
+reconfiguration engine is built from queued heads and pushes in the same way,
+without the pop.
+
 Each bank arbiter serves 17 requesters in one round robin: the 16 core queue
 heads and the bypass unit's piece. A grant needs a tracker credit, and the
 transfer to stage A is the grant. Two reconfiguration inputs act on it:
@@ -580,6 +588,18 @@ bank) can hold the reserved releases and one more, so no RelComp is ever
 refused. A core within the four-release limit always finds that space. A
 release taken while the core already has four outstanding is logged as a
 protocol error (class 3) and served.
+
+Ingress finds three kinds of protocol error per core: a malformed release
+transfer, a malformed snoop answer transfer, and the router's report of a
+release beyond the limit. A release can raise two in one cycle. Every error
+adds to a backlog count, and ingress sends the error log one report per cycle
+while the backlog is not empty, carrying up to 31 errors. The report's fields
+come from one pending source, picked round robin over the 16 release sources
+and the 16 answer sources. A source keeps the fields of its first error until
+it is picked, and later errors of that source are counted without their
+fields. Releases and snoop answers leave ingress at one per bank and cycle and
+a release raises at most three errors, so over time at most eight errors arrive
+per cycle and the 8-bit backlog cannot overflow (``a_err_backlog_fits``).
 
 The router holds one response per core. It reads the line data from the
 bank's buffer when it accepts a response, sends the two beats with no other

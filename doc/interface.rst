@@ -557,11 +557,15 @@ Node guarantees on the core ports
   logged for the line, a core that holds it in S never receives SnpShared.
 - Every ready on a core port depends only on the node's registers, never on a
   valid or payload in the same cycle. REQ ready is itself a register. Each
-  core has a queue of four requests per bank, and REQ ready is low in the
-  cycle after a transfer that leaves either queue full, so a request to one
-  bank can wait while the core's queue for the other bank is full. A queued
-  request leaves its queue when the bank arbiter grants it, and that cycle is
-  free for the testbench to predict.
+  core has a queue of four requests per bank. REQ ready is high in cycle n+1
+  only if each of the core's two queues holds fewer than four requests when
+  every request accepted up to cycle n is counted and only the grants made
+  before cycle n are taken off. So REQ ready is low in the cycle after a
+  transfer that leaves either queue full, a full queue lets it rise no
+  earlier than two cycles after the grant that frees a slot, and a request to
+  one bank can wait while the core's queue for the other bank is full. A
+  queued request leaves its queue when the bank arbiter grants it, and that
+  cycle is free for the testbench to predict.
 
 Transactions
 ------------
@@ -1719,7 +1723,11 @@ Fields that a class does not use read zero:
 A protocol error found at a core's REL or SRSP port carries the bank of the
 release's line, or the bank bit of the answer's tag. Its line is the release's
 line, and zero for a snoop answer, except that the line captured for an answer
-that no entry expects is not specified. Memory errors of bypass pieces are
+that no entry expects is not specified. Every protocol error at these ports is
+counted, also several from one core in one cycle. A burst of them can reach
+the registers some cycles late, in reports that each stand for up to 31
+errors and carry the fields of one of the port errors found so far, so which
+of them is captured is free. Memory errors of bypass pieces are
 logged as classes 4 and 5 by the bank's memory master, with the piece's line
 and bank.
 

@@ -461,6 +461,11 @@ Core channels
      - ``test_protocol_errors``, ``test_protocol_error_log``,
        ``test_c3_fifth_release_held_off``
      - make test, make test-alt
+   * - Every protocol error found in ingress is counted, also in bursts from
+       one core and from all cores at once
+     - ``protocol_error_bursts_counted_exactly`` (ingress unit: 28 errors
+       from one core, then 448 from all 16, summed over the reports' counts)
+     - make test
    * - REQ ready does not depend on the offered request
      - ``test_c2_req_ready_ignores_payload``,
        ``req_ready_is_registered_and_conservative`` (ingress unit)
