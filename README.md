@@ -144,8 +144,8 @@ spare (694,892 cells, 162,174 um2).
 | pipeline `u_sf_pipe` | 50,516 / 51,375 | +97.6 / +129.4 |
 | tracker `u_trk` | 84,146 / 84,146 | +187.4 / +187.4 |
 | memory master `u_mem_master` | 51,281 / 51,216 | +70.2 / +70.2 |
-| snoop engine `u_snp_eng` | 65,205 / 64,968 | +431.8 / -4.4 |
-| ingress `u_ingress` | 98,856 | -97.9 |
+| snoop engine `u_snp_eng` (later run) | 65,266 / 65,017 | +564.6 / +584.3 |
+| ingress `u_ingress` (later run) | 98,704 | +74.3 |
 | response router `u_rsp_router` | 21,851 | +789.6 |
 | bypass unit `u_byp` | 28,880 | +265.2 |
 | register block `u_regs` | 5,388 | +320.2 |
@@ -153,12 +153,16 @@ spare (694,892 cells, 162,174 um2).
 | sweep walker `u_sweep` | 1,048 | +183.1 |
 | decode `u_decode` | 3,141 | +1,640.1 |
 
-The two short paths are stage A's acceptance decision, which runs from a core's request-queue
-occupancy (`u_queue/fill_q`) through the bank arbiter and stage A's lane choice back into ingress's
-registered REQ ready (`req_ready_q`), the queued-core status of the reconfiguration engine and the queue
-occupancy, and the snoop engine's done pick, from `done_ready_q` to the registered done vector
-(`snp_trk_done`). By the layout estimate, the latest path lies inside the tracker, from an entry's
-state to the sweep BI start register.
+The ingress and snoop engine rows come from a later `make synth` run, after the changes that closed
+their paths (695,217 cells, layout estimate +331 ps). In that run ingress no longer has stage A's
+take reach REQ ready or the queue occupancy: each queue registers its pop and applies it a cycle later,
+and the arbiter's pointer is chosen the same way. The snoop engine picks its done entry in groups of
+eight. With no change of their own, the other units gave in that run: pipeline +50.3 / +72.5 ps,
+tracker +234.6 / +274.5 ps, memory master +25.0 / +25.0 ps, router +800.4 ps, bypass unit +224.6 ps,
+register block +454.0 ps, reconfiguration engine +54.1 ps, sweep walker +234.3 ps and decode
++1,745.3 ps. Its latest path by the layout estimate lies in the memory master's writeback buffer, from
+`slot_issued_q` to `aw_line_q`. In the table's run it lay inside the tracker, from an entry's state to
+the sweep BI start register.
 
 ## Physical design
 
@@ -184,12 +188,11 @@ reached up to global routing and the netlist simulations are in `doc/physical_de
 Each line is a missed target, a failing test, a feature not yet built, a check not run or a known
 weakness, with its reason.
 
-- Timing, two attempts: `make synth` meets 2.78 ns by its layout estimate (+311 ps), but its netlist
-  timing before repair is still short in two units, ingress (-97.9 ps) and bank 1's snoop engine
-  (-4.4 ps). Both paths end in a register loaded from a late handshake: in ingress, stage A's
-  acceptance comes back into REQ ready, and in the snoop engine the done pick ends in the done
-  register. Results move by up to about 250 ps between runs after small RTL changes, so the margins of
-  the other units are not wide either (memory master +70.2 ps, pipeline +97.6 ps).
+- Timing: `make synth` meets 2.78 ns by its layout estimate (+331 ps in the latest run), and before
+  repair every unit now has positive slack. Ingress (+74.3 ps) and the snoop engine (+564.6 ps) were
+  closed in the RTL. Results move by up to about 250 ps between runs after small RTL changes, so
+  several margins are thin: in the latest run the memory master had +25.0 ps, the pipeline +50.3 ps
+  and the reconfiguration engine +54.1 ps, none of them changed in that step.
 - Layout, two attempts: `make pnr` fails. Both banks passed global routing with no setup or hold
   violation at either corner, but detailed routing left 3,053 violations and unrouted nets in bank 1,
   mostly on M4 where the tag-array macros' pins meet the power straps, and bank 0 had about 1,800 left
@@ -198,8 +201,10 @@ weakness, with its reason.
   pipeline, tracker, memory master and snoop engine.
 - The equivalence check of a bank (about 270,000 cells) ended undecided within its 1,800 s budget when
   tried on a synthesized netlist with one thread. Its job lets an x of the RTL take any value, because
-  the RTL reads past the end of some index ranges and assigns x in places. Those places have not been
-  listed or removed.
+  the RTL reads past the end of some index ranges and assigns x in places. By reading, ingress, decode
+  and the snoop engine hold no such place now: their only one, a `unique case` in the release
+  staging, became a plain case with a default. The places in the other units have not been listed or
+  removed, so the job still needs the setting.
 - Layout set-up: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
   the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
   repair adds about 36,000 buffers per bank (5.5% of the area), because the minimum port delay is
@@ -238,12 +243,11 @@ weakness, with its reason.
 - A traffic back-invalidation can start while a sweep back-invalidation of the same line is active
   (after a clean, or a clean-invalidate scoped to a core or domain, leaves the line in the filter), so a
   core can hold two unanswered snoops of one line. The tracker orders requests behind both.
-- RWZ_CNT_PROTOCOL can undercount when one core sends several protocol errors within a few tens of
-  cycles, because ingress keeps one pending error per core and source until the error log takes it.
 - The specification does not say whether a MAINT's CMD_DONE waits for a clean's BI that is itself
   waiting for a request of its line. In `test_rcfg_random_maint_seed4` that BI snooped 64 cycles after
   CMD_DONE.
-- REQ ready is conservative: a full queue of one bank holds the core's requests to both banks.
+- REQ ready is conservative: a full queue of one bank holds the core's requests to both banks, and a
+  full queue lets REQ ready rise only two cycles after its head is granted.
 - The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
   lookups two more, line-data writes one more, a snoop starts and reports done one cycle later, a read
   that cannot go straight to AR enters the read queue a cycle later, and a replay moves its entry to
