@@ -561,7 +561,9 @@ flag before the arbiter reads them. REQ ready counts the room without the pop
 of its own cycle, so a full queue lets REQ ready rise two cycles after its head
 is granted rather than one. The queue status that ingress gives the
 reconfiguration engine is built from queued heads and pushes in the same way,
-without the pop.
+without the pop. Each bank arbiter registers the round-robin pointer past its
+winner in every cycle and uses it in the next cycle only if stage A took the
+grant, which gives the same grants as a pointer moved in the cycle of the take.
 
 Each bank arbiter serves 17 requesters in one round robin: the 16 core queue
 heads and the bypass unit's piece. A grant needs a tracker credit, and the
