@@ -63,6 +63,10 @@ module rwz_ingress
   localparam int unsigned WB_OUT_DEPTH = 2;
   localparam int unsigned ERR_SOURCES = 2 * NUM_CORES;
   localparam int unsigned ERR_SRC_W = $clog2(ERR_SOURCES);
+  localparam int unsigned ERR_EVENTS = 3 * NUM_CORES;  // release beat, release limit, answer beat
+  localparam int unsigned ERR_RAISED_W = $clog2(ERR_EVENTS + 1);
+  localparam int unsigned ERR_BACKLOG_W = 8;
+  localparam logic [ERR_COUNT_W-1:0] ERR_REPORT_MAX = '1;
 
   logic ports_open;
 
@@ -84,14 +88,14 @@ module rwz_ingress
 
   // REQUEST QUEUES
   // REQ ready is a flop. It is set only when both bank queues of the core will have room, because
-  // the bank of the next request is not known when ready is decided.
+  // the bank of the next request is not known when ready is decided. The pop of the same cycle is
+  // not counted, so a full queue reopens REQ ready two cycles after its head is granted.
   logic      [NUM_CORES-1:0]                req_ready_q;
   logic      [NUM_CORES-1:0][   BANK_W-1:0] req_bank;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_push;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_pop;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room;
-  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_next;
-  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_any_next;
+  logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_room_kept;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_valid;
   logic      [NUM_CORES-1:0][NUM_BANKS-1:0] req_head_held;
   core_req_t [NUM_CORES-1:0][NUM_BANKS-1:0] req_head;
@@ -114,8 +118,7 @@ module rwz_ingress
           .push_data  (core_node_req[c]),
           .pop        (req_pop[c][b]),
           .room       (req_room[c][b]),
-          .room_next  (req_room_next[c][b]),
-          .any_next   (req_any_next[c][b]),
+          .room_kept  (req_room_kept[c][b]),
           .head_valid (req_head_valid[c][b]),
           .head       (req_head[c][b]),
           .hold_range (rcfg_ing_hold),
@@ -130,14 +133,12 @@ module rwz_ingress
       req_ready_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        req_ready_q[c] <= ports_open && !rcfg_ing_req_close[c] && (req_room_next[c] == '1);
+        req_ready_q[c] <= ports_open && !rcfg_ing_req_close[c] && (req_room_kept[c] == '1);
       end
     end
   end
 
   // REQUEST ARBITERS
-  core_vec_t [NUM_BANKS-1:0] req_granted;
-
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req_arb
     logic      [NUM_CORES-1:0] bid;
     core_req_t [NUM_CORES-1:0] head;
@@ -147,7 +148,6 @@ module rwz_ingress
       assign bid[c] = req_head_valid[c][b] && !req_head_held[c][b];
       assign head[c] = req_head[c][b];
       assign req_pop[c][b] = pop[c];
-      assign req_granted[b][c] = pop[c];
     end
 
     rwz_ing_req_arb u_arb (
@@ -168,19 +168,26 @@ module rwz_ingress
 
   // QUEUED CORES
   // A request granted in the last two cycles still counts, which covers the cycles before the
-  // tracker's registered status shows its entry.
-  core_vec_t granted_q;
+  // tracker's registered status shows its entry. A grant needs a queued head, so a head now or in
+  // the last cycle, or a push now, gives the same set without waiting for stage A's late pop.
+  core_vec_t queued_now;
+  core_vec_t queued_q;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      queued_now[c] = (req_head_valid[c] != '0) || (req_push[c] != '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      granted_q <= '0;
+      queued_q <= '0;
       ing_rcfg_queued_cores <= '0;
     end else begin
-      granted_q <= req_granted[0] | req_granted[1];
       for (int c = 0; c < NUM_CORES; c++) begin
-        ing_rcfg_queued_cores[c] <= (req_any_next[c] != '0) || req_granted[0][c] ||
-            req_granted[1][c] || granted_q[c];
+        queued_q[c] <= (req_head_valid[c] != '0);
       end
+      ing_rcfg_queued_cores <= queued_now | queued_q;
     end
   end
 
@@ -450,10 +457,11 @@ module rwz_ingress
   end
 
   // PROTOCOL ERROR LOG
-  // Each core has one pending release error and one pending snoop-response error. A release beyond
-  // the limit is logged at the router's report, a cycle after its first transfer, while the staging
-  // still holds its line. A second error
-  // from the same source before the first is reported is dropped, since the log keeps the first.
+  // Every error enters a backlog count, and each report takes up to the largest count that one
+  // report can carry. The reports also carry fields. Each core has one pending release error and
+  // one pending snoop-response error, and a later error of a pending source is counted but keeps the
+  // first one's fields. A release beyond the limit is logged at the router's report, a cycle after
+  // its first transfer, while the staging still holds its line.
   logic       [ERR_SOURCES-1:0]             err_raise;
   logic       [ERR_SOURCES-1:0]             err_pending_q;
   logic       [ERR_SOURCES-1:0]             err_pick;
@@ -474,6 +482,46 @@ module rwz_ingress
     assign err_line_d[NUM_CORES+c] = '0;
   end
 
+  // ERROR COUNT
+  // A release can raise two errors in one cycle, a bad beat 1 and the router's limit report of that
+  // release. Releases and snoop answers leave toward the banks at one per bank and cycle, and a
+  // release raises at most three errors, so over time no more than eight errors arrive per cycle
+  // and the backlog stays far below its limit.
+  logic [   ERR_EVENTS-1:0] err_event;
+  logic [ ERR_RAISED_W-1:0] err_raised;
+  logic [ERR_BACKLOG_W-1:0] err_backlog_q;
+  logic [  ERR_BACKLOG_W:0] err_backlog_d;
+  logic                     err_backlog_over;  // read only by the bound checker
+  logic                     err_report;
+  logic [  ERR_COUNT_W-1:0] err_report_count;
+
+  assign err_event = {srsp_err, rtr_ing_rel_over, rel_err};
+
+  always_comb begin
+    err_raised = '0;
+    for (int e = 0; e < ERR_EVENTS; e++) begin
+      err_raised = err_raised + ERR_RAISED_W'(err_event[e]);
+    end
+  end
+
+  assign err_report = (err_backlog_q != '0);
+  assign err_report_count = (err_backlog_q > ERR_BACKLOG_W'(ERR_REPORT_MAX)) ? ERR_REPORT_MAX :
+      ERR_COUNT_W'(err_backlog_q);
+
+  assign err_backlog_d = {1'b0, err_backlog_q} - (ERR_BACKLOG_W + 1)'(err_report_count) +
+      (ERR_BACKLOG_W + 1)'(err_raised);
+  assign err_backlog_over = err_backlog_d[ERR_BACKLOG_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_backlog_q <= '0;
+    end else begin
+      err_backlog_q <= err_backlog_d[ERR_BACKLOG_W-1:0];
+    end
+  end
+
+  // ERROR FIELDS
+  // A source picked while the backlog is empty was already counted by an earlier report.
   rwz_rr_arb #(
       .N(ERR_SOURCES)
   ) u_err_arb (
@@ -505,22 +553,22 @@ module rwz_ingress
     end
   end
 
+  // REPORT
+  // A report with no source pending keeps the fields of the one before.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_err_valid <= 1'b0;
       ing_err <= '0;
     end else begin
-      ing_err_valid <= err_any;
-      if (err_any) begin
-        ing_err <= '{
-            cls: ERR_PROTOCOL,
-            count: ERR_COUNT_W'(1),
-            bank: err_bank_q[err_pick_idx],
-            line: err_line_q[err_pick_idx],
-            core: core_idx_t'(err_pick_idx[CORE_W-1:0]),
-            way: '0,
-            syndrome: '0
-        };
+      ing_err_valid <= err_report;
+      if (err_report) begin
+        ing_err.cls   <= ERR_PROTOCOL;
+        ing_err.count <= err_report_count;
+      end
+      if (err_report && err_any) begin
+        ing_err.bank <= err_bank_q[err_pick_idx];
+        ing_err.line <= err_line_q[err_pick_idx];
+        ing_err.core <= core_idx_t'(err_pick_idx[CORE_W-1:0]);
       end
     end
   end
