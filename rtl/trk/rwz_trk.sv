@@ -235,7 +235,8 @@ module rwz_trk
   // WAKE AND REPLAY
   gen_vec_t wake;
 
-  // NEXT ENTRY FLAGS
+  // NEXT ENTRY STATE AND FLAGS
+  entry_state_e state_d[GENERAL];
   gen_vec_t ready_d;
   gen_vec_t bi_wait_d;
   gen_vec_t snp_busy_d;
@@ -465,6 +466,49 @@ module rwz_trk
       .replay_onehot(replay_onehot)
   );
 
+  // ENTRY STATE
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      state_d[i] = state_q[i];
+      case (state_q[i])
+        ENTRY_FREE: begin
+          if (alloc_onehot[i]) begin
+            state_d[i] = ENTRY_WAITING;
+          end else if (kept_pick[i]) begin
+            state_d[i] = ENTRY_KEPT;
+          end
+        end
+        ENTRY_KEPT: begin
+          if (sweep_birth) begin
+            state_d[i] = ENTRY_SWEEP_BI;
+          end else if (kept_release) begin
+            state_d[i] = ENTRY_FREE;
+          end
+        end
+        ENTRY_WAITING: begin
+          if (activate_onehot[i]) begin
+            state_d[i] = ENTRY_ACTIVE;
+          end else if (park_onehot[i]) begin
+            state_d[i] = ENTRY_PARKED;
+          end
+        end
+        ENTRY_PARKED: begin
+          if (replay_onehot[i]) begin
+            state_d[i] = ENTRY_WAITING;
+          end
+        end
+        ENTRY_ACTIVE, ENTRY_SWEEP_BI: begin
+          if (free_onehot[i]) begin
+            state_d[i] = ENTRY_FREE;
+          end
+        end
+        default: begin
+          state_d[i] = ENTRY_FREE;
+        end
+      endcase
+    end
+  end
+
   // ENTRY FLAGS
   always_comb begin
     ready_d = (park_onehot & {GENERAL{note_s4}})
@@ -519,43 +563,7 @@ module rwz_trk
       byp_write_q <= '0;
     end else begin
       for (int i = 0; i < GENERAL; i++) begin
-        unique case (state_q[i])
-          ENTRY_FREE: begin
-            if (alloc_onehot[i]) begin
-              state_q[i] <= ENTRY_WAITING;
-            end else if (kept_pick[i]) begin
-              state_q[i] <= ENTRY_KEPT;
-            end
-          end
-          ENTRY_KEPT: begin
-            if (sweep_birth) begin
-              state_q[i] <= ENTRY_SWEEP_BI;
-            end else if (kept_release) begin
-              state_q[i] <= ENTRY_FREE;
-            end
-          end
-          ENTRY_WAITING: begin
-            if (activate_onehot[i]) begin
-              state_q[i] <= ENTRY_ACTIVE;
-            end else if (park_onehot[i]) begin
-              state_q[i] <= ENTRY_PARKED;
-            end
-          end
-          ENTRY_PARKED: begin
-            if (replay_onehot[i]) begin
-              state_q[i] <= ENTRY_WAITING;
-            end
-          end
-          ENTRY_ACTIVE, ENTRY_SWEEP_BI: begin
-            if (free_onehot[i]) begin
-              state_q[i] <= ENTRY_FREE;
-            end
-          end
-          default: begin
-            state_q[i] <= ENTRY_FREE;
-          end
-        endcase
-
+        state_q[i] <= state_d[i];
         if (alloc_onehot[i]) begin
           byp_q[i] <= admit_q.byp;
           byp_write_q[i] <= admit_q.byp && admit_q.byp_write;
