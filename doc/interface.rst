@@ -527,7 +527,8 @@ whether the answer carries data, its ``dirty`` flag, and whether it is
 RELEASE_PENDING.
 
 A snoop tag is not sent again until every core that it snooped has answered,
-so a core never holds two unanswered snoops with one tag. An answer is
+so a core never holds two unanswered snoops with one tag. A core also holds
+at most one unanswered snoop of a line, whatever the tags. An answer is
 expected when its tag names a snoop that the core has taken and not yet
 answered. Any other answer, such as one whose tag names a tracker entry that
 did not snoop this core or a second answer to one snoop, is a protocol error.
@@ -825,6 +826,10 @@ while its RelComp is outstanding.
 - While a BI of a line is active, requests for that line wait for it. The
   request then misses in the filter and reads memory after the BI's dirty
   write.
+- A clean, or a clean-invalidate by core or domain, leaves its line in the
+  filter while its BI snoops, so a lookup can choose that line as a victim.
+  The victim's BI then sends its snoops only after every answer of the
+  sweep's BI is in.
 - A WriteBack crossing a BI behaves as it does against a request. The BI waits
   for the release when the owner answers RELEASE_PENDING first, and the
   WriteBack's data reaches memory once.
@@ -861,6 +866,8 @@ Ordering summary
      - response first
    * - request and a back-invalidation of one line
      - the one active first finishes first
+   * - two back-invalidations of one line
+     - the older gets every answer before the younger snoops
    * - memory accesses to one line in a bank
      - arrival order at the memory master
 

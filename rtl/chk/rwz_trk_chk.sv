@@ -98,6 +98,10 @@ module rwz_trk_chk
   logic duplicate_request;
   logic duplicate_bi;
   logic bi_start_early;
+  logic bi_start_second;
+  logic birth_behind_two_sweeps;
+  trk_vec_t bi_entries;
+  trk_vec_t bi_snooping_q;  // a BI whose snoop has started, until it frees
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
   logic bi_waiter_taken;
@@ -192,7 +196,9 @@ module rwz_trk_chk
 
   admission_written_next_cycle :
   assert property (@(posedge clk) disable iff (checks_off)
-    pipe_trk_alloc_valid |=> alloc_onehot == (gen_vec_t'(1) << $past(pipe_trk_alloc.entry)));
+    pipe_trk_alloc_valid |=> alloc_onehot == (gen_vec_t'(1) << $past(
+      pipe_trk_alloc.entry
+  )));
 
   one_free_per_cycle :
   assert property (@(posedge clk) disable iff (checks_off) $onehot0(free_onehot));
@@ -307,14 +313,60 @@ module rwz_trk_chk
         bi_start_early = 1'b1;
       end
     end
-    // A clean sweep leaves its line in the filter, so a victim or a later sweep may take a second
-    // BI of that line. Victim lines leave the filter at their lookup and are checked alone.
+    // A clean sweep leaves its line in the filter, so a victim may take a second BI of that line,
+    // which then waits. Victim lines leave the filter at their lookup and are checked alone here.
     for (int i = 0; i < TRK_BI_RESERVED; i++) begin
       if (bi_active[i]) begin
         duplicate_bi |= birth_valid && (entry_line[GENERAL+i] == pipe_trk_update_s4.bi_line);
       end
     end
   end
+
+  // SNOOPS OF ONE LINE
+  // A second BI of a line may exist while the first snoops, but it must not start its own snoop
+  // until the first has freed, so a core never holds two snoops of one line.
+  assign bi_entries = {bi_active, sweep_bi_entries};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bi_snooping_q <= '0;
+    end else begin
+      bi_snooping_q <= (bi_snooping_q & bi_entries)
+                     | ((trk_snp_start_valid && trk_snp_start.is_bi) ?
+                        (trk_vec_t'(1) << trk_snp_start.entry) : trk_vec_t'('0));
+    end
+  end
+
+  always_comb begin
+    int traffic_sweeps;
+    int second_sweeps;
+    bi_start_second = 1'b0;
+    traffic_sweeps  = 0;
+    second_sweeps   = 0;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      if (trk_snp_start_valid && trk_snp_start.is_bi && (trk_snp_start.entry != TRK_W'(i))
+          && bi_snooping_q[i] && bi_entries[i] && (entry_line[i] == trk_snp_start.line)) begin
+        bi_start_second = 1'b1;
+      end
+    end
+    for (int i = 0; i < GENERAL; i++) begin
+      if (sweep_bi_entries[i] && (entry_line[i] == pipe_trk_update_s4.bi_line)) begin
+        traffic_sweeps++;
+      end
+      if (sweep_bi_entries[i] && (entry_line[i] == pipe_trk_update2_s4.bi_line)) begin
+        second_sweeps++;
+      end
+    end
+    birth_behind_two_sweeps = (birth_valid && (traffic_sweeps > 1))
+                           || (update2_birth && (second_sweeps > 1));
+  end
+
+  one_bi_snoop_per_line :
+  assert property (@(posedge clk) disable iff (checks_off) !bi_start_second);
+
+  // The wait count of a new BI has room for one request and one sweep BI of its line.
+  birth_behind_one_sweep_bi :
+  assert property (@(posedge clk) disable iff (checks_off) !birth_behind_two_sweeps);
 
   one_active_request_per_line :
   assert property (@(posedge clk) disable iff (checks_off) !duplicate_request);

@@ -77,6 +77,7 @@ module rwz_trk
 
   localparam int unsigned GENERAL = TRK_GENERAL;
   localparam int unsigned RESERVED = TRK_BI_RESERVED;
+  localparam int unsigned HOLDERS_W = 2;  // a request and a sweep BI of one line
 
   typedef logic [GENERAL-1:0] gen_vec_t;
   typedef logic [RESERVED-1:0] bi_vec_t;
@@ -217,6 +218,7 @@ module rwz_trk
   trk_vec_t free_match;
   gen_vec_t bi_free_match;
   logic [GENERAL-1:0] birth_match[2];
+  logic [HOLDERS_W-1:0] birth_holders[2];
 
   // RESERVED BI ENTRIES
   trk_idx_t birth_entry;
@@ -377,6 +379,18 @@ module rwz_trk
       .older      (older)
   );
 
+  // BI ORDER PER LINE
+  // A new BI waits for every request and sweep BI that holds its line at birth, so a core never
+  // has two snoops of one line outstanding. A clean or a core-scoped sweep leaves its line in the
+  // filter, where a victim choice can find it while the sweep BI still snoops. Each free of the
+  // line counts one off, and no new holder of the line can appear behind a BI.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      birth_holders[b] = HOLDERS_W'((birth_match[b] & request_active) != '0)
+                     + HOLDERS_W'((birth_match[b] & sweep_bi_entries) != '0);
+    end
+  end
+
   // RESERVED BI ENTRIES
   always_comb begin
     for (int i = 0; i < RESERVED; i++) begin
@@ -384,11 +398,13 @@ module rwz_trk
     end
   end
 
-  rwz_trk_bi u_bi (
+  rwz_trk_bi #(
+      .HOLDERS_W(HOLDERS_W)
+  ) u_bi (
       .clk          (clk),
       .rst_n        (rst_n),
       .birth_valid  (birth_valid),
-      .birth_blocked((birth_match[0] & request_active) != '0),
+      .birth_holders(birth_holders[0]),
       .birth_targets(update.bi_targets),
       .birth_owned  (update.bi_owned),
       .birth_owner  (update.bi_owner),
@@ -422,12 +438,14 @@ module rwz_trk
   end
 
   // SWEEP BIS
-  rwz_trk_sweep_bi u_sweep_bi (
+  rwz_trk_sweep_bi #(
+      .HOLDERS_W(HOLDERS_W)
+  ) u_sweep_bi (
       .clk          (clk),
       .rst_n        (rst_n),
       .birth_valid  (sweep_birth),
       .birth_onehot (kept_entries),
-      .birth_blocked((birth_match[1] & request_active) != '0),
+      .birth_holders(birth_holders[1]),
       .birth_owned  (update2.bi_owned),
       .birth_opcode (update2.bi_snp_opcode),
       .sweep_bi     (sweep_bi_entries),

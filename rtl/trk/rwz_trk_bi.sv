@@ -1,13 +1,15 @@
-// Reserved back-invalidation entries: hand-out, snoop start behind the line's request, and clean-up.
+// Reserved back-invalidation entries: hand-out, snoop start behind the holders of the line, and clean-up.
 module rwz_trk_bi
   import rwz_pkg::*;
-(
+#(
+    parameter int unsigned HOLDERS_W = 2
+) (
     input logic clk,
     input logic rst_n,
 
     // BIRTH AT S4
     input logic birth_valid,
-    input logic birth_blocked,  // an ACTIVE request holds the victim line
+    input logic [HOLDERS_W-1:0] birth_holders,  // ACTIVE requests and sweep BIs of the victim line
     input core_vec_t birth_targets,
     input logic birth_owned,
     input core_idx_t birth_owner,
@@ -18,7 +20,7 @@ module rwz_trk_bi
 
     // LINES
     input line_addr_t bi_line[TRK_BI_RESERVED],
-    input logic [TRK_BI_RESERVED-1:0] unblock,  // a request of the line freed
+    input logic [TRK_BI_RESERVED-1:0] unblock,  // an entry of the line freed
 
     // SNOOP ENGINE
     input  logic       alloc_busy,
@@ -44,7 +46,8 @@ module rwz_trk_bi
   bi_vec_t active_q;
   bi_vec_t clean_q;  // the snoop engine holds no state of the entry
   bi_vec_t start_q;  // snoop still to start
-  bi_vec_t blocked_q;
+  logic [HOLDERS_W-1:0] holders_q[RESERVED];  // entries of the line still to finish
+  bi_vec_t blocked;
   core_vec_t targets_q[RESERVED];
   logic [RESERVED-1:0] owned_q;
   core_idx_t owner_q[RESERVED];
@@ -100,7 +103,13 @@ module rwz_trk_bi
     end
   end
 
-  assign start_candidates = active_q & start_q & ~blocked_q;
+  always_comb begin
+    for (int i = 0; i < RESERVED; i++) begin
+      blocked[i] = holders_q[i] != '0;
+    end
+  end
+
+  assign start_candidates = active_q & start_q & ~blocked;
   assign start_pick = lowest_bi(start_candidates);
 
   always_comb begin
@@ -154,13 +163,13 @@ module rwz_trk_bi
       active_q  <= '0;
       clean_q   <= '1;
       start_q   <= '0;
-      blocked_q <= '0;
+      holders_q <= '{default: '0};
     end else begin
       for (int i = 0; i < RESERVED; i++) begin
         if (birth_onehot[i]) begin
           active_q[i]  <= 1'b1;
           start_q[i]   <= 1'b1;
-          blocked_q[i] <= birth_blocked;
+          holders_q[i] <= birth_holders;
         end else begin
           if (free_onehot[i]) begin
             active_q[i] <= 1'b0;
@@ -171,8 +180,8 @@ module rwz_trk_bi
           if (start_pick[i] && (start_fire || empty_fire)) begin
             start_q[i] <= 1'b0;
           end
-          if (unblock[i] && active_q[i]) begin
-            blocked_q[i] <= 1'b0;
+          if (unblock[i] && active_q[i] && blocked[i]) begin
+            holders_q[i] <= holders_q[i] - 1'b1;
           end
         end
       end

@@ -1,20 +1,22 @@
-// Sweep back-invalidations held in general entries: snoop start behind the line's request and empty frees.
+// Sweep back-invalidations held in general entries: snoop start behind the holders of the line and empty frees.
 module rwz_trk_sweep_bi
   import rwz_pkg::*;
-(
+#(
+    parameter int unsigned HOLDERS_W = 2
+) (
     input logic clk,
     input logic rst_n,
 
     // BIRTH AT S4 OF THE SECOND LANE
     input logic birth_valid,
     input logic [TRK_GENERAL-1:0] birth_onehot,
-    input logic birth_blocked,  // an ACTIVE request or piece holds the line
+    input logic [HOLDERS_W-1:0] birth_holders,  // ACTIVE requests, pieces and sweep BIs of the line
     input logic birth_owned,
     input snp_opcode_e birth_opcode,
 
     // ENTRIES
     input logic [TRK_GENERAL-1:0] sweep_bi,  // entries that hold a sweep BI
-    input logic [TRK_GENERAL-1:0] unblock,  // a request or piece of the line freed
+    input logic [TRK_GENERAL-1:0] unblock,  // an entry of the line freed
     input line_addr_t entry_line[TRK_ENTRIES],
     input core_vec_t targets[TRK_GENERAL],
     input core_idx_t owner[TRK_GENERAL],
@@ -31,7 +33,8 @@ module rwz_trk_sweep_bi
   typedef logic [GENERAL-1:0] gen_vec_t;
 
   gen_vec_t start_q;
-  gen_vec_t blocked_q;
+  logic [HOLDERS_W-1:0] holders_q[GENERAL];  // entries of the line still to finish
+  gen_vec_t blocked;
   gen_vec_t owned_q;
   gen_vec_t invalid_q;  // snoop with SnpInvalid
   gen_vec_t empty_q;
@@ -46,7 +49,13 @@ module rwz_trk_sweep_bi
   line_addr_t pick_line;
 
   // START PICK
-  assign start_candidates = sweep_bi & start_q & ~blocked_q;
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      blocked[i] = holders_q[i] != '0;
+    end
+  end
+
+  assign start_candidates = sweep_bi & start_q & ~blocked;
 
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
@@ -100,22 +109,22 @@ module rwz_trk_sweep_bi
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q   <= '0;
-      blocked_q <= '0;
+      holders_q <= '{default: '0};
       owned_q   <= '0;
       invalid_q <= '0;
     end else begin
       for (int i = 0; i < GENERAL; i++) begin
         if (birth_valid && birth_onehot[i]) begin
           start_q[i]   <= 1'b1;
-          blocked_q[i] <= birth_blocked;
+          holders_q[i] <= birth_holders;
           owned_q[i]   <= birth_owned;
           invalid_q[i] <= birth_opcode == SNP_INVALID;
         end else begin
           if (start_pick[i] && (start_fire || pick_empty)) begin
             start_q[i] <= 1'b0;
           end
-          if (unblock[i] && sweep_bi[i]) begin
-            blocked_q[i] <= 1'b0;
+          if (unblock[i] && sweep_bi[i] && blocked[i]) begin
+            holders_q[i] <= holders_q[i] - 1'b1;
           end
         end
       end

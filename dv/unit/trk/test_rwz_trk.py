@@ -69,7 +69,7 @@ class Bench:
              "releases", "releases2", "relseen2", "release_misses", "responses", "read_errors",
              "hazards", "hazards_from_birth_ahead", "pieces", "piece_writes", "sweep_passes",
              "sweep_births", "sweep_blocked", "sweep_full", "sweep_avail", "range_busy",
-             "range_checks", "late_frees", "sweeps", "kept_at_start"], 0)
+             "range_checks", "late_frees", "sweeps", "kept_at_start", "bi_behind_sweep"], 0)
 
     def get(self, name):
         return int(getattr(self.dut, name).value)
@@ -184,11 +184,13 @@ class Bench:
 
     def victim_line(self, op):
         sub = sub_array(op["line"])
-        # half of the victims are lines of ops still in flight behind this one
+        # half of the victims are lines of ops still in flight behind this one, and a line with a
+        # sweep BI may be chosen, as after a clean that leaves it in the filter
         behind = [self.stages[s]["line"] for s in ("s1", "s2") if self.stages[s] is not None]
         pool = behind if behind and self.rng.random() < 0.5 else self.lines
         victims = [line for line in pool
-                   if line != op["line"] and sub_array(line) == sub and not self.model.bi_of(line)
+                   if line != op["line"] and sub_array(line) == sub
+                   and not any(b.line == line for b in self.model.bis)
                    and not (self.stages["s4"] is not None and self.stages["s4"].get("bi_valid")
                             and self.stages["s4"]["bi_line"] == line)]
         return self.rng.choice(victims) if victims else None
@@ -470,6 +472,7 @@ class Bench:
             if update.get("bi_valid"):
                 self.count["births"] += 1
                 self.count["bi_blocked"] += bool(model.line_holders(update["bi_line"]))
+                self.count["bi_behind_sweep"] += bool(model.sweep_bis(update["bi_line"]))
             model.update({k: update.get(k, 0) for k in self.layout["update_names"]}, self.cycle)
         if sweep_birth:
             assert bin(kept).count("1") == 1, f"cycle {self.cycle}: sweep birth without kept entry"
@@ -616,6 +619,7 @@ async def sweep_bis(dut):
     await bench.run(limit=80000)
     assert bench.count["sweep_births"] > 100, "too few sweep BIs"
     assert bench.count["sweep_blocked"] > 0, "no sweep BI waited for a request"
+    assert bench.count["bi_behind_sweep"] > 0, "no victim BI waited for a sweep BI of its line"
     assert bench.count["sweep_full"] > 50, "sweep BIs seldom reached their limit"
     assert bench.count["sweeps"] > 10, "too few sweeps"
     assert bench.count["kept_at_start"] > bench.count["sweeps"] // 2, \

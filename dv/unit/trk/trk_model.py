@@ -255,6 +255,9 @@ class TrackerModel:
     def bi_started(self, start):
         entry, line = start["entry"], start["line"]
         assert not self.line_holders(line), f"BI on line {line:#x} snooped before its request freed"
+        snooping = [i for i in self.sweep_bis(line) if i != entry and self.entries[i].started]
+        snooping += [b.entry for b in self.bis if b.line == line and b.entry >= 0]
+        assert not snooping, f"BI on line {line:#x} snooped while BI entry {snooping[0]} of the line still snoops"
         if entry < self.cfg.general:
             e = self.entries[entry]
             assert e.state == SWEEP and not e.started and e.line == line, f"sweep start {entry}"
