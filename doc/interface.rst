@@ -986,6 +986,10 @@ at least once, at most one set per two cycles per bank, so a sweep takes at
 least 2,048 cycles in the full build (512 in the layout build, 8 in the formal
 build). MAINT does not change the epoch.
 
+CMD_DONE of a MAINT is set once every set has been passed and every BI of the
+sweep has all its answers in, including a BI that waited for a request of its
+line. No snoop of the sweep is sent after CMD_DONE.
+
 Each line is handled when the walker passes its set, and a core may fetch it
 again afterwards. A line in scope that is held at the command write and still
 held when the walker passes its set is handled. Whether a line fetched after

@@ -81,3 +81,34 @@ async def test_clean_bi_then_victim_bi(dut):
     await firmware.wait_command(timeout=20000)
     await bench.finish()
 
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_maint_done_after_waiting_bi(dut):
+    """The clean's BI of a line waits for the active request of that line, whose response the requester holds
+    off. CMD_DONE must come only after that BI's SnpShared is answered."""
+    core = 6
+    address = make_line(1, SET_INDEX, 0x710)
+    bench, firmware = await start_with_firmware(dut, lines=[address])
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    bench.l1[core].rsp_block = True
+    record = bench.request(core, REQ_READ_UNIQUE, address)
+    await bench.cycles(200)
+    expect(record.accepted >= 0 and record.done < 0, f"{record} is not waiting for its response")
+
+    written = await firmware.issue(await firmware.stage_maint("clean", "core", core))
+    await bench.cycles(6000)
+    expect(not any(rise > written for rise in bench.irq_rises),
+           "CMD_DONE of the clean while its BI of the held line had not snooped")
+    expect(not bench.snoops_to(core, written, address), f"line {address:#x} snooped while its request was active")
+
+    bench.l1[core].rsp_block = False
+    await bench.wait_done([record])
+    shared = await wait_snoop(bench, core, address, SNP_SHARED, record.done, 2000)
+    answered = await wait_answer(bench, core, address, shared, 2000)
+    done = await firmware.wait_command(timeout=4000)
+    bench.log.info("request done %d, SnpShared %d, answer %d, CMD_DONE seen %d", record.done, shared, answered,
+                   done)
+    expect(answered < done, f"CMD_DONE seen at {done}, before the clean's SnpShared was answered at {answered}")
+    await bench.finish()

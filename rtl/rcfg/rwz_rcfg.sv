@@ -215,7 +215,14 @@ module rwz_rcfg
   always_comb begin
     unique case (state_q)
       ST_DRAIN:  status_idle = ((req_cores & moving_q) == '0);
-      ST_SETTLE: status_idle = ((snp_cores & moving_q) == '0);
+      ST_SETTLE: begin
+        // a MAINT waits for its sweep BIs, which the range status counts whatever the ranges
+        if (cmd_q.op == CMD_MOVE) begin
+          status_idle = ((snp_cores & moving_q) == '0);
+        end else begin
+          status_idle = (trk_rcfg_range_busy == '0);
+        end
+      end
       ST_HOLD:   status_idle = (trk_rcfg_range_busy == '0);
       ST_BYPASS: status_idle = !byp_rcfg_win_busy[cmd_q.window] && (trk_rcfg_range_busy == '0);
       default:   status_idle = 1'b0;
@@ -269,14 +276,19 @@ module rwz_rcfg
           unique case (cmd_q.op)
             CMD_MOVE:   state_next = ST_SETTLE;
             CMD_WINDOW: state_next = ST_BYPASS;
-            default: begin
-              state_next = ST_IDLE;
-              finish     = 1'b1;
-            end
+            default:    state_next = ST_SETTLE;
           endcase
         end
       end
-      ST_SETTLE, ST_BYPASS: begin
+      ST_SETTLE: begin
+        if (quiet && (cmd_q.op != CMD_MOVE)) begin
+          state_next = ST_IDLE;
+          finish     = 1'b1;
+        end else if (quiet) begin
+          state_next = ST_SWAP;
+        end
+      end
+      ST_BYPASS: begin
         if (quiet) begin
           state_next = ST_SWAP;
         end

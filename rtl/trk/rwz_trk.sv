@@ -762,6 +762,7 @@ module rwz_trk
       .request            (status_request),
       .core               (status_core),
       .snooped            (snooped),
+      .sweep_bi           (sweep_bi_entries != '0),
       .rcfg_trk_range     (rcfg_trk_range),
       .trk_rcfg_range_busy(trk_rcfg_range_busy),
       .trk_rcfg_req_cores (trk_rcfg_req_cores),

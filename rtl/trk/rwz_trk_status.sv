@@ -16,10 +16,11 @@ module rwz_trk_status
     input trk_vec_t         write_entries,               // entries whose line is written this cycle
 
     // ENTRIES
-    input trk_vec_t                    live,                  // any kind, any state but free
-    input logic      [TRK_GENERAL-1:0] request,               // core requests in any state
-    input core_idx_t                   core   [TRK_GENERAL],
-    input core_vec_t                   snooped[TRK_ENTRIES],  // targets of snoops not yet answered
+    input trk_vec_t                    live,                   // any kind, any state but free
+    input logic      [TRK_GENERAL-1:0] request,                // core requests in any state
+    input core_idx_t                   core    [TRK_GENERAL],
+    input core_vec_t                   snooped [TRK_ENTRIES],  // targets of snoops not yet answered
+    input logic                        sweep_bi,               // a sweep BI is live
 
     // RECONFIGURATION
     input  page_range_t [1:0] rcfg_trk_range,
@@ -158,9 +159,10 @@ module rwz_trk_status
       for (int i = 0; i < TRK_ENTRIES; i++) begin
         snp_cores |= snooped[i];
       end
-      // an entry written last cycle counts through its compare before its bit is stored
+      // An entry written last cycle counts through its compare before its bit is stored. Sweep BIs
+      // count whatever their page, so that a MAINT completes only once they are answered.
       busy_q <= ((live & in_range_q) != '0) || (write_hit != '0)
-             || ((scan_q || range_changed) && range_valid);
+             || ((scan_q || range_changed) && range_valid) || sweep_bi;
       req_cores_q <= req_cores;
       snp_cores_q <= snp_cores;
     end

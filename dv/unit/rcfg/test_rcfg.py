@@ -244,10 +244,8 @@ class Bench:
     window_ranges = [{"valid": 0, "base": 0, "limit": 0}] * 2
 
     def range_busy(self, bank):
-        """Tracker entries in the held ranges: requests, and the BIs of a sweep by range."""
-        scope = unpack(self.lay["scope"], self.sweep_scope or 0)
-        sweep_bis = bool(self.banks[bank].bi) and scope["by_range"]
-        return self.traffic.range_busy(bank, self.window_ranges) or sweep_bis
+        """Tracker entries in the held ranges, and any live sweep BI."""
+        return self.traffic.range_busy(bank, self.window_ranges) or bool(self.banks[bank].bi)
 
     def truth(self):
         """Peer state as it is now, not as the registered statuses show it."""

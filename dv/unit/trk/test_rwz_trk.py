@@ -512,7 +512,9 @@ class Bench:
         self.trace = getattr(self, "trace", [])[-3:] + [(self.cycle, str(st.in_range_q.value), str(st.live.value), str(st.write_hit.value), str(st.scan_q.value), str(st.range_changed.value), [(i, e.state, hex(page_of(e.line))) for i, e in self.model.entries.items() if e.state != "free"], [hex(page_of(b.line)) for b in self.model.bis])]
         in_range = any(r["valid"] and r["base"] <= page_of(line) <= r["limit"]
                        for line in self.expect_lines for r in self.ranges)
-        self.expect_prev = (self.model.req_cores(), self.model.snp_cores(), int(in_range))
+        # a live sweep BI keeps the status busy whatever the ranges
+        busy = in_range or bool(self.model.sweep_bis())
+        self.expect_prev = (self.model.req_cores(), self.model.snp_cores(), int(busy))
 
     async def run(self, limit):
         while self.to_send > 0 or model_busy(self):
