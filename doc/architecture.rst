@@ -409,6 +409,16 @@ releases are in and dirty data is in the writeback buffer. BIs depend only on
 snoop answers, releases and writeback-buffer space, none of which waits for
 requests, so they always finish and parked lookups always replay.
 
+A clean, or a clean-invalidate by core or domain, leaves its line in the
+filter, so a victim choice can take that line while the sweep BI still
+snoops. To keep a core from holding two snoops of one line, every BI waits for
+the entries that hold its line at its birth. The birth compare counts the
+ACTIVE request and the sweep BI of the line into a 2-bit count per BI entry,
+and each later free of the line (the registered free compare that also wakes
+parked entries) takes one off. The BI may snoop once the count is zero. No
+new holder of the line can appear behind a BI, because requests of the line
+park behind it, so the count only falls.
+
 Sweep BIs
 ~~~~~~~~~
 
@@ -457,9 +467,10 @@ The tracker gives the reconfiguration engine three registered statuses.
    * - Status
      - High or set while
    * - ``trk_rcfg_range_busy``
-     - A live entry of any kind has its line's page in a valid range. It is
-       held high for TRK_ENTRIES + 1 cycles after a range changes, while
-       each entry's in-range bit is recomputed, one entry per cycle.
+     - A live entry of any kind has its line's page in a valid range, or a
+       sweep BI is live in any page. It is held high for TRK_ENTRIES + 1
+       cycles after a range changes, while each entry's in-range bit is
+       recomputed, one entry per cycle.
    * - ``trk_rcfg_req_cores``
      - A core has a request entry in any state
    * - ``trk_rcfg_snp_cores``
@@ -652,7 +663,8 @@ The engine runs one command at a time through the states below.
    * - SWEEP
      - Starts the walker with the scope and waits for its done pulse
    * - SETTLE
-     - MOVE. Waits until no snoop to a moving core is pending.
+     - MOVE. Waits until no snoop to a moving core is pending. MAINT. Waits
+       until no sweep BI is live.
    * - BYPASS
      - WINDOW. Waits until bursts decoded under the old window have finished
        and no tracker entry is in either range.
@@ -662,9 +674,10 @@ The engine runs one command at a time through the states below.
 
 MOVE goes CHECK, DRAIN, SWEEP, SETTLE, SWAP, or straight from CHECK to SWAP
 when no core moves. WINDOW goes CHECK, HOLD, SWEEP, BYPASS, SWAP, and skips the
-sweep when the staged window is not NC. MAINT goes CHECK, SWEEP and back to
-IDLE. The statuses that the engine waits on arrive registered, one or two
-cycles late, so it trusts an idle status only after 6 idle cycles in a row.
+sweep when the staged window is not NC. MAINT goes CHECK, SWEEP, SETTLE and
+back to IDLE, so its CMD_DONE follows the last answer to its BIs. The statuses
+that the engine waits on arrive registered, one or two cycles late, so it
+trusts an idle status only after 6 idle cycles in a row.
 
 The walker writes every row of both sub-arrays of both banks invalid after
 reset, one row per cycle (512 cycles in the full build), and only then lets

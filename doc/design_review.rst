@@ -377,6 +377,8 @@ Code review of the complete node
 --------------------------------
 
 A review of the node with every unit at the top level found the cases below.
+N9 and N10 came from a reading of the interface specification against the
+tests.
 
 .. list-table::
    :header-rows: 1
@@ -449,6 +451,23 @@ A review of the node with every unit at the top level found the cases below.
        register.
      - ``make synth``
      - two units still short (README)
+   * - N9
+     - A clean, or a clean-invalidate by core or domain, leaves its line in
+       the filter. A miss into the set evicts it while the sweep BI still
+       snoops, and the victim's BI snoops at once, so the owner holds a
+       SnpShared and a SnpInvalid of one line.
+     - Each BI counts the request and sweep BI of its line at birth and
+       snoops once they have freed. The specification allows one
+       unanswered snoop per line per core.
+     - ``test_clean_bi_then_victim_bi``, ``one_bi_snoop_per_line`` in the
+       tracker checker, tracker unit testbench
+     - passes (top-level run on Verilator, tracker unit testbench)
+   * - N10
+     - A clean's BI that waits for a request of its line snoops after the
+       MAINT's CMD_DONE (64 cycles later in ``test_rcfg_random_maint_seed4``).
+     - MAINT settles until no sweep BI is live before CMD_DONE.
+     - ``test_maint_done_after_waiting_bi``
+     - passes (top-level run on Verilator)
 
 Model runs
 ----------

@@ -373,7 +373,8 @@ Firmware calls
    * - ``sf.maint`` runs a clean or clean-invalidate sweep by range, core or
        domain
      - ``test_firmware_calls``, ``test_rcfg_random_maint``,
-       ``test_move_writeback_crossing_sweep_bi``
+       ``test_move_writeback_crossing_sweep_bi``,
+       ``test_clean_bi_then_victim_bi``, ``test_maint_done_after_waiting_bi``
      - make test
    * - ``sf.mode`` with strict set snoops and logs out-of-domain holders,
        with strict clear logs and skips them
@@ -753,6 +754,18 @@ Directed tests
        sweep's pass of their sets, for MOVE, clean-invalidate and clean by
        core. Memory takes each dirty copy once.
      - passes (top-level run on Verilator)
+   * - ``test_clean_bi_then_victim_bi``
+     - Clean by core of a dirty line whose owner answers after 400 cycles.
+       While the SnpShared waits, 40 misses into the same set evict the
+       line. The victim's SnpInvalid reaches the owner only after its answer
+       to the SnpShared, and no core is sent a snoop of a line while it owes
+       an answer for that line.
+     - passes (top-level run on Verilator)
+   * - ``test_maint_done_after_waiting_bi``
+     - Clean by core of a line whose ReadUnique holds its response at the
+       requester's closed RSP port. No CMD_DONE while the request waits, and
+       CMD_DONE only after the clean's SnpShared of the line is answered.
+     - passes (top-level run on Verilator)
    * - ``test_dr10_move_drain``
      - MOVE while all 16 cores keep their queues full. The moving core's REQ
        port takes nothing until the swap and its admitted requests drain
@@ -1082,7 +1095,8 @@ The failures come from three causes:
   so the line was no longer owned and the node's answer was right. The model
   now takes a SnpShared with no request of its line outstanding for a clean's
   BI, and ``test_rcfg_random_maint_seed4`` passes. The interface
-  specification does not say whether CMD_DONE of a MAINT waits for such a BI.
+  specification now has CMD_DONE of a MAINT wait for every BI of its sweep,
+  and ``test_maint_done_after_waiting_bi`` checks it.
 
 The DataE for a ReadShared while a core of the same domain held the line in S,
 seen once in ``test_rcfg_reset_mid_move`` during integration, did not recur in

@@ -197,9 +197,9 @@ weakness, with its reason.
   reached. The layout and the netlist simulations ran on the RTL before the last timing changes of the
   pipeline, tracker, memory master and snoop engine.
 - The equivalence check of a bank (about 270,000 cells) ended undecided within its 1,800 s budget when
-  tried on a synthesized netlist with one thread. Its job lets an x of the RTL take any value, because
-  the RTL reads past the end of some index ranges and assigns x in places. Those places have not been
-  listed or removed.
+  tried on a synthesized netlist with one thread. Its job lets an x of the RTL take any value. The
+  tracker no longer produces x, but the equivalence reference of the bank still has one index that can
+  go out of range, in the memory master, so the job keeps that setting.
 - Layout set-up: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
   the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
   repair adds about 36,000 buffers per bank (5.5% of the area), because the minimum port delay is
@@ -235,14 +235,8 @@ weakness, with its reason.
   clock edge and now pass as fixed-seed cases.
 - In the non-strict MOVE tests the moving core's lines of its own domain pool are all checked after the
   swap. Its lines of the shared pool are checked only until they lose coherence.
-- A traffic back-invalidation can start while a sweep back-invalidation of the same line is active
-  (after a clean, or a clean-invalidate scoped to a core or domain, leaves the line in the filter), so a
-  core can hold two unanswered snoops of one line. The tracker orders requests behind both.
 - RWZ_CNT_PROTOCOL can undercount when one core sends several protocol errors within a few tens of
   cycles, because ingress keeps one pending error per core and source until the error log takes it.
-- The specification does not say whether a MAINT's CMD_DONE waits for a clean's BI that is itself
-  waiting for a request of its line. In `test_rcfg_random_maint_seed4` that BI snooped 64 cycles after
-  CMD_DONE.
 - REQ ready is conservative: a full queue of one bank holds the core's requests to both banks.
 - The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
   lookups two more, line-data writes one more, a snoop starts and reports done one cycle later, a read
