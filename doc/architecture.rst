@@ -1155,11 +1155,48 @@ BI entry is ready for nearly every pass that needs one.
 The sweep-active flag (see Sweep BIs) lets the first pass of a sweep get a
 BI and returns the KEPT entry as soon as the sweep is done. It does not
 shorten this MOVE, which took 4,207 cycles on the previous revision with the
-64-cycle timer. A second KEPT entry, picked and cleared while the first waits
-for its pass, would remove most revisits of the first kind, and more sweep BI
-entries those of the second. Both hold more general entries out of the credits
-during a sweep, so the 85% target for the other cores must then be measured
-again.
+64-cycle timer.
+
+We tried a second KEPT entry on a working copy, picked and cleared while the
+first waits for its pass, and ran ``test_rcfg_move_target`` on it. The change
+was not kept, because the sweep did not get shorter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Figure of ``test_rcfg_move_target``
+     - This revision
+     - Two KEPT within the 8
+     - Two KEPT beside the 8
+   * - MOVE, cycles
+     - 4,262
+     - 4,280
+     - 4,299
+   * - Revisits
+     - 2,136
+     - 2,160
+     - 2,152
+   * - KEPT entry not ready, cycles (bank 0 / bank 1)
+     - 1,307 / 1,336
+     - 1,171 / 1,197
+     - 8 / 19
+   * - All 8 sweep BIs in use, cycles (bank 0 / bank 1)
+     - 590 / 560
+     - 767 / 754
+     - 1,927 / 1,934
+   * - Other cores' rate against the run without the MOVE
+     - 97.0%
+     - 99.1%
+     - 94.9%
+
+With both KEPT entries held beside the 8 sweep BIs, a cleared entry was nearly
+always ready, and the waits moved to all 8 sweep BIs in use. The sweep is
+therefore bound by the number of sweep BIs and how long each takes to get its
+answer and write back its dirty line. The revisits of the first kind in the
+breakdown above are a symptom of that bound, not its cause. Fewer revisits need more sweep BI entries or shorter BIs, and either
+holds more general entries out of the credits, so the 85% target must then be
+measured again.
 
 Each new or changed unit was synthesized on its own at 2.78 ns with ideal
 clocks. The slacks below are before repair unless a layout estimate is given.

@@ -244,10 +244,11 @@ weakness, with its reason.
   WAITING a cycle later.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit. In `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits,
-  mostly because the next kept entry is picked only after the previous one became a BI. The settle
-  step waits for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles
-  after each range change.
+  ready comes back as a revisit. In `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits.
+  A second kept entry, tried on a working copy and not kept, removed the waits for a kept entry but
+  left the MOVE at 4,299 cycles, so the sweep is bound by its 8 sweep BIs and how long each lives (the
+  architecture notes give the run). The settle step waits for whole snoop target vectors, and the
+  tracker's range status stays busy for 65 cycles after each range change.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it, about half of its passes revisits.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
