@@ -203,8 +203,9 @@ weakness, with its reason.
   tried on a synthesized netlist with one thread. Its job lets an x of the RTL take any value, because
   the RTL reads past the end of some index ranges and assigns x in places. By reading, ingress, decode
   and the snoop engine hold no such place now: their only one, a `unique case` in the release
-  staging, became a plain case with a default. The places in the other units have not been listed or
-  removed, so the job still needs the setting.
+  staging, became a plain case with a default. The tracker no longer produces x either, but the
+  equivalence reference of the bank still has one index that can go out of range, in the memory
+  master, so the job keeps that setting.
 - Layout set-up: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
   the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
   repair adds about 36,000 buffers per bank (5.5% of the area), because the minimum port delay is
@@ -240,12 +241,6 @@ weakness, with its reason.
   clock edge and now pass as fixed-seed cases.
 - In the non-strict MOVE tests the moving core's lines of its own domain pool are all checked after the
   swap. Its lines of the shared pool are checked only until they lose coherence.
-- A traffic back-invalidation can start while a sweep back-invalidation of the same line is active
-  (after a clean, or a clean-invalidate scoped to a core or domain, leaves the line in the filter), so a
-  core can hold two unanswered snoops of one line. The tracker orders requests behind both.
-- The specification does not say whether a MAINT's CMD_DONE waits for a clean's BI that is itself
-  waiting for a request of its line. In `test_rcfg_random_maint_seed4` that BI snooped 64 cycles after
-  CMD_DONE.
 - REQ ready is conservative: a full queue of one bank holds the core's requests to both banks, and a
   full queue lets REQ ready rise only two cycles after its head is granted.
 - The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
@@ -254,10 +249,11 @@ weakness, with its reason.
   WAITING a cycle later.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit. In `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits,
-  mostly because the next kept entry is picked only after the previous one became a BI. The settle
-  step waits for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles
-  after each range change.
+  ready comes back as a revisit. In `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits.
+  A second kept entry, tried on a working copy and not kept, removed the waits for a kept entry but
+  left the MOVE at 4,299 cycles, so the sweep is bound by its 8 sweep BIs and how long each lives (the
+  architecture notes give the run). The settle step waits for whole snoop target vectors, and the
+  tracker's range status stays busy for 65 cycles after each range change.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it, about half of its passes revisits.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
