@@ -24,7 +24,7 @@ sf/rwz_sf_lookup.sv
 sf/rwz_sf_tag_array.sv
 sf/rwz_sf_plru_array.sv
 sf/rwz_sf_second_lookup.sv
-sf/rwz_sf_ecc_note.sv
+sf/rwz_sf_err_capture.sv
 sf/rwz_sf_lane.sv
 sf/rwz_sf_stage_a.sv
 sf/rwz_sf_pipe.sv

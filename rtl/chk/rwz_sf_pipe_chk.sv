@@ -46,8 +46,8 @@ module rwz_sf_pipe_chk
     input swp_pass_done_t                 pipe_swp_done_s4,
     input logic                           reg_pipe_inj_arm,
     input logic                           pipe_reg_inj_done,
-    input logic           [          4:0] pipe_err_valid,
-    input err_event_t     [          4:0] pipe_err,
+    input logic           [PIPE_ERR_SOURCES-1:0] pipe_err_valid,
+    input err_event_t     [PIPE_ERR_SOURCES-1:0] pipe_err,
 
     // INTERNALS
     input logic                       init_done_q,
@@ -199,7 +199,7 @@ module rwz_sf_pipe_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    pipe_ing_req_ready |-> trk_pipe_credit && !trk_pipe_replay_valid);
 
-  // DR18: at most two releases in a row in the traffic lane while a request or replay waits
+  // release run in the traffic lane
   a_release_run_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
                    (traffic_rel_run_q >= 2'd2) && traffic_offer |-> !traffic_rel_a);

@@ -468,7 +468,10 @@ package rwz_pkg;
   } err_class_e;
 
   localparam int unsigned ERR_COUNT_W = WAY_W + 1;
-  localparam int unsigned BANK_ERR_SOURCES = 8;  // tag errors of both lanes (corrected, uncorrected), policy, snoop, memory R, memory B
+  localparam int unsigned ECC_ERR_KINDS = 2;  // corrected, then uncorrected
+  localparam int unsigned PIPE_ERR_SOURCES = 2 * ECC_ERR_KINDS + 1;  // tag errors of both lanes, then policy
+  localparam int unsigned MEM_ERR_SOURCES = 2;  // R, then B
+  localparam int unsigned BANK_ERR_SOURCES = PIPE_ERR_SOURCES + 1 + MEM_ERR_SOURCES;  // pipeline, snoop engine, memory
 
   typedef struct packed {
     err_class_e cls;

@@ -1,4 +1,4 @@
-// One lookup lane from S1 to S4: read, SECDED check, forwarding and merge, and the S4 set state.
+// One lookup lane of the snoop-filter pipeline, S1 to S4.
 module rwz_sf_lane
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
@@ -12,7 +12,7 @@ module rwz_sf_lane
     input logic   valid_a,
     input sf_op_t op_a,
 
-    // DOMAIN POLICY, the masks as they were in stage A
+    // DOMAIN MASKS OF STAGE A
     input core_vec_t [NUM_CORES-1:0] core_dmask,
 
     // S1
@@ -20,17 +20,17 @@ module rwz_sf_lane
     output sf_op_t op_s1,
     output logic   read_s1,   // the op reads its set
 
-    // S2, both sub-arrays as read, and the sub-array ops ahead
+    // S2 READ AND FORWARDING
     input sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data,
     input plru_word_t   [SUBARRAYS-1:0]               plru_rd_data,
     input set_write_t   [SUBARRAYS-1:0]               fwd_s4,
     input set_write_t   [SUBARRAYS-1:0]               fwd_s5,
     input sub_slot_t    [SUBARRAYS-1:0]               occupant_s3,
 
-    // S3 merge sources, the S4 state of each lane
+    // S3 MERGE SOURCES
     input set_state_t [LANES-1:0] lane_state_s4,
 
-    // S3 decision from the lane's lookup
+    // S3 DECISION
     output logic        valid_s3,
     output sf_op_t      op_s3,
     output set_state_t  merged_s3,
@@ -51,9 +51,9 @@ module rwz_sf_lane
     output way_vec_t   wr_mask_s4,
     output way_idx_t   way_s4,
 
-    // ERRORS of ops that did not park, [0] corrected, [1] uncorrected
-    output logic       [1:0] ecc_valid_s4,
-    output err_event_t [1:0] ecc_s4
+    // ERRORS of ops that did not park
+    output logic       [ECC_ERR_KINDS-1:0] ecc_valid_s4,
+    output err_event_t [ECC_ERR_KINDS-1:0] ecc_s4
 );
 
   // S1
@@ -98,8 +98,8 @@ module rwz_sf_lane
   set_state_t state_s2;
   logic forwarded_s2;
   way_vec_t scrub_s2;
-  ecc_note_t [1:0] ecc_s2;
-  way_vec_t [1:0] bad_ways_s2;
+  err_capture_t [ECC_ERR_KINDS-1:0] ecc_s2;
+  way_vec_t [ECC_ERR_KINDS-1:0] bad_ways_s2;
   logic merge_next_s2;
   logic [PLRU_SLOT_W-1:0] plru_slot_s2;
 
@@ -167,7 +167,7 @@ module rwz_sf_lane
     end
   end
 
-  // the pLRU word holds several sets, picked here by the op's own row
+  // pLRU slot of the set
   assign plru_slot_s2 = set_s2[1+:PLRU_SLOT_W];
 
   always_comb begin
@@ -200,22 +200,22 @@ module rwz_sf_lane
   assign bad_ways_s2[0] = (read_s2 && !forwarded_s2) ? corrected_s2 : '0;
   assign bad_ways_s2[1] = (read_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
 
-  rwz_sf_ecc_note u_note_corrected (
+  rwz_sf_err_capture u_capture_corrected (
       .enable  (read_s2 && !forwarded_s2),
       .cls     (ERR_ECC_CORRECTED),
       .ways    (corrected_s2),
       .fixed   (fixed_s2),
       .syndrome(syndrome_s2),
-      .note    (ecc_s2[0])
+      .capture (ecc_s2[0])
   );
 
-  rwz_sf_ecc_note u_note_uncorrected (
+  rwz_sf_err_capture u_capture_uncorrected (
       .enable  (read_s2 && !forwarded_s2),
       .cls     (ERR_ECC_UNCORRECTED),
       .ways    (uncorrectable_s2),
       .fixed   (fixed_s2),
       .syndrome(syndrome_s2),
-      .note    (ecc_s2[1])
+      .capture (ecc_s2[1])
   );
 
   // the op now in S3 on this sub-array reaches S4 as this op reaches S3, unless it parks
@@ -226,14 +226,14 @@ module rwz_sf_lane
   logic valid_s3_q;
   set_state_t state_s3_q;
   way_vec_t scrub_s3_q;
-  ecc_note_t [1:0] ecc_s3_q;
-  way_vec_t [1:0] bad_ways_s3_q;
-  logic [1:0][ERR_COUNT_W-1:0] bad_count_s3;
+  err_capture_t [ECC_ERR_KINDS-1:0] ecc_s3_q;
+  way_vec_t [ECC_ERR_KINDS-1:0] bad_ways_s3_q;
+  logic [ECC_ERR_KINDS-1:0][ERR_COUNT_W-1:0] bad_count_s3;
   logic merge_s3_q;  // the S4 state of a lane replaces the read one
   logic [NUM_WAYS:0] keep_s3_q;  // per way, then the pLRU: take the read state
   logic [LANES-1:0][NUM_WAYS:0] take_s3_q;  // per way, then the pLRU: take that lane's S4 state
   way_vec_t scrub_s3;
-  ecc_note_t [1:0] ecc_s3;
+  err_capture_t [ECC_ERR_KINDS-1:0] ecc_s3;
   set_state_t state_next_s3;
   way_vec_t wr_mask_s3;
 
@@ -298,7 +298,7 @@ module rwz_sf_lane
   end
 
   always_comb begin
-    for (int kind = 0; kind < 2; kind++) begin
+    for (int kind = 0; kind < ECC_ERR_KINDS; kind++) begin
       bad_count_s3[kind] = '0;
       for (int w = 0; w < NUM_WAYS; w++) begin
         bad_count_s3[kind] = bad_count_s3[kind] + ERR_COUNT_W'(bad_ways_s3_q[kind][w]);
@@ -326,8 +326,8 @@ module rwz_sf_lane
   logic valid_s4_q;
   logic park_s4_q;
   set_state_t state_s4_q;
-  ecc_note_t [1:0] ecc_s4_q;
-  logic [1:0][ERR_COUNT_W-1:0] bad_count_s4_q;
+  err_capture_t [ECC_ERR_KINDS-1:0] ecc_s4_q;
+  logic [ECC_ERR_KINDS-1:0][ERR_COUNT_W-1:0] bad_count_s4_q;
   set_idx_t set_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -361,7 +361,7 @@ module rwz_sf_lane
   assign write_s4.state = state_s4_q;
 
   // ERRORS
-  for (genvar kind = 0; kind < 2; kind++) begin : g_ecc
+  for (genvar kind = 0; kind < ECC_ERR_KINDS; kind++) begin : g_ecc
     assign ecc_valid_s4[kind]    = write_s4.valid && ecc_s4_q[kind].valid;
     assign ecc_s4[kind].cls      = ecc_s4_q[kind].cls;
     assign ecc_s4[kind].count    = bad_count_s4_q[kind];

@@ -1,4 +1,4 @@
-// Stage S3 decision: tag compare, transaction outcome, victim and the new entry of the changed way.
+// S3 decision of the traffic lane.
 module rwz_sf_lookup
   import rwz_pkg::*;
 #(
@@ -38,7 +38,7 @@ module rwz_sf_lookup
     return found;
   endfunction
 
-  // The way just used becomes most recent: every node on its path points at the other child.
+  // make the used way most recent
   function automatic plru_t plru_touch(plru_t state, way_idx_t used);
     plru_t result;
     result = state;
@@ -155,7 +155,7 @@ module rwz_sf_lookup
     update.bi_snp_opcode = SNP_INVALID;
 
     if (op_kind == OP_REL) begin
-      // release: drop the releaser, the entry goes when nobody is left
+      // release
       if (hit && requester_holds) begin
         update.rel_hit     = 1'b1;
         way_write          = 1'b1;
@@ -171,7 +171,7 @@ module rwz_sf_lookup
                      (hit && requester_holds && (opcode != REQ_CLEAN_UNIQUE));
 
       if (!hit) begin
-        // miss: allocate with the requester as the only holder
+        // miss
         need_victim        = !free_found;
         new_entry.valid    = 1'b1;
         new_entry.owned    = 1'b1;
@@ -186,7 +186,7 @@ module rwz_sf_lookup
           update.bi_owner   = lowest_core(victim.presence);
         end
       end else if (opcode == REQ_READ_SHARED) begin
-        // shared read: an owner in the targets supplies the data
+        // shared hit
         update.rsp_opcode  = RSP_DATA_S;
         new_entry.owned    = 1'b0;
         new_entry.presence = presence | requester;
@@ -199,7 +199,7 @@ module rwz_sf_lookup
           update.mem_read_s3 = 1'b1;
         end
       end else begin
-        // unique: invalidate the targets, skipped holders keep their bit
+        // Unique hit. Holders skipped outside the domain keep their bit.
         new_entry.owned    = 1'b1;
         new_entry.presence = requester | skipped;
         update.snp_targets = targets;
@@ -227,7 +227,7 @@ module rwz_sf_lookup
 
   assign plru_next = plru_touch(plru, way);
 
-  // POLICY ERROR, domain ahead of protocol
+  // POLICY ERROR
   assign policy_err_valid = domain_err || protocol_err;
   assign policy_err_cls = domain_err ? ERR_DOMAIN : ERR_PROTOCOL;
 

@@ -1,4 +1,4 @@
-// Snoop-filter pipeline of one bank: stage A and two lookup lanes over the tag and pLRU arrays.
+// Snoop-filter pipeline of one bank.
 module rwz_sf_pipe
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
@@ -63,15 +63,16 @@ module rwz_sf_pipe
     input  sf_codeword_t reg_pipe_inj_mask,
     output logic         pipe_reg_inj_done,
 
-    // ERRORS, tag errors of the traffic lane and of the second lane, then policy
-    output logic       [4:0] pipe_err_valid,
-    output err_event_t [4:0] pipe_err
+    // ERRORS
+    output logic       [PIPE_ERR_SOURCES-1:0] pipe_err_valid,
+    output err_event_t [PIPE_ERR_SOURCES-1:0] pipe_err
 );
 
   localparam int unsigned LANES = 2;
   localparam int unsigned TRAFFIC = 0;
   localparam int unsigned SECOND = 1;
   localparam row_idx_t LAST_ROW = row_idx_t'(ROWS_PER_SUBARRAY - 1);
+  localparam int unsigned ERR_POLICY = PIPE_ERR_SOURCES - 1;
 
   // INIT STATE
   logic init_done_q;
@@ -148,8 +149,8 @@ module rwz_sf_pipe
   way_vec_t     [    LANES-1:0]               wr_mask_s4;
   set_state_t   [    LANES-1:0]               lane_state_s4;
   way_idx_t     [    LANES-1:0]               way_s4;
-  logic         [    LANES-1:0][         1:0] ecc_valid_s4;
-  err_event_t   [    LANES-1:0][         1:0] ecc_s4;
+  logic         [    LANES-1:0][ECC_ERR_KINDS-1:0] ecc_valid_s4;
+  err_event_t   [    LANES-1:0][ECC_ERR_KINDS-1:0] ecc_s4;
 
   sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data;
   plru_word_t   [SUBARRAYS-1:0]               plru_rd_data;
@@ -205,7 +206,7 @@ module rwz_sf_pipe
   assign pipe_trk_search_s1.entry  = op_s1[TRAFFIC].entry;
   assign pipe_trk_search_s1.line   = op_s1[TRAFFIC].line;
 
-  // the second lane searches for its releases only, since a sweep pass learns its line in S3
+  // The second lane searches for its releases only, because a sweep pass learns its line in S3.
   assign pipe_trk_search2_valid_s1 = valid_s1[SECOND] && (op_s1[SECOND].kind == OP_REL);
   assign pipe_trk_search2_s1.kind  = op_s1[SECOND].kind;
   assign pipe_trk_search2_s1.entry = '0;
@@ -570,7 +571,6 @@ module rwz_sf_pipe
   end
 
   // WRITE PORTS
-  // The init walk clears a row of both sub-arrays and runs before any op is taken.
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       if (init_wr_q) begin
@@ -613,24 +613,23 @@ module rwz_sf_pipe
   assign pipe_swp_done_s4.set     = op_s4[SECOND].line[LINE_TAG_LSB-1:LINE_SET_LSB];
   assign pipe_swp_done_s4.revisit = revisit_s4_q;
 
-  // ERRORS
-  assign pipe_err_valid[0]        = ecc_valid_s4[TRAFFIC][0];
-  assign pipe_err[0]              = ecc_s4[TRAFFIC][0];
-  assign pipe_err_valid[1]        = ecc_valid_s4[TRAFFIC][1];
-  assign pipe_err[1]              = ecc_s4[TRAFFIC][1];
-  assign pipe_err_valid[2]        = ecc_valid_s4[SECOND][0];
-  assign pipe_err[2]              = ecc_s4[SECOND][0];
-  assign pipe_err_valid[3]        = ecc_valid_s4[SECOND][1];
-  assign pipe_err[3]              = ecc_s4[SECOND][1];
+  // TAG ERRORS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tag_err
+    for (genvar kind = 0; kind < ECC_ERR_KINDS; kind++) begin : g_kind
+      assign pipe_err_valid[lane*ECC_ERR_KINDS+kind] = ecc_valid_s4[lane][kind];
+      assign pipe_err[lane*ECC_ERR_KINDS+kind]       = ecc_s4[lane][kind];
+    end
+  end
 
-  // one policy error per lookup that did not park
-  assign pipe_err_valid[4]        = valid_s4[TRAFFIC] && !park_s4[TRAFFIC] && policy_err_s4_q;
-  assign pipe_err[4].cls          = policy_err_cls_s4_q;
-  assign pipe_err[4].count        = ERR_COUNT_W'(1);
-  assign pipe_err[4].bank         = BANK;
-  assign pipe_err[4].line         = op_s4[TRAFFIC].line;
-  assign pipe_err[4].core         = op_s4[TRAFFIC].core;
-  assign pipe_err[4].way          = '0;
-  assign pipe_err[4].syndrome     = '0;
+  // POLICY ERROR
+  // Only a lookup that did not park reports, so a replayed request is counted once.
+  assign pipe_err_valid[ERR_POLICY]    = valid_s4[TRAFFIC] && !park_s4[TRAFFIC] && policy_err_s4_q;
+  assign pipe_err[ERR_POLICY].cls      = policy_err_cls_s4_q;
+  assign pipe_err[ERR_POLICY].count    = ERR_COUNT_W'(1);
+  assign pipe_err[ERR_POLICY].bank     = BANK;
+  assign pipe_err[ERR_POLICY].line     = op_s4[TRAFFIC].line;
+  assign pipe_err[ERR_POLICY].core     = op_s4[TRAFFIC].core;
+  assign pipe_err[ERR_POLICY].way      = '0;
+  assign pipe_err[ERR_POLICY].syndrome = '0;
 
 endmodule

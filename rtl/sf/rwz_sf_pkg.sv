@@ -32,13 +32,13 @@ package rwz_sf_pkg;
     set_idx_t set;
   } sub_slot_t;
 
-  // tag errors of one kind found by one lookup, counted apart in S3
+  // lowest erring way of one error kind
   typedef struct packed {
     logic                valid;
     err_class_e          cls;
     way_idx_t            way;
     tag_t                tag;
     logic [SF_ECC_W-1:0] syndrome;
-  } ecc_note_t;
+  } err_capture_t;
 
 endpackage

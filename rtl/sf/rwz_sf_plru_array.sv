@@ -1,4 +1,4 @@
-// pLRU array of one bank: per sub-array, several sets share one word under the write mask.
+// pLRU array of one bank.
 module rwz_sf_plru_array
   import rwz_pkg::*;
   import rwz_sf_pkg::*;

@@ -1,4 +1,4 @@
-// Way choice for an allocation: a free way, else the fewest sharers in the pLRU root's older half.
+// Victim way choice of an allocating lookup.
 module rwz_sf_replace
   import rwz_pkg::*;
 (
@@ -25,7 +25,7 @@ module rwz_sf_replace
   way_vec_t victim_hot;
 
   // FREE WAY
-  // the lowest invalid way, each bit looking at every way below it at once
+  // lowest invalid way
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       free_hot[w] = !way_valid[w] && ((~way_valid & way_vec_t'((1 << w) - 1)) == '0);

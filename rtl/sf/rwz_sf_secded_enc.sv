@@ -1,4 +1,4 @@
-// SECDED check bits of one snoop-filter entry: six Hamming bits under an overall parity bit.
+// SECDED check bits of one snoop-filter entry.
 module rwz_sf_secded_enc #(
     parameter  int unsigned DATA_W    = 41,
     localparam int unsigned HAMMING_W = 6,

@@ -1,4 +1,4 @@
-// Stage S3 decision of the second lane: a release, or a sweep pass that handles one way of its set.
+// S3 decision of the second lane.
 module rwz_sf_second_lookup
   import rwz_pkg::*;
 #(
@@ -185,7 +185,7 @@ module rwz_sf_second_lookup
     update.rel_core = op_core;
 
     if (op_kind == OP_REL) begin
-      // release: drop the releaser, the entry goes when nobody is left
+      // release
       if (hit && ((entry[hit_way].presence & releaser) != '0)) begin
         update.rel_hit     = 1'b1;
         way_write          = 1'b1;

@@ -1,4 +1,4 @@
-// Stage A of one bank: picks the traffic-lane op and the second-lane op on the other sub-array.
+// Stage A of one bank's snoop-filter pipeline.
 module rwz_sf_stage_a
   import rwz_pkg::*;
 #(
@@ -28,10 +28,10 @@ module rwz_sf_stage_a
     output logic       pipe_trk_alloc_valid,
     output trk_alloc_t pipe_trk_alloc,
 
-    // DOMAIN POLICY, the masks are picked in S1
+    // DOMAIN POLICY
     input logic dec_pipe_strict,
 
-    // OPS INTO S1, traffic lane first
+    // OPS INTO S1
     output logic   [1:0] lane_valid_a,
     output sf_op_t [1:0] lane_op_a
 );

@@ -1,4 +1,4 @@
-// Tag array of one bank: an even-set and an odd-set sub-array, one read and one write port each.
+// Tag array of one bank.
 module rwz_sf_tag_array
   import rwz_pkg::*;
 (

@@ -1,5 +1,5 @@
-// Tag errors of one kind in a read set: the lowest bad way with its tag and syndrome.
-module rwz_sf_ecc_note
+// Lowest erring way of one error kind in a read set.
+module rwz_sf_err_capture
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
 (
@@ -8,7 +8,7 @@ module rwz_sf_ecc_note
     input  way_vec_t                                  ways,
     input  sf_codeword_t [NUM_WAYS-1:0]               fixed,
     input  logic         [NUM_WAYS-1:0][SF_ECC_W-1:0] syndrome,
-    output ecc_note_t                                 note
+    output err_capture_t                              capture
 );
 
   way_idx_t lowest;
@@ -22,10 +22,10 @@ module rwz_sf_ecc_note
     end
   end
 
-  assign note.valid    = enable && (ways != '0);
-  assign note.cls      = cls;
-  assign note.way      = lowest;
-  assign note.tag      = fixed[lowest][NUM_CORES+:TAG_W];
-  assign note.syndrome = syndrome[lowest];
+  assign capture.valid    = enable && (ways != '0);
+  assign capture.cls      = cls;
+  assign capture.way      = lowest;
+  assign capture.tag      = fixed[lowest][NUM_CORES+:TAG_W];
+  assign capture.syndrome = syndrome[lowest];
 
 endmodule
