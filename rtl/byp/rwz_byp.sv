@@ -1,4 +1,4 @@
-// Non-coherent bypass unit: AXI4 slave, window decode, line pieces to both banks, in-order responses.
+// Non-coherent bypass unit behind the AXI4 slave port.
 module rwz_byp
   import rwz_pkg::*;
   import rwz_byp_pkg::*;
@@ -57,13 +57,10 @@ module rwz_byp
     input  logic         [NUM_BANKS-1:0] mem_byp_r_valid,
     input  byp_rbeat_t   [NUM_BANKS-1:0] mem_byp_r,
 
-    // STATUS AND ERRORS
+    // ERRORS
     output logic       byp_err_valid,
-    output err_event_t byp_err,
-    output logic       byp_idle
+    output err_event_t byp_err
 );
-
-  localparam int unsigned PIECE_OUT_DEPTH = 2;
 
   // DECODE
   logic aw_dec_valid;
@@ -229,7 +226,7 @@ module rwz_byp
   logic [NUM_BANKS-1:0] piece_push_ready;
   logic [NUM_BANKS-1:0] piece_turn_rd_q;
   logic [NUM_BANKS-1:0] pick_rd;
-  logic [NUM_BANKS-1:0][$clog2(PIECE_OUT_DEPTH+1)-1:0] piece_count;
+  logic [NUM_BANKS-1:0][PIECE_OUT_CNT_W-1:0] piece_count;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign pick_rd[b] = rd_piece_valid[b] && (!wr_piece_valid[b] || piece_turn_rd_q[b]);
@@ -262,19 +259,15 @@ module rwz_byp
 
   // STATUS
   logic [NUM_WINDOWS-1:0] win_busy_q;
-  logic idle_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_busy_q <= '0;
-      idle_q <= 1'b1;
     end else begin
       win_busy_q <= wr_win_busy | rd_win_busy;
-      idle_q <= wr_idle && rd_idle && !aw_dec_busy && !ar_dec_busy && !err_valid_q && (piece_count == '0);
     end
   end
 
   assign byp_rcfg_win_busy = win_busy_q;
-  assign byp_idle = idle_q;
 
 endmodule

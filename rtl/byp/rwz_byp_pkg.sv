@@ -8,6 +8,9 @@ package rwz_byp_pkg;
 
   typedef logic [BYP_BURST_W-1:0] byp_burst_idx_t;
 
+  localparam int unsigned PIECE_OUT_DEPTH = 2;  // pieces queued toward each bank
+  localparam int unsigned PIECE_OUT_CNT_W = $clog2(PIECE_OUT_DEPTH + 1);
+
   typedef struct packed {
     logic [BYP_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;

@@ -1,6 +1,7 @@
 // Assertions on the bypass unit's AXI handshakes, response order and piece ports.
 module rwz_byp_chk
   import rwz_pkg::*;
+  import rwz_byp_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -49,7 +50,15 @@ module rwz_byp_chk
 
     // ERRORS
     input logic       byp_err_valid,
-    input err_event_t byp_err
+    input err_event_t byp_err,
+
+    // internal
+    input logic                                       wr_idle,
+    input logic                                       rd_idle,
+    input logic                                       aw_dec_busy,
+    input logic                                       ar_dec_busy,
+    input logic                                       err_valid_q,
+    input logic [NUM_BANKS-1:0][PIECE_OUT_CNT_W-1:0] piece_count
 );
 
   localparam int unsigned QUEUE_DEPTH = 32;
@@ -76,6 +85,22 @@ module rwz_byp_chk
   assign b_hs  = byp_bvalid && byp_bready;
   assign ar_hs = byp_arvalid && byp_arready;
   assign r_hs  = byp_rvalid && byp_rready;
+
+  // IDLE
+  // The unit keeps no idle flag of its own. The unit testbench reads this one to know that every
+  // burst and piece has left.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic byp_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      byp_idle <= 1'b1;
+    end else begin
+      byp_idle <= wr_idle && rd_idle && !aw_dec_busy && !ar_dec_busy && !err_valid_q &&
+          (piece_count == '0);
+    end
+  end
 
   // Assertions are disabled by the asynchronous reset, which the linter reports as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */

@@ -64,9 +64,18 @@ module rwz_mem_master_chk
     input logic                  m_axi_rvalid,
     input logic                  m_axi_rready,
 
-    // STATUS
-    input logic mem_idle
+    // internal
+    input logic rd_idle,
+    input logic r_idle,
+    input logic wb_idle,
+    input logic rd_err_valid_q
 );
+
+  // IDLE
+  // The memory master keeps no idle flag of its own. Its unit testbench reads this one.
+  logic mem_idle;
+
+  assign mem_idle = rd_idle && r_idle && wb_idle && !rd_err_valid_q;
 
   localparam int unsigned RECORDS = 256;
   localparam int unsigned SEQ_W = 32;

@@ -39,16 +39,34 @@ module rwz_rsp_router_chk
     input logic      [NUM_CORES-1:0] core_node_snp_ready,
     input core_snp_t [NUM_CORES-1:0] node_core_snp,
 
-    input logic rtr_idle,
-
     // internal
-    input core_vec_t [NUM_BANKS-1:0] relcomp_lost,
-    input core_vec_t                 done_pending
+    input core_vec_t            done_pending,
+    input logic [NUM_BANKS-1:0] capture_valid_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned OWED_SLOTS = 4 * CORE_MAX_RELS;
   localparam int unsigned OWED_AGE_W = 8;
+
+  // ROUTER STATUS
+  // The router keeps no idle flag or queue overflow of its own, so both are read from its ports'
+  // state here.
+  core_vec_t                 port_idle;
+  core_vec_t [NUM_BANKS-1:0] relcomp_lost;
+  logic                      rtr_idle;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_port_status
+    assign port_idle[c] = !rwz_rsp_router.g_core[c].u_port.buffer_valid_q &&
+        !rwz_rsp_router.g_core[c].u_port.done_pending_q &&
+        (rwz_rsp_router.g_core[c].u_port.relcomp_pending == '0);
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
+      assign relcomp_lost[b][c] = 32'(rwz_rsp_router.g_core[c].u_port.g_relcomp[b].u_queue.count_q) +
+          32'(rwz_rsp_router.g_core[c].u_port.g_relcomp[b].u_queue.push_count) > CORE_MAX_RELS;
+    end
+  end
+
+  assign rtr_idle = (port_idle == '1) && (capture_valid_q == '0);
 
   // SHADOW STATE
   // Per core: the tracker response in flight and whether a data response is between its beats.

@@ -1,4 +1,4 @@
-// Memory master of one bank: read queue, AXI IDs, line-data buffer and writeback buffer.
+// Memory master of one bank.
 module rwz_mem_master
   import rwz_pkg::*;
 #(
@@ -73,10 +73,9 @@ module rwz_mem_master
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
-    // STATUS AND ERRORS
-    output logic             mem_idle,
-    output logic       [1:0] mem_err_valid,  // R, B
-    output err_event_t [1:0] mem_err
+    // ERRORS
+    output logic       [MEM_ERR_SOURCES-1:0] mem_err_valid,
+    output err_event_t [MEM_ERR_SOURCES-1:0] mem_err
 );
 
   // OUT OF RESET
@@ -234,7 +233,6 @@ module rwz_mem_master
   );
 
   // ERROR EVENTS
-  // R and B errors have a port each, so neither waits for the other.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_err_valid_q <= 1'b0;
@@ -268,6 +266,5 @@ module rwz_mem_master
           way: '0,
           syndrome: '0
       };
-  assign mem_idle = rd_idle && r_idle && wb_idle && !rd_err_valid_q;
 
 endmodule

@@ -1,4 +1,4 @@
-// RSP port of one core: a one-response buffer, RelComp queues of both banks and the done report.
+// RSP port of one core.
 module rwz_rsp_core_port
   import rwz_pkg::*;
 (
@@ -16,10 +16,9 @@ module rwz_rsp_core_port
     input  logic                     line_write,       // line data read for this buffer
     input  line_data_t               line_write_data,
 
-    // RELCOMP, from both lookup lanes of each bank
+    // RELCOMP
     input logic [NUM_BANKS-1:0][1:0] relcomp_push,
     input rel_id_t [NUM_BANKS-1:0][1:0] relcomp_push_id,
-    output logic [NUM_BANKS-1:0] relcomp_overflow,
     input logic rel_accept,  // ingress took the first transfer of a release
     output logic relcomp_space,  // registered: ingress may take another release
     output logic rel_over,  // registered pulse: that release broke the limit
@@ -33,9 +32,7 @@ module rwz_rsp_core_port
     // CORE PORT
     output logic      rsp_valid,
     output core_rsp_t rsp,
-    input  logic      rsp_ready,
-
-    output logic port_idle
+    input  logic      rsp_ready
 );
 
   localparam int unsigned REL_CNT_W = $clog2(CORE_MAX_RELS + 1);
@@ -83,7 +80,6 @@ module rwz_rsp_core_port
         .pop       (relcomp_pop[b]),
         .pending   (relcomp_pending[b]),
         .head_id   (relcomp_id[b]),
-        .overflow  (relcomp_overflow[b]),
         .count     (relcomp_count[b]),
         .count_next(relcomp_count_next[b])
     );
@@ -250,6 +246,5 @@ module rwz_rsp_core_port
   assign done_pending = done_pending_q;
   assign done_bank = done_bank_q;
   assign done_entry = done_entry_q;
-  assign port_idle = !buffer_valid_q && !done_pending_q && (relcomp_pending == '0);
 
 endmodule

@@ -1,4 +1,4 @@
-// RelComp queue of one core and bank: takes the RelComps of both lookup lanes in one cycle.
+// RelComp queue of one core and bank.
 module rwz_rsp_relcomp_queue
   import rwz_pkg::*;
 #(
@@ -13,7 +13,6 @@ module rwz_rsp_relcomp_queue
     input  logic                pop,
     output logic                pending,
     output rel_id_t             head_id,
-    output logic                overflow,   // a push found no free entry
     output logic    [CNT_W-1:0] count,
     output logic    [CNT_W-1:0] count_next
 );
@@ -32,7 +31,6 @@ module rwz_rsp_relcomp_queue
   assign head_id = id_q[rd_ptr_q];
   assign push_count = CNT_W'(push[0]) + CNT_W'(push[1]);
   assign count_next = count_q + push_count - CNT_W'(pop);
-  assign overflow = (32'(count_q) + 32'(push_count) > DEPTH);
 
   // the second push lands behind the first when both lanes push
   assign second_ptr = wr_ptr_q + PTR_W'(push[0]);

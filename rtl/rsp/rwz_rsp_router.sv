@@ -1,4 +1,4 @@
-// Response router: responses and snoops of both banks to the sixteen core ports.
+// Response router of the home node.
 module rwz_rsp_router
   import rwz_pkg::*;
 (
@@ -22,7 +22,7 @@ module rwz_rsp_router
     input logic         [NUM_BANKS-1:0][1:0] pipe_rtr_relcomp_valid,
     input rtr_relcomp_t [NUM_BANKS-1:0][1:0] pipe_rtr_relcomp,
 
-    // RELEASE SPACE, with ingress
+    // RELEASE SPACE
     input  core_vec_t ing_rtr_rel_accept,
     output core_vec_t rtr_ing_relcomp_space,
     output core_vec_t rtr_ing_rel_over,
@@ -38,25 +38,16 @@ module rwz_rsp_router
     output core_rsp_t [NUM_CORES-1:0] node_core_rsp,
     output logic      [NUM_CORES-1:0] node_core_snp_valid,
     input  logic      [NUM_CORES-1:0] core_node_snp_ready,
-    output core_snp_t [NUM_CORES-1:0] node_core_snp,
-
-    output logic rtr_idle
+    output core_snp_t [NUM_CORES-1:0] node_core_snp
 );
 
   // PER-CORE STATE SEEN BY THE BANKS
   core_vec_t port_trk_ready;
-  core_vec_t port_idle;
   core_vec_t done_pending;
   logic [NUM_CORES-1:0][BANK_W-1:0] done_bank;
   trk_idx_t [NUM_CORES-1:0] done_entry;
   core_vec_t [NUM_BANKS-1:0] done_taken;
   core_vec_t bank_turn_q;  // bank shown the core's free buffer
-
-  // a RelComp that finds its queue full is watched only by the bound checker, since the release
-  // space kept with ingress never lets it happen
-  /* verilator lint_off UNUSEDSIGNAL */
-  core_vec_t [NUM_BANKS-1:0] relcomp_lost;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ACCEPT
   // A free buffer is shown to one bank at a time, so the two banks never meet on one core. A
@@ -165,7 +156,6 @@ module rwz_rsp_router
     line_data_t                      line_write_data;
     logic       [NUM_BANKS-1:0][1:0] relcomp_push;
     rel_id_t    [NUM_BANKS-1:0][1:0] relcomp_push_id;
-    logic       [NUM_BANKS-1:0]      overflow;
     logic       [NUM_BANKS-1:0]      taken;
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -175,7 +165,6 @@ module rwz_rsp_router
             (pipe_rtr_relcomp[b][lane].core == CORE_W'(c));
         assign relcomp_push_id[b][lane] = pipe_rtr_relcomp[b][lane].id;
       end
-      assign relcomp_lost[b][c] = overflow[b];
       assign taken[b] = done_taken[b][c];
     end
 
@@ -200,7 +189,6 @@ module rwz_rsp_router
         .line_write_data (line_write_data),
         .relcomp_push    (relcomp_push),
         .relcomp_push_id (relcomp_push_id),
-        .relcomp_overflow(overflow),
         .rel_accept      (ing_rtr_rel_accept[c]),
         .relcomp_space   (rtr_ing_relcomp_space[c]),
         .rel_over        (rtr_ing_rel_over[c]),
@@ -210,8 +198,7 @@ module rwz_rsp_router
         .done_taken      (taken != '0),
         .rsp_valid       (node_core_rsp_valid[c]),
         .rsp             (node_core_rsp[c]),
-        .rsp_ready       (core_node_rsp_ready[c]),
-        .port_idle       (port_idle[c])
+        .rsp_ready       (core_node_rsp_ready[c])
     );
   end
 
@@ -283,11 +270,6 @@ module rwz_rsp_router
         end
       end
     end
-  end
-
-  // STATUS
-  always_comb begin
-    rtr_idle = (port_idle == '1) && (capture_valid_q == '0);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// One snoop-filter bank: pipeline, tracker, snoop engine and memory master.
+// One snoop-filter bank of the home node.
 module rwz_bank
   import rwz_pkg::*;
 #(
@@ -105,11 +105,13 @@ module rwz_bank
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
-    // STATUS AND ERRORS
-    output logic                              bank_idle,
+    // ERRORS
     output logic       [BANK_ERR_SOURCES-1:0] bank_err_valid,
     output err_event_t [BANK_ERR_SOURCES-1:0] bank_err
 );
+
+  localparam int unsigned ERR_SNP = PIPE_ERR_SOURCES;
+  localparam int unsigned ERR_MEM = PIPE_ERR_SOURCES + 1;
 
   // PIPELINE AND TRACKER
   logic         trk_pipe_credit;
@@ -158,8 +160,7 @@ module rwz_bank
   logic         mem_trk_byp_wr_done_valid;
   trk_idx_t     mem_trk_byp_wr_done_entry;
 
-  logic         trk_idle;
-  logic         mem_idle;
+  logic         trk_idle;  // read by the tracker's unit testbench only
 
   rwz_sf_pipe #(
       .BANK(BANK)
@@ -207,8 +208,8 @@ module rwz_bank
       .reg_pipe_inj_arm         (reg_pipe_inj_arm),
       .reg_pipe_inj_mask        (reg_pipe_inj_mask),
       .pipe_reg_inj_done        (pipe_reg_inj_done),
-      .pipe_err_valid           (bank_err_valid[4:0]),
-      .pipe_err                 (bank_err[4:0])
+      .pipe_err_valid           (bank_err_valid[PIPE_ERR_SOURCES-1:0]),
+      .pipe_err                 (bank_err[PIPE_ERR_SOURCES-1:0])
   );
 
   rwz_trk u_trk (
@@ -289,8 +290,8 @@ module rwz_bank
       .snp_mem_wb_valid       (snp_mem_wb_valid),
       .snp_mem_wb             (snp_mem_wb),
       .mem_snp_wb_ready       (mem_snp_wb_ready),
-      .snp_err_valid          (bank_err_valid[5]),
-      .snp_err                (bank_err[5])
+      .snp_err_valid          (bank_err_valid[ERR_SNP]),
+      .snp_err                (bank_err[ERR_SNP])
   );
 
   rwz_mem_master #(
@@ -354,11 +355,8 @@ module rwz_bank
       .m_axi_rlast          (m_axi_rlast),
       .m_axi_rvalid         (m_axi_rvalid),
       .m_axi_rready         (m_axi_rready),
-      .mem_idle             (mem_idle),
-      .mem_err_valid        (bank_err_valid[7:6]),
-      .mem_err              (bank_err[7:6])
+      .mem_err_valid        (bank_err_valid[ERR_MEM+:MEM_ERR_SOURCES]),
+      .mem_err              (bank_err[ERR_MEM+:MEM_ERR_SOURCES])
   );
-
-  assign bank_idle = trk_idle && mem_idle;
 
 endmodule

@@ -1,4 +1,4 @@
-// Ruwenzori-SF home node: two snoop-filter banks behind sixteen core ports.
+// Top level of the Ruwenzori-SF home node.
 module rwz_top
   import rwz_pkg::*;
 (
@@ -131,7 +131,10 @@ module rwz_top
     output logic node_irq
 );
 
-  localparam int unsigned NUM_ERR_SOURCES = NUM_BANKS * BANK_ERR_SOURCES + 3;
+  localparam int unsigned ERR_ING = NUM_BANKS * BANK_ERR_SOURCES;
+  localparam int unsigned ERR_BYP = ERR_ING + 1;
+  localparam int unsigned ERR_RCFG = ERR_ING + 2;
+  localparam int unsigned NUM_ERR_SOURCES = ERR_RCFG + 1;
 
   logic                                           rst_sync_n;
 
@@ -209,7 +212,6 @@ module rwz_top
   byp_bresp_t   [  NUM_BANKS-1:0]                 mem_byp_b;
   logic         [  NUM_BANKS-1:0]                 mem_byp_r_valid;
   byp_rbeat_t   [  NUM_BANKS-1:0]                 mem_byp_r;
-  logic                                           byp_idle;
 
   // BANKS TO ROUTER
   logic         [  NUM_BANKS-1:0]                 trk_rtr_rsp_valid;
@@ -229,9 +231,8 @@ module rwz_top
   logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp_valid;
   core_snp_t    [  NUM_BANKS-1:0][ NUM_CORES-1:0] snp_rtr_snp;
   logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] rtr_snp_snp_ready;
-  logic                                           rtr_idle;
 
-  // AXI MASTERS, one per bank
+  // AXI MASTERS
   logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_awid;
   logic         [  NUM_BANKS-1:0][AXI_ADDR_W-1:0] m_axi_awaddr;
   logic         [  NUM_BANKS-1:0][           7:0] m_axi_awlen;
@@ -262,14 +263,13 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 m_axi_rvalid;
   logic         [  NUM_BANKS-1:0]                 m_axi_rready;
 
-  // STATUS AND ERROR EVENTS
+  // ERROR EVENTS
   logic                                           ing_err_valid;
   err_event_t                                     ing_err;
   logic                                           byp_err_valid;
   err_event_t                                     byp_err;
   logic                                           rcfg_err_valid;
   err_event_t                                     rcfg_err;
-  logic         [  NUM_BANKS-1:0]                 bank_idle;
   logic         [  NUM_BANKS-1:0][BANK_ERR_SOURCES-1:0] bank_err_valid;
   err_event_t   [  NUM_BANKS-1:0][BANK_ERR_SOURCES-1:0] bank_err;
   logic         [NUM_ERR_SOURCES-1:0]             src_reg_err_valid;
@@ -325,12 +325,12 @@ module rwz_top
         src_reg_err[bank*BANK_ERR_SOURCES+src] = bank_err[bank][src];
       end
     end
-    src_reg_err_valid[NUM_BANKS*BANK_ERR_SOURCES] = ing_err_valid;
-    src_reg_err[NUM_BANKS*BANK_ERR_SOURCES] = ing_err;
-    src_reg_err_valid[NUM_BANKS*BANK_ERR_SOURCES+1] = byp_err_valid;
-    src_reg_err[NUM_BANKS*BANK_ERR_SOURCES+1] = byp_err;
-    src_reg_err_valid[NUM_BANKS*BANK_ERR_SOURCES+2] = rcfg_err_valid;
-    src_reg_err[NUM_BANKS*BANK_ERR_SOURCES+2] = rcfg_err;
+    src_reg_err_valid[ERR_ING]  = ing_err_valid;
+    src_reg_err[ERR_ING]        = ing_err;
+    src_reg_err_valid[ERR_BYP]  = byp_err_valid;
+    src_reg_err[ERR_BYP]        = byp_err;
+    src_reg_err_valid[ERR_RCFG] = rcfg_err_valid;
+    src_reg_err[ERR_RCFG]       = rcfg_err;
   end
 
   // DECODE AND POLICY
@@ -493,8 +493,7 @@ module rwz_top
       .mem_byp_r_valid    (mem_byp_r_valid),
       .mem_byp_r          (mem_byp_r),
       .byp_err_valid      (byp_err_valid),
-      .byp_err            (byp_err),
-      .byp_idle           (byp_idle)
+      .byp_err            (byp_err)
   );
 
   // BANKS
@@ -586,7 +585,6 @@ module rwz_top
         .m_axi_rlast              (m_axi_rlast[bank]),
         .m_axi_rvalid             (m_axi_rvalid[bank]),
         .m_axi_rready             (m_axi_rready[bank]),
-        .bank_idle                (bank_idle[bank]),
         .bank_err_valid           (bank_err_valid[bank]),
         .bank_err                 (bank_err[bank])
     );
@@ -617,8 +615,7 @@ module rwz_top
       .node_core_rsp         (node_core_rsp),
       .node_core_snp_valid   (node_core_snp_valid),
       .core_node_snp_ready   (core_node_snp_ready),
-      .node_core_snp         (node_core_snp),
-      .rtr_idle              (rtr_idle)
+      .node_core_snp         (node_core_snp)
   );
 
   // MEMORY PORTS

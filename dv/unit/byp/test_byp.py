@@ -205,7 +205,7 @@ async def drain(dut, banks, limit=5000):
     for _ in range(limit):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        if int(dut.byp_idle.value) and banks.idle():
+        if int(dut.u_chk.byp_idle.value) and banks.idle():
             return
     assert False, "bypass unit did not drain"
 

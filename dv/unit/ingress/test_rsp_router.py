@@ -152,7 +152,7 @@ class Bench:
                     self.delivered[c].append((self.cycle, message["opcode"], message["id"]))
         self.space = int(dut.rtr_ing_relcomp_space.value)
         self.over = int(dut.rtr_ing_rel_over.value)
-        self.idle = int(dut.rtr_idle.value)
+        self.idle = int(dut.u_chk.rtr_idle.value)
         await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
         self.cycle += 1

@@ -419,14 +419,14 @@ async def run_traffic(dut, env, cycles, drain_limit=20000):
         env.sample()
     env.stop_new = True
     for _ in range(drain_limit):
-        if env.idle() and int(dut.mem_idle.value):
+        if env.idle() and int(dut.u_chk.mem_idle.value):
             break
         await FallingEdge(dut.clk)
         env.drive()
         await ReadOnly()
         env.sample()
     else:
-        env.errors.append(f"no drain: reads pending {sorted(env.read_line)}, mem_idle {int(dut.mem_idle.value)}")
+        env.errors.append(f"no drain: reads pending {sorted(env.read_line)}, mem_idle {int(dut.u_chk.mem_idle.value)}")
 
 
 def check_memory(env, ram):
@@ -504,9 +504,9 @@ async def s3_fast_path_back_to_back(dut):
     assert not gaps, f"arvalid low in cycles {gaps} with reads queued"
     for _ in range(200):
         await RisingEdge(dut.clk)
-        if int(dut.mem_idle.value):
+        if int(dut.u_chk.mem_idle.value):
             break
-    assert int(dut.mem_idle.value)
+    assert int(dut.u_chk.mem_idle.value)
 
 
 @cocotb.test()
@@ -692,7 +692,7 @@ async def memory_errors(dut):
             {"cls": ERR_MEM_WRITE, "count": 1, "bank": 0, "line": 0x90, "port": 1}]
     assert sorted(monitor.events[-2:], key=lambda e: e["port"]) == want, monitor.events
     await ReadOnly()
-    assert int(dut.mem_idle.value)
+    assert int(dut.u_chk.mem_idle.value)
 
 
 class LatencyReadSlave:
@@ -821,7 +821,7 @@ async def read_meets_write_release(dut):
         for _ in range(5):
             await FallingEdge(dut.clk)
         await ReadOnly()
-        assert int(dut.mem_idle.value)
+        assert int(dut.u_chk.mem_idle.value)
 
 
 @cocotb.test()
@@ -940,9 +940,9 @@ async def dirty_beats_before_direct_read(dut):
         for _ in range(400):
             await FallingEdge(dut.clk)
             await ReadOnly()
-            if int(dut.mem_idle.value):
+            if int(dut.u_chk.mem_idle.value):
                 break
-        assert int(dut.mem_idle.value)
+        assert int(dut.u_chk.mem_idle.value)
         data = int.from_bytes(ram.read(line * 64, 64), "little")
         assert data == new[0] | (new[1] << BEAT_W), f"memory line of case {index}"
 
@@ -1061,7 +1061,7 @@ async def bypass_errors(dut):
     assert b == (11 << 1) | 1
     assert monitor.events[-1] == {"cls": ERR_MEM_WRITE, "count": 1, "bank": 0, "line": 0x99, "port": 1}
     await ReadOnly()
-    assert int(dut.mem_idle.value)
+    assert int(dut.u_chk.mem_idle.value)
 
 
 @cocotb.test()
