@@ -483,4 +483,40 @@ package rwz_pkg;
     logic [SF_ECC_W-1:0] syndrome;
   } err_event_t;
 
+  // REGISTER FIELDS
+  localparam int unsigned REG_CORE_W = 4;  // core field of RWZ_ERR_INFO
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [9:0]         reserved1;
+    rcfg_op_e           op;
+    logic [1:0]         reserved0;
+    logic               init;
+    logic               busy;
+  } reg_status_t;
+
+  typedef struct packed {
+    logic [11:0]  reserved3;
+    logic [3:0]   arg;
+    logic [4:0]   reserved2;
+    maint_scope_e scope;
+    logic         maint_op;  // clean-invalidate, else clean
+    logic         reserved1;
+    window_idx_t  window;
+    logic [1:0]   reserved0;
+    rcfg_op_e     op;
+  } reg_rcfg_cmd_t;
+
+  typedef struct packed {
+    logic [8:0]          reserved1;
+    logic [SF_ECC_W-1:0] syndrome;
+    way_idx_t            way;
+    logic [REG_CORE_W-1:0] core;
+    logic [BANK_W-1:0]   bank;
+    err_class_e          cls;
+    logic [1:0]          reserved0;
+    logic                overflow;
+    logic                valid;
+  } reg_err_info_t;
+
 endpackage

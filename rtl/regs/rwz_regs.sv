@@ -1,4 +1,4 @@
-// Register block: APB4 slave, register map, interrupt, error log and ECC injection control.
+// APB4 register block of the home node.
 module rwz_regs
   import rwz_pkg::*;
 #(
@@ -75,21 +75,46 @@ module rwz_regs
   localparam apb_addr_t ADDR_ECC_INJ_CTRL = 12'h070;
   localparam apb_addr_t ADDR_ECC_INJ_MASK_LO = 12'h074;
   localparam apb_addr_t ADDR_ECC_INJ_MASK_HI = 12'h078;
+  localparam apb_addr_t ADDR_DMASK = 12'h100;
+  localparam apb_addr_t ADDR_SHADOW_DMASK = 12'h120;
+  localparam apb_addr_t ADDR_WIN = 12'h200;
+  localparam apb_addr_t ADDR_SHADOW_WIN = 12'h300;
 
-  // register arrays, selected by the address bits above the index
-  localparam logic [6:0] BLOCK_DMASK = 7'h08;  // 0x100, 4 bytes a domain
-  localparam logic [6:0] BLOCK_SHADOW_DMASK = 7'h09;  // 0x120
-  localparam logic [4:0] BLOCK_WIN = 5'h04;  // 0x200, 16 bytes a window
-  localparam logic [4:0] BLOCK_SHADOW_WIN = 5'h06;  // 0x300
-  localparam logic [1:0] WIN_FIELD_BASE = 2'd0;
-  localparam logic [1:0] WIN_FIELD_LIMIT = 2'd1;
-  localparam logic [1:0] WIN_FIELD_CTRL = 2'd2;
+  // ADDRESS FIELDS
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned BASE_W = 7;  // fixed registers below 0x080
+  localparam int unsigned DMASK_BLOCK_LSB = WORD_LSB + DOMAIN_W;
+  localparam int unsigned WIN_FIELD_W = 2;
+  localparam int unsigned WIN_IDX_LSB = WORD_LSB + WIN_FIELD_W;
+  localparam int unsigned WIN_BLOCK_LSB = WIN_IDX_LSB + WINDOW_W;
+  localparam int unsigned COUNT_WORD_W = BASE_W - WORD_LSB;
+  localparam int unsigned COUNT_IDX_W = $clog2(NUM_ERR_CLASSES);
+
+  localparam logic [WIN_FIELD_W-1:0] WIN_FIELD_BASE = 2'd0;
+  localparam logic [WIN_FIELD_W-1:0] WIN_FIELD_LIMIT = 2'd1;
+  localparam logic [WIN_FIELD_W-1:0] WIN_FIELD_CTRL = 2'd2;
+
+  function automatic logic in_block(apb_addr_t addr, apb_addr_t base, int unsigned lsb);
+    return (addr >> lsb) == (base >> lsb);
+  endfunction
+
+  // readable command bits
+  function automatic apb_data_t cmd_fields();
+    reg_rcfg_cmd_t fields;
+    fields           = '1;
+    fields.reserved0 = '0;
+    fields.reserved1 = '0;
+    fields.reserved2 = '0;
+    fields.reserved3 = '0;
+    return apb_data_t'(fields);
+  endfunction
 
   // FIXED VALUES
-  localparam apb_data_t ID_VALUE = 32'h525A_0100;
+  localparam apb_data_t ID_VALUE = {16'h525A, 8'd1, 8'd0};  // "RZ", release 1.0
   localparam apb_data_t BUILD_VALUE = {8'd0, 8'(TRK_ENTRIES), 8'(SET_W), 8'(NUM_CORES)};
-  localparam apb_data_t CMD_MASK = 32'h000F_0773;
-  localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = 9'h102;
+  localparam apb_data_t CMD_MASK = cmd_fields();
+  localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = (IRQ_W'(1) << IRQ_CMD_DONE) |
+      (IRQ_W'(1) << ERR_ECC_UNCORRECTED);
 
   // APB STATE
   logic ready_q;
@@ -110,12 +135,14 @@ module rwz_regs
   logic access_error;
   logic access_refuse;
   logic busy;
-  logic [4:0] read_count_word;
+  reg_status_t status_value;
+  reg_err_info_t err_info_value;
+  logic [COUNT_WORD_W-1:0] read_count_word;
   logic read_count_hit;
-  logic [2:0] read_count_index;
-  logic [4:0] write_count_word;
+  logic [COUNT_IDX_W-1:0] read_count_index;
+  logic [COUNT_WORD_W-1:0] write_count_word;
   logic write_count_hit;
-  logic [2:0] write_count_index;
+  logic [COUNT_IDX_W-1:0] write_count_index;
 
   // WRITE ENABLES
   logic we_mode;
@@ -142,6 +169,9 @@ module rwz_regs
   logic [IRQ_W-1:0] irq_enable_next;
   logic irq_q;
   apb_data_t cmd_value_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_rcfg_cmd_t cmd_write;  // reserved bits ignored
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cmd_valid_q;
   rcfg_cmd_t cmd_q;
   page_t maint_base_q;
@@ -166,33 +196,56 @@ module rwz_regs
   logic [NUM_ERR_CLASSES-1:0][COUNT_W-1:0] err_count;
   logic [PA_W-1:0] info_pa;
 
-  // counters at 0x050 to 0x06C, decoded for the read in the setup cycle and for the write after it
-  assign read_count_word = apb_paddr[6:2] - ADDR_CNT[6:2];
-  assign read_count_hit = (apb_paddr[11:7] == 5'h00) && (apb_paddr[6:2] >= ADDR_CNT[6:2])
-                   && (read_count_word < 5'(NUM_ERR_CLASSES));
-  assign read_count_index = read_count_word[2:0];
-  assign write_count_word = addr_q[6:2] - ADDR_CNT[6:2];
-  assign write_count_hit = (addr_q[11:7] == 5'h00) && (addr_q[6:2] >= ADDR_CNT[6:2])
-      && (write_count_word < 5'(NUM_ERR_CLASSES));
-  assign write_count_index = write_count_word[2:0];
+  // COUNTER DECODE
+  // The read is decoded in the setup cycle, the write from the registered address.
+  assign read_count_word = apb_paddr[BASE_W-1:WORD_LSB] - ADDR_CNT[BASE_W-1:WORD_LSB];
+  assign read_count_hit = in_block(apb_paddr, ADDR_ID, BASE_W) &&
+      (apb_paddr[BASE_W-1:WORD_LSB] >= ADDR_CNT[BASE_W-1:WORD_LSB]) &&
+      (read_count_word < COUNT_WORD_W'(NUM_ERR_CLASSES));
+  assign read_count_index = read_count_word[COUNT_IDX_W-1:0];
+  assign write_count_word = addr_q[BASE_W-1:WORD_LSB] - ADDR_CNT[BASE_W-1:WORD_LSB];
+  assign write_count_hit = in_block(addr_q, ADDR_ID, BASE_W) &&
+      (addr_q[BASE_W-1:WORD_LSB] >= ADDR_CNT[BASE_W-1:WORD_LSB]) &&
+      (write_count_word < COUNT_WORD_W'(NUM_ERR_CLASSES));
+  assign write_count_index = write_count_word[COUNT_IDX_W-1:0];
 
   assign busy = rcfg_reg_busy || swp_reg_init_busy || cmd_valid_q;
 
+  // STATUS AND ERROR INFO VALUES
+  always_comb begin
+    status_value       = '0;
+    status_value.busy  = busy;
+    status_value.init  = swp_reg_init_busy;
+    status_value.op    = cmd_valid_q ? cmd_q.op : rcfg_reg_op;  // the engine shows the op a cycle later
+    status_value.epoch = rcfg_reg_epoch;
+  end
+
+  always_comb begin
+    err_info_value          = '0;
+    err_info_value.valid    = info_valid;
+    err_info_value.overflow = info_overflow;
+    err_info_value.cls      = info.cls;
+    err_info_value.bank     = info.bank;
+    err_info_value.core     = REG_CORE_W'(info.core);
+    err_info_value.way      = info.way;
+    err_info_value.syndrome = info.syndrome;
+  end
+
   // READ DECODE
   always_comb begin
-    logic [2:0] index;
-    logic [1:0] field;
+    window_idx_t index;
+    logic [WIN_FIELD_W-1:0] field;
 
     read_data     = '0;
     addr_mapped   = 1'b0;
     addr_writable = 1'b0;
     addr_locked   = 1'b0;
     addr_cmd      = 1'b0;
-    index         = apb_paddr[6:4];
-    field         = apb_paddr[3:2];
+    index         = apb_paddr[WIN_IDX_LSB+:WINDOW_W];
+    field         = apb_paddr[WORD_LSB+:WIN_FIELD_W];
 
-    if (apb_paddr[1:0] == 2'b00) begin
-      if (apb_paddr[11:7] == 5'h00) begin
+    if (apb_paddr[WORD_LSB-1:0] == '0) begin
+      if (in_block(apb_paddr, ADDR_ID, BASE_W)) begin
         addr_mapped   = 1'b1;
         addr_writable = 1'b1;
         case (apb_paddr)
@@ -206,10 +259,7 @@ module rwz_regs
           end
           ADDR_MODE:            read_data = apb_data_t'(strict_q);
           ADDR_STATUS: begin
-            read_data[0] = busy;
-            read_data[1] = swp_reg_init_busy;
-            read_data[5:4] = cmd_valid_q ? cmd_q.op : rcfg_reg_op;  // the engine shows the op a cycle later
-            read_data[31:16] = rcfg_reg_epoch;
+            read_data     = status_value;
             addr_writable = 1'b0;
           end
           ADDR_IRQ_STATUS:      read_data = apb_data_t'(irq_status_q);
@@ -227,15 +277,7 @@ module rwz_regs
             read_data   = apb_data_t'(maint_limit_q);
             addr_locked = 1'b1;
           end
-          ADDR_ERR_INFO: begin
-            read_data[0] = info_valid;
-            read_data[1] = info_overflow;
-            read_data[6:4] = info.cls;
-            read_data[7] = info.bank;
-            read_data[11:8] = 4'(info.core);
-            read_data[15:12] = info.way;
-            read_data[22:16] = info.syndrome;
-          end
+          ADDR_ERR_INFO:        read_data = err_info_value;
           ADDR_ERR_ADDR_LO: begin
             read_data     = info_pa[31:0];
             addr_writable = 1'b0;
@@ -259,22 +301,22 @@ module rwz_regs
             end
           end
         endcase
-      end else if (apb_paddr[11:5] == BLOCK_DMASK) begin
+      end else if (in_block(apb_paddr, ADDR_DMASK, DMASK_BLOCK_LSB)) begin
         addr_mapped = 1'b1;
-        read_data   = apb_data_t'(dec_reg_active_dmask[apb_paddr[4:2]]);
-      end else if (apb_paddr[11:5] == BLOCK_SHADOW_DMASK) begin
+        read_data   = apb_data_t'(dec_reg_active_dmask[apb_paddr[WORD_LSB+:DOMAIN_W]]);
+      end else if (in_block(apb_paddr, ADDR_SHADOW_DMASK, DMASK_BLOCK_LSB)) begin
         addr_mapped   = 1'b1;
         addr_writable = 1'b1;
         addr_locked   = 1'b1;
-        read_data     = apb_data_t'(shadow_dmask_q[apb_paddr[4:2]]);
-      end else if (apb_paddr[11:7] == BLOCK_WIN && field != 2'd3) begin
+        read_data     = apb_data_t'(shadow_dmask_q[apb_paddr[WORD_LSB+:DOMAIN_W]]);
+      end else if (in_block(apb_paddr, ADDR_WIN, WIN_BLOCK_LSB) && (field <= WIN_FIELD_CTRL)) begin
         addr_mapped = 1'b1;
         case (field)
           WIN_FIELD_BASE: read_data = apb_data_t'(dec_active_win[index].base);
           WIN_FIELD_LIMIT: read_data = apb_data_t'(dec_active_win[index].limit);
           default: read_data = apb_data_t'(dec_active_win[index].nc);
         endcase
-      end else if (apb_paddr[11:7] == BLOCK_SHADOW_WIN && field != 2'd3) begin
+      end else if (in_block(apb_paddr, ADDR_SHADOW_WIN, WIN_BLOCK_LSB) && (field <= WIN_FIELD_CTRL)) begin
         addr_mapped   = 1'b1;
         addr_writable = 1'b1;
         addr_locked   = 1'b1;
@@ -369,14 +411,14 @@ module rwz_regs
           if (write_count_hit) begin
             we_count[write_count_index] = 1'b1;
           end
-          if (addr_q[11:5] == BLOCK_SHADOW_DMASK) begin
-            we_shadow_dmask[addr_q[4:2]] = 1'b1;
+          if (in_block(addr_q, ADDR_SHADOW_DMASK, DMASK_BLOCK_LSB)) begin
+            we_shadow_dmask[addr_q[WORD_LSB+:DOMAIN_W]] = 1'b1;
           end
-          if (addr_q[11:7] == BLOCK_SHADOW_WIN) begin
-            case (addr_q[3:2])
-              WIN_FIELD_BASE: we_shadow_base[addr_q[6:4]] = 1'b1;
-              WIN_FIELD_LIMIT: we_shadow_limit[addr_q[6:4]] = 1'b1;
-              WIN_FIELD_CTRL: we_shadow_ctrl[addr_q[6:4]] = 1'b1;
+          if (in_block(addr_q, ADDR_SHADOW_WIN, WIN_BLOCK_LSB)) begin
+            case (addr_q[WORD_LSB+:WIN_FIELD_W])
+              WIN_FIELD_BASE: we_shadow_base[addr_q[WIN_IDX_LSB+:WINDOW_W]] = 1'b1;
+              WIN_FIELD_LIMIT: we_shadow_limit[addr_q[WIN_IDX_LSB+:WINDOW_W]] = 1'b1;
+              WIN_FIELD_CTRL: we_shadow_ctrl[addr_q[WIN_IDX_LSB+:WINDOW_W]] = 1'b1;
               default: ;
             endcase
           end
@@ -431,6 +473,8 @@ module rwz_regs
   // COMMAND
   // The command pulse counts as busy in its own cycle, so the next transfer's setup already sees
   // BUSY before the reconfiguration engine raises its own.
+  assign cmd_write = reg_rcfg_cmd_t'(apb_pwdata);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_value_q <= '0;
@@ -438,15 +482,15 @@ module rwz_regs
       cmd_q       <= '0;
       refused_q   <= 1'b0;
     end else begin
-      cmd_valid_q <= we_cmd && (apb_pwdata[1:0] != CMD_NONE);
+      cmd_valid_q <= we_cmd && (cmd_write.op != CMD_NONE);
       refused_q   <= access && refuse_q;
       if (we_cmd) begin
         cmd_value_q           <= apb_pwdata & CMD_MASK;
-        cmd_q.op              <= rcfg_op_e'(apb_pwdata[1:0]);
-        cmd_q.window          <= apb_pwdata[6:4];
-        cmd_q.maint_clean_inv <= apb_pwdata[8];
-        cmd_q.scope           <= maint_scope_e'(apb_pwdata[10:9]);
-        cmd_q.arg             <= apb_pwdata[19:16];
+        cmd_q.op              <= cmd_write.op;
+        cmd_q.window          <= cmd_write.window;
+        cmd_q.maint_clean_inv <= cmd_write.maint_op;
+        cmd_q.scope           <= cmd_write.scope;
+        cmd_q.arg             <= cmd_write.arg;
         cmd_q.maint_base      <= maint_base_q;
         cmd_q.maint_limit     <= maint_limit_q;
       end
