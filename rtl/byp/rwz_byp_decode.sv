@@ -1,4 +1,4 @@
-// Address decode of one bypass channel: burst rules, window match and reconfiguration holds.
+// Address decode of one bypass channel.
 module rwz_byp_decode
   import rwz_pkg::*;
   import rwz_byp_pkg::*;
@@ -53,7 +53,7 @@ module rwz_byp_decode
   assign a_push  = '{id: a_id, addr: a_addr, len: a_len, size: a_size, burst: a_burst};
   assign a_ready = open && a_push_ready;
 
-  // The occupancy is not needed.
+  // occupancy not needed
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_fifo #(
       .WIDTH($bits(a_entry_t)),
@@ -74,8 +74,6 @@ module rwz_byp_decode
   assign page = head.addr[AXI_ADDR_W-1:PAGE_LSB];
 
   // BURST RULES
-  // INCR must stay inside its 4 KiB page, WRAP needs 2, 4, 8 or 16 beats from an aligned address,
-  // FIXED at most 16 beats, and no beat may be wider than the bus.
   logic [PAGE_LSB-1:0] size_mask;
   logic [PAGE_LSB-1:0] start_aligned;
   logic [END_W-1:0] incr_end;

@@ -1,4 +1,4 @@
-// Read side of the bypass unit: bursts cut into line pieces with reserved slots, R beats in AR order.
+// Read side of the bypass unit.
 module rwz_byp_rd
   import rwz_pkg::*;
   import rwz_byp_pkg::*;

@@ -1,4 +1,4 @@
-// Beat walker of one AXI burst: the address of each beat and where its line pieces end.
+// Beat walker of one AXI burst.
 module rwz_byp_split
   import rwz_pkg::*;
 (
@@ -41,7 +41,6 @@ module rwz_byp_split
   offset_t load_size_bytes;
 
   // NEXT BEAT
-  // INCR continues from the aligned address, WRAP turns inside its container, FIXED stays.
   assign aligned   = offset_q & ~(size_bytes_q - offset_t'(1));
   assign incr_next = aligned + size_bytes_q;
 
@@ -96,7 +95,7 @@ module rwz_byp_split
   assign piece_end = beat_last ||
       (next_offset[OFFSET_W-1:LINE_OFFSET_W] != offset_q[OFFSET_W-1:LINE_OFFSET_W]);
 
-  // Lanes run from the beat address to the end of its aligned transfer.
+  // byte lanes
   logic [AXI_STRB_W-1:0] lanes_from;
   logic [AXI_STRB_W-1:0] lanes_to;
   logic [LANE_W:0] lane_end;

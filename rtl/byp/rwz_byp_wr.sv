@@ -1,4 +1,4 @@
-// Write side of the bypass unit: W beats into line pieces, pieces to the banks, B in AW order.
+// Write side of the bypass unit.
 module rwz_byp_wr
   import rwz_pkg::*;
   import rwz_byp_pkg::*;
@@ -246,7 +246,7 @@ module rwz_byp_wr
   logic rd_beat_q;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_send
-    // Only the index of the grant is used.
+    // grant index only
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_rr_arb #(
         .N(BYP_PIECES)

@@ -1,4 +1,4 @@
-// One-read one-write RAM wrapper: macros above 4,096 bits, flops below.
+// One-read one-write RAM wrapper.
 module rwz_ram_1r1w #(
     parameter  int unsigned DEPTH  = 128,
     parameter  int unsigned WIDTH  = 64,

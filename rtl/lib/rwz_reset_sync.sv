@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion, deassertion after two clock edges.
+// Reset synchronizer.
 module rwz_reset_sync (
     input  logic clk,
     input  logic rst_in_n,

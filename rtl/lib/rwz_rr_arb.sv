@@ -1,4 +1,4 @@
-// Round-robin arbiter; the pointer moves past the winner when the grant is taken.
+// Round-robin arbiter.
 module rwz_rr_arb #(
     parameter int unsigned N = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1

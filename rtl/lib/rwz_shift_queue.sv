@@ -1,4 +1,4 @@
-// Shift-register queue whose head always sits in entry zero, so the head is read straight from a flop.
+// Shift-register queue with its head in entry zero.
 module rwz_shift_queue #(
     parameter int unsigned WIDTH = 8,
     parameter int unsigned DEPTH = 4

@@ -1,4 +1,4 @@
-// Line-data buffer of one bank: R beats and snoop data into the tracker slots, router reads out.
+// Line-data buffer of one bank.
 module rwz_mem_line_buf
   import rwz_pkg::*;
 (
@@ -70,7 +70,7 @@ module rwz_mem_line_buf
           data: m_axi_rdata
       };
 
-  // The FIFO occupancy is not needed.
+  // occupancy not needed
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_fifo #(
       .WIDTH($bits(r_entry_t)),

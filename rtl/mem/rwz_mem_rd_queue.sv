@@ -1,4 +1,4 @@
-// Read queue of one bank: one slot per tracker entry, write-order waits and the AR register.
+// Read queue and AR channel of one bank.
 module rwz_mem_rd_queue
   import rwz_pkg::*;
 (
@@ -112,7 +112,7 @@ module rwz_mem_rd_queue
   assign direct = pipe_mem_rd_valid_s3 ? s3_direct : trk_direct;
   assign ar_load = ar_free && (pick_any || arrived_issue || direct);
 
-  // Only the index of the grant is used.
+  // grant index only
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_rr_arb #(
       .N(TRK_ENTRIES)

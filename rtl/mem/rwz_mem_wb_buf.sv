@@ -1,4 +1,4 @@
-// Writeback buffer of one bank: slots, per-line write order and the AXI write channels.
+// Writeback buffer and AXI write channels of one bank.
 module rwz_mem_wb_buf
   import rwz_pkg::*;
 (
@@ -242,7 +242,6 @@ module rwz_mem_wb_buf
   assign mem_snp_wb_ready = writer_ready[WRITER_SNP];
   assign mem_byp_wb_ready = writer_ready[WRITER_BYP];
 
-  // Only the selected writer is ready, so the beat comes from it.
   always_comb begin
     beat_valid = 1'b0;
     beat_in = '{
@@ -456,7 +455,7 @@ module rwz_mem_wb_buf
   assign aw_free = !aw_valid_q || m_axi_awready;
   assign issue = issue_any && aw_free && wq_push_ready;
 
-  // Only the index of the grant is used.
+  // grant index only
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_rr_arb #(
       .N(WB_SLOTS)
@@ -494,7 +493,7 @@ module rwz_mem_wb_buf
   assign m_axi_awvalid = aw_valid_q;
 
   // W SLOT ORDER
-  // The FIFO occupancy is not needed.
+  // occupancy not needed
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_fifo #(
       .WIDTH(WB_SLOT_W),
@@ -560,7 +559,7 @@ module rwz_mem_wb_buf
   assign wb_free_slot = b_head.slot;
   assign free_onehot = b_pop ? (slot_vec_t'(1) << b_head.slot) : '0;
 
-  // The FIFO occupancy is not needed.
+  // occupancy not needed
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_fifo #(
       .WIDTH($bits(b_entry_t)),

@@ -1,4 +1,4 @@
-// Widths, encodings and the structs passed between the units of the node.
+// Widths, encodings and structs shared by the units.
 package rwz_pkg;
 
   // BUILD CONFIGURATION
@@ -216,7 +216,7 @@ package rwz_pkg;
     line_addr_t     line;
   } byp_piece_t;
 
-  // INGRESS TO STAGE A, a core request or a bypass piece
+  // INGRESS TO STAGE A
   typedef struct packed {
     logic           byp;
     logic           byp_write;
@@ -263,7 +263,7 @@ package rwz_pkg;
     logic        strict;
   } sf_op_t;
 
-  // REPLAY AND ADMISSION (tracker to and from stage A)
+  // REPLAY AND ADMISSION
   typedef struct packed {
     trk_idx_t       entry;
     logic           byp;

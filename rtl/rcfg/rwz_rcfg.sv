@@ -1,4 +1,4 @@
-// Reconfiguration engine: runs MOVE, WINDOW and MAINT commands one at a time.
+// Reconfiguration engine.
 module rwz_rcfg
   import rwz_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Error log: per-class saturating counters and the capture of the first error since the last clear.
+// Error log and event counters.
 module rwz_regs_err_log
   import rwz_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Sweep walker: the init walk after reset, then set sweeps of both banks for reconfiguration and maintenance.
+// Sweep walker shared by both banks.
 module rwz_sweep
   import rwz_pkg::*;
 (
@@ -101,7 +101,7 @@ module rwz_sweep
   assign swp_rcfg_done  = sweep_done_q;
   assign swp_trk_sweep_active = sweeping_q;
 
-  // CURSORS, an even and an odd one per bank
+  // CURSORS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
       assign pass_done_valid[bank][sub] = pipe_swp_done_valid_s4[bank] &&

@@ -1,4 +1,4 @@
-// Sweep cursor of one sub-array of one bank, with its queue of rows that need another pass.
+// Sweep cursor of one sub-array of one bank.
 module rwz_sweep_cursor
   import rwz_pkg::*;
 #(
