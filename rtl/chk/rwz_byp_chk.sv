@@ -61,6 +61,13 @@ module rwz_byp_chk
     input logic [NUM_BANKS-1:0][PIECE_OUT_CNT_W-1:0] piece_count
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
@@ -107,36 +114,36 @@ module rwz_byp_chk
 
   // VALID HELD, PAYLOAD STABLE
   aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_awvalid && !byp_awready |=> byp_awvalid &&
       $stable(
       {byp_awid, byp_awaddr, byp_awlen, byp_awsize, byp_awburst}
   ));
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_wvalid && !byp_wready |=> byp_wvalid && $stable(
       {byp_wdata, byp_wstrb, byp_wlast}
   ));
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_arvalid && !byp_arready |=> byp_arvalid &&
       $stable(
       {byp_arid, byp_araddr, byp_arlen, byp_arsize, byp_arburst}
   ));
   b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_bvalid && !byp_bready |=> byp_bvalid && $stable(
       {byp_bid, byp_bresp}
   ));
   r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_rvalid && !byp_rready |=> byp_rvalid && $stable(
       {byp_rid, byp_rdata, byp_rresp, byp_rlast}
   ));
 
   // NOTHING TAKEN BEFORE INIT
   closed_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !swp_byp_init_done |-> !byp_awready && !byp_wready && !byp_arready);
 
   // WRITE BURSTS IN AW ORDER
@@ -149,17 +156,17 @@ module rwz_byp_chk
   logic [7:0] w_beat_q;
 
   w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_hs |-> (w_burst_q != aw_wr_q));
+  assert property (@(posedge clk) disable iff (!checks_on) w_hs |-> (w_burst_q != aw_wr_q));
   wlast_on_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       w_hs |-> (byp_wlast == (w_beat_q == aw_q[w_burst_q[QUEUE_W-1:0]].len)));
   b_after_w :
-  assert property (@(posedge clk) disable iff (!rst_n) byp_bvalid |-> (b_burst_q != w_burst_q));
+  assert property (@(posedge clk) disable iff (!checks_on) byp_bvalid |-> (b_burst_q != w_burst_q));
   b_in_aw_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_bvalid |-> (byp_bid == aw_q[b_burst_q[QUEUE_W-1:0]].id));
   aw_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (aw_wr_q - b_burst_q) <= (QUEUE_W + 1)'(QUEUE_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -199,15 +206,15 @@ module rwz_byp_chk
   logic [7:0] r_beat_q;
 
   r_after_ar :
-  assert property (@(posedge clk) disable iff (!rst_n) byp_rvalid |-> (r_burst_q != ar_wr_q));
+  assert property (@(posedge clk) disable iff (!checks_on) byp_rvalid |-> (r_burst_q != ar_wr_q));
   r_in_ar_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_rvalid |-> (byp_rid == ar_q[r_burst_q[QUEUE_W-1:0]].id));
   rlast_on_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_rvalid |-> (byp_rlast == (r_beat_q == ar_q[r_burst_q[QUEUE_W-1:0]].len)));
   ar_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (ar_wr_q - r_burst_q) <= (QUEUE_W + 1)'(QUEUE_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,28 +257,28 @@ module rwz_byp_chk
     assign wb_hs = byp_mem_wb_valid[b] && mem_byp_wb_ready[b];
 
     piece_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         byp_ing_piece_valid[b] && !ing_byp_piece_ready[b] |=> byp_ing_piece_valid[b] &&
         $stable(
         byp_ing_piece[b]
     ));
     piece_in_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         byp_ing_piece_valid[b] |-> (byp_ing_piece[b].line[BANK_W-1:0] == BANK_W'(b)));
     wb_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         byp_mem_wb_valid[b] && !mem_byp_wb_ready[b] |=> byp_mem_wb_valid[b] && $stable(
         byp_mem_wb[b]
     ));
     wb_after_go :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         byp_mem_wb_valid[b] |-> go_q[b][byp_mem_wb[b].piece]);
     wb_beat_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         byp_mem_wb_valid[b] |-> (byp_mem_wb[b].last == beat_open_q[b]) &&
         (!beat_open_q[b] || (byp_mem_wb[b].piece == beat_piece_q[b])));
     go_for_idle_piece :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         trk_byp_wr_go_valid[b] |-> !go_q[b][trk_byp_wr_go[b].piece]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -305,7 +312,7 @@ module rwz_byp_chk
 
   // ERROR EVENTS
   err_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_err_valid |-> (byp_err.cls == ERR_BYPASS_DECODE) && (byp_err.count == ERR_COUNT_W'(1)));
 
   /* verilator lint_on SYNCASYNCNET */

@@ -71,6 +71,13 @@ module rwz_cover_bank
     input logic       sweep_bi_empty_pick
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // a set counts as nearly full in the tracker with this many general entries left
   localparam int unsigned NEARLY_FULL_FREE = 4;
   localparam logic [2:0] PASS_WAIT_MAX = 3'd6;  // stage A's forced-pass limit
@@ -93,25 +100,25 @@ module rwz_cover_bank
   assign clean_unique   = request && (lookup_opcode == REQ_CLEAN_UNIQUE);
 
   cover_row_rs_miss :
-  cover property (@(posedge clk) disable iff (!rst_n) read_shared && !lookup_hit);
+  cover property (@(posedge clk) disable iff (!checks_on) read_shared && !lookup_hit);
   cover_row_rs_hit_not_owned :
-  cover property (@(posedge clk) disable iff (!rst_n) read_shared && lookup_hit && !lookup_owned);
+  cover property (@(posedge clk) disable iff (!checks_on) read_shared && lookup_hit && !lookup_owned);
   cover_row_rs_owned :
-  cover property (@(posedge clk) disable iff (!rst_n) read_shared && owned_by_other);
+  cover property (@(posedge clk) disable iff (!checks_on) read_shared && owned_by_other);
   cover_row_rs_owner_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) read_shared && owner_skipped);
+  cover property (@(posedge clk) disable iff (!checks_on) read_shared && owner_skipped);
   cover_row_ru_miss :
-  cover property (@(posedge clk) disable iff (!rst_n) read_unique && !lookup_hit);
+  cover property (@(posedge clk) disable iff (!checks_on) read_unique && !lookup_hit);
   cover_row_ru_hit_not_owned :
-  cover property (@(posedge clk) disable iff (!rst_n) read_unique && lookup_hit && !lookup_owned);
+  cover property (@(posedge clk) disable iff (!checks_on) read_unique && lookup_hit && !lookup_owned);
   cover_row_ru_owned :
-  cover property (@(posedge clk) disable iff (!rst_n) read_unique && owned_by_other);
+  cover property (@(posedge clk) disable iff (!checks_on) read_unique && owned_by_other);
   cover_row_ru_owner_skipped :
-  cover property (@(posedge clk) disable iff (!rst_n) read_unique && owner_skipped);
+  cover property (@(posedge clk) disable iff (!checks_on) read_unique && owner_skipped);
   cover_row_cu_held :
-  cover property (@(posedge clk) disable iff (!rst_n) clean_unique && lookup_hit && lookup_requester_holds);
+  cover property (@(posedge clk) disable iff (!checks_on) clean_unique && lookup_hit && lookup_requester_holds);
   cover_row_cu_not_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       clean_unique && !(lookup_hit && lookup_requester_holds));
 
   // RELEASES THAT FOUND THEIR LINE
@@ -128,9 +135,9 @@ module rwz_cover_bank
   end
 
   cover_row_write_back :
-  cover property (@(posedge clk) disable iff (!rst_n) release_write_back != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) release_write_back != '0);
   cover_row_evict :
-  cover property (@(posedge clk) disable iff (!rst_n) release_evict != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) release_evict != '0);
 
   // FULL SET AND BI PRESSURE
   logic all_ways_shared;
@@ -145,15 +152,15 @@ module rwz_cover_bank
   end
 
   cover_corner_full_set_tracker_nearly_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       lookup_valid && (lookup_kind == OP_REQ) && lookup_need_victim && all_ways_shared &&
       ($countones(
       free_entries
   ) <= NEARLY_FULL_FREE));
   cover_bi_entries_exhausted :
-  cover property (@(posedge clk) disable iff (!rst_n) bi_active == '1);
+  cover property (@(posedge clk) disable iff (!checks_on) bi_active == '1);
   cover_park_for_bi :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_valid && lookup_park_for_bi);
+  cover property (@(posedge clk) disable iff (!checks_on) lookup_valid && lookup_park_for_bi);
 
   // RELEASE CROSSING A SNOOP
   // The tracker does not tell the snoop engine's answers whether their entry is a BI, so the start
@@ -238,37 +245,37 @@ module rwz_cover_bank
 
   // RelComp before the snoop, then snoop before RelComp with the release looked up or not yet
   cover_cross_snoop_write_back_relcomp_first :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && !answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && seen_write_back);
   cover_cross_snoop_write_back_pending_seen :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && !answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && seen_write_back);
   cover_cross_snoop_write_back_pending_unseen :
-  cover property (@(posedge clk) disable iff (!rst_n) late_write_back);
+  cover property (@(posedge clk) disable iff (!checks_on) late_write_back);
   cover_cross_snoop_evict_relcomp_first :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && !answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && !seen_write_back);
   cover_cross_snoop_evict_pending_seen :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && !answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && !seen_write_back);
   cover_cross_snoop_evict_pending_unseen :
-  cover property (@(posedge clk) disable iff (!rst_n) late_evict);
+  cover property (@(posedge clk) disable iff (!checks_on) late_evict);
   cover_corner_cross_bi_write_back_relcomp_first :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && seen_write_back);
   cover_corner_cross_bi_write_back_pending_seen :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && seen_write_back);
   cover_corner_cross_bi_write_back_pending_unseen :
-  cover property (@(posedge clk) disable iff (!rst_n) late_write_back_bi);
+  cover property (@(posedge clk) disable iff (!checks_on) late_write_back_bi);
   cover_corner_cross_bi_evict_relcomp_first :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && answer_bi && (srsp_kind == SRSP_NO_COPY) && release_seen && !seen_write_back);
   cover_corner_cross_bi_evict_pending_seen :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_taken && answer_bi && (srsp_kind == SRSP_RELEASE_PENDING) && release_seen && !seen_write_back);
   cover_corner_cross_bi_evict_pending_unseen :
-  cover property (@(posedge clk) disable iff (!rst_n) late_evict_bi);
+  cover property (@(posedge clk) disable iff (!checks_on) late_evict_bi);
 
   // SNOOP ANSWERS
   // Counted at the last transfer of an expected answer. Only an E or M copy can give data, so a
@@ -280,71 +287,71 @@ module rwz_cover_bank
   assign answer_data = (srsp_kind == SRSP_DATA_SHARED) || (srsp_kind == SRSP_DATA_INVALID);
 
   cover_srsp_owner_no_copy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && srsp_owner && (srsp_kind == SRSP_NO_COPY));
   cover_srsp_owner_data_shared_clean :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && srsp_owner && (srsp_kind == SRSP_DATA_SHARED) && !srsp_dirty);
   cover_srsp_owner_data_shared_dirty :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && srsp_owner && (srsp_kind == SRSP_DATA_SHARED) && srsp_dirty);
   cover_srsp_owner_data_invalid_clean :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && srsp_owner && (srsp_kind == SRSP_DATA_INVALID) && !srsp_dirty);
   cover_srsp_owner_data_invalid_dirty :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && srsp_owner && (srsp_kind == SRSP_DATA_INVALID) && srsp_dirty);
   cover_srsp_owner_release_pending :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING));
   cover_srsp_sharer_no_copy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && !srsp_owner && (srsp_kind == SRSP_NO_COPY));
   cover_srsp_sharer_shared :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && !srsp_owner && (srsp_kind == SRSP_SHARED));
   cover_srsp_sharer_release_pending :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && !srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING));
   cover_srsp_sharer_data_clean :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && !srsp_owner && answer_data && !srsp_dirty);
   cover_srsp_sharer_data_dirty :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       answer_end && !srsp_owner && answer_data && srsp_dirty);
 
   // S2 FORWARDING
   // Distance is counted in cycles from the op ahead on the same set: it sits in S3, S4 or has just
   // written the RAM.
   cover_forward_distance_1 :
-  cover property (@(posedge clk) disable iff (!rst_n) (s2_read & s2_merge_next) != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) (s2_read & s2_merge_next) != '0);
   cover_forward_distance_2 :
-  cover property (@(posedge clk) disable iff (!rst_n) (s2_read & s2_from_s4) != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) (s2_read & s2_from_s4) != '0);
   cover_forward_distance_3 :
-  cover property (@(posedge clk) disable iff (!rst_n) (s2_read & s2_from_s5 & ~s2_from_s4) != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) (s2_read & s2_from_s5 & ~s2_from_s4) != '0);
 
   // TRACKER HAZARDS
   cover_search_free_before_s4 :
-  cover property (@(posedge clk) disable iff (!rst_n) search_freed);
+  cover property (@(posedge clk) disable iff (!checks_on) search_freed);
   cover_bi_kept_for_older_waiter :
-  cover property (@(posedge clk) disable iff (!rst_n) lookup_valid && lookup_park_for_bi && bi_for_older);
+  cover property (@(posedge clk) disable iff (!checks_on) lookup_valid && lookup_park_for_bi && bi_for_older);
   cover_bi_waits_for_request :
-  cover property (@(posedge clk) disable iff (!rst_n) bi_blocked_birth);
+  cover property (@(posedge clk) disable iff (!checks_on) bi_blocked_birth);
 
   // MEMORY READS
   cover_mem_s3_and_tracker_read :
-  cover property (@(posedge clk) disable iff (!rst_n) mem_s3_read && mem_trk_read);
+  cover property (@(posedge clk) disable iff (!checks_on) mem_s3_read && mem_trk_read);
   cover_mem_read_waits_for_b :
-  cover property (@(posedge clk) disable iff (!rst_n) mem_read_after_write);
+  cover property (@(posedge clk) disable iff (!checks_on) mem_read_after_write);
 
   // UNREACHABLE ARMS
   // Both are excluded from line and branch coverage, and these assertions keep the reasons checked.
   // A waiting pass is always taken once it has waited the limit, so the counter never holds there.
   a_pass_wait_never_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pass_waiting && (pass_wait == PASS_WAIT_MAX)));
+  assert property (@(posedge clk) disable iff (!checks_on) !(pass_waiting && (pass_wait == PASS_WAIT_MAX)));
   // a sweep BI is born only with targets, and its targets change only at its next birth
   a_sweep_bi_never_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) !sweep_bi_empty_pick);
+  assert property (@(posedge clk) disable iff (!checks_on) !sweep_bi_empty_pick);
 
   // SWEEP TAG ERROR
   logic sweep_uncorrected;
@@ -354,7 +361,7 @@ module rwz_cover_bank
        (second_err_valid[1] && (second_err_cls[1] == ERR_ECC_UNCORRECTED)));
 
   cover_corner_sweep_uncorrected :
-  cover property (@(posedge clk) disable iff (!rst_n) sweep_uncorrected);
+  cover property (@(posedge clk) disable iff (!checks_on) sweep_uncorrected);
 
   /* verilator lint_on SYNCASYNCNET */
 

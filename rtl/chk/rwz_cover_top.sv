@@ -61,6 +61,13 @@ module rwz_cover_top
     input logic [7:0] err_class_hit
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   localparam logic [1:0] BURST_FIXED = 2'd0;
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam logic [1:0] BURST_WRAP = 2'd2;
@@ -74,38 +81,38 @@ module rwz_cover_top
   // COMMANDS
   // The engine registers a taken command, so its op is read one cycle later, in the check state.
   cover_cmd_move_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MOVE));
+  cover property (@(posedge clk) disable iff (!checks_on) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MOVE));
   cover_cmd_window_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_take ##1 !cmd_refused && (cmd.op == CMD_WINDOW));
+  cover property (@(posedge clk) disable iff (!checks_on) cmd_take ##1 !cmd_refused && (cmd.op == CMD_WINDOW));
   cover_cmd_maint_accepted :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MAINT));
+  cover property (@(posedge clk) disable iff (!checks_on) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MAINT));
 
   // refused while busy, by the register block
   cover_cmd_move_refused_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_write_refused && !init_busy && (cmd_write_op == CMD_MOVE));
   cover_cmd_window_refused_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_write_refused && !init_busy && (cmd_write_op == CMD_WINDOW));
   cover_cmd_maint_refused_busy :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_write_refused && !init_busy && (cmd_write_op == CMD_MAINT));
   cover_cmd_refused_init :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_write_refused && init_busy);
+  cover property (@(posedge clk) disable iff (!checks_on) cmd_write_refused && init_busy);
 
   // refused for arguments, by the engine
   cover_cmd_move_refused_masks :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_refused && (cmd.op == CMD_MOVE));
+  cover property (@(posedge clk) disable iff (!checks_on) cmd_refused && (cmd.op == CMD_MOVE));
   cover_cmd_window_refused_range :
-  cover property (@(posedge clk) disable iff (!rst_n) cmd_refused && (cmd.op == CMD_WINDOW));
+  cover property (@(posedge clk) disable iff (!checks_on) cmd_refused && (cmd.op == CMD_WINDOW));
   cover_cmd_maint_refused_scope :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_refused && (cmd.op == CMD_MAINT) && (cmd.scope == SCOPE_RESERVED));
   cover_cmd_maint_refused_range :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_refused && (cmd.op == CMD_MAINT) && (cmd.scope == SCOPE_RANGE));
   cover_cmd_maint_refused_domain :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_refused && (cmd.op == CMD_MAINT) && (cmd.scope == SCOPE_DOMAIN));
 
   // a command running when reset asserts; no disable iff, the reset is the event
@@ -134,29 +141,29 @@ module rwz_cover_top
   end
 
   cover_corner_move_during_unique_snoop :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_take ##1 !cmd_refused && (cmd.op == CMD_MOVE) && ((moving_cores & unique_snooping) != '0));
   cover_corner_window_during_dma_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       cmd_take ##1 !cmd_refused && (cmd.op == CMD_WINDOW) && write_window_busy[cmd.window]);
 
   // ERROR CLASSES
   cover_err_ecc_corrected :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_ECC_CORRECTED]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_ECC_CORRECTED]);
   cover_err_ecc_uncorrected :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_ECC_UNCORRECTED]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_ECC_UNCORRECTED]);
   cover_err_domain :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_DOMAIN]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_DOMAIN]);
   cover_err_protocol :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_PROTOCOL]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_PROTOCOL]);
   cover_err_mem_read :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_MEM_READ]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_MEM_READ]);
   cover_err_mem_write :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_MEM_WRITE]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_MEM_WRITE]);
   cover_err_bypass_decode :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_BYPASS_DECODE]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_BYPASS_DECODE]);
   cover_err_command :
-  cover property (@(posedge clk) disable iff (!rst_n) err_class_hit[ERR_COMMAND]);
+  cover property (@(posedge clk) disable iff (!checks_on) err_class_hit[ERR_COMMAND]);
 
   // BYPASS BURST TYPES
   // B and R return in the order of AW and AR, so each burst's type is queued until its response.
@@ -220,40 +227,40 @@ module rwz_cover_top
   assign r_slverr = r_slverr_q || (byp_rresp == RESP_SLVERR);
 
   cover_byp_write_incr_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       b_take && (b_type == BURST_INCR) && (byp_bresp == RESP_SLVERR));
   cover_byp_write_wrap_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       b_take && (b_type == BURST_WRAP) && (byp_bresp == RESP_SLVERR));
   cover_byp_write_fixed_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       b_take && (b_type == BURST_FIXED) && (byp_bresp == RESP_SLVERR));
   cover_byp_write_incr_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       b_take && (b_type == BURST_INCR) && (byp_bresp == RESP_DECERR));
   cover_byp_write_wrap_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       b_take && (b_type == BURST_WRAP) && (byp_bresp == RESP_DECERR));
   cover_byp_write_fixed_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       b_take && (b_type == BURST_FIXED) && (byp_bresp == RESP_DECERR));
   cover_byp_read_incr_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       r_last_take && (r_type == BURST_INCR) && r_slverr);
   cover_byp_read_wrap_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       r_last_take && (r_type == BURST_WRAP) && r_slverr);
   cover_byp_read_fixed_slverr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       r_last_take && (r_type == BURST_FIXED) && r_slverr);
   cover_byp_read_incr_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       r_last_take && (r_type == BURST_INCR) && (byp_rresp == RESP_DECERR));
   cover_byp_read_wrap_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       r_last_take && (r_type == BURST_WRAP) && (byp_rresp == RESP_DECERR));
   cover_byp_read_fixed_decerr :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       r_last_take && (r_type == BURST_FIXED) && (byp_rresp == RESP_DECERR));
 
   // RESET WITH A WRITE BURST OPEN
@@ -289,9 +296,9 @@ module rwz_cover_top
   end
 
   cover_snp_both_banks_one_core :
-  cover property (@(posedge clk) disable iff (!rst_n) snp_both_banks != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) snp_both_banks != '0);
   cover_rsp_beat1_held :
-  cover property (@(posedge clk) disable iff (!rst_n) data_beat_held != '0);
+  cover property (@(posedge clk) disable iff (!checks_on) data_beat_held != '0);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -15,6 +15,13 @@ module rwz_decode_chk
     input core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -43,30 +50,30 @@ module rwz_decode_chk
     end
 
     a_lowest_domain :
-    assert property (@(posedge clk) disable iff (!rst_n) dec_core_domain[c] == lowest);
+    assert property (@(posedge clk) disable iff (!checks_on) dec_core_domain[c] == lowest);
 
     a_domain_mask :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         dec_pipe_core_dmask[c] == dec_reg_active_dmask[dec_core_domain[c]]);
   end
 
   // MASK SWAP
   a_swap_loads_all_masks :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       rcfg_dec_swap_dmask
   ) |-> dec_reg_active_dmask == $past(
       reg_dec_shadow_dmask
   ));
 
   a_masks_hold_without_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && !$past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && !$past(
       rcfg_dec_swap_dmask
   ) |-> $stable(
       dec_reg_active_dmask
   ));
 
   a_one_change_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !(rcfg_dec_swap_dmask && rcfg_dec_win_copy_valid));
 
   // WINDOW COPY, the named window alone
@@ -74,14 +81,14 @@ module rwz_decode_chk
   // inside a generate block one cycle late under $past.
   for (genvar w = 0; w < NUM_WINDOWS; w++) begin : g_window
     a_named_window_copied :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
         rcfg_dec_win_copy_valid && (rcfg_dec_win_copy_idx == window_idx_t'(w))
     ) |-> dec_active_win[w] == $past(
         reg_dec_shadow_win[w]
     ));
 
     a_other_windows_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && !$past(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && !$past(
         rcfg_dec_win_copy_valid && (rcfg_dec_win_copy_idx == window_idx_t'(w))
     ) |-> $stable(
         dec_active_win[w]

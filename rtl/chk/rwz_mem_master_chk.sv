@@ -71,6 +71,13 @@ module rwz_mem_master_chk
     input logic rd_err_valid_q
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // IDLE
   // The memory master keeps no idle flag of its own. Its unit testbench reads this one.
   logic mem_idle;
@@ -117,28 +124,28 @@ module rwz_mem_master_chk
 
   // AXI VALID HELD
   ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
   ));
   aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
   ));
   w_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
 
   // BURST SHAPE
   ar_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_arvalid |-> (m_axi_arlen == 8'd1) && (m_axi_arsize == 3'd5) &&
       (m_axi_arburst == AXI_BURST_INCR) && (m_axi_araddr[LINE_OFFSET_W-1:0] == '0));
   aw_shape :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_awvalid |-> (m_axi_awlen == 8'd1) && (m_axi_awsize == 3'd5) &&
       (m_axi_awburst == AXI_BURST_INCR) && (m_axi_awaddr[LINE_OFFSET_W-1:0] == '0));
 
@@ -158,26 +165,26 @@ module rwz_mem_master_chk
   assign r_entry  = m_axi_rid[TRK_W-1:0];
 
   s3_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_mem_rd_valid_s3 |-> !mem_trk_rd_ready);
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_mem_rd_valid_s3 |-> !mem_trk_rd_ready);
   read_queue_no_overflow_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       s3_arrive |-> !rd_pending_q[pipe_mem_rd_s3.entry]);
   read_queue_no_overflow_trk :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_arrive |-> !rd_pending_q[trk_mem_rd.entry]);
+  assert property (@(posedge clk) disable iff (!checks_on) trk_arrive |-> !rd_pending_q[trk_mem_rd.entry]);
   ar_for_queued_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       ar_hs |-> rd_pending_q[ar_entry] && !rd_issued_q[ar_entry] &&
       (m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W] == rd_line_q[ar_entry]));
   one_read_per_id :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !rd_issued_q[ar_entry]);
+  assert property (@(posedge clk) disable iff (!checks_on) ar_hs |-> !rd_issued_q[ar_entry]);
   done_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       mem_trk_rd_done_valid |-> rd_pending_q[mem_trk_rd_done.entry] &&
       !rd_issued_q[mem_trk_rd_done.entry]);
   r_for_issued_read :
-  assert property (@(posedge clk) disable iff (!rst_n) r_hs |-> rd_issued_q[r_entry]);
+  assert property (@(posedge clk) disable iff (!checks_on) r_hs |-> rd_issued_q[r_entry]);
   no_read_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_idle |-> (rd_pending_q == '0));
+  assert property (@(posedge clk) disable iff (!checks_on) mem_idle |-> (rd_pending_q == '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,19 +293,19 @@ module rwz_mem_master_chk
   end
 
   write_record_free :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_arrive |-> !rec_valid_q[wr_seq_q[$clog2(
+  assert property (@(posedge clk) disable iff (!checks_on) wr_arrive |-> !rec_valid_q[wr_seq_q[$clog2(
       RECORDS
   )-1:0]]);
   aw_for_buffered_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> aw_rec_found);
+  assert property (@(posedge clk) disable iff (!checks_on) aw_hs |-> aw_rec_found);
   write_after_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !aw_rec_blocked);
+  assert property (@(posedge clk) disable iff (!checks_on) aw_hs |-> !aw_rec_blocked);
   write_after_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !aw_behind_read);
+  assert property (@(posedge clk) disable iff (!checks_on) aw_hs |-> !aw_behind_read);
   read_after_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !ar_blocked);
+  assert property (@(posedge clk) disable iff (!checks_on) ar_hs |-> !ar_blocked);
   b_for_issued_write :
-  assert property (@(posedge clk) disable iff (!rst_n) b_hs |-> b_rec_found);
+  assert property (@(posedge clk) disable iff (!checks_on) b_hs |-> b_rec_found);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,20 +396,20 @@ module rwz_mem_master_chk
   end
 
   read_not_stranded :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_idle_q < AR_IDLE_MAX);
+  assert property (@(posedge clk) disable iff (!checks_on) ar_idle_q < AR_IDLE_MAX);
 
   // WRITER BEATS
   ing_last_on_beat_one :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_hs |-> (ing_mem_wb.last == ing_open_q));
+  assert property (@(posedge clk) disable iff (!checks_on) ing_hs |-> (ing_mem_wb.last == ing_open_q));
   snp_last_on_beat_one :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_hs |-> (snp_mem_wb.last == snp_open_q));
+  assert property (@(posedge clk) disable iff (!checks_on) snp_hs |-> (snp_mem_wb.last == snp_open_q));
   ing_line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       ing_hs && !ing_open_q |=> !ing_mem_wb_valid || (ing_mem_wb.line == $past(
       ing_mem_wb.line
   )));
   snp_line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_hs && !snp_open_q |=> !snp_mem_wb_valid || (snp_mem_wb.line == $past(
       snp_mem_wb.line
   )));
@@ -413,12 +420,12 @@ module rwz_mem_master_chk
   int   w_line_count_q;
 
   w_last_on_beat_one :
-  assert property (@(posedge clk) disable iff (!rst_n) w_hs |-> (m_axi_wlast == w_beat_q));
+  assert property (@(posedge clk) disable iff (!checks_on) w_hs |-> (m_axi_wlast == w_beat_q));
   w_not_far_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (w_line_count_q - aw_count_q) <= int'(AW_W_SKEW_MAX));
   aw_not_far_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (aw_count_q - w_line_count_q) <= int'(AW_W_SKEW_MAX));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -444,19 +451,19 @@ module rwz_mem_master_chk
   int                  slots_used_q;
 
   slots_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (slots_used_q >= 0) && (slots_used_q <= int'(WB_SLOTS)));
   no_alloc_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (slots_used_q == int'(WB_SLOTS)) |-> !wr_arrive);
   slot_not_reissued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       aw_hs |-> !aw_outstanding_q[m_axi_awid[WB_SLOT_W-1:0]]);
   b_for_outstanding_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       b_hs |-> aw_outstanding_q[m_axi_bid[WB_SLOT_W-1:0]]);
   idle_with_no_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_idle |-> (slots_used_q == 0));
+  assert property (@(posedge clk) disable iff (!checks_on) mem_idle |-> (slots_used_q == 0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,9 +487,9 @@ module rwz_mem_master_chk
   trk_idx_t [1:0] byp_done_entry_q;
 
   byp_last_on_beat_one :
-  assert property (@(posedge clk) disable iff (!rst_n) byp_hs |-> (byp_mem_wb.last == byp_open_q));
+  assert property (@(posedge clk) disable iff (!checks_on) byp_hs |-> (byp_mem_wb.last == byp_open_q));
   byp_line_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       byp_hs && !byp_open_q |=> !byp_mem_wb_valid ||
       ((byp_mem_wb.line == $past(
       byp_mem_wb.line
@@ -490,14 +497,14 @@ module rwz_mem_master_chk
       byp_mem_wb.entry
   ))));
   one_writer_open :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!checks_on) $countones(
       {ing_open_q, snp_open_q, byp_open_q}
   ) <= 1);
   byp_done_after_beat_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       mem_trk_byp_wr_done_valid == byp_done_due_q[1]);
   byp_done_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       mem_trk_byp_wr_done_valid |-> (mem_trk_byp_wr_done_entry == byp_done_entry_q[1]));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,12 +533,12 @@ module rwz_mem_master_chk
   byp_bresp_t     [                    1:0] b_byp_want_q;
 
   coherent_w_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_wvalid && (aw_count_q > w_line_count_q) && !w_src_byp_q[w_src_rd_q] |-> (m_axi_wstrb == '1));
   byp_b_follows_b :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_byp_b_valid == b_byp_due_q[1]);
+  assert property (@(posedge clk) disable iff (!checks_on) mem_byp_b_valid == b_byp_due_q[1]);
   byp_b_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_byp_b_valid |-> (mem_byp_b == b_byp_want_q[1]));
+  assert property (@(posedge clk) disable iff (!checks_on) mem_byp_b_valid |-> (mem_byp_b == b_byp_want_q[1]));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -584,13 +591,13 @@ module rwz_mem_master_chk
   assign r_seen_push = r_hs && rd_byp_q[r_entry];
 
   byp_r_after_r :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_byp_r_valid |-> (r_seen_count_q != '0));
+  assert property (@(posedge clk) disable iff (!checks_on) mem_byp_r_valid |-> (r_seen_count_q != '0));
   byp_r_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       mem_byp_r_valid |-> (mem_byp_r.piece == r_seen_q[r_seen_rd_q].piece) &&
       (mem_byp_r.beat == r_seen_q[r_seen_rd_q].beat));
   byp_r_not_held :
-  assert property (@(posedge clk) disable iff (!rst_n) r_seen_count_q < (R_SEEN_PTR_W + 1)'(R_SEEN_DEPTH));
+  assert property (@(posedge clk) disable iff (!checks_on) r_seen_count_q < (R_SEEN_PTR_W + 1)'(R_SEEN_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -625,7 +632,7 @@ module rwz_mem_master_chk
 
   // COVERAGE
   cover_direct_read :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!checks_on)
       s3_arrive && !m_axi_arvalid ##1 m_axi_arvalid);
   logic s3_behind_write;
 
@@ -639,9 +646,9 @@ module rwz_mem_master_chk
   end
 
   cover_s3_read_behind_write :
-  cover property (@(posedge clk) disable iff (!rst_n) s3_arrive && s3_behind_write);
+  cover property (@(posedge clk) disable iff (!checks_on) s3_arrive && s3_behind_write);
   cover_w_before_aw :
-  cover property (@(posedge clk) disable iff (!rst_n) w_line_count_q > aw_count_q);
+  cover property (@(posedge clk) disable iff (!checks_on) w_line_count_q > aw_count_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -29,6 +29,13 @@ module rwz_rcfg_chk
     input logic        [              2:0] state_q
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   localparam logic [2:0] STATE_IDLE = 3'd0;
   localparam logic [2:0] STATE_DRAIN = 3'd2;
   localparam logic [2:0] STATE_SWEEP = 3'd4;
@@ -90,62 +97,62 @@ module rwz_rcfg_chk
 
   // ONE COMMAND AT A TIME
   a_command_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       reg_rcfg_cmd_valid && (reg_rcfg_cmd.op != CMD_NONE) |-> !rcfg_reg_busy);
 
   a_done_ends_command :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_reg_done |-> !rcfg_reg_busy && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) rcfg_reg_done |-> !rcfg_reg_busy && $past(
       rcfg_reg_busy
   ));
 
   a_done_or_refused :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rcfg_reg_done && rcfg_err_valid));
+  assert property (@(posedge clk) disable iff (!checks_on) !(rcfg_reg_done && rcfg_err_valid));
 
   a_refusal_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       rcfg_err_valid |-> (rcfg_err.cls == ERR_COMMAND) && (rcfg_err.count != '0));
 
   // SWAP AND COPY
   a_swap_in_swap_state :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_dec_swap_dmask |-> in_swap);
+  assert property (@(posedge clk) disable iff (!checks_on) rcfg_dec_swap_dmask |-> in_swap);
 
   a_copy_in_swap_state :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_dec_win_copy_valid |-> in_swap);
+  assert property (@(posedge clk) disable iff (!checks_on) rcfg_dec_win_copy_valid |-> in_swap);
 
   a_swap_or_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !(rcfg_dec_swap_dmask && rcfg_dec_win_copy_valid));
 
   a_swap_ends_command :
-  assert property (@(posedge clk) disable iff (!rst_n) in_swap |=> rcfg_reg_done);
+  assert property (@(posedge clk) disable iff (!checks_on) in_swap |=> rcfg_reg_done);
 
   a_epoch_step :
-  assert property (@(posedge clk) disable iff (!rst_n) in_swap |=> rcfg_reg_epoch == $past(
+  assert property (@(posedge clk) disable iff (!checks_on) in_swap |=> rcfg_reg_epoch == $past(
       rcfg_reg_epoch
   ) + 1'b1);
 
   a_epoch_still :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_swap |=> $stable(rcfg_reg_epoch));
+  assert property (@(posedge clk) disable iff (!checks_on) !in_swap |=> $stable(rcfg_reg_epoch));
 
   // CLOSE, PRIORITY AND HOLDS
   a_close_moving_only :
-  assert property (@(posedge clk) disable iff (!rst_n) (rcfg_ing_req_close & ~moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (rcfg_ing_req_close & ~moving) == '0);
 
   a_prio_closed_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (rcfg_ing_drain_prio & ~rcfg_ing_req_close) == '0);
 
   a_holds_agree :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (rcfg_ing_hold == rcfg_byp_hold) && (rcfg_ing_hold == rcfg_trk_range));
 
   a_quiet_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       !rcfg_reg_busy |-> (rcfg_ing_req_close == '0) && !rcfg_ing_hold[0].valid &&
       !rcfg_ing_hold[1].valid && !rcfg_swp_start);
 
   a_close_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_reg_busy && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) rcfg_reg_busy && $past(
       rcfg_reg_busy
   ) && ($past(
       rcfg_ing_req_close
@@ -167,10 +174,10 @@ module rwz_rcfg_chk
   end
 
   a_one_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n) rcfg_swp_start |-> !sweep_q);
+  assert property (@(posedge clk) disable iff (!checks_on) rcfg_swp_start |-> !sweep_q);
 
   a_no_swap_while_sweeping :
-  assert property (@(posedge clk) disable iff (!rst_n) in_swap |-> !sweep_q);
+  assert property (@(posedge clk) disable iff (!checks_on) in_swap |-> !sweep_q);
 
   /* verilator lint_on SYNCASYNCNET */
 

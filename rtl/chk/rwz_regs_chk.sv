@@ -52,6 +52,13 @@ module rwz_regs_chk
     input logic                 we_inj_ctrl
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -129,27 +136,27 @@ module rwz_regs_chk
 
   // APB
   a_ready_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable);
+  assert property (@(posedge clk) disable iff (!checks_on) apb_pready |-> apb_psel && apb_penable);
 
   a_error_only_with_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!checks_on) apb_pslverr |-> apb_pready);
 
   a_first_access_cycle_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && apb_psel && apb_penable && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && apb_psel && apb_penable && $past(
       apb_psel && !apb_penable
   ) |-> apb_pready);
 
   a_error_read_is_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       apb_pslverr && !apb_pwrite |-> apb_prdata == '0);
 
   a_master_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       apb_psel && !apb_penable
   ) |-> apb_psel && apb_penable);
 
   a_master_holds_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       live_q && apb_psel && apb_penable |->
       $stable(
       apb_paddr
@@ -163,73 +170,73 @@ module rwz_regs_chk
 
   // COMMAND
   a_command_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_rcfg_cmd_valid |-> !$past(busy));
+  assert property (@(posedge clk) disable iff (!checks_on) reg_rcfg_cmd_valid |-> !$past(busy));
 
   a_refused_command_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       apb_pslverr && apb_pwrite && (apb_paddr == ADDR_RCFG_CMD) && (apb_pstrb == '1)
   ) |-> refused_q);
 
   a_refusal_from_a_command_write :
-  assert property (@(posedge clk) disable iff (!rst_n) refused_q |-> $past(
+  assert property (@(posedge clk) disable iff (!checks_on) refused_q |-> $past(
       apb_pslverr && apb_pwrite && (apb_paddr == ADDR_RCFG_CMD)
   ));
 
   // ERROR EVENTS
   for (genvar s = 0; s < NUM_ERR_SOURCES; s++) begin : g_source
     a_event_counts_one_or_more :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         src_reg_err_valid[s] |-> src_reg_err[s].count != '0);
   end
 
   // COUNTERS
   for (genvar c = 0; c < NUM_ERR_CLASSES; c++) begin : g_class
     a_count_adds_and_saturates :
-    assert property (@(posedge clk) disable iff (!rst_n) err_count[c] == count_expected_q[c]);
+    assert property (@(posedge clk) disable iff (!checks_on) err_count[c] == count_expected_q[c]);
 
     a_saturated_count_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
         (err_count[c] == '1) && !we_count[c]
     ) |-> err_count[c] == '1);
 
     a_class_sets_irq_status :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
         log_class_hit[c]
     ) |-> irq_status_q[c]);
   end
 
   // CAPTURE
   a_capture_holds_while_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       info_valid && !info_clear
   ) |-> info_valid && $stable(
       info
   ));
 
   a_capture_from_event :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       (!info_valid || info_clear)
   ) |-> info_valid == $past(
       event_hit_q != '0
   ));
 
   a_capture_priority :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       (!info_valid || info_clear) && (event_hit_q != '0)
   ) |-> info.cls == $past(
       first_class
   ));
 
   a_overflow_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       info_overflow && !info_clear
   ) |-> info_overflow);
 
   a_overflow_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) info_overflow |-> info_valid);
+  assert property (@(posedge clk) disable iff (!checks_on) info_overflow |-> info_valid);
 
   a_later_event_overflows :
-  assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
       info_valid && !info_clear && (event_hit_q != '0)
   ) |-> info_overflow);
 
@@ -237,11 +244,11 @@ module rwz_regs_chk
   assign irq_cause = {rcfg_reg_done, log_class_hit};
 
   a_irq_is_status_and_enable :
-  assert property (@(posedge clk) disable iff (!rst_n) node_irq == |(irq_status_q & irq_enable_q));
+  assert property (@(posedge clk) disable iff (!checks_on) node_irq == |(irq_status_q & irq_enable_q));
 
   for (genvar b = 0; b < IRQ_W; b++) begin : g_irq
     a_irq_bit_has_a_cause :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && $rose(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $rose(
         irq_status_q[b]
     ) |-> $past(
         irq_cause[b]
@@ -250,16 +257,16 @@ module rwz_regs_chk
 
   // ECC INJECTION
   a_inj_one_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(reg_pipe_inj_arm));
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(reg_pipe_inj_arm));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_inj_clears_when_used :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && $past(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
         reg_pipe_inj_arm[b] && pipe_reg_inj_done[b] && !we_inj_ctrl
     ) |-> !reg_pipe_inj_arm[b]);
 
     a_inj_arms_by_write :
-    assert property (@(posedge clk) disable iff (!rst_n) live_q && $rose(
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $rose(
         reg_pipe_inj_arm[b]
     ) |-> $past(
         we_inj_ctrl

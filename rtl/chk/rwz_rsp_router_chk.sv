@@ -45,6 +45,13 @@ module rwz_rsp_router_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   localparam int unsigned OWED_SLOTS = 4 * CORE_MAX_RELS;
   localparam int unsigned OWED_AGE_W = 8;
 
@@ -154,14 +161,14 @@ module rwz_rsp_router_chk
   // CORE PORTS
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     rsp_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         node_core_rsp_valid[c] && !core_node_rsp_ready[c] |=>
         node_core_rsp_valid[c] && $stable(
         node_core_rsp[c]
     ));
 
     snp_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         node_core_snp_valid[c] && !core_node_snp_ready[c] |=>
         node_core_snp_valid[c] && $stable(
         node_core_snp[c]
@@ -169,46 +176,46 @@ module rwz_rsp_router_chk
 
     // beat 1 of a data response is the next message on the port
     rsp_beats_contiguous :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         node_core_rsp_valid[c] && middle_q[c] |->
         node_core_rsp[c].last && (node_core_rsp[c].opcode == first_beat_q[c].opcode) &&
         (node_core_rsp[c].id == first_beat_q[c].id));
 
     rsp_beat_count :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         node_core_rsp_valid[c] && !middle_q[c] |->
         node_core_rsp[c].last == ((node_core_rsp[c].opcode == RSP_COMP_E) ||
                                   (node_core_rsp[c].opcode == RSP_REL_COMP)));
 
     // a tracker response leaves only from a core that held none
     rsp_last_owned :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         node_core_rsp_valid[c] && core_node_rsp_ready[c] && node_core_rsp[c].last &&
         (node_core_rsp[c].opcode != RSP_REL_COMP) |-> in_flight_q[c]);
 
     // a response ends only after the done report of the one before was taken
     done_report_kept :
-    assert property (@(posedge clk) disable iff (!rst_n) last_beat[c] |-> !done_pending[c]);
+    assert property (@(posedge clk) disable iff (!checks_on) last_beat[c] |-> !done_pending[c]);
 
     // one SNP port is driven by exactly the bank that it answers
     snp_ready_one_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         !(rtr_snp_snp_ready[0][c] && rtr_snp_snp_ready[1][c]));
 
     snp_from_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         node_core_snp_valid[c] && core_node_snp_ready[c] |->
         (rtr_snp_snp_ready[0][c] && snp_rtr_snp_valid[0][c] && (node_core_snp[c] == snp_rtr_snp[0][c])) ||
         (rtr_snp_snp_ready[1][c] && snp_rtr_snp_valid[1][c] && (node_core_snp[c] == snp_rtr_snp[1][c])));
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       relcomp_no_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n) !relcomp_lost[b][c]);
+      assert property (@(posedge clk) disable iff (!checks_on) !relcomp_lost[b][c]);
     end
 
     // ingress starts a release only while the router shows RelComp space for the core
     rel_accept_with_space :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         ing_rtr_rel_accept[c] |-> rtr_ing_relcomp_space[c]);
 
     // Each RelComp lets at most two tracker responses end on the port between its push and its own
@@ -302,14 +309,14 @@ module rwz_rsp_router_chk
     end
 
     relcomp_delivery_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) relcomp_sent |-> (owed_valid_q != '0));
+    assert property (@(posedge clk) disable iff (!checks_on) relcomp_sent |-> (owed_valid_q != '0));
 
     relcomp_slots_enough :
-    assert property (@(posedge clk) disable iff (!rst_n) !slots_overflow);
+    assert property (@(posedge clk) disable iff (!checks_on) !slots_overflow);
 
     for (genvar i = 0; i < OWED_SLOTS; i++) begin : g_owed
       relcomp_not_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!checks_on)
           owed_valid_q[i] |-> owed_passed_q[i] <= 2'd2);
     end
   end
@@ -317,26 +324,26 @@ module rwz_rsp_router_chk
   // BANK HANDSHAKES
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     accept_into_empty_buffer :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         trk_rtr_rsp_valid[b] && rtr_trk_rsp_ready[b] |-> !in_flight_q[trk_rtr_rsp[b].core]);
 
     done_after_last_beat :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         rtr_trk_done_valid[b] |-> done_owed_q[b][rtr_trk_done_entry[b]]);
   end
 
   // a free buffer is shown to one bank only
   core_ready_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (rtr_trk_core_ready[0] & rtr_trk_core_ready[1]) == '0);
 
   banks_never_collide :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       trk_rtr_rsp_valid[0] && rtr_trk_rsp_ready[0] && trk_rtr_rsp_valid[1] && rtr_trk_rsp_ready[1] |->
       trk_rtr_rsp[0].core != trk_rtr_rsp[1].core);
 
   idle_means_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       rtr_idle |-> (node_core_rsp_valid == '0) && (done_owed_q == '0));
 
 endmodule

@@ -74,6 +74,13 @@ module rwz_sf_pipe_chk
     input set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   localparam row_idx_t LAST_ROW = row_idx_t'(ROWS_PER_SUBARRAY - 1);
   localparam int unsigned TRAFFIC = 0;
   localparam int unsigned SECOND = 1;
@@ -156,78 +163,78 @@ module rwz_sf_pipe_chk
 
   // STAGE A
   a_traffic_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) !(replay_xfer && req_xfer));
+  assert property (@(posedge clk) disable iff (!checks_on) !(replay_xfer && req_xfer));
 
   a_one_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pipe_swp_pass_ready));
+  assert property (@(posedge clk) disable iff (!checks_on) $onehot0(pipe_swp_pass_ready));
 
   a_pass_ready_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (pipe_swp_pass_ready & ~swp_pipe_pass_valid) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (pipe_swp_pass_ready & ~swp_pipe_pass_valid) == '0);
 
   a_ops_match_transfers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (2'(lane_valid_a[TRAFFIC]) + 2'(lane_valid_a[SECOND])) ==
                    (2'(rel_xfer) + 2'(replay_xfer) + 2'(req_xfer) + 2'(pass_xfer)));
 
   a_lanes_on_different_subarrays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (&lane_valid_a) |-> lane_op_a[TRAFFIC].line[LINE_SET_LSB] != lane_op_a[SECOND].line[LINE_SET_LSB]);
 
   a_s1_reads_different_subarrays :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (&valid_s1) |-> op_s1[TRAFFIC].line[LINE_SET_LSB] != op_s1[SECOND].line[LINE_SET_LSB]);
 
   a_second_lane_kinds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    lane_valid_a[SECOND] |-> lane_op_a[SECOND].kind inside {OP_REL, OP_SWP});
 
   a_traffic_lane_kinds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    lane_valid_a[TRAFFIC] |-> lane_op_a[TRAFFIC].kind != OP_SWP);
 
   a_nothing_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) (|lane_valid_a) |-> init_done_q);
+  assert property (@(posedge clk) disable iff (!checks_on) (|lane_valid_a) |-> init_done_q);
 
   a_init_done_after_last_row :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!checks_on) $rose(
       init_done_q
   ) |-> $past(
       swp_pipe_init_valid && (swp_pipe_init_row == LAST_ROW)
   ));
 
   a_req_ready_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_ing_req_ready |-> trk_pipe_credit && !trk_pipe_replay_valid);
 
   // release run in the traffic lane
   a_release_run_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (traffic_rel_run_q >= 2'd2) && traffic_offer |-> !traffic_rel_a);
 
   // a release offered is taken within three cycles whatever the traffic
   a_release_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    init_done_q && ing_pipe_rel_valid && (rel_wait_q == 2'(REL_WAIT_MAX)) |-> pipe_ing_rel_ready);
 
   // the walker gets a pass within seven cycles, and never two in consecutive cycles
   a_pass_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    init_done_q && (|swp_pipe_pass_valid) && (pass_wait_q == 3'(PASS_WAIT_MAX)) |-> pass_xfer);
 
   a_pass_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_xfer |=> !pass_xfer);
+  assert property (@(posedge clk) disable iff (!checks_on) pass_xfer |=> !pass_xfer);
 
   a_alloc_is_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_alloc_valid == req_xfer);
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_trk_alloc_valid == req_xfer);
 
   a_alloc_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_alloc_valid |-> (pipe_trk_alloc.entry == trk_pipe_alloc_entry) &&
                    (pipe_trk_alloc.line == ing_pipe_req.line) && (pipe_trk_alloc.core == ing_pipe_req.core) &&
                    (pipe_trk_alloc.byp == ing_pipe_req.byp));
 
   a_release_enters :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    rel_xfer |=> (pipe_trk_search_valid_s1 && (pipe_trk_search_s1.kind == OP_REL) &&
                                  (pipe_trk_search_s1.line == $past(
       ing_pipe_rel.line
@@ -237,26 +244,26 @@ module rwz_sf_pipe_chk
 
   // ONE UPDATE PER OP, THREE CYCLES AFTER ITS SEARCH
   a_search_follows_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_search_valid_s1 == $past(
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_trk_search_valid_s1 == $past(
       lane_valid_a[TRAFFIC]
   ));
 
   a_search2_releases_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_search2_valid_s1 == (valid_s1[SECOND] && (op_s1[SECOND].kind == OP_REL)));
 
   a_update_per_search :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_update_valid_s4 == $past(
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_trk_update_valid_s4 == $past(
       pipe_trk_search_valid_s1, 3
   ));
 
   a_update2_per_op :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_trk_update2_valid_s4 == $past(
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_trk_update2_valid_s4 == $past(
       valid_s1[SECOND], 3
   ));
 
   a_update_matches_search :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 |->
                    (pipe_trk_update_s4.line == $past(
       pipe_trk_search_s1.line, 3
@@ -267,7 +274,7 @@ module rwz_sf_pipe_chk
   )));
 
   a_update2_release_matches_search :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update2_valid_s4 && (pipe_trk_update2_s4.kind == OP_REL) |->
                    $past(
       pipe_trk_search2_valid_s1, 3
@@ -276,88 +283,88 @@ module rwz_sf_pipe_chk
   )));
 
   a_update2_kinds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update2_valid_s4 |-> (pipe_trk_update2_s4.kind inside {OP_REL, OP_SWP}) &&
                    !pipe_trk_update2_s4.park && !pipe_trk_update2_s4.mem_read_s3);
 
   a_relcomp_with_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (pipe_rtr_relcomp_valid_s4[TRAFFIC] == (pipe_trk_update_valid_s4 && pipe_trk_update_s4.kind == OP_REL)) &&
                    (pipe_rtr_relcomp_valid_s4[SECOND] == (pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.kind == OP_REL)));
 
   a_relcomp_core :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (!pipe_rtr_relcomp_valid_s4[TRAFFIC] || (pipe_rtr_relcomp_s4[TRAFFIC].core == pipe_trk_update_s4.rel_core)) &&
                    (!pipe_rtr_relcomp_valid_s4[SECOND] || (pipe_rtr_relcomp_s4[SECOND].core == pipe_trk_update2_s4.rel_core)));
 
   a_done_per_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_swp_done_valid_s4 == (pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.kind == OP_SWP));
 
   // SWEEP BIS
   a_sweep_bi_had_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.bi_valid |->
                    $past(
       trk_pipe_swp_bi_avail_s3
   ) && pipe_trk_update2_s4.bi_sweep && (pipe_trk_update2_s4.bi_targets != '0));
 
   a_sweep_bi_opcode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update2_valid_s4 && pipe_trk_update2_s4.bi_valid |->
                    pipe_trk_update2_s4.bi_snp_opcode == (swp_pipe_scope.clean_only ? SNP_SHARED : SNP_INVALID));
 
   a_traffic_bi_not_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 && pipe_trk_update_s4.bi_valid |-> !pipe_trk_update_s4.bi_sweep);
 
   // PARKING
   a_release_never_parks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 && pipe_trk_update_s4.kind == OP_REL |-> !pipe_trk_update_s4.park);
 
   a_park_for_bi_is_park :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 && pipe_trk_update_s4.park_for_bi |->
                    pipe_trk_update_s4.park && (pipe_trk_update_s4.kind == OP_REQ));
 
   a_parked_writes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    valid_s4[TRAFFIC] && park_s4[TRAFFIC] |->
                    !tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]] && !plru_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
 
   a_bypass_writes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    valid_s4[TRAFFIC] && (op_s4[TRAFFIC].kind == OP_BYP) |->
                    !tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]] && !plru_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
 
   a_second_lane_leaves_plru :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    valid_s4[SECOND] |-> !plru_wr_en[op_s4[SECOND].line[LINE_SET_LSB]]);
 
   a_parked_logs_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    valid_s4[TRAFFIC] && park_s4[TRAFFIC] |-> !pipe_err_valid[0] && !pipe_err_valid[1] && !pipe_err_valid[4]);
 
   a_parked_no_victim :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 && pipe_trk_update_s4.park |->
                    !pipe_trk_update_s4.bi_valid && !pipe_trk_update_s4.mem_read_s3);
 
   a_park_registered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 |-> pipe_trk_update_s4.park == park_s4[TRAFFIC]);
 
   a_read_never_parked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_mem_rd_valid_s3 |-> valid_s3[TRAFFIC] && (request_s3 || bypass_s3) && !park_s3[TRAFFIC]);
 
   a_bypass_read_piece_only :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_mem_rd_valid_s3 |-> (pipe_mem_rd_s3.byp == bypass_s3));
 
   a_read_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_mem_rd_valid_s3 |=> pipe_trk_update_valid_s4 && pipe_trk_update_s4.mem_read_s3 &&
                    (pipe_trk_update_s4.entry == $past(
       pipe_mem_rd_s3.entry
@@ -365,25 +372,25 @@ module rwz_sf_pipe_chk
       !pipe_trk_update_s4.owner_snooped);
 
   a_read_only_from_s3 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 && pipe_trk_update_s4.mem_read_s3 |-> $past(
       pipe_mem_rd_valid_s3
   ));
 
   a_write_piece_reads_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_trk_update_valid_s4 && (pipe_trk_update_s4.kind == OP_BYP) && op_s4[TRAFFIC].byp_write |->
                    !pipe_trk_update_s4.mem_read_s3);
 
   // FORWARDING AND EAGER UPDATE
   a_one_source_per_subarray :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (write_s4[TRAFFIC].valid && write_s4[SECOND].valid) |->
                    write_s4[TRAFFIC].set[0] != write_s4[SECOND].set[0]);
 
   // the source chosen a cycle early is the lane op that is in S4 on the sub-array
   a_source_matches_lane :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (fwd_s4[0].valid == ((write_s4[TRAFFIC].valid && !write_s4[TRAFFIC].set[0]) ||
                                         (write_s4[SECOND].valid && !write_s4[SECOND].set[0]))) &&
                    (fwd_s4[1].valid == ((write_s4[TRAFFIC].valid && write_s4[TRAFFIC].set[0]) ||
@@ -391,25 +398,25 @@ module rwz_sf_pipe_chk
                    (!fwd_s4[0].valid || !fwd_s4[0].set[0]) && (!fwd_s4[1].valid || fwd_s4[1].set[0]));
 
   a_tags_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (!write_s4[TRAFFIC].valid || tags_distinct_s4[TRAFFIC]) &&
                    (!write_s4[SECOND].valid || tags_distinct_s4[SECOND]));
 
   a_requester_recorded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ) |-> requester_present_s4[TRAFFIC]);
 
   a_releaser_removed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (!(valid_s4[TRAFFIC] && (op_s4[TRAFFIC].kind == OP_REL)) || !requester_present_s4[TRAFFIC]) &&
                    (!(valid_s4[SECOND] && (op_s4[SECOND].kind == OP_REL)) || !requester_present_s4[SECOND]));
 
   a_init_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_pipe_init_valid |-> !(|valid_s4));
+  assert property (@(posedge clk) disable iff (!checks_on) swp_pipe_init_valid |-> !(|valid_s4));
 
   // ERRORS
   a_ecc_classes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (!pipe_err_valid[0] || (pipe_err[0].cls == ERR_ECC_CORRECTED)) &&
                    (!pipe_err_valid[1] || (pipe_err[1].cls == ERR_ECC_UNCORRECTED)) &&
                    (!pipe_err_valid[2] || (pipe_err[2].cls == ERR_ECC_CORRECTED)) &&
@@ -417,7 +424,7 @@ module rwz_sf_pipe_chk
                    (!pipe_err_valid[4] || (pipe_err[4].cls inside {ERR_DOMAIN, ERR_PROTOCOL})));
 
   a_err_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    (!pipe_err_valid[4] || (pipe_err[4].count == ERR_COUNT_W'(1))) &&
                    (!pipe_err_valid[0] || ((pipe_err[0].count != '0) && (pipe_err[0].bank == BANK))) &&
                    (!pipe_err_valid[1] || ((pipe_err[1].count != '0) && (pipe_err[1].bank == BANK))) &&
@@ -443,10 +450,10 @@ module rwz_sf_pipe_chk
   end
 
   a_inj_once_per_arm :
-  assert property (@(posedge clk) disable iff (!rst_n) pipe_reg_inj_done |-> inj_armed_q);
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_reg_inj_done |-> inj_armed_q);
 
   a_inj_on_request_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_reg_inj_done |-> write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ) &&
                    tag_wr_en[op_s4[TRAFFIC].line[LINE_SET_LSB]]);
 
@@ -470,15 +477,15 @@ module rwz_sf_pipe_chk
     end
 
     a_plru_write_source :
-    assert property (@(posedge clk) disable iff (!rst_n) plru_wr_s4_q[sub] == plru_source_s4_q);
+    assert property (@(posedge clk) disable iff (!checks_on) plru_wr_s4_q[sub] == plru_source_s4_q);
 
     a_plru_write_lookups :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
       plru_wr_s4_q[sub] == (fwd_s4[sub].valid && (sub_write_lane[sub] == 1'(TRAFFIC)) &&
                             (op_s4[TRAFFIC].kind == OP_REQ)));
 
     a_write_row_source :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
       fwd_s4[sub].valid |-> (wr_set_s4_q[sub] == fwd_s4[sub].set));
   end
 

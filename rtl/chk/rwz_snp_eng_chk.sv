@@ -49,6 +49,13 @@ module rwz_snp_eng_chk
     input trk_idx_t wb_head_entry
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // SHADOW STATE
   // Built from the ports alone: targets of each start, snoops sent, answers still owed.
   trk_vec_t                     started_q;
@@ -159,7 +166,7 @@ module rwz_snp_eng_chk
   // HANDSHAKES
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     snp_valid_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         snp_rtr_snp_valid[c] && !rtr_snp_snp_ready[c] |=>
         snp_rtr_snp_valid[c] && $stable(
         snp_rtr_snp[c]
@@ -167,7 +174,7 @@ module rwz_snp_eng_chk
 
     // a snoop goes once to each target of the started entry, tagged with this bank
     snp_sent_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         snp_rtr_snp_valid[c] && rtr_snp_snp_ready[c] |->
         (snp_rtr_snp[c].tag[SNP_TAG_W-1-:BANK_W] == BANK) &&
         started_q[snp_rtr_snp[c].tag[TRK_W-1:0]] &&
@@ -176,13 +183,13 @@ module rwz_snp_eng_chk
   end
 
   wb_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_mem_wb_valid && !mem_snp_wb_ready |=> snp_mem_wb_valid && $stable(
       snp_mem_wb
   ));
 
   srsp_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       ing_snp_srsp_valid && !snp_ing_srsp_ready |=>
       ing_snp_srsp_valid && $stable(
       ing_snp_srsp
@@ -190,68 +197,68 @@ module rwz_snp_eng_chk
 
   // BEAT ORDER
   wb_beats_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_mem_wb_valid && wb_middle_q |-> snp_mem_wb.last && (snp_mem_wb.line == wb_line_q));
 
   wb_beat_zero_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_mem_wb_valid && !wb_middle_q |-> !snp_mem_wb.last);
 
   ldb_beats_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_mem_ldb_valid |->
       (snp_mem_ldb.beat == ldb_middle_q) && (!ldb_middle_q || (snp_mem_ldb.entry == ldb_entry_q)));
 
   // ENTRY BOOKKEEPING
   start_on_idle_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       trk_snp_start_valid |-> !started_q[trk_snp_start.entry] && (owed_q[trk_snp_start.entry] == '0));
 
   // the done report follows every owed answer and, for an owner that answered release pending,
   // the release itself
   done_after_answers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_trk_done_valid |->
       started_q[snp_trk_done.entry] && (owed_q[snp_trk_done.entry] == '0) &&
       (sent_q[snp_trk_done.entry] == targets_q[snp_trk_done.entry]));
 
   done_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_trk_done_valid && owner_wait_q[snp_trk_done.entry] |->
       relseen_q[snp_trk_done.entry][owner_q[snp_trk_done.entry]]);
 
   // the registered ready vector never offers an entry that is not ready in the pick cycle
   done_ready_current :
-  assert property (@(posedge clk) disable iff (!rst_n) (done_ready_q & ~done_ready) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (done_ready_q & ~done_ready) == '0);
 
   done_data_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_trk_done_valid |->
       !wb_open_q[snp_trk_done.entry] && (snp_trk_done.dirty == wb_seen_q[snp_trk_done.entry]));
 
   // an answer counts once, and every other answer is logged and dropped
   unexpected_answer_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) srsp_first && !srsp_owed |=> snp_err_valid);
+  assert property (@(posedge clk) disable iff (!checks_on) srsp_first && !srsp_owed |=> snp_err_valid);
 
   owed_answer_not_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) srsp_first && srsp_owed |=> !snp_err_valid);
+  assert property (@(posedge clk) disable iff (!checks_on) srsp_first && srsp_owed |=> !snp_err_valid);
 
   // the data sinks are registered, so the line-data write follows its answer by one cycle
   unexpected_answer_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       ing_snp_srsp_valid && snp_ing_srsp_ready && !srsp_middle_q && !srsp_owed |->
       !wb_push ##1 !snp_mem_ldb_valid);
 
   // a done report waits until the entry's dirty beats have left for the writeback buffer
   done_after_wb_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_trk_done_valid |-> !wb_busy[snp_trk_done.entry]);
 
   err_count_one :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_err_valid |-> snp_err.count == 1);
+  assert property (@(posedge clk) disable iff (!checks_on) snp_err_valid |-> snp_err.count == 1);
 
   err_class :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       snp_err_valid |-> snp_err.cls == ERR_PROTOCOL);
 
 endmodule

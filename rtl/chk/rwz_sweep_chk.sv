@@ -18,6 +18,13 @@ module rwz_sweep_chk
     input logic                                          swp_trk_sweep_active
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -33,21 +40,21 @@ module rwz_sweep_chk
 
   // INIT WALK
   a_rows_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       swp_pipe_init_valid |-> {1'b0, swp_pipe_init_row} == rows_written_q);
 
   a_no_row_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_init_done |-> !swp_pipe_init_valid);
+  assert property (@(posedge clk) disable iff (!checks_on) swp_init_done |-> !swp_pipe_init_valid);
 
   a_done_after_every_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       swp_init_done |-> rows_written_q == (ROW_W + 1)'(ROWS_PER_SUBARRAY));
 
   a_done_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_init_done |=> swp_init_done);
+  assert property (@(posedge clk) disable iff (!checks_on) swp_init_done |=> swp_init_done);
 
   a_walk_unbroken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       swp_pipe_init_valid && (swp_pipe_init_row != row_idx_t'(ROWS_PER_SUBARRAY - 1)) |=>
       swp_pipe_init_valid);
 
@@ -106,17 +113,17 @@ module rwz_sweep_chk
 
   // PASSES
   a_one_pass_per_set :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_twice == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) pass_twice == '0);
 
   a_done_of_pass_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) done_unknown == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) done_unknown == '0);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     a_one_pass_per_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken[bank]));
+    assert property (@(posedge clk) disable iff (!checks_on) $onehot0(taken[bank]));
 
     a_pass_every_other_cycle :
-    assert property (@(posedge clk) disable iff (!rst_n) |taken[bank] |=> !(|swp_pipe_pass_valid[bank]));
+    assert property (@(posedge clk) disable iff (!checks_on) |taken[bank] |=> !(|swp_pipe_pass_valid[bank]));
   end
 
   // PHASE COUNTERS
@@ -170,10 +177,10 @@ module rwz_sweep_chk
   end
 
   a_pass_only_while_sweeping :
-  assert property (@(posedge clk) disable iff (!rst_n) |swp_pipe_pass_valid |-> sweeping_q);
+  assert property (@(posedge clk) disable iff (!checks_on) |swp_pipe_pass_valid |-> sweeping_q);
 
   a_scope_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) sweeping_q && $past(
+  assert property (@(posedge clk) disable iff (!checks_on) sweeping_q && $past(
       sweeping_q
   ) |-> $stable(
       swp_pipe_scope
@@ -181,26 +188,26 @@ module rwz_sweep_chk
 
   // END OF A SWEEP
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       rcfg_swp_start |-> swp_init_done && !sweeping_q);
 
   a_done_only_while_sweeping :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> sweeping_q);
+  assert property (@(posedge clk) disable iff (!checks_on) swp_rcfg_done |-> sweeping_q);
 
   a_done_with_nothing_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> flight_q == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) swp_rcfg_done |-> flight_q == '0);
 
   a_done_after_every_set :
-  assert property (@(posedge clk) disable iff (!rst_n) swp_rcfg_done |-> &passed_q);
+  assert property (@(posedge clk) disable iff (!checks_on) swp_rcfg_done |-> &passed_q);
 
   // ACTIVE FLAG OF THE TRACKERS
   // The flag covers every pass from stage A to S4, and falls as the done is reported.
   a_active_over_the_sweep :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       swp_trk_sweep_active == (sweeping_q && !swp_rcfg_done));
 
   a_active_over_passes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (|swp_pipe_pass_valid || (flight_q != '0)) |-> swp_trk_sweep_active);
 
   /* verilator lint_on SYNCASYNCNET */

@@ -13,21 +13,28 @@ module rwz_sweep_cursor_chk #(
     input logic [COUNT_W-1:0] queued
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion or cover samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
   a_take_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) offer_taken |-> offer_valid);
+  assert property (@(posedge clk) disable iff (!checks_on) offer_taken |-> offer_valid);
 
   a_done_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_done_valid |-> flight_q != '0);
+  assert property (@(posedge clk) disable iff (!checks_on) pass_done_valid |-> flight_q != '0);
 
   a_revisit_has_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       pass_done_valid && pass_done_revisit |-> queued != COUNT_W'(QUEUE_DEPTH));
 
   a_slots_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (COUNT_W + 1)'(flight_q) + (COUNT_W + 1)'(queued) <= (COUNT_W + 1)'(QUEUE_DEPTH));
 
   /* verilator lint_on SYNCASYNCNET */

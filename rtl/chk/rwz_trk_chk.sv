@@ -110,8 +110,14 @@ module rwz_trk_chk
   gen_vec_t open_entries;
   gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
 
-  // Lint takes a disable on rst_n itself for a synchronous use of the asynchronous reset.
-  assign checks_off = !rst_n;
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset. Lint takes a disable on
+  // rst_n itself for a synchronous use of the asynchronous reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  assign checks_off = !rst_n || !reset_seen;
+
   assign update_lookup = pipe_trk_update_valid_s4
                       && ((pipe_trk_update_s4.kind == OP_REQ) || (pipe_trk_update_s4.kind == OP_BYP));
   assign update_activate = update_lookup && !pipe_trk_update_s4.park;
