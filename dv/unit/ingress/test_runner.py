@@ -1,22 +1,15 @@
 import os
+import sys
 from pathlib import Path
 
 import pytest
 from cocotb_tools.runner import get_runner
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import unit_coverage
+
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
-
-# coverage build, with its data file in the build folder
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-
-
-def coverage_plusargs(build_dir):
-    if not COVERAGE:
-        return []
-    data = Path(build_dir) / "coverage.dat"
-    data.unlink(missing_ok=True)
-    return [f"+verilator+coverage+file+{data}"]
 
 # unit top, its sources below rtl/, and the cocotb module that drives it
 UNITS = {
@@ -46,7 +39,8 @@ def test_unit(top):
     runner.build(
         sources=sources(unit_files),
         hdl_toplevel=top,
-        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM", "-O2"] + COVERAGE,
+        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM", "-O2"]
+        + unit_coverage.build_args(),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -55,7 +49,7 @@ def test_unit(top):
         hdl_toplevel=top,
         test_dir=build_dir,
         build_dir=build_dir,
-        plusargs=coverage_plusargs(build_dir),
+        plusargs=unit_coverage.plusargs(build_dir),
         results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": str(Path(__file__).parent)},
         seed=4242,

@@ -1,22 +1,14 @@
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import unit_coverage
+
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
-
-# coverage build, with its data file in the build folder
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-
-
-def coverage_plusargs(build_dir):
-    if not COVERAGE:
-        return []
-    data = Path(build_dir) / "coverage.dat"
-    data.unlink(missing_ok=True)
-    return [f"+verilator+coverage+file+{data}"]
-
 
 CHECKERS = [RTL / "chk" / "rwz_mem_master_chk.sv", RTL / "chk" / "rwz_mem_master_bind.sv"]
 
@@ -41,7 +33,8 @@ def test_mem_master():
     runner.build(
         sources=sources(),
         hdl_toplevel="rwz_mem_master",
-        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM", "-O2"] + COVERAGE,
+        build_args=["--assert", "-Wno-fatal", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM", "-O2"]
+        + unit_coverage.build_args(),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -50,7 +43,7 @@ def test_mem_master():
         hdl_toplevel="rwz_mem_master",
         test_dir=build_dir,
         build_dir=build_dir,
-        plusargs=coverage_plusargs(build_dir),
+        plusargs=unit_coverage.plusargs(build_dir),
         results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": str(Path(__file__).parent),
                    "RWZ_SEED_OFFSET": os.environ.get("RWZ_SEED_OFFSET", "0"),

@@ -8,20 +8,11 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import unit_coverage
+
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
-
-# coverage build, with its data file in the build folder
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-
-
-def coverage_plusargs(build_dir):
-    if not COVERAGE:
-        return []
-    data = Path(build_dir) / "coverage.dat"
-    data.unlink(missing_ok=True)
-    return [f"+verilator+coverage+file+{data}"]
-
 
 UNIT_FILES = [
     "sweep/rwz_sweep_cursor.sv", "sweep/rwz_sweep.sv", "rcfg/rwz_rcfg_domains.sv",
@@ -50,12 +41,13 @@ def main():
     out = Path(args.out) / args.build
     runner = get_runner("verilator")
     runner.build(sources=sources(args.build), hdl_toplevel="rwz_rcfg_tb", build_dir=out,
-                 build_args=["--assert", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM"] + COVERAGE, always=True)
+                 build_args=["--assert", "-Wno-DECLFILENAME", "-Wno-UNUSEDPARAM"] + unit_coverage.build_args(),
+                 always=True)
     results = runner.test(test_module="test_rcfg", hdl_toplevel="rwz_rcfg_tb", build_dir=out,
                           test_dir=Path(__file__).parent, testcase=args.test,
                           extra_env={"RWZ_BUILD": args.build, "RWZ_SEED_OFFSET": args.seed_offset,
                                      "RWZ_LONG_TESTS": "1" if args.long else "0"},
-                          plusargs=coverage_plusargs(out), results_xml=str(out / "results.xml"))
+                          plusargs=unit_coverage.plusargs(out), results_xml=str(out / "results.xml"))
     tests, failures = get_results(results)
     print(f"{args.build}: {tests} tests, {failures} failed")
     return 1 if failures or tests == 0 else 0

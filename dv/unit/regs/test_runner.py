@@ -1,22 +1,15 @@
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import unit_coverage
+
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
-
-# coverage build, with its data file in the build folder
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-
-
-def coverage_plusargs(build_dir):
-    if not COVERAGE:
-        return []
-    data = Path(build_dir) / "coverage.dat"
-    data.unlink(missing_ok=True)
-    return [f"+verilator+coverage+file+{data}"]
 
 SOURCES = [
     RTL / "pkg" / "rwz_cfg_full_pkg.sv",
@@ -39,7 +32,8 @@ def test_regs():
     runner.build(
         sources=SOURCES,
         hdl_toplevel="rwz_regs_unit_top",
-        build_args=["--assert", "--public-flat-rw", "-Wno-fatal", "-Wno-DECLFILENAME", "-O2"] + COVERAGE,
+        build_args=["--assert", "--public-flat-rw", "-Wno-fatal", "-Wno-DECLFILENAME", "-O2"]
+        + unit_coverage.build_args(),
         build_dir=build_dir,
         timescale=("1ns", "1ps"),
     )
@@ -48,7 +42,7 @@ def test_regs():
         hdl_toplevel="rwz_regs_unit_top",
         test_dir=build_dir,
         build_dir=build_dir,
-        plusargs=coverage_plusargs(build_dir),
+        plusargs=unit_coverage.plusargs(build_dir),
         results_xml=str(build_dir / "results.xml"),
         extra_env={"PYTHONPATH": str(HERE)},
         seed=12345,

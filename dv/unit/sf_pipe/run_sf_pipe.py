@@ -8,20 +8,11 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import unit_coverage
+
 ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
-
-# coverage build, with its data file in the build folder
-COVERAGE = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-
-
-def coverage_plusargs(build_dir):
-    if not COVERAGE:
-        return []
-    data = Path(build_dir) / "coverage.dat"
-    data.unlink(missing_ok=True)
-    return [f"+verilator+coverage+file+{data}"]
-
 
 UNIT_FILES = [
     "sf/rwz_sf_pkg.sv", "sf/rwz_sf_secded_enc.sv", "sf/rwz_sf_secded_dec.sv",
@@ -54,10 +45,11 @@ def main():
     runner = get_runner("verilator")
     runner.build(sources=sources(args.build), hdl_toplevel="rwz_sf_pipe", build_dir=out,
                  build_args=["--assert", "--public-flat-rw", "-Wno-DECLFILENAME",
-                             "-Wno-UNUSEDPARAM"] + COVERAGE, always=True)
+                             "-Wno-UNUSEDPARAM"] + unit_coverage.build_args(), always=True)
     results = runner.test(test_module="test_sf_pipe", hdl_toplevel="rwz_sf_pipe", build_dir=out,
                           test_dir=Path(__file__).parent, testcase=args.test,
-                          extra_env={"RWZ_BUILD": args.build, "SF_SEED_OFFSET": args.seed_offset}, plusargs=coverage_plusargs(out), results_xml=str(out / "results.xml"))
+                          extra_env={"RWZ_BUILD": args.build, "SF_SEED_OFFSET": args.seed_offset},
+                          plusargs=unit_coverage.plusargs(out), results_xml=str(out / "results.xml"))
     tests, failures = get_results(results)
     print(f"{args.build}: {tests} tests, {failures} failed")
     return 1 if failures or tests == 0 else 0

@@ -871,26 +871,26 @@ async def bi_wake_after_waiter_parks_on_line(dut):
 
 def test_rwz_trk():
     """Builds the tracker with its checker on Verilator and runs the tests above."""
+    import sys
+
     from cocotb_tools.runner import get_runner
 
     config = os.environ.get("RWZ_CFG", "formal")
     here = Path(__file__).resolve().parent
+    sys.path.insert(0, str(here.parent))
+    import unit_coverage
+
     rtl = here.parents[2] / "rtl"
     # the tracker alone, so the unit builds while other units change
     sources = [rtl / "pkg" / f"rwz_cfg_{config}_pkg.sv", rtl / "pkg" / "rwz_pkg.sv"]
     sources += sorted((rtl / "lib").glob("*.sv")) + sorted((rtl / "trk").glob("*.sv"))
     sources += [rtl / "chk" / "rwz_trk_chk.sv", rtl / "chk" / "rwz_trk_bind.sv"]
     build_dir = Path(os.environ.get("RWZ_BUILD_DIR", "sim_build")) / f"trk_{config}"
-    coverage = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-    plusargs = []
-    if coverage:
-        (build_dir / "coverage.dat").unlink(missing_ok=True)
-        plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="rwz_trk", build_dir=build_dir,
-                 build_args=["--assert", "-Wno-fatal"] + coverage, timescale=("1ns", "1ps"))
+                 build_args=["--assert", "-Wno-fatal"] + unit_coverage.build_args(), timescale=("1ns", "1ps"))
     results = runner.test(hdl_toplevel="rwz_trk", test_module="test_rwz_trk",
-                          build_dir=build_dir, test_dir=build_dir, plusargs=plusargs,
+                          build_dir=build_dir, test_dir=build_dir, plusargs=unit_coverage.plusargs(build_dir),
                           test_filter=os.environ.get("RWZ_TRK_TESTS"),
                           extra_env={"RWZ_CFG": config, "PYTHONPATH": str(here)})
     from cocotb_tools.check_results import get_results
