@@ -1,18 +1,23 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import queue
 import re
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from job_slots import JobSlots
+
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 RTL = ROOT / "rtl"
 TOP = "rwz_top"
+DURATIONS = HERE / "durations.tsv"
 
 
 def build_dir():
@@ -67,11 +72,34 @@ def known_issues():
     return issues
 
 
+def read_durations(path=DURATIONS):
+    durations = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and not line.startswith("#"):
+                durations[(fields[0], fields[1])] = float(fields[2])
+    return durations
+
+
+def write_durations(path, durations):
+    lines = [f"{simulator}\t{name}\t{seconds:.1f}\n"
+             for (simulator, name), seconds in sorted(durations.items())]
+    path.write_text("# Written by dv/tests/run.py --save-durations: simulator, test and run time in seconds. The runner\n"
+                    "# starts the longest tests first.\n" + "".join(lines))
+
+
+def longest_first(names, simulator):
+    """Orders the tests by their recorded run time, longest first. A test with no record goes first."""
+    durations = read_durations()
+    return sorted(names, key=lambda name: -durations.get((simulator, name), float("inf")))
+
+
 def coverage_on():
     return os.environ.get("RWZ_DV_COVERAGE", "0") == "1"
 
 
-def build():
+def build(slots=None):
     """Verilates only when the sources or options changed since the last build."""
     import hashlib
     import cocotb_tools.config as cocotb_config
@@ -103,9 +131,11 @@ def build():
     if stamp.exists() and stamp.read_text() == digest.hexdigest() and (target / TOP).exists():
         print(f"build is up to date in {target}")
         return
+    # under make -jN the compile takes its jobs from the same jobserver as the tests
+    jobs = [] if slots and slots.shared else ["-j", str(os.cpu_count() or 2)]
     log = target / "build.log"
     with open(log, "w") as handle:
-        for step in (command, ["make", "-j", str(os.cpu_count() or 2), "-C", str(target), "-f", "Vtop.mk",
+        for step in (command, ["make", *jobs, "-C", str(target), "-f", "Vtop.mk",
                                "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"]):
             result = subprocess.run(step, stdout=handle, stderr=subprocess.STDOUT)
             if result.returncode:
@@ -181,9 +211,12 @@ def main():
     parser.add_argument("--simulator", choices=("verilator", "alt"), default="verilator")
     parser.add_argument("--alt-cmd", help="script that compiles and runs one cocotb module on the second simulator")
     parser.add_argument("--no-build", action="store_true")
+    parser.add_argument("--build-only", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-point coverage and list each test's data file in coverage.list")
+    parser.add_argument("--save-durations", action="store_true",
+                        help=f"also write the run times of this run into {DURATIONS.relative_to(ROOT)}")
     options = parser.parse_args()
     if options.build_dir:
         os.environ["RWZ_DV_BUILD"] = str(Path(options.build_dir).resolve())
@@ -209,29 +242,53 @@ def main():
             return 2
     selected = list(dict.fromkeys(selected))
 
+    slots = JobSlots(options.jobs)
     if not options.no_build and not alt_cmd:
-        build()
+        build(slots)
+    if options.build_only:
+        return 0
 
     if coverage_on() and not alt_cmd:
         listing = build_dir() / "coverage.list"
         listing.write_text("".join(f"{build_dir() / 'runs' / name / 'coverage.dat'}\n" for name in selected))
 
     issues = known_issues()
+    seeds = fixed_seeds()
+    finished = queue.Queue()
+
+    def run_in_slot(name, token):
+        try:
+            finished.put(run_one(name, catalogue[name], seeds.get(name, options.seed), alt_cmd))
+        except Exception as error:
+            finished.put((name, f"fail ({error!r})", 0.0, None))
+        finally:
+            slots.release(token)
+
+    def feed(pool):
+        for name in longest_first(selected, options.simulator):
+            pool.submit(run_in_slot, name, slots.acquire())
+
     outcomes = []
+    measured = {}
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        seeds = fixed_seeds()
-        futures = [pool.submit(run_one, name, catalogue[name], seeds.get(name, options.seed), alt_cmd)
-                   for name in selected]
-        for future in futures:
-            name, status, seconds, log = future.result()
+        feeder = threading.Thread(target=feed, args=(pool,), daemon=True)
+        feeder.start()
+        for _ in selected:
+            name, status, seconds, log = finished.get()
+            measured[(options.simulator, name)] = seconds
             known = name in issues
-            label = {"pass": "PASS", "fail": "KNOWN" if known else "FAIL"}[status]
-            print(f"{label:6} {name:50} {seconds:6.1f} s  {log}" + (f"  ({issues[name]})" if known and
-                                                                      status == "fail" else ""), flush=True)
-            outcomes.append((name, status, known))
-            for line in log.read_text(errors="replace").splitlines():
+            label = "PASS" if status == "pass" else "KNOWN" if known else "FAIL"
+            print(f"{label:6} {name:50} {seconds:6.1f} s  {log or status}" + (f"  ({issues[name]})" if known and
+                                                                               status != "pass" else ""), flush=True)
+            outcomes.append((name, "pass" if status == "pass" else "fail", known))
+            for line in (log.read_text(errors="replace").splitlines() if log else []):
                 if line.startswith("METRIC "):
                     print("  " + line, flush=True)
+        feeder.join()
+
+    write_durations(build_dir() / "durations.tsv", measured)
+    if options.save_durations:
+        write_durations(DURATIONS, {**read_durations(), **measured})
 
     passed = sum(1 for _, status, _ in outcomes if status == "pass")
     failed = sum(1 for _, status, known in outcomes if status == "fail" and not known)
