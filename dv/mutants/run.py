@@ -2,10 +2,12 @@
 """Applies each mutant of the table to a copy of the repository and runs its catching test there."""
 import argparse
 import os
+import queue
 import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -13,8 +15,12 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
 WAIVED = Path(__file__).resolve().parent / "waived.tsv"
+DURATIONS = Path(__file__).resolve().parent / "durations.tsv"
 MAX_WAIVED = 2
 COLUMNS = ["id", "unit", "file", "line", "operator", "old", "new", "test"]
+
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+from job_slots import JobSlots
 
 
 def read_table():
@@ -40,6 +46,22 @@ def read_waived():
     if len(waived) > MAX_WAIVED:
         raise SystemExit(f"{len(waived)} waivers, at most {MAX_WAIVED} are allowed")
     return waived
+
+
+def read_durations():
+    durations = {}
+    if DURATIONS.exists():
+        for raw in DURATIONS.read_text().splitlines():
+            fields = raw.split()
+            if len(fields) == 2 and not raw.startswith("#"):
+                durations[fields[0]] = float(fields[1])
+    return durations
+
+
+def write_durations(path, durations):
+    lines = [f"{name}\t{seconds:.1f}\n" for name, seconds in sorted(durations.items())]
+    path.write_text("# Written by dv/mutants/run.py --save-durations: mutant and run time in seconds. The runner\n"
+                    "# starts the longest mutants first.\n" + "".join(lines))
 
 
 def copy_tree(target, root=ROOT):
@@ -108,38 +130,49 @@ def apply(row, tree):
     return True
 
 
-def command(row, tree, work):
+def ingress_tops(file):
+    """The tops of the ingress runner whose sources hold the mutated file, or all of them for a shared file."""
+    sys.path.insert(0, str(ROOT / "dv" / "unit" / "ingress"))
+    import test_runner
+    unit_file = file.removeprefix("rtl/")
+    tops = [top for top, (files, _) in test_runner.UNITS.items() if unit_file in files]
+    return tops or sorted(test_runner.UNITS)
+
+
+def command(row, tree, work, alt_cmd):
     kind, _, name = row["test"].partition(":")
     python = sys.executable
+    # a kill needs one failing test, so each run stops at its first failure
+    pytest = [python, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"]
+    stop = {"COCOTB_MAX_FAILURES": "1"}
     if kind == "top":
         env = {"RWZ_DV_BUILD": str(work / "dv")}
-        return [python, "dv/tests/run.py", "--jobs", "1", name], tree, env
+        simulator = ["--simulator", "alt", "--alt-cmd", alt_cmd] if alt_cmd else []
+        return [python, "dv/tests/run.py", "--jobs", "1", *simulator, name], tree, env
     if name == "sf_pipe":
-        return [python, "dv/unit/sf_pipe/run_sf_pipe.py", "--build", "layout", "--out", str(work / "sf")], tree, {}
+        return ([python, "dv/unit/sf_pipe/run_sf_pipe.py", "--build", "layout", "--out", str(work / "sf")], tree,
+                stop)
     if name == "trk":
-        env = {"RWZ_CFG": "formal", "RWZ_BUILD_DIR": str(work / "trk")}
-        return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_rwz_trk.py"], tree / "dv/unit/trk", env
-    if name == "mem":
-        env = {"RWZ_BUILD_DIR": str(work / "mem")}
-        return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit/mem", env
-    if name in ("regs", "byp"):
-        env = {"RWZ_BUILD_DIR": str(work / name)}
-        return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit" / name, env
+        env = {"RWZ_CFG": "formal", "RWZ_BUILD_DIR": str(work / "trk"), **stop}
+        return pytest + ["test_rwz_trk.py"], tree / "dv/unit/trk", env
+    if name in ("mem", "regs", "byp"):
+        env = {"RWZ_BUILD_DIR": str(work / name), **stop}
+        return pytest + ["test_runner.py"], tree / "dv/unit" / name, env
     if name == "rcfg":
-        return [python, "dv/unit/rcfg/run_rcfg.py", "--build", "layout", "--out", str(work / "rcfg")], tree, {}
+        return [python, "dv/unit/rcfg/run_rcfg.py", "--build", "layout", "--out", str(work / "rcfg")], tree, stop
     if name == "ingress":
-        env = {"RWZ_BUILD_DIR": str(work / "ingress")}
-        return [python, "-m", "pytest", "-q", "-p", "no:cacheprovider", "test_runner.py"], tree / "dv/unit/ingress", env
+        env = {"RWZ_BUILD_DIR": str(work / "ingress"), **stop}
+        return pytest + ["test_runner.py", "-k", " or ".join(ingress_tops(row["file"]))], tree / "dv/unit/ingress", env
     raise SystemExit(f"unknown test {row['test']}")
 
 
-def run_one(row, build, timeout):
+def run_one(row, build, timeout, alt_cmd):
     work = build / row["id"]
     tree = work / "tree"
     copy_tree(tree)
     if not apply(row, tree):
         return row, "line gone", 0.0
-    argv, cwd, extra = command(row, tree, work)
+    argv, cwd, extra = command(row, tree, work, alt_cmd)
     started = time.time()
     log = work / "test.log"
     try:
@@ -152,6 +185,10 @@ def run_one(row, build, timeout):
     # a mutant that does not compile is no kill
     if "%Error: Exiting due to" in text or "build failed, see" in text:
         return row, "no build", time.time() - started
+    # nor is a top-level run that left no results, after a compile error or a crash of the simulator
+    kind, _, name = row["test"].partition(":")
+    if kind == "top" and not (work / "dv" / "runs" / name / "results.xml").exists():
+        return row, "no result", time.time() - started
     return row, ("survived" if result.returncode == 0 else "killed"), time.time() - started
 
 
@@ -160,6 +197,9 @@ def main():
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--alt-cmd", help="run the top-level tests on the second simulator through this script")
+    parser.add_argument("--save-durations", action="store_true",
+                        help=f"also write the run times of this run into {DURATIONS.relative_to(ROOT)}")
     parser.add_argument("--self-check", action="store_true",
                         help="check on a scratch repository that only tracked files are copied, and exit")
     parser.add_argument("ids", nargs="*")
@@ -168,18 +208,47 @@ def main():
         return self_check()
     build = Path(options.build_dir).resolve()
     build.mkdir(parents=True, exist_ok=True)
+    alt_cmd = str(Path(options.alt_cmd).resolve()) if options.alt_cmd else None
     rows = [row for row in read_table() if not options.ids or row["id"] in options.ids]
     if not rows:
         raise SystemExit("no mutants selected")
     waived = read_waived()
+    durations = read_durations()
+    rows.sort(key=lambda row: -durations.get(row["id"], float("inf")))
+
+    slots = JobSlots(options.jobs)
+    finished = queue.Queue()
+
+    def run_in_slot(row, token):
+        try:
+            finished.put(run_one(row, build, options.timeout, alt_cmd))
+        except Exception as error:
+            finished.put((row, f"error {error!r}", 0.0))
+        finally:
+            slots.release(token)
+
+    def feed(pool):
+        for row in rows:
+            pool.submit(run_in_slot, row, slots.acquire())
+
     outcomes = []
-    with ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        for row, status, seconds in pool.map(lambda row: run_one(row, build, options.timeout), rows):
+    measured = {}
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        feeder = threading.Thread(target=feed, args=(pool,), daemon=True)
+        feeder.start()
+        for _ in rows:
+            row, status, seconds = finished.get()
+            measured[row["id"]] = seconds
             if status == "survived" and row["id"] in waived:
                 status = "waived"
             print(f"{status:9} {row['id']:12} {row['test']:28} {seconds:6.1f} s  {row['file']}:{row['line']}",
                   flush=True)
             outcomes.append(status)
+        feeder.join()
+
+    write_durations(build / "durations.tsv", measured)
+    if options.save_durations:
+        write_durations(DURATIONS, {**durations, **measured})
     killed = outcomes.count("killed")
     print(f"mutants waived: {outcomes.count('waived')}")
     print(f"{killed} killed, {len(outcomes) - killed - outcomes.count('waived')} not killed")
