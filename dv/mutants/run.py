@@ -60,8 +60,8 @@ def read_durations():
 
 def write_durations(path, durations):
     lines = [f"{name}\t{seconds:.1f}\n" for name, seconds in sorted(durations.items())]
-    path.write_text("# Written by dv/mutants/run.py --save-durations: mutant and run time in seconds. The runner\n"
-                    "# starts the longest mutants first.\n" + "".join(lines))
+    path.write_text("# Written by dv/mutants/run.py: mutant and run time in seconds. The runner starts the longest\n"
+                    "# mutants first.\n" + "".join(lines))
 
 
 def copy_tree(target, root=ROOT):
@@ -146,7 +146,7 @@ def command(row, tree, work, alt_cmd):
     pytest = [python, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"]
     stop = {"COCOTB_MAX_FAILURES": "1"}
     if kind == "top":
-        env = {"RWZ_DV_BUILD": str(work / "dv")}
+        env = {"RWZ_DV_BUILD": str(top_dir(work, alt_cmd))}
         simulator = ["--simulator", "alt", "--alt-cmd", alt_cmd] if alt_cmd else []
         return [python, "dv/tests/run.py", "--jobs", "1", *simulator, name], tree, env
     if name == "sf_pipe":
@@ -166,30 +166,46 @@ def command(row, tree, work, alt_cmd):
     raise SystemExit(f"unknown test {row['test']}")
 
 
-def run_one(row, build, timeout, alt_cmd):
-    work = build / row["id"]
-    tree = work / "tree"
-    copy_tree(tree)
-    if not apply(row, tree):
-        return row, "line gone", 0.0
+def top_dir(work, alt_cmd):
+    return work / ("dv_alt" if alt_cmd else "dv")
+
+
+def run_test(row, tree, work, alt_cmd, timeout):
     argv, cwd, extra = command(row, tree, work, alt_cmd)
-    started = time.time()
-    log = work / "test.log"
+    log = work / ("test_alt.log" if alt_cmd else "test.log")
     try:
         with open(log, "w") as handle:
             result = subprocess.run(argv, cwd=cwd, env={**os.environ, **extra}, stdout=handle,
                                     stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return row, "timeout", time.time() - started
+        return "timeout"
     text = log.read_text(errors="replace")
     # a mutant that does not compile is no kill
     if "%Error: Exiting due to" in text or "build failed, see" in text:
-        return row, "no build", time.time() - started
+        return "no build"
     # nor is a top-level run that left no results, after a compile error or a crash of the simulator
     kind, _, name = row["test"].partition(":")
-    if kind == "top" and not (work / "dv" / "runs" / name / "results.xml").exists():
-        return row, "no result", time.time() - started
-    return row, ("survived" if result.returncode == 0 else "killed"), time.time() - started
+    if kind == "top" and not (top_dir(work, alt_cmd) / "runs" / name / "results.xml").exists():
+        return "no result"
+    return "survived" if result.returncode == 0 else "killed"
+
+
+def run_one(row, build, timeout, alt_cmd):
+    """Returns the row, its status, the seconds taken and the simulator of a top-level test."""
+    work = build / row["id"]
+    tree = work / "tree"
+    copy_tree(tree)
+    if not apply(row, tree):
+        return row, "line gone", 0.0, ""
+    started = time.time()
+    if row["test"].startswith("top:") and alt_cmd:
+        status = run_test(row, tree, work, alt_cmd, timeout)
+        if status == "killed":
+            return row, status, time.time() - started, "second simulator"
+    # A survivor on the second simulator runs again on Verilator, which caught snp-02 where the second
+    # simulator did not.
+    status = run_test(row, tree, work, None, timeout)
+    return row, status, time.time() - started, "Verilator" if row["test"].startswith("top:") else ""
 
 
 def main():
@@ -223,7 +239,7 @@ def main():
         try:
             finished.put(run_one(row, build, options.timeout, alt_cmd))
         except Exception as error:
-            finished.put((row, f"error {error!r}", 0.0))
+            finished.put((row, f"error {error!r}", 0.0, ""))
         finally:
             slots.release(token)
 
@@ -237,12 +253,12 @@ def main():
         feeder = threading.Thread(target=feed, args=(pool,), daemon=True)
         feeder.start()
         for _ in rows:
-            row, status, seconds = finished.get()
+            row, status, seconds, simulator = finished.get()
             measured[row["id"]] = seconds
             if status == "survived" and row["id"] in waived:
                 status = "waived"
-            print(f"{status:9} {row['id']:12} {row['test']:28} {seconds:6.1f} s  {row['file']}:{row['line']}",
-                  flush=True)
+            print(f"{status:9} {row['id']:12} {row['test']:28} {seconds:6.1f} s  {row['file']}:{row['line']}"
+                  + (f"  ({simulator})" if simulator else ""), flush=True)
             outcomes.append(status)
         feeder.join()
 

@@ -85,8 +85,8 @@ def read_durations(path=DURATIONS):
 def write_durations(path, durations):
     lines = [f"{simulator}\t{name}\t{seconds:.1f}\n"
              for (simulator, name), seconds in sorted(durations.items())]
-    path.write_text("# Written by dv/tests/run.py --save-durations: simulator, test and run time in seconds. The runner\n"
-                    "# starts the longest tests first.\n" + "".join(lines))
+    path.write_text("# Written by dv/tests/run.py: simulator, test and run time in seconds. The runner starts the\n"
+                    "# longest tests first.\n" + "".join(lines))
 
 
 def longest_first(names, simulator):
