@@ -9,26 +9,65 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-unit test-alt coverage coverage-report formal \
-  formal-quiesce mutants mutants-equiv elab model tool-versions clean
+.PHONY: ci lint lint-verilator lint-slang test test-top test-top-build test-unit test-alt coverage \
+  coverage-report formal formal-quiesce mutants mutants-equiv elab model tool-versions clean
 
-ci: lint elab test test-alt coverage formal mutants
+# CI
+# The parts of make ci run side by side under one jobserver of $(JOBS) slots, which the test and mutant
+# runners take one test at a time. Each part logs to its own file in $(CI_DIR), and the run ends with a
+# table of each part's result and time. It fails when any part fails.
+CI_PARTS = test-top-build lint elab test-unit formal test-top test-alt mutants coverage-report
+CI_DIR = $(abspath $(BUILD))/ci
+CI_RUN = $(addprefix ci-,$(CI_PARTS))
+
+ci: | $(BUILD)
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@echo "$$(date +%T) make ci on $(JOBS) jobs, part logs in $(CI_DIR)"
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory -j$(JOBS) $(CI_RUN); \
+	  echo; printf '%-16s %-7s %7s %7s\n' part result seconds "CPU s"; failed=0; \
+	  for part in $(CI_PARTS); do \
+	    set -- $$(cat $(CI_DIR)/$$part.status 2>/dev/null || echo none 0 0); \
+	    if [ "$$1" = 0 ]; then result=passed; else result=FAILED; failed=1; fi; \
+	    printf '%-16s %-7s %7s %7s\n' $$part $$result $$2 $$3; \
+	  done; \
+	  for part in $(CI_PARTS); do \
+	    if [ "$$(cut -d' ' -f1 $(CI_DIR)/$$part.status 2>/dev/null)" != 0 ]; then \
+	      echo; echo "last lines of $(CI_DIR)/$$part.log"; tail -n 20 $(CI_DIR)/$$part.log; fi; \
+	  done; \
+	  echo; echo "$$(date +%T) make ci $$([ $$failed = 0 ] && echo passed || echo FAILED) in $$(( $$(date +%s) - start )) s"; \
+	  exit $$failed
+
+# A part's recipe always succeeds, so that a failing part stops no other one. Its result is kept in
+# $(CI_DIR)/PART.status as the exit code, the seconds it took and the CPU seconds of all its processes.
+ci-%: SHELL := /bin/bash
+ci-%: | $(BUILD)
+	@echo "$$(date +%T) $* started"
+	@TIMEFORMAT='%0R %0U %0S'; \
+	  { time $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; rc=$$?; \
+	  read seconds user system < $(CI_DIR)/$*.time; \
+	  echo "$$rc $$seconds $$((user + system))" > $(CI_DIR)/$*.status; \
+	  echo "$$(date +%T) $* $$([ $$rc = 0 ] && echo passed || echo FAILED) in $$seconds s"
+
+# The second simulator and the mutants wait for the top-level build, so that its compile shares the
+# cores with the short parts only.
+ci-test-top ci-test-alt ci-mutants: $(filter ci-test-top-build,$(CI_RUN))
+ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 
 # LINT
 lint: lint-verilator lint-slang
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  echo "lint (Verilator) $$b"; \
-	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt $(call LINT_LISTS,$$b) \
-	    --top-module rwz_top || exit 1; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  echo "lint (slang) $$b"; \
-	  slang --quiet -Werror --top rwz_top $(call LINT_LISTS,$$b) || exit 1; \
-	done
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	@echo "lint (Verilator) $*"
+	@verilator --lint-only -Wall --timing rtl/lint/waivers.vlt $(call LINT_LISTS,$*) --top-module rwz_top
+
+lint-slang-%:
+	@echo "lint (slang) $*"
+	@slang --quiet -Werror --top rwz_top $(call LINT_LISTS,$*)
 
 # ELAB
 elab:
@@ -48,11 +87,17 @@ elab: | $(BUILD)
 # TESTS
 test: test-unit test-top
 
+# The top level runs its longest tests first, by the times recorded in dv/tests/durations.tsv.
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
 
-# Unit testbenches run side by side, each in its own build folder.
-UNIT_TESTS := unit-env unit-sf-pipe unit-trk unit-mem unit-regs unit-byp unit-rcfg unit-ingress
+test-top-build: | $(BUILD)
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage --build-only
+
+# Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
+# take their slots from its jobserver, otherwise UNIT_JOBS run at once.
+UNIT_TESTS := unit-trk unit-rsp-router unit-mem unit-sf-pipe unit-ingress unit-rcfg unit-byp unit-snp-eng \
+  unit-regs unit-env
 UNIT_JOBS ?= 4
 UNIT_DIR = $(abspath $(BUILD))/unit
 
@@ -60,7 +105,8 @@ UNIT_DIR = $(abspath $(BUILD))/unit
 
 test-unit: export RWZ_COVERAGE = 1
 test-unit: | $(BUILD)
-	$(MAKE) --no-print-directory --output-sync=target -j$(UNIT_JOBS) $(UNIT_TESTS)
+	$(MAKE) --no-print-directory --output-sync=target $(if $(filter --jobserver%,$(MAKEFLAGS)),,-j$(UNIT_JOBS)) \
+	  $(UNIT_TESTS)
 
 unit-env:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/env/tests
@@ -83,14 +129,17 @@ unit-byp:
 unit-rcfg:
 	$(PYTHON) dv/unit/rcfg/run_rcfg.py --build layout --out $(UNIT_DIR)/rcfg
 
-unit-ingress:
-	cd dv/unit/ingress && RWZ_BUILD_DIR=$(UNIT_DIR)/ingress $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+# The ingress runner holds three unit tops, which run as three targets.
+unit-ingress unit-rsp-router unit-snp-eng: unit-%:
+	cd dv/unit/ingress && RWZ_BUILD_DIR=$(UNIT_DIR)/ingress $(PYTHON) -m pytest -q -p no:cacheprovider \
+	  test_runner.py -k rwz_$(subst -,_,$*)
 
 # The second simulator runs the directed modules; the long random and target tests stay on Verilator.
+# test_random_seed_1 runs here too, because the top-level mutants run it on this simulator.
 ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness test_relcomp \
   test_registers test_firmware test_review test_bypass_burst_types test_bypass_decerr \
   test_bypass_outstanding_order test_bypass_coherent_order test_bypass_window_change_in_flight \
-  test_bypass_memory_error
+  test_bypass_memory_error test_random_seed_1
 
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
@@ -135,8 +184,10 @@ seeds: | $(BUILD)
 	  $(if $(SEED_LIMITS),--limit $(SEED_LIMITS)) $(SEED_OPTIONS) $(SEED_TESTS)
 
 # MUTANTS
+# A top-level test of a mutant runs on the second simulator, which compiles the design in seconds, and
+# again on Verilator if the mutant survives there.
 mutants: | $(BUILD)
-	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS) --alt-cmd $(ALT_SIM_COCOTB)
 
 # Waived mutants, each proved equal to the RTL at the top named with it (outside CI). The equivalence
 # check gave no answer on rcfg-03 within its budget, so a SymbiYosys miter proves that one.
