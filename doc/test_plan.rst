@@ -63,7 +63,9 @@ Verilator only.
    * - Module
      - Reason
    * - ``test_random``
-     - Six random runs of 3,000 to 5,000 cycles under traffic from every core
+     - Six random runs of 3,000 to 5,000 cycles under traffic from every core.
+       ``test_random_seed_1`` alone also runs on the second simulator, where
+       the top-level mutants run it
    * - ``test_metrics``
      - The latency and throughput targets, with ``test_throughput`` filling
        1,024 lines per core before its window
@@ -1633,6 +1635,16 @@ random test it was first run against did not notice, and neither did
 at most one response every few cycles, so a waiting RelComp always finds a free
 cycle of the port. It is waived with that reason, without a proof of
 equivalence, in ``dv/mutants/waived.tsv``.
+
+A mutant whose catching test is a top-level test runs it on the second
+simulator first, which compiles the mutated copy in seconds where Verilator
+takes minutes, and ``make test-alt`` runs the same test there without a mutant.
+A mutant that survives there runs again on Verilator. ``snp-02`` is such a
+case: ``test_random_seed_1`` passed with it on the second simulator, while
+Verilator fired ``done_data_written`` of the snoop engine's checker at
+6,682 ns. The cause is not known. Every run stops at its first failing test,
+and a mutant of the ingress runner runs only the unit tops whose sources hold
+its line, so only a survivor runs all of its tests.
 
 Murphi counterexamples
 ----------------------

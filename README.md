@@ -93,10 +93,10 @@ virtual environment and calls it.
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds with checkers; waivers with reasons in `rtl/lint/waivers.vlt` and next to the code |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-tests, the unit testbenches side by side, and the top-level suite on Verilator with assertions on, all built with line coverage and the cover points |
-| `make test-alt` | the directed top-level tests listed in `ALT_TESTS` on the second simulator |
+| `make test-alt` | the directed top-level tests listed in `ALT_TESTS`, and `test_random_seed_1`, on the second simulator |
 | `make coverage` | `make test`, then the merged line and branch coverage per unit and the cover points, against the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs of the formal build |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis of the full build (outside CI) |
 | `make pnr` | synthesis, place and route of each bank of the layout build, report check and equivalence of the routed netlist (outside CI) |
@@ -106,6 +106,15 @@ virtual environment and calls it.
 | `make seeds` | every random top-level test on many seeds, in parallel (outside CI) |
 
 `tools/README.rst` lists which tool runs each step.
+
+`make ci` runs its parts side by side under one make jobserver of `JOBS` slots (all cores by
+default). The test and mutant runners take a slot for each test or mutant and start the longest
+first, by the run times in `dv/tests/durations.tsv` and `dv/mutants/durations.tsv`
+(`--save-durations` rewrites them). The second simulator and the mutants start once the top-level
+coverage build is done, and the coverage report once the unit and top-level tests are. Each part logs
+to `$(BUILD)/ci/PART.log`, and the output gives the time each part starts and ends, then a table of
+each part's result and seconds and the last lines of any failed part's log. A failing part stops no
+other part, and `make ci` fails if any part fails.
 
 ## Measured results
 
