@@ -2,6 +2,7 @@
 # Usage: alt_sim_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULE TEST_FILTER PYTHONPATH_EXTRA FILELIST...
 # Compiles the file lists with the second simulator and runs the cocotb module in BUILD_DIR.
 # Leaves BUILD_DIR/results.xml; this simulator exits 0 even when a test fails, so the caller reads it.
+# Exits 1 when the simulator printed an error that the results do not show, such as a failed assertion.
 set -euo pipefail
 build_dir=$1
 toplevel=$2
@@ -26,5 +27,12 @@ export PYTHONPATH=$extra_path${PYTHONPATH:+:$PYTHONPATH}
 rm -f "$build_dir/results.xml"
 cd "$build_dir"
 poppy sim "${args[@]}" --top "$toplevel" --timescale 1ns/1ps \
-  -vpi "$(cocotb-config --lib-name-path vpi icarus)"
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" 2>&1 | tee sim_output.log
 test -s results.xml
+
+# A failed concurrent assertion prints an ERROR line ([ProcAssertFail]) and the cocotb test still passes.
+if grep -q '^ERROR: ' sim_output.log; then
+  echo "alt_sim_cocotb.sh: $(grep -c '^ERROR: ' sim_output.log) simulator errors, the first:"
+  grep -m 1 -A 1 '^ERROR: ' sim_output.log
+  exit 1
+fi
