@@ -172,9 +172,10 @@ def run_one(name, module, seed, alt_cmd=None, work=None):
         command = [sys.executable, str(HERE / "run.py"), "--child", name, module, str(seed)]
         cwd = work
     with open(log, "w") as handle:
-        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd, env=env)
+        completed = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd, env=env)
     status = "fail"
-    if results.exists():
+    # the second simulator's script also fails a run whose results miss an error that the simulator printed
+    if results.exists() and not (alt_cmd and completed.returncode):
         tree = ElementTree.parse(results)
         cases = list(tree.iter("testcase"))
         if cases and not any(case.find("failure") is not None or case.find("error") is not None
