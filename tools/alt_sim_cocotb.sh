@@ -26,11 +26,13 @@ export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config 
 export PYTHONPATH=$extra_path${PYTHONPATH:+:$PYTHONPATH}
 rm -f "$build_dir/results.xml"
 cd "$build_dir"
-poppy sim "${args[@]}" --top "$toplevel" --timescale 1ns/1ps \
+poppy sim "${args[@]}" --top "$toplevel" --timescale 1ns/1ps --stop-after-errors 1 \
   -vpi "$(cocotb-config --lib-name-path vpi icarus)" 2>&1 | tee sim_output.log
 test -s results.xml
 
-# A failed concurrent assertion prints an ERROR line ([ProcAssertFail]) and the cocotb test still passes.
+# A failed concurrent assertion prints an ERROR line ([ProcAssertFail]) and, without --stop-after-errors,
+# lets the cocotb test pass. The first error now ends the run as it does on Verilator, and a run that
+# printed one fails here whatever its results say.
 if grep -q '^ERROR: ' sim_output.log; then
   echo "alt_sim_cocotb.sh: $(grep -c '^ERROR: ' sim_output.log) simulator errors, the first:"
   grep -m 1 -A 1 '^ERROR: ' sim_output.log
