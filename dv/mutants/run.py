@@ -4,6 +4,7 @@ import argparse
 import os
 import queue
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -173,12 +174,16 @@ def top_dir(work, alt_cmd):
 def run_test(row, tree, work, alt_cmd, timeout):
     argv, cwd, extra = command(row, tree, work, alt_cmd)
     log = work / ("test_alt.log" if alt_cmd else "test.log")
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(argv, cwd=cwd, env={**os.environ, **extra}, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return "timeout"
+    # the test runs in a session of its own, so that a time-out also ends the simulator it started
+    with open(log, "w") as handle:
+        process = subprocess.Popen(argv, cwd=cwd, env={**os.environ, **extra}, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            returncode = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
     text = log.read_text(errors="replace")
     # a mutant that does not compile is no kill
     if "%Error: Exiting due to" in text or "build failed, see" in text:
@@ -187,7 +192,7 @@ def run_test(row, tree, work, alt_cmd, timeout):
     kind, _, name = row["test"].partition(":")
     if kind == "top" and not (top_dir(work, alt_cmd) / "runs" / name / "results.xml").exists():
         return "no result"
-    return "survived" if result.returncode == 0 else "killed"
+    return "survived" if returncode == 0 else "killed"
 
 
 def run_one(row, build, timeout, alt_cmd):
@@ -202,8 +207,7 @@ def run_one(row, build, timeout, alt_cmd):
         status = run_test(row, tree, work, alt_cmd, timeout)
         if status == "killed":
             return row, status, time.time() - started, "second simulator"
-    # A survivor on the second simulator runs again on Verilator, which caught snp-02 where the second
-    # simulator did not.
+    # a survivor of the second simulator counts only once it has also survived the Verilator build of make test
     status = run_test(row, tree, work, None, timeout)
     return row, status, time.time() - started, "Verilator" if row["test"].startswith("top:") else ""
 
