@@ -1639,12 +1639,18 @@ equivalence, in ``dv/mutants/waived.tsv``.
 A mutant whose catching test is a top-level test runs it on the second
 simulator first, which compiles the mutated copy in seconds where Verilator
 takes minutes, and ``make test-alt`` runs the same test there without a mutant.
-A mutant that survives there runs again on Verilator. ``snp-02`` is such a
-case: ``test_random_seed_1`` passed with it on the second simulator, while
-Verilator fired ``done_data_written`` of the snoop engine's checker at
-6,682 ns. The cause is not known. Every run stops at its first failing test,
-and a mutant of the ingress runner runs only the unit tops whose sources hold
-its line, so only a survivor runs all of its tests.
+A mutant that survives there runs again on Verilator. Every run stops at its
+first failing test, and a mutant of the ingress runner runs only the unit tops
+whose sources hold its line, so only a survivor runs all of its tests.
+
+The second simulator prints a failed concurrent assertion as an error line and
+still lets the cocotb test pass. ``snp-02`` showed it: ``done_data_written`` of
+the snoop engine's checker failed at 6,682 ns on both simulators, but only the
+Verilator run failed ``test_random_seed_1``. The second simulator's script
+therefore ends a run at its first error, as Verilator stops at a failed
+assertion, and fails a run whose output holds an error line. Before that
+change, ``make test-alt`` did not fail on a failed assertion. None of the 64
+logs of its last run before the change held an error line.
 
 Murphi counterexamples
 ----------------------
