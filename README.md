@@ -93,7 +93,7 @@ virtual environment and calls it.
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds with checkers; waivers with reasons in `rtl/lint/waivers.vlt` and next to the code |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-tests, the unit testbenches side by side, and the top-level suite on Verilator with assertions on, all built with line coverage and the cover points |
-| `make test-alt` | the directed top-level tests listed in `ALT_TESTS`, and `test_random_seed_1`, on the second simulator |
+| `make test-alt` | the top-level tests listed in `ALT_TESTS` (the directed modules and `test_random_seed_1`) on the second simulator, each ended by its first failed assertion |
 | `make coverage` | `make test`, then the merged line and branch coverage per unit and the cover points, against the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs of the formal build |
 | `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
@@ -113,8 +113,22 @@ first, by the run times in `dv/tests/durations.tsv` and `dv/mutants/durations.ts
 (`--save-durations` rewrites them). The second simulator and the mutants start once the top-level
 coverage build is done, and the coverage report once the unit and top-level tests are. Each part logs
 to `$(BUILD)/ci/PART.log`, and the output gives the time each part starts and ends, then a table of
-each part's result and seconds and the last lines of any failed part's log. A failing part stops no
-other part, and `make ci` fails if any part fails.
+each part's result, seconds and CPU seconds, and the last lines of any failed part's log. A failing
+part stops no other part, and `make ci` fails if any part fails.
+
+We have timed this `make ci` once, in a clean-clone `.ci/run` at nice 10 on the 8-core development
+machine while other work kept its load average between 35 and 45. Its wall times are therefore many
+times those of an idle machine. The CPU seconds add up every process of a part and depend much less on
+the load. The run was stopped before the parts that wait for the top-level build had finished.
+
+| part of `make ci` | wall time, s | CPU time, s |
+|---|---|---|
+| `test-top-build` (Verilator coverage build of the top level) | 3,083 | 760 |
+| `lint` | 1,208 | 137 |
+| `elab` | 104 | 5 |
+| `test-unit` | 2,218 | 951 |
+| `formal` | 2,712 | 192 |
+| `test-top`, `test-alt`, `mutants`, `coverage-report` | not finished | not finished |
 
 ## Measured results
 
@@ -229,11 +243,16 @@ weakness, with its reason.
   counts procedural code only. The crossing cover points count Evicts as well as WriteBacks. Several
   cover points of the test plan are not written yet (listed there). Exclusions are line ranges, so one
   that moves onto another line goes unnoticed.
-- `make ci` took 39 minutes in a clean-clone `.ci/run` on the 8-core development machine, above the
-  half hour it aims at. The coverage build of the top level and the second simulator take most of it.
-- The random, target and reconfiguration modules (`test_random`, `test_metrics`, `test_rcfg`,
-  `test_rcfg_random`, `test_rcfg_target`), the cover-point and close tests, and the bypass module's
-  random and bandwidth tests run on Verilator only, for run time (the test plan gives the figures).
+- `make ci` took 39 minutes in a clean-clone `.ci/run` on the 8-core development machine while its
+  parts ran one after another. By the file times of that run, the mutants took 16 minutes (seven
+  Verilator builds of the top level among them), the top-level tests 8.4 (3.1 of them the coverage
+  build), the second simulator 5.3, the unit tests 4.7, lint 2.3 and the proofs 2.0. The parts now run
+  side by side and the top-level mutants run on the second simulator first, but this `make ci` has not
+  been timed on an unloaded machine, so the half hour it aims at is not shown yet.
+- The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
+  `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
+  tests, and the bypass module's random and bandwidth tests run on Verilator only, for run time (the
+  test plan gives the figures).
 - The strict MOVE test checks the domain violation counter between the model's two counts. Up to 29
   requests per run can't be decided at the ports, because a BI ahead of the lookup looks like the
   request's own snoop.
