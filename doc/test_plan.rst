@@ -63,7 +63,9 @@ Verilator only.
    * - Module
      - Reason
    * - ``test_random``
-     - Six random runs of 3,000 to 5,000 cycles under traffic from every core
+     - Six random runs of 3,000 to 5,000 cycles under traffic from every core.
+       ``test_random_seed_1`` alone also runs on the second simulator, where
+       the top-level mutants run it
    * - ``test_metrics``
      - The latency and throughput targets, with ``test_throughput`` filling
        1,024 lines per core before its window
@@ -1923,6 +1925,22 @@ which ``dv/mutants/waived.tsv`` waives with their reasons:
 Both proofs run under ``make mutants-equiv`` and are described under Formal.
 ``rsp-03``, which survived an earlier run, is killed by
 ``relcomp_turn_against_fast_tracker`` (``dv/unit/ingress``).
+
+A mutant whose catching test is a top-level test runs it on the second
+simulator first, which compiles the mutated copy in seconds where Verilator
+takes minutes, and ``make test-alt`` runs the same test there without a mutant.
+A mutant that survives there runs again on Verilator. Every run stops at its
+first failing test, and a mutant of the ingress runner runs only the unit tops
+whose sources hold its line, so only a survivor runs all of its tests.
+
+The second simulator prints a failed concurrent assertion as an error line and
+still lets the cocotb test pass. ``snp-02`` showed it: ``done_data_written`` of
+the snoop engine's checker failed at 6,682 ns on both simulators, but only the
+Verilator run failed ``test_random_seed_1``. The second simulator's script
+therefore ends a run at its first error, as Verilator stops at a failed
+assertion, and fails a run whose output holds an error line. Before that
+change, ``make test-alt`` did not fail on a failed assertion. None of the 64
+logs of its last run before the change held an error line.
 
 Murphi counterexamples
 ----------------------

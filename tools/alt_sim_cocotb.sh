@@ -2,6 +2,7 @@
 # Usage: alt_sim_cocotb.sh BUILD_DIR TOPLEVEL TEST_MODULE TEST_FILTER PYTHONPATH_EXTRA FILELIST...
 # Compiles the file lists with the second simulator and runs the cocotb module in BUILD_DIR.
 # Leaves BUILD_DIR/results.xml; this simulator exits 0 even when a test fails, so the caller reads it.
+# Exits 1 when the simulator printed an error that the results do not show, such as a failed assertion.
 set -euo pipefail
 build_dir=$1
 toplevel=$2
@@ -25,6 +26,15 @@ export GPI_USERS="$(cocotb-config --libpython);$(python3 -m cocotb_tools.config 
 export PYTHONPATH=$extra_path${PYTHONPATH:+:$PYTHONPATH}
 rm -f "$build_dir/results.xml"
 cd "$build_dir"
-poppy sim "${args[@]}" --top "$toplevel" --timescale 1ns/1ps \
-  -vpi "$(cocotb-config --lib-name-path vpi icarus)"
+poppy sim "${args[@]}" --top "$toplevel" --timescale 1ns/1ps --stop-after-errors 1 \
+  -vpi "$(cocotb-config --lib-name-path vpi icarus)" 2>&1 | tee sim_output.log
 test -s results.xml
+
+# A failed concurrent assertion prints an ERROR line ([ProcAssertFail]) and, without --stop-after-errors,
+# lets the cocotb test pass. The first error now ends the run as it does on Verilator, and a run that
+# printed one fails here whatever its results say.
+if grep -q '^ERROR: ' sim_output.log; then
+  echo "alt_sim_cocotb.sh: $(grep -c '^ERROR: ' sim_output.log) simulator errors, the first:"
+  grep -m 1 -A 1 '^ERROR: ' sim_output.log
+  exit 1
+fi
