@@ -227,6 +227,13 @@ class L1Model:
         self.snoops_seen.append((cycle, snp.opcode, line))
         if self.rsp_partial is not None and self.rsp_partial.line == line:
             self.error(f"{SNP_NAMES[snp.opcode]} for line {line:#x} between the beats of its response")
+
+        # a snoop comes from the one active entry of its line, which waits for every answer
+        unanswered = self.unanswered(line)
+        if unanswered is not None:
+            self.error(f"{SNP_NAMES[snp.opcode]} tag {snp.tag:#x} for line {line:#x} while the "
+                       f"{SNP_NAMES[unanswered['opcode']]} tag {unanswered['tag']:#x} taken at cycle "
+                       f"{unanswered['cycle']} is unanswered, two snoops of one line")
         dirty = 0
         data = 0
         entry = self.lines.get(line)
@@ -264,6 +271,13 @@ class L1Model:
         else:
             self.srsp_queue.append((ready, SrspBeat(kind, 0, snp.tag, 1, 0), answer))
         return answer
+
+    def unanswered(self, line):
+        """The answer of a taken snoop of the line whose last beat has not been sent, None if there is none."""
+        for _, _, answer in self.srsp_queue:
+            if answer["line"] == line and not answer.get("stray"):
+                return answer
+        return None
 
     def stray_answer(self, tag, cycle):
         """Queues a snoop answer that no snoop asked for, a protocol error the node must sink and drop."""

@@ -196,6 +196,12 @@ class HomeModel:
         # a MOVE sweep sends only SnpInvalid, and only to the moving cores
         swept = late_clean or self.sweep_active and (
             self.sweep_cores is None or core in self.sweep_cores and opcode == SNP_INVALID)
+        # the tag names the tracker entry, and one entry of a line is active until its snoops are answered
+        rival = next((s for s in self.snoops.values() if s.line == line and s.tag != tag), None)
+        if rival is not None:
+            self.error(f"{SNP_NAMES[opcode]} line {line:#x} tag {tag:#x} to core {core} while the "
+                       f"{SNP_NAMES[rival.opcode]} tag {rival.tag:#x} to core {rival.core} of cycle {rival.cycle} is "
+                       "unanswered, two entries of one line active", cycle)
         sent = Snoop(cycle, core, opcode, tag, line, sweep, swept)
         self.snoops[key] = sent
         if line in self.incoherent:
@@ -328,7 +334,12 @@ class HomeModel:
             if opcode == RSP_DATA_E and definite:
                 self.error(f"DataE for {name} while cores {sorted(definite)} hold the line, expected DataS",
                            cycle)
-            if opcode == RSP_DATA_S and not (definite or maybe or shared_snoops):
+            # the requester's own bit makes the lookup a hit, served as if clear (owner skipped or not owned)
+            held = core in record.presence
+            if held and opcode != RSP_DATA_S:
+                self.error(f"{RSP_NAMES[opcode]} for {name} sent while the requester holds the line, expected "
+                           "DataS", cycle)
+            if opcode == RSP_DATA_S and not (definite or maybe or shared_snoops or held):
                 self.error(f"DataS for {name} while no other core holds the line, expected DataE", cycle)
 
         if view["loses_coherence"]:

@@ -117,9 +117,10 @@ class FakeHome:
             strangers = [c for c in range(NUM_CORES) if c not in presence and c != core]
             targets = targets | set(strangers[:1])
         txn.owner = owner if owner != core else None
+        # one tag per transaction, as a tracker entry snoops all its targets under its own index
+        tag = (line & 1) << 6 | self.next_tag
+        self.next_tag = (self.next_tag + 1) % 64
         for target in targets:
-            tag = (line & 1) << 6 | self.next_tag
-            self.next_tag = (self.next_tag + 1) % 64
             self.tags[(target, tag)] = line
             txn.waiting.add(target)
             self.snp[target].append(Snp(kind, tag, line))

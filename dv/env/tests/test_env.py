@@ -83,6 +83,8 @@ def test_l1_snoop_answers():
     answer = l1.on_snp(Snp(SNP_SHARED, 5, 0x40), 20)
     assert (answer["kind"], answer["dirty"], answer["data"]) == (SRSP_DATA_SHARED, 1, 99)
     assert l1.state(0x40) == "S"
+    while l1.srsp_out(25) is not None:
+        l1.srsp_fire(25)
     answer = l1.on_snp(Snp(SNP_INVALID, 6, 0x40), 30)
     assert answer["kind"] == SRSP_NO_COPY and not l1.holds(0x40)
     assert not checker.errors
@@ -118,6 +120,27 @@ def test_l1_flags_interleaved_beats_and_unknown_id():
     l1.on_rsp(RspBeat(RSP_DATA_E, record.id, 0, 1, 1), 3)
     l1.on_rsp(RspBeat(RSP_DATA_E, 9, 0, 0, 1), 4)
     assert len(checker.errors) == 2
+
+
+def test_l1_flags_second_unanswered_snoop_of_one_line():
+    checker, model, l1 = single_l1()
+    l1.config.srsp_delay = (50, 50)
+    grant(l1, model, REQ_READ_UNIQUE, 0x40, RSP_DATA_E, 11)
+    l1.on_snp(Snp(SNP_SHARED, 0x05, 0x40), 20)
+    assert not checker.errors
+    l1.on_snp(Snp(SNP_INVALID, 0x44, 0x40), 22)
+    assert any("two snoops of one line" in e for e in checker.errors)
+
+
+def test_l1_takes_next_snoop_once_answered():
+    checker, model, l1 = single_l1()
+    grant(l1, model, REQ_READ_UNIQUE, 0x40, RSP_DATA_E, 11)
+    l1.on_snp(Snp(SNP_SHARED, 0x05, 0x40), 20)
+    while l1.srsp_out(30) is not None:
+        l1.srsp_fire(30)
+    l1.stray_answer(0x06, 31)
+    l1.on_snp(Snp(SNP_INVALID, 0x44, 0x40), 32)
+    assert not checker.errors
 
 
 # CHECKERS AGAINST A PYTHON HOME NODE
