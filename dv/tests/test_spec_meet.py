@@ -1,0 +1,418 @@
+import cocotb
+
+from common import (
+    describe, expect, open_firmware, reads, seed, snoops, start, start_bench, start_with_firmware, top_test, watchdog,
+)
+from env.bench import INIT_WALK_CYCLES, Bench
+from env.channels import (
+    REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S,
+    REL_WRITE_BACK, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, make_line,
+)
+from env.firmware import ERR_NAMES, ERR_PROTOCOL, RWZ_CNT, RWZ_ERR_INFO, decode_status
+from env.l1_model import L1Config
+from test_crossing import crossing
+from test_review import GreedyReleaser
+
+# cycles that a core keeps a sweep snoop before answering it
+ANSWER_HOLD = 300
+
+
+def answered(record, opcode):
+    expect(record.rsp_opcode == opcode,
+           f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected {RSP_NAMES[opcode]}")
+
+
+def answers_of(bench, core, address, since=0):
+    return [cycle for cycle, kind, c, answer in bench.events
+            if kind == "srsp" and c == core and answer["line"] == address and cycle >= since]
+
+
+async def protocol_count(firmware):
+    return await firmware.read(RWZ_CNT + 4 * ERR_PROTOCOL)
+
+
+async def expect_counters(firmware, expected, what):
+    counts = await firmware.counters()
+    want = [expected.get(cls, 0) for cls in range(8)]
+    expect(counts == want, f"error counters {dict(zip(ERR_NAMES, counts))} {what}, expected "
+                           f"{dict(zip(ERR_NAMES, want))}")
+
+
+# SWEEP BI AND VICTIM BI OF ONE LINE
+async def oldest_single_holder(bench, bank, set_index, owner, pair, tag):
+    """The owner takes the first line of a set and dirties it, then two other cores share the other 15 lines.
+    The owner's line is then the oldest way and the only one with a single holder, so the next miss in the set
+    picks it as the victim."""
+    target = make_line(bank, set_index, tag)
+    await bench.acquire(owner, REQ_READ_UNIQUE, target)
+    bench.l1[owner].write(target)
+    others = [make_line(bank, set_index, tag + 1 + way) for way in range(15)]
+    for core in pair:
+        await bench.wait_done([bench.request(core, REQ_READ_SHARED, address) for address in others], 6000)
+    return target
+
+
+async def clean_meets_victim(bench, firmware, scope, bank, set_index, owner, requester):
+    target = await oldest_single_holder(bench, bank, set_index, owner, (owner + 1, owner + 2), 0x300)
+    owner_l1 = bench.l1[owner]
+    owner_l1.config.srsp_delay = (ANSWER_HOLD, ANSWER_HOLD)
+    if scope == "core":
+        value = await firmware.stage_maint("clean", "core", owner)
+    else:
+        value = await firmware.stage_maint("clean", "range", base=target << 6, limit=target << 6)
+    written = await firmware.issue(value)
+
+    # a miss in the set while the clean's SnpShared waits for its answer
+    await bench.wait_until(lambda: bench.snoops_to(owner, written, target), 6000,
+                           f"the clean's snoop of line {target:#x} at core {owner}")
+    first = bench.snoops_to(owner, written, target)[0]
+    newcomer = bench.request(requester, REQ_READ_SHARED, make_line(bank, set_index, 0x3F0))
+    await bench.wait_done([newcomer], 4000)
+    await firmware.wait_command(value, 10000)
+    owner_l1.config.srsp_delay = (0, 0)
+    await bench.cycles(ANSWER_HOLD + 100)
+
+    answered(newcomer, RSP_DATA_E)
+    found = [(cycle, snp.opcode) for cycle, snp in bench.snoops_to(owner, written, target)]
+    expect(first[1].opcode == SNP_SHARED, f"clean by {scope} sent {SNP_NAMES[first[1].opcode]} to the owner")
+    victims = sorted({line for _, core, line in
+                      [(c, k, s.line) for c, kind, k, s in bench.events
+                       if kind == "snp" and c >= newcomer.accepted and s.opcode == SNP_INVALID]
+                      if line >> 1 & 0x3FF == set_index and line & 1 == bank})
+    expect(victims == [target], f"clean by {scope}: the miss in set {set_index:#x} back-invalidated "
+                                f"{[hex(v) for v in victims]}, expected the owner's line {target:#x}")
+    done = answers_of(bench, owner, target, written)
+    expect([opcode for _, opcode in found] == [SNP_SHARED, SNP_INVALID],
+           f"clean by {scope}: owner core {owner} got {[(c, SNP_NAMES[o]) for c, o in found]} for line "
+           f"{target:#x}, expected the clean's SnpShared and then the victim's SnpInvalid")
+    if len(found) == 2 and done:
+        expect(found[1][0] > done[0], f"clean by {scope}: victim SnpInvalid at cycle {found[1][0]} before the "
+                                      f"owner answered the clean's SnpShared at cycle {done[0]}")
+    expect(not owner_l1.holds(target), f"owner core {owner} still holds line {target:#x}")
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_clean_sweep_meets_victim_bi(dut):
+    """A miss picks as victim a line whose clean is waiting for the owner's answer. The victim's SnpInvalid may
+    reach the owner only after it has answered the clean's SnpShared, because one entry of a line is active at a
+    time."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await clean_meets_victim(bench, firmware, "core", 0, 0x0C4, owner=4, requester=9)
+    await clean_meets_victim(bench, firmware, "range", 1, 0x1D3, owner=10, requester=3)
+    await bench.finish()
+
+
+# PROTOCOL ERROR COUNT
+STRAY_TAGS = (0x00, 0x41, 0x05, 0x7F, 0x20, 0x63, 0x11, 0x52, 0x3A, 0x4C, 0x01, 0x40)
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_protocol_error_burst(dut):
+    """Protocol errors sent back to back by one core, and by all cores at once. RWZ_CNT_PROTOCOL counts every
+    one of them."""
+    shared = [make_line(bank, 0x0E0 + index, 0x520) for index in range(2) for bank in (0, 1)]
+    fresh = [make_line(bank, 0x0F0 + index, 0x530) for index in range(4) for bank in (0, 1)]
+    bench, firmware = await start_with_firmware(dut, lines=shared + fresh)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await firmware.clear_errors()
+
+    # stray answers from one core on consecutive cycles
+    for tag in STRAY_TAGS:
+        bench.l1[9].stray_answer(tag, bench.cycle)
+    await bench.cycles(100)
+    expect(not bench.l1[9].srsp_queue, "core 9 still has stray answers unsent")
+    await expect_counters(firmware, {ERR_PROTOCOL: len(STRAY_TAGS)},
+                          f"after {len(STRAY_TAGS)} stray answers from core 9 back to back")
+    state = decode_status(0, await firmware.read(RWZ_ERR_INFO), 0)
+    expect(state["error_valid"] and state["error_class"] == ERR_PROTOCOL and state["error_core"] == 9,
+           f"capture {state}, expected a protocol error of core 9")
+    expect(state["error_overflow"], "the later stray answers did not set OVERFLOW")
+
+    # reserved opcodes from one core, all queued at once across both banks
+    await firmware.clear_errors()
+    records = [bench.request(10, REQ_RESERVED, address) for address in fresh]
+    await bench.wait_done(records)
+    for record in records:
+        answered(record, RSP_DATA_E)
+    await bench.cycles(20)
+    await expect_counters(firmware, {ERR_PROTOCOL: len(fresh)},
+                          f"after {len(fresh)} reserved-opcode requests from core 10 back to back")
+
+    # two stray answers from every core in the same cycles
+    await firmware.clear_errors()
+    for core in range(16):
+        for tag in STRAY_TAGS[core % 6::6][:2]:
+            bench.l1[core].stray_answer(tag, bench.cycle)
+    await bench.cycles(100)
+    await expect_counters(firmware, {ERR_PROTOCOL: 32}, "after two stray answers from each of the 16 cores")
+
+    # stray answers of one core while both banks log reserved opcodes of the other cores in the same cycles
+    await firmware.clear_errors()
+    crowd = [bench.request(core, REQ_RESERVED, make_line(index & 1, 0x100 + 8 * core + index // 2, 0x540))
+             for core in range(15) for index in range(8)]
+    for offset, tag in enumerate(STRAY_TAGS):
+        bench.l1[15].stray_answer(tag, bench.cycle + 6 + offset)
+    await bench.wait_done(crowd, 6000)
+    await bench.cycles(40)
+    await expect_counters(firmware, {ERR_PROTOCOL: len(crowd) + len(STRAY_TAGS)},
+                          f"after {len(crowd)} reserved-opcode requests of cores 0 to 14 and {len(STRAY_TAGS)} stray "
+                          "answers of core 15 among their lookups")
+
+    # one core mixes requests with its own bit set, reserved opcodes and stray answers
+    for address in shared:
+        await bench.acquire(11, REQ_READ_SHARED, address)
+        await bench.acquire(12, REQ_READ_SHARED, address)
+    await firmware.clear_errors()
+    records = [bench.request(11, REQ_READ_SHARED, address) for address in shared]
+    for tag in STRAY_TAGS[:4]:
+        bench.l1[11].stray_answer(tag, bench.cycle)
+    await bench.wait_done(records)
+    for record in records:
+        answered(record, RSP_DATA_S)
+    await bench.cycles(40)
+    await expect_counters(firmware, {ERR_PROTOCOL: len(shared) + 4},
+                          f"after {len(shared)} ReadShared of lines core 11 holds and 4 stray answers, all from "
+                          "core 11 at once")
+    await bench.finish()
+
+
+
+def limit_breaches(releases):
+    """Releases whose first transfer was taken while four others of the core were outstanding. A WriteBack's
+    first beat is taken the cycle before its last, since beat 1 is never held and the core leaves no gap."""
+    first = {id(record): record.accepted - (record.opcode == REL_WRITE_BACK) for record in releases}
+    breaches = 0
+    for record in releases:
+        start = first[id(record)]
+        outstanding = sum(1 for other in releases if other is not record and first[id(other)] < start
+                          and (other.done < 0 or other.done > start))
+        breaches += outstanding >= 4
+    return breaches
+
+
+@cocotb.test()
+@top_test
+@watchdog(40000)
+async def test_spec_release_limit_burst(dut):
+    """One core sends 24 releases, first with its RSP port closed and then with RSP ready at random, beside
+    stray snoop answers of its own and reserved opcodes of other cores. Every release taken while four were
+    outstanding is counted, and so is every other protocol error."""
+    greedy = 6
+    bench = Bench(dut, seed=seed(), l1_config=L1Config())
+    releaser = GreedyReleaser(greedy, bench.model, bench.checker, L1Config(), seed())
+    releaser.error_lines = bench.error_lines
+    bench.l1[greedy] = releaser
+    await start_bench(bench)
+    firmware = open_firmware(bench)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    lines = [make_line(index & 1, 0x340 + index, 0x78) for index in range(24)]
+    await bench.wait_done([bench.request(greedy, REQ_READ_SHARED, address) for address in lines[:16]])
+    await bench.wait_done([bench.request(greedy, REQ_READ_SHARED, address) for address in lines[16:]])
+    for address in lines[::3]:
+        releaser.write(address)
+    await firmware.clear_errors()
+
+    # with RSP closed no RelComp returns, so every release taken after the fourth breaks the limit
+    releaser.rsp_block = True
+    releases = [releaser.release(address, bench.cycle) for address in lines]
+    strays = STRAY_TAGS[:6]
+    for offset, tag in enumerate(strays):
+        releaser.stray_answer(tag, bench.cycle + 2 * offset)
+    await bench.cycles(300)
+    taken = sum(1 for record in releases if record.accepted >= 0)
+    count = await protocol_count(firmware)
+    expect(taken > 4, f"only {taken} releases taken with RSP closed, so none broke the limit")
+    expect(count == taken - 4 + len(strays),
+           f"RWZ_CNT_PROTOCOL {count} after {taken} releases taken with no RelComp and {len(strays)} stray "
+           f"answers, all from core {greedy}, expected {taken - 4 + len(strays)}")
+
+    # RelComps trickle back while both banks log reserved opcodes of other cores
+    crowd = [bench.request(core, REQ_RESERVED, make_line(index & 1, 0x100 + 8 * core + index // 2, 0x540))
+             for core in range(6) for index in range(8)]
+    releaser.rsp_block = False
+    releaser.config.rsp_ready = 0.3
+    await bench.wait_done(releases + crowd, 6000)
+    releaser.config.rsp_ready = 1.0
+    await bench.cycles(20)
+    breaches = limit_breaches(releases)
+    later = await protocol_count(firmware)
+    bench.log.info("%d releases taken with RSP closed, %d of all 24 broke the limit, counter %d then %d", taken,
+                   breaches, count, later)
+    expect(later == breaches + len(strays) + len(crowd),
+           f"RWZ_CNT_PROTOCOL {later} once all releases completed, expected {breaches} releases taken while four "
+           f"were outstanding, {len(strays)} stray answers and {len(crowd)} reserved opcodes")
+    await bench.finish()
+
+
+# REQUESTER BIT ALREADY SET
+@cocotb.test()
+@top_test
+@watchdog(40000)
+async def test_spec_read_with_own_bit_set(dut):
+    """Requests from a core that already holds the line are served as if its bit were clear and never snoop it,
+    including the owner-skipped rows where the requester is the recorded owner."""
+    address = make_line(0, 0x2A1, 0x611)
+    bench, firmware = await start_with_firmware(dut, lines=[address])
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await firmware.clear_errors()
+
+    # the sole owner reads again: owner skipped, DataS from memory, line no longer owned
+    answered(await bench.acquire(5, REQ_READ_UNIQUE, address), RSP_DATA_E)
+    mark = bench.cycle
+    record = await bench.acquire(5, REQ_READ_SHARED, address)
+    answered(record, RSP_DATA_S)
+    expect(not snoops(bench, address, mark), f"snoops for the owner's own ReadShared: "
+                                             f"{describe(snoops(bench, address, mark))}")
+    expect(len(reads(bench, address, mark)) == 1, f"{len(reads(bench, address, mark))} reads, expected one")
+
+    # the line is not owned any more, so another reader snoops nobody
+    mark = bench.cycle
+    answered(await bench.acquire(6, REQ_READ_SHARED, address), RSP_DATA_S)
+    expect(not snoops(bench, address, mark), f"snoops for a ReadShared of a line that is not owned: "
+                                             f"{describe(snoops(bench, address, mark))}")
+
+    # a sharer asks for ownership with its bit set: only the other sharer is invalidated
+    mark = bench.cycle
+    answered(await bench.acquire(5, REQ_READ_UNIQUE, address), RSP_DATA_E)
+    found = snoops(bench, address, mark)
+    expect([(core, opcode) for _, core, opcode in found] == [(6, SNP_INVALID)],
+           f"expected SnpInvalid to core 6 alone, saw {describe(found)}")
+
+    # the sole owner asks again: owner skipped, DataE, no snoop
+    mark = bench.cycle
+    answered(await bench.acquire(5, REQ_READ_UNIQUE, address), RSP_DATA_E)
+    expect(not snoops(bench, address, mark), f"snoops for the owner's own ReadUnique: "
+                                             f"{describe(snoops(bench, address, mark))}")
+
+    # the owner skipped is still the owner, so another reader snoops it
+    mark = bench.cycle
+    answered(await bench.acquire(7, REQ_READ_SHARED, address), RSP_DATA_S)
+    found = snoops(bench, address, mark)
+    expect([(core, opcode) for _, core, opcode in found] == [(5, SNP_SHARED)],
+           f"expected SnpShared to core 5, saw {describe(found)}")
+    await bench.cycles(20)
+    await expect_counters(firmware, {ERR_PROTOCOL: 3}, "after three requests with the requester's bit set")
+    await bench.finish()
+
+
+# SNOOP BEHIND AN EARLIER RESPONSE
+@cocotb.test()
+@top_test
+@watchdog(40000)
+async def test_spec_snoop_waits_for_last_beat(dut):
+    """A core's response for a line is held at its RSP port, once before the first beat and once between the
+    beats, while another core asks for the line. The snoop may reach the first core only after it has taken the
+    last transfer of its response."""
+    bench = await start(dut)
+    holder, other = 3, 8
+    index = 0
+    for opcode, hold_between in ((REQ_READ_UNIQUE, False), (REQ_READ_UNIQUE, True), (REQ_READ_SHARED, True),
+                                 (REQ_CLEAN_UNIQUE, False)):
+        address = make_line(index & 1, 0x150 + index, 0x44)
+        index += 1
+        holder_l1 = bench.l1[holder]
+        if opcode == REQ_CLEAN_UNIQUE:
+            await bench.acquire(holder, REQ_READ_SHARED, address)
+            await bench.acquire(other + 1, REQ_READ_SHARED, address)
+
+        # RSP of the holder closes before its response or after the first beat
+        record = bench.request(holder, opcode, address)
+        holding = [True]
+
+        def hold(cycle, record=record, between=hold_between, holding=holding, l1=holder_l1):
+            if holding[0] and (not between or record.first_beat >= 0):
+                l1.rsp_ready_now = False
+
+        bench.cycle_hooks.append(hold)
+        if hold_between:
+            await bench.wait_until(lambda: record.first_beat >= 0, 3000, f"the first beat for {record}")
+        await bench.cycles(150)
+        contender = bench.request(other, REQ_READ_UNIQUE, address)
+        await bench.cycles(200)
+        early = bench.snoops_to(holder, record.accepted, address)
+        expect(not early, f"{SNP_NAMES[early[0][1].opcode] if early else ''} of line {address:#x} reached core "
+                          f"{holder} at cycle {early[0][0] if early else 0} while its response was held")
+        expect(contender.done < 0, f"{contender} completed while {record} was held at the RSP port")
+        holding[0] = False
+        bench.cycle_hooks.remove(hold)
+        await bench.wait_done([record, contender])
+        late = bench.snoops_to(holder, record.accepted, address)
+        expect(late and late[0][0] > record.done,
+               f"core {holder} snooped at {[cycle for cycle, _ in late]} for line {address:#x}, response taken "
+               f"at {record.done}")
+        answered(record, RSP_COMP_E if opcode == REQ_CLEAN_UNIQUE else RSP_DATA_E)
+        answered(contender, RSP_DATA_E)
+    await bench.finish()
+
+
+# RELEASES THAT CROSS INVALIDATIONS
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_crossings_log_nothing(dut):
+    """Releases that cross a request's snoop or a back-invalidation find their bit cleared or the line gone.
+    Each gets its RelComp, and no error is logged."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await firmware.clear_errors()
+
+    # WriteBacks of an owner crossing a request's snoop, in the three orders at the owner
+    index = 0
+    for opcode in (REQ_READ_SHARED, REQ_READ_UNIQUE):
+        for snoop_offset, relcomp_hold in ((150, 0), (0, 120), (0, 0)):
+            await crossing(bench, make_line(index & 1, 0x260 + index, 0x71), opcode, snoop_offset, relcomp_hold)
+            index += 1
+
+    # Evicts of a sharer crossing another core's ReadUnique, with RelComp before and after the snoop
+    for index, snoop_first in enumerate((False, True)):
+        address = make_line(1, 0x270 + index, 0x72)
+        for core in (1, 2):
+            await bench.acquire(core, REQ_READ_SHARED, address)
+        sharer = bench.l1[1]
+        sharer.snp_block = True
+        record = bench.request(3, REQ_READ_UNIQUE, address)
+        await bench.cycles(30)
+        sharer.rsp_block = snoop_first
+        release = bench.release(1, address)
+        if snoop_first:
+            await bench.cycles(20)
+        else:
+            await bench.wait_done([release])
+        sharer.snp_block = False
+        await bench.cycles(40)
+        sharer.rsp_block = False
+        await bench.wait_done([record, release])
+        answered(record, RSP_DATA_E)
+        given = [answer["kind"] for cycle, kind, core, answer in bench.events
+                 if kind == "srsp" and core == 1 and answer["line"] == address and cycle >= record.accepted]
+        expected = [SRSP_RELEASE_PENDING] if snoop_first else [SRSP_NO_COPY]
+        expect(given == expected, f"core 1 answered {given} for line {address:#x}, expected {expected}")
+
+    # Evicts and WriteBacks of a full set crossing the victim's back-invalidation
+    set_index = 0x280
+    lines = [make_line(0, set_index, 0x400 + way) for way in range(16)]
+    await bench.wait_done([bench.request(core, REQ_READ_UNIQUE, a) for core, a in enumerate(lines)])
+    for core, a in enumerate(lines):
+        if core % 2:
+            bench.l1[core].write(a)
+    for l1 in bench.l1:
+        l1.snp_block = True
+    newcomer = bench.request(0, REQ_READ_SHARED, make_line(0, set_index, 0x500))
+    await bench.cycles(4)
+    releases = [bench.release(core, a) for core, a in enumerate(lines)]
+    await bench.cycles(20)
+    for l1 in bench.l1:
+        l1.snp_block = False
+    await bench.wait_done([newcomer] + releases)
+    answered(newcomer, RSP_DATA_E)
+
+    await bench.cycles(40)
+    await expect_counters(firmware, {}, "after releases that crossed snoops and a back-invalidation")
+    state = decode_status(0, await firmware.read(RWZ_ERR_INFO), 0)
+    expect(not state["error_valid"], f"an error was captured: {state}")
+    await bench.finish()
