@@ -28,6 +28,7 @@ class L1Config:
     beat_gap: float = 0.0          # chance of idle cycles between the two beats of a REL or SRSP message
     stall_start: float = 0.0       # chance per cycle that SNP or RSP ready drops for a long stretch
     stall_cycles: tuple = (20, 200)
+    no_copy_kinds: tuple = ()      # reserved SRSP kinds sent in turn instead of NO_COPY, each a protocol error
     lines: list = field(default_factory=list)
 
 
@@ -105,6 +106,7 @@ class L1Model:
         self.srsp_gap_until = 0
         self.history = []
         self.snoops_seen = []
+        self.reserved_sent = 0
         self.log_history = False
 
     def state(self, line):
@@ -260,6 +262,10 @@ class L1Model:
             else:
                 kind = SRSP_NO_COPY
             del self.lines[line]
+        if kind == SRSP_NO_COPY and self.config.no_copy_kinds:
+            kinds = self.config.no_copy_kinds
+            kind = kinds[self.reserved_sent % len(kinds)]
+            self.reserved_sent += 1
         answer = {"kind": kind, "dirty": dirty, "tag": snp.tag, "line": line, "data": data,
                   "opcode": snp.opcode, "cycle": cycle}
         low, high = self.config.srsp_delay
