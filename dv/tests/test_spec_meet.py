@@ -105,6 +105,62 @@ async def test_spec_clean_sweep_meets_victim_bi(dut):
     await bench.finish()
 
 
+# CLEANUNIQUE AND A BACK-INVALIDATION OF ITS LINE
+async def clean_unique_meets_victim(bench, set_index, delay):
+    """Cores 1 and 2 share the oldest line of a full set, and 15 younger lines have three sharers each. Core 3
+    misses in the set, which back-invalidates the shared line, and core 1 sends CleanUnique for it delay cycles
+    later. Returns the CleanUnique's record and the line."""
+    bank = set_index & 1
+    target = make_line(bank, set_index, 0x700)
+    for core in (1, 2):
+        await bench.acquire(core, REQ_READ_SHARED, target)
+    others = [make_line(bank, set_index, 0x701 + way) for way in range(15)]
+    for core in (4, 5, 6):
+        await bench.wait_done([bench.request(core, REQ_READ_SHARED, address) for address in others], 6000)
+    newcomer = bench.request(3, REQ_READ_SHARED, make_line(bank, set_index, 0x7F0))
+    await bench.cycles(delay)
+    record = bench.request(1, REQ_CLEAN_UNIQUE, target)
+    await bench.wait_done([newcomer, record], 6000)
+    await bench.cycles(60)
+    answered(newcomer, RSP_DATA_E)
+    return record, target
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_spec_clean_unique_meets_victim(dut):
+    """A CleanUnique and a back-invalidation of its line, with the CleanUnique sent 0 to 14 cycles after the
+    miss that picks the victim. Whichever is active first finishes first: after the BI the CleanUnique gets
+    DataE behind its SnpInvalid, otherwise it gets CompE and the BI snoops the core after it."""
+    bench = await start(dut)
+    outcomes = {}
+    for delay in range(15):
+        set_index = 0x300 + 2 * delay + (delay & 1)
+        record, target = await clean_unique_meets_victim(bench, set_index, delay)
+        found = bench.snoops_to(1, record.accepted - 40, target)
+        invalidations = [cycle for cycle, snp in found if snp.opcode == SNP_INVALID]
+        seen = [(cycle, SNP_NAMES[snp.opcode]) for cycle, snp in found]
+        if record.rsp_opcode == RSP_DATA_E:
+            expect(len(invalidations) == 1 and invalidations[0] < record.first_beat,
+                   f"delay {delay}: DataE for {record} at {record.first_beat}, snoops of core 1 {seen}, expected "
+                   "one SnpInvalid before it")
+            expect(bench.l1[1].state(target) == "E", f"delay {delay}: core 1 holds line {target:#x} in "
+                                                     f"{bench.l1[1].state(target)} after DataE")
+        else:
+            # once the CleanUnique has looked up, its line is the youngest, so the victim may be another line
+            answered(record, RSP_COMP_E)
+            expect(len(invalidations) <= 1 and all(cycle > record.done for cycle in invalidations),
+                   f"delay {delay}: CompE for {record} at {record.done}, snoops of core 1 {seen}, expected at most "
+                   "one SnpInvalid after it")
+            expect(bench.l1[1].holds(target) == (not invalidations),
+                   f"delay {delay}: core 1 holds line {target:#x} in {bench.l1[1].state(target)} after "
+                   f"{len(invalidations)} SnpInvalid")
+        expect(not bench.l1[2].holds(target), f"delay {delay}: core 2 kept line {target:#x}")
+        outcomes.setdefault(RSP_NAMES[record.rsp_opcode], []).append(delay)
+    bench.log.info("CleanUnique outcomes by delay: %s", outcomes)
+    await bench.finish()
+
 # PROTOCOL ERROR COUNT
 STRAY_TAGS = (0x00, 0x41, 0x05, 0x7F, 0x20, 0x63, 0x11, 0x52, 0x3A, 0x4C, 0x01, 0x40)
 
@@ -181,6 +237,42 @@ async def test_spec_protocol_error_burst(dut):
     await bench.finish()
 
 
+
+@cocotb.test()
+@top_test
+@watchdog(40000)
+async def test_spec_reserved_answer_burst(dut):
+    """Sharers answer the SnpInvalid of other cores' CleanUniques with the reserved SRSP kinds 5 to 7, first one
+    core with 16 answers in a row, then eight cores with eight answers each. Every such answer is one protocol
+    error and is handled as NO_COPY."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    rounds = (
+        [(2, 3, [make_line(index & 1, 0x180 + index, 0x5A0) for index in range(16)])],
+        [(8 + core, core, [make_line(index & 1, 0x200 + 8 * core + index, 0x5B0) for index in range(8)])
+         for core in range(8)],
+    )
+    for pairs in rounds:
+        for sharer, reader, lines in pairs:
+            await bench.wait_done([bench.request(sharer, REQ_READ_SHARED, address) for address in lines])
+            await bench.wait_done([bench.request(reader, REQ_READ_SHARED, address) for address in lines])
+        await firmware.clear_errors()
+        for sharer, _, _ in pairs:
+            bench.l1[sharer].config.no_copy_kinds = (5, 6, 7)
+        records = [bench.request(reader, REQ_CLEAN_UNIQUE, address) for _, reader, lines in pairs
+                   for address in lines]
+        await bench.wait_done(records, 6000)
+        for record in records:
+            answered(record, RSP_COMP_E)
+        for sharer, _, _ in pairs:
+            bench.l1[sharer].config.no_copy_kinds = ()
+        await bench.cycles(40)
+        sent = [cycle for cycle, kind, _, answer in bench.events if kind == "srsp" and answer["kind"] > 4
+                and cycle >= records[0].accepted]
+        await expect_counters(firmware, {ERR_PROTOCOL: len(records)},
+                              f"after {len(sent)} answers of reserved kinds from cores "
+                              f"{sorted(sharer for sharer, _, _ in pairs)} in cycles {min(sent)} to {max(sent)}")
+    await bench.finish()
 
 def limit_breaches(releases):
     """Releases whose first transfer was taken while four others of the core were outstanding. A WriteBack's
