@@ -51,6 +51,16 @@ async def test_random_seed_1_seed7(dut):
     await random_run(dut, 1 + 100 * 6)
 
 
+
+@cocotb.test()
+@top_test
+@fixed_seed(24)
+async def test_random_seed_1_seed24(dut):
+    """Seed 24's start state fires the ingress checker's a_piece_not_starved for bank 0 at time 0, in the
+    simulator's first evaluation, before the bench drives rst_n or clk. Every random test fails there on this
+    seed, as seed 7 did before the bench reset the start state."""
+    await random_run(dut, 1 + 100 * 23)
+
 @cocotb.test()
 @top_test
 @fixed_seed(4, start_state=False)
