@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from common import (
     describe, expect, open_firmware, reads, seed, snoops, start, start_bench, start_with_firmware, top_test, watchdog,
@@ -8,7 +9,7 @@ from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S,
     REL_WRITE_BACK, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, make_line,
 )
-from env.firmware import ERR_NAMES, ERR_PROTOCOL, RWZ_CNT, RWZ_ERR_INFO, decode_status
+from env.firmware import ERR_DOMAIN, ERR_NAMES, ERR_PROTOCOL, RWZ_CNT, RWZ_ERR_INFO, RWZ_MODE, decode_status
 from env.l1_model import L1Config
 from test_crossing import crossing
 from test_review import GreedyReleaser
@@ -391,6 +392,67 @@ async def test_spec_read_with_own_bit_set(dut):
     await expect_counters(firmware, {ERR_PROTOCOL: 3}, "after three requests with the requester's bit set")
     await bench.finish()
 
+
+# MODE WRITE AMONG REQUESTS
+async def write_access_cycles(bench, offset, found):
+    """Cycles in which an APB write to the register completes, counted as the bench counts REQ transfers."""
+    dut = bench.dut
+    while True:
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        if (int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value)
+                and int(dut.apb_pwrite.value) and int(dut.apb_paddr.value) == offset):
+            found.append(bench.cycle)
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_mode_write_meets_requests(dut):
+    """ReadShareds of lines owned by a core of another domain are sent one per cycle around a write of
+    RWZ_MODE. A request whose REQ transfer comes two or more cycles after the write's access cycle is looked up
+    under the new mode, and every lookup logs one domain violation in either mode."""
+    owner, readers = 3, (0, 1, 2)
+    rounds = [(strict, [make_line(index & 1, 0x3A0 + 16 * strict + index, 0x7A0) for index in range(12)])
+              for strict in (1, 0)]
+    bench, firmware = await start_with_firmware(dut, lines=[a for _, lines in rounds for a in lines])
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await firmware.domain_move(owner, 1)
+    for _, lines in rounds:
+        await bench.wait_done([bench.request(owner, REQ_READ_UNIQUE, address) for address in lines])
+    await firmware.clear_errors()
+
+    for strict, lines in rounds:
+        writes = []
+        watcher = cocotb.start_soon(write_access_cycles(bench, RWZ_MODE, writes))
+        writer = cocotb.start_soon(firmware.mode(strict))
+        records = []
+        for index, address in enumerate(lines):
+            records.append(bench.request(readers[index % len(readers)], REQ_READ_SHARED, address))
+            await bench.cycles(1)
+        await writer
+        await bench.wait_done(records)
+        watcher.cancel()
+        expect(len(writes) == 1, f"saw {len(writes)} completed writes of RWZ_MODE, expected one")
+        access = writes[0]
+        late = [record for record in records if record.accepted - access >= 2]
+        expect(late and len(late) < len(records), f"REQ transfers at {[r.accepted for r in records]} do not "
+                                                   f"straddle the RWZ_MODE write at cycle {access}")
+        for record in late:
+            found = [(cycle, snp.opcode) for cycle, snp in bench.snoops_to(owner, record.accepted, record.line)]
+            wanted = [SNP_SHARED] if strict else []
+            expect([opcode for _, opcode in found] == wanted,
+                   f"{record} sent at cycle {record.accepted}, {record.accepted - access} cycles after the write of "
+                   f"strict={strict}: owner core {owner} got {[SNP_NAMES[o] for _, o in found]}, expected "
+                   f"{[SNP_NAMES[o] for o in wanted]}")
+            answered(record, RSP_DATA_S)
+        bench.log.info("strict=%d written at cycle %d, requests at %s", strict, access,
+                       [record.accepted for record in records])
+    await bench.cycles(20)
+    total = sum(len(lines) for _, lines in rounds)
+    await expect_counters(firmware, {ERR_DOMAIN: total}, f"after {total} ReadShareds of lines owned out of domain")
+    await firmware.mode(0)
+    await bench.finish()
 
 # SNOOP BEHIND AN EARLIER RESPONSE
 @cocotb.test()
