@@ -61,6 +61,15 @@ async def test_random_seed_1_seed24(dut):
     seed, as seed 7 did before the bench reset the start state."""
     await random_run(dut, 1 + 100 * 23)
 
+
+@cocotb.test()
+@top_test
+@fixed_seed(27)
+async def test_random_seed_1_seed27(dut):
+    """Seed 27's start state fires the snoop engine checker's done_ready_current for bank 1 at time 0, in the
+    simulator's first evaluation. Every random test fails there on this seed."""
+    await random_run(dut, 1 + 100 * 26)
+
 @cocotb.test()
 @top_test
 @fixed_seed(4, start_state=False)
