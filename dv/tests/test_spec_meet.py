@@ -7,10 +7,12 @@ from common import (
 from env.bench import INIT_WALK_CYCLES, Bench
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S,
-    REL_WRITE_BACK, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, make_line,
+    REL_WRITE_BACK, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, line_set,
+    make_line,
 )
 from env.firmware import ERR_DOMAIN, ERR_NAMES, ERR_PROTOCOL, RWZ_CNT, RWZ_ERR_INFO, RWZ_MODE, decode_status
 from env.l1_model import L1Config
+from rcfg_checks import move_word
 from test_crossing import crossing
 from test_review import GreedyReleaser
 
@@ -105,6 +107,62 @@ async def test_spec_clean_sweep_meets_victim_bi(dut):
     await clean_meets_victim(bench, firmware, "range", 1, 0x1D3, owner=10, requester=3)
     await bench.finish()
 
+
+async def invalidating_sweep_meets_victim(bench, firmware, kind, bank, set_index, swept, kept, requester):
+    """The swept core and the kept core share the oldest line of a full set, and 15 younger lines have three
+    sharers each. Once the sweep's SnpInvalid has reached the swept core, whose answer is held, a miss in the
+    set picks that line as the victim, because the pass left it with the one kept holder."""
+    target = make_line(bank, set_index, 0x310)
+    for core in (swept, kept):
+        await bench.acquire(core, REQ_READ_SHARED, target)
+    others = [make_line(bank, set_index, 0x311 + way) for way in range(15)]
+    for core in (12, 13, 14):
+        await bench.wait_done([bench.request(core, REQ_READ_SHARED, address) for address in others], 6000)
+    swept_l1 = bench.l1[swept]
+    swept_l1.config.srsp_delay = (ANSWER_HOLD, ANSWER_HOLD)
+    if kind == "move":
+        await firmware.stage_move(swept, 2)
+        value = move_word()
+    else:
+        value = await firmware.stage_maint("clean_inv", "core", swept)
+    written = await firmware.issue(value)
+
+    await bench.wait_until(lambda: bench.snoops_to(swept, written, target), 6000,
+                           f"the {kind} sweep's snoop of line {target:#x} at core {swept}")
+    newcomer = bench.request(requester, REQ_READ_SHARED, make_line(bank, set_index, 0x3F1))
+    await bench.wait_done([newcomer], 4000)
+    await firmware.wait_command(value, 10000)
+    swept_l1.config.srsp_delay = (0, 0)
+    await bench.cycles(ANSWER_HOLD + 100)
+
+    answered(newcomer, RSP_DATA_E)
+    victims = sorted({snp.line for cycle, kind_, core, snp in bench.events
+                      if kind_ == "snp" and cycle >= newcomer.accepted and core != swept
+                      and snp.opcode == SNP_INVALID and line_set(snp.line) == set_index and snp.line & 1 == bank})
+    expect(victims == [target], f"{kind}: the miss in set {set_index:#x} back-invalidated "
+                                f"{[hex(v) for v in victims]}, expected the swept line {target:#x}, so the case "
+                                "was not reached")
+    done = answers_of(bench, swept, target, written)
+    found = bench.snoops_to(kept, newcomer.accepted, target)
+    expect(len(found) == 1 and done and found[0][0] > done[0],
+           f"{kind}: victim snoops of line {target:#x} to core {kept} at {[cycle for cycle, _ in found]}, the sweep's "
+           f"SnpInvalid to core {swept} answered at {done}, expected one snoop after that answer")
+    expect(not bench.l1[swept].holds(target) and not bench.l1[kept].holds(target),
+           f"{kind}: line {target:#x} still held after the sweep and the victim's BI")
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_invalidating_sweep_meets_victim_bi(dut):
+    """A MOVE and a clean-invalidate by core leave a swept line in the filter with another holder. A miss then
+    picks it as the victim while the sweep's SnpInvalid waits for its answer. The victim's SnpInvalid to the
+    other holder may only follow that answer, because one entry of a line is active at a time."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await invalidating_sweep_meets_victim(bench, firmware, "clean_inv", 0, 0x0E6, swept=7, kept=8, requester=9)
+    await invalidating_sweep_meets_victim(bench, firmware, "move", 1, 0x1E5, swept=5, kept=6, requester=3)
+    await bench.finish()
 
 # CLEANUNIQUE AND A BACK-INVALIDATION OF ITS LINE
 async def clean_unique_meets_victim(bench, set_index, delay):
