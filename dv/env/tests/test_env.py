@@ -143,6 +143,17 @@ def test_l1_takes_next_snoop_once_answered():
     assert not checker.errors
 
 
+
+def test_model_flags_two_tags_snooping_one_line():
+    checker = Checker(fail_fast=False)
+    model = HomeModel(checker, {0x40: 11})
+    model.record(0x40).presence = {1, 2}
+    model.snoop(1, SNP_INVALID, 0x05, 0x40, 10)
+    model.snoop(2, SNP_INVALID, 0x05, 0x40, 11)
+    assert not any("two entries" in e for e in checker.errors)
+    model.snoop(2, SNP_INVALID, 0x06, 0x40, 12)
+    assert any("two entries of one line active" in e for e in checker.errors)
+
 # CHECKERS AGAINST A PYTHON HOME NODE
 @pytest.mark.parametrize("seed", [1, 2, 3])
 def test_fake_home_passes_every_check(seed):
