@@ -310,6 +310,13 @@ Invariants
      - every top-level test, most of all ``test_random_long_stalls`` and
        ``test_bypass_random_mixed``
      - make test
+   * - One entry of a line is active at a time, so a core never holds two
+       unanswered snoops of one line and no line is snooped under two tags
+       at once (checked by the L1 models and the reference model)
+     - every top-level test, most of all
+       ``test_spec_clean_sweep_meets_victim_bi`` and
+       ``test_spec_invalidating_sweep_meets_victim_bi``
+     - make test
    * - The protocol, reconfiguration and the WriteBack-snoop race are
        model-checked
      - message model runs ``messages``, ``window``, ``window_queued`` and
@@ -801,6 +808,51 @@ Directed tests
    * - ``test_c2_req_ready_ignores_payload``
      - With bank 0 saturated, PA[6] of an offered request is flipped and
        restored within the cycle for 3,000 cycles. REQ ready must not change.
+     - passes (top-level run)
+   * - ``test_spec_clean_sweep_meets_victim_bi``
+     - A clean by core and a clean by range snoop the owner of the oldest
+       line of a full set, whose answer is held for 300 cycles. A miss in the
+       set then picks that line as the victim. The victim's SnpInvalid must
+       reach the owner only after its answer to the clean.
+     - fails, known issue (top-level run)
+   * - ``test_spec_invalidating_sweep_meets_victim_bi``
+     - The same with a clean-invalidate by core and a MOVE, which leave the
+       line with one holder outside the sweep. The victim's SnpInvalid to
+       that holder must follow the swept core's answer.
+     - fails, known issue (top-level run)
+   * - ``test_spec_clean_unique_meets_victim``
+     - A CleanUnique sent 0 to 14 cycles after a miss that picks its line as
+       the victim. It gets DataE behind the BI's SnpInvalid, or CompE with
+       any later SnpInvalid after it. Both outcomes were seen.
+     - passes (top-level run)
+   * - ``test_spec_protocol_error_burst``, ``test_spec_reserved_answer_burst``,
+       ``test_spec_release_limit_burst``
+     - Protocol errors in bursts: stray answers, reserved REQ opcodes,
+       reserved answer kinds and releases past the limit, from one core and
+       from many cores at once, beside lookups that log in both banks.
+       RWZ_CNT_PROTOCOL must equal the number sent, and the releases past
+       the limit are counted from the port events.
+     - the reserved answer burst fails, known issue, the others pass
+       (top-level run)
+   * - ``test_spec_read_with_own_bit_set``
+     - ReadShared and ReadUnique from the owner and from a sharer that
+       already hold the line, with the snoops, responses and protocol count
+       of the owner-skipped and not-owned rows
+     - passes (top-level run)
+   * - ``test_spec_mode_write_meets_requests``
+     - ReadShareds of lines owned in another domain, one per cycle around a
+       write of RWZ_MODE in each direction. Those sent two or more cycles
+       after the write's access cycle must follow the new mode, and every
+       lookup logs one domain violation.
+     - passes (top-level run)
+   * - ``test_spec_snoop_waits_for_last_beat``
+     - A response held at the core's RSP port before its first beat or
+       between its beats while another core asks for the line. No snoop
+       reaches the core before it has taken the last transfer.
+     - passes (top-level run)
+   * - ``test_spec_crossings_log_nothing``
+     - WriteBacks and Evicts crossing request snoops in each order and a
+       victim's BI. Every release gets RelComp and no error is logged.
      - passes (top-level run)
 
 Bypass port
