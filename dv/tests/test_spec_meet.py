@@ -10,7 +10,9 @@ from env.channels import (
     REL_WRITE_BACK, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, line_set,
     make_line,
 )
-from env.firmware import ERR_DOMAIN, ERR_NAMES, ERR_PROTOCOL, RWZ_CNT, RWZ_ERR_INFO, RWZ_MODE, decode_status
+from env.firmware import (
+    ERR_DOMAIN, ERR_NAMES, ERR_PROTOCOL, RWZ_CNT, RWZ_ERR_INFO, RWZ_MODE, RWZ_STATUS, decode_status,
+)
 from env.l1_model import L1Config
 from rcfg_checks import move_word
 from test_crossing import crossing
@@ -627,4 +629,62 @@ async def test_spec_crossings_log_nothing(dut):
     await expect_counters(firmware, {}, "after releases that crossed snoops and a back-invalidation")
     state = decode_status(0, await firmware.read(RWZ_ERR_INFO), 0)
     expect(not state["error_valid"], f"an error was captured: {state}")
+    await bench.finish()
+
+
+# RESET IN THE MIDDLE OF A SWEEP
+@cocotb.test()
+@top_test
+@watchdog(150000)
+async def test_spec_reset_mid_sweep_forgets_lines(dut):
+    """Reset asserted at several points of a MOVE and of a clean-invalidate while the swept core holds 64 lines.
+    After the init walk every line is a miss: the first reader gets DataE with no snoop, and the second gets
+    DataS after a SnpShared to the first."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    round_index = 0
+    for kind, offsets in (("move", (10, 60, 300, 1200, 1900)), ("clean_inv", (30, 900, 1700))):
+        for offset in offsets:
+            lines = [make_line(index & 1, (97 * index + 13 * round_index) & 0x3FF, 0x800 + round_index)
+                     for index in range(64)]
+            round_index += 1
+            for first in range(0, len(lines), 16):
+                await bench.wait_done([bench.request(5, REQ_READ_UNIQUE, address)
+                                       for address in lines[first:first + 16]], 6000)
+            for address in lines[::2]:
+                bench.l1[5].write(address)
+            if kind == "move":
+                await firmware.stage_move(5, 1)
+                value = move_word()
+            else:
+                value = await firmware.stage_maint("clean_inv", "core", 5)
+            await firmware.issue(value)
+            await bench.cycles(offset)
+            busy = await firmware.read(RWZ_STATUS) & 1
+            expect(busy, f"{kind} had finished {offset} cycles after the command write, before the reset")
+            await bench.reset(6)
+            await bench.cycles(INIT_WALK_CYCLES + 10)
+
+            mark = bench.cycle
+            for first in range(0, len(lines), 16):
+                part = lines[first:first + 16]
+                readers = [bench.request(8, REQ_READ_SHARED, address) for address in part]
+                await bench.wait_done(readers, 6000)
+                for record in readers:
+                    answered(record, RSP_DATA_E)
+                sharers = [bench.request(9, REQ_READ_SHARED, address) for address in part]
+                await bench.wait_done(sharers, 6000)
+                for record in sharers:
+                    answered(record, RSP_DATA_S)
+            for address in lines:
+                found = [(core, opcode) for _, core, opcode in snoops(bench, address, mark)]
+                expect(found == [(8, SNP_SHARED)], f"{kind} reset after {offset} cycles: snoops of line "
+                                                   f"{address:#x} {describe(snoops(bench, address, mark))}, "
+                                                   "expected one SnpShared to core 8")
+            for core in (8, 9):
+                bench.l1[core].config.capacity = 0
+            await bench.wait_until(lambda: not bench.l1[8].lines and not bench.l1[9].lines and bench.idle(), 6000,
+                                   "cores 8 and 9 to release their lines")
+            for core in (8, 9):
+                bench.l1[core].config.capacity = 1024
     await bench.finish()
