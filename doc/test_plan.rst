@@ -854,6 +854,12 @@ Directed tests
      - WriteBacks and Evicts crossing request snoops in each order and a
        victim's BI. Every release gets RelComp and no error is logged.
      - passes (top-level run)
+   * - ``test_spec_reset_mid_sweep_forgets_lines``
+     - Reset 10 to 1,900 cycles into a MOVE and a clean-invalidate by core
+       of a core holding 64 lines. After the init walk the first reader of
+       each line gets DataE with no snoop and the second gets DataS after
+       one SnpShared to the first.
+     - passes (top-level run)
 
 Bypass port
 -----------
