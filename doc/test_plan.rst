@@ -854,6 +854,12 @@ Directed tests
      - WriteBacks and Evicts crossing request snoops in each order and a
        victim's BI. Every release gets RelComp and no error is logged.
      - passes (top-level run)
+   * - ``test_spec_window_write_meets_bursts``
+     - Single-beat bypass reads of the old and new range of a window, one per
+       cycle around the command write of the WINDOW that moves it. Reads
+       whose AR transfer comes three or more cycles after the write's access
+       cycle must be decoded under the new window.
+     - passes (top-level run)
    * - ``test_spec_reset_mid_sweep_forgets_lines``
      - Reset 10 to 1,900 cycles into a MOVE and a clean-invalidate by core
        of a core holding 64 lines. After the init walk the first reader of
