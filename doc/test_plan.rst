@@ -815,6 +815,12 @@ Directed tests
        set then picks that line as the victim. The victim's SnpInvalid must
        reach the owner only after its answer to the clean.
      - fails, known issue (top-level run)
+   * - ``test_spec_clean_sweep_meets_request``
+     - A ReadUnique and a ReadShared of a line whose clean waits 300 cycles
+       for the owner's answer. Each is answered after that answer, with the
+       owner's dirty data, and follows the not-owned rows of the outcome
+       table.
+     - passes (top-level run)
    * - ``test_spec_invalidating_sweep_meets_victim_bi``
      - The same with a clean-invalidate by core and a MOVE, which leave the
        line with one holder outside the sweep. The victim's SnpInvalid to

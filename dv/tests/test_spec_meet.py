@@ -7,7 +7,7 @@ from common import (
 from env.bench import INIT_WALK_CYCLES, Bench
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S,
-    REL_WRITE_BACK, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, line_set,
+    REL_WRITE_BACK, REQ_NAMES, RSP_NAMES, SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_NO_COPY, SRSP_RELEASE_PENDING, line_set,
     make_line,
 )
 from env.firmware import (
@@ -109,6 +109,56 @@ async def test_spec_clean_sweep_meets_victim_bi(dut):
     await clean_meets_victim(bench, firmware, "range", 1, 0x1D3, owner=10, requester=3)
     await bench.finish()
 
+
+async def clean_meets_request(bench, firmware, opcode, bank, set_index, owner, requester):
+    """The owner dirties a line, a clean by core snoops it with the answer held, and another core asks for the
+    line meanwhile. The request waits for the clean and then finds the owner in S with the line not owned."""
+    target = make_line(bank, set_index, 0x320)
+    await bench.acquire(owner, REQ_READ_UNIQUE, target)
+    value = bench.random.getrandbits(512)
+    bench.l1[owner].write(target, value)
+    owner_l1 = bench.l1[owner]
+    owner_l1.config.srsp_delay = (ANSWER_HOLD, ANSWER_HOLD)
+    command = await firmware.stage_maint("clean", "core", owner)
+    written = await firmware.issue(command)
+    await bench.wait_until(lambda: bench.snoops_to(owner, written, target), 6000,
+                           f"the clean's snoop of line {target:#x} at core {owner}")
+    record = bench.request(requester, opcode, target)
+    await bench.wait_done([record], 4000)
+    await firmware.wait_command(command, 10000)
+    owner_l1.config.srsp_delay = (0, 0)
+
+    found = [(cycle, snp.opcode) for cycle, snp in bench.snoops_to(owner, written, target)]
+    done = answers_of(bench, owner, target, written)
+    name = REQ_NAMES[opcode]
+    expect(done and record.first_beat > done[0], f"{name} answered at {record.first_beat}, before the owner's "
+                                                 f"answer to the clean at {done}")
+    expect(record.data == value, f"{record} did not get the owner's dirty data")
+    if opcode == REQ_READ_UNIQUE:
+        answered(record, RSP_DATA_E)
+        expect([opcode_ for _, opcode_ in found] == [SNP_SHARED, SNP_INVALID] and found[1][0] > done[0],
+               f"owner core {owner} got {[(c, SNP_NAMES[o]) for c, o in found]}, expected the clean's SnpShared "
+               f"and, after its answer at {done[0]}, the ReadUnique's SnpInvalid")
+    else:
+        answered(record, RSP_DATA_S)
+        expect([opcode_ for _, opcode_ in found] == [SNP_SHARED],
+               f"owner core {owner} got {[(c, SNP_NAMES[o]) for c, o in found]}, expected only the clean's "
+               "SnpShared, since the line is no longer owned")
+        expect(bench.l1[owner].state(target) == "S", f"owner holds line {target:#x} in "
+                                                     f"{bench.l1[owner].state(target)}, expected S")
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_clean_sweep_meets_request(dut):
+    """A ReadUnique and a ReadShared of a line whose clean waits for the owner's answer. Each waits for the clean
+    and then follows the not-owned rows of the outcome table with the owner's dirty data in memory."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await clean_meets_request(bench, firmware, REQ_READ_UNIQUE, 0, 0x0D2, owner=4, requester=9)
+    await clean_meets_request(bench, firmware, REQ_READ_SHARED, 1, 0x1D7, owner=11, requester=2)
+    await bench.finish()
 
 async def invalidating_sweep_meets_victim(bench, firmware, kind, bank, set_index, swept, kept, requester):
     """The swept core and the kept core share the oldest line of a full set, and 15 younger lines have three
