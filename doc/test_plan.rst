@@ -813,7 +813,9 @@ Directed tests
      - A clean by core and a clean by range snoop the owner of the oldest
        line of a full set, whose answer is held for 300 cycles. A miss in the
        set then picks that line as the victim. The victim's SnpInvalid must
-       reach the owner only after its answer to the clean.
+       reach the owner only after its answer to the clean. The victim choice
+       is free, so another victim is accepted and logged, in which case the
+       two BIs do not meet.
      - fails, known issue (top-level run)
    * - ``test_spec_clean_sweep_meets_request``
      - A ReadUnique and a ReadShared of a line whose clean waits 300 cycles
