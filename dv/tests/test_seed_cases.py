@@ -82,6 +82,16 @@ async def test_rcfg_random_maint_seed4(dut):
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
 
+
+@cocotb.test()
+@top_test
+@fixed_seed(9)
+async def test_rcfg_random_maint_seed9(dut):
+    """A victim BI sends SnpInvalid of line 0x482a80 to core 3 at cycle 11904, and a clean's sweep BI of the
+    same line sends it SnpShared at cycle 11905, before the first answer. Two entries of the line are active at
+    once, and the SnpShared reaches a core that no longer holds the line."""
+    await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
+
 # REDUCED CASES
 @cocotb.test()
 @top_test
