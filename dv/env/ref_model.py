@@ -188,10 +188,12 @@ class HomeModel:
         key = (core, tag)
         if key in self.snoops:
             self.error(f"{SNP_NAMES[opcode]} to core {core} reuses tag {tag:#x} that is still unanswered", cycle)
-        # A SnpShared with no request of the line outstanding is a clean's sweep BI. Such a BI waits for the
-        # request active at its pass, so it can snoop after the command's CMD_DONE.
-        requested = any(r.line == line for r in self.requests.values())
-        late_clean = opcode == SNP_SHARED and not requested
+        # A SnpShared with no ReadShared of the line outstanding is a clean's sweep BI, since no other request
+        # snoops with it. Such a BI waits for the request active at its pass, so it can snoop after the
+        # command's CMD_DONE, and other requests of the line can wait behind it.
+        shared_requested = any(r.line == line and r.opcode not in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE)
+                               for r in self.requests.values())
+        late_clean = opcode == SNP_SHARED and not shared_requested
         sweep = self.sweep_active or late_clean
         # a MOVE sweep sends only SnpInvalid, and only to the moving cores
         swept = late_clean or self.sweep_active and (
@@ -231,7 +233,7 @@ class HomeModel:
             record.presence.discard(core)
             if record.owner == core:
                 record.owner = None
-        elif sweep and not requested:
+        elif sweep and not shared_requested:
             # a clean by the sweep leaves the owner in S and the line not owned
             record.owner = None
 
