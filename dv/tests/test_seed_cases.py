@@ -92,6 +92,26 @@ async def test_rcfg_random_maint_seed9(dut):
     once, and the SnpShared reaches a core that no longer holds the line."""
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
+
+@cocotb.test()
+@top_test
+@fixed_seed(12)
+async def test_rcfg_random_maint_seed12(dut):
+    """A clean range ended at cycle 7993 while its BI of line 0x400006b waited for core 15's ReadUnique. The BI
+    sent its SnpShared at cycle 8039, and core 8's ReadUnique, queued behind it, then sent SnpInvalid to core 15.
+    The model took the SnpShared for a request's snoop because a request of the line was outstanding, and
+    flagged a second snoop. Only a ReadShared snoops with SnpShared, so the model now takes it for the clean's."""
+    await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
+
+
+@cocotb.test()
+@top_test
+@fixed_seed(13)
+async def test_rcfg_random_maint_seed13(dut):
+    """Line 0x488280 is snooped with SnpInvalid under tag 0xb (core 3, cycle 15313) while the SnpInvalid under tag
+    0x3c to core 1 (cycle 15312) is unanswered, so two entries of the line are active."""
+    await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
+
 # REDUCED CASES
 @cocotb.test()
 @top_test
