@@ -112,6 +112,15 @@ async def test_rcfg_random_maint_seed13(dut):
     0x3c to core 1 (cycle 15312) is unanswered, so two entries of the line are active."""
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
+
+@cocotb.test()
+@top_test
+@fixed_seed(19)
+async def test_rcfg_random_maint_seed19(dut):
+    """A victim BI sends SnpInvalid of line 0x484a84 to core 6 at cycle 18032 while the clean's SnpShared of the
+    same line, taken by core 6 at cycle 18029, is unanswered."""
+    await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
+
 # REDUCED CASES
 @cocotb.test()
 @top_test
