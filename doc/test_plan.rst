@@ -828,6 +828,12 @@ Directed tests
        line with one holder outside the sweep. The victim's SnpInvalid to
        that holder must follow the swept core's answer.
      - fails, known issue (top-level run)
+   * - ``test_spec_invalidating_sweep_meets_request``
+     - A ReadShared of a dirty line whose only holder is swept by a
+       clean-invalidate by core and by a MOVE, with the holder's answer held.
+       The request must wait for the sweep's BI, miss, and get DataE with
+       the holder's data from one memory read.
+     - passes (top-level run)
    * - ``test_spec_clean_unique_meets_victim``
      - A CleanUnique sent 0 to 14 cycles after a miss that picks its line as
        the victim. It gets DataE behind the BI's SnpInvalid, or CompE with

@@ -168,6 +168,52 @@ async def test_spec_clean_sweep_meets_request(dut):
     await clean_meets_request(bench, firmware, REQ_READ_SHARED, 1, 0x1D7, owner=11, requester=2)
     await bench.finish()
 
+async def invalidating_sweep_meets_request(bench, firmware, kind, bank, set_index, swept, requester):
+    """The swept core dirties a line that it alone holds, and the sweep's SnpInvalid of it is answered late.
+    A ReadShared of the line meanwhile waits for the sweep's BI, misses, and reads the written-back data."""
+    target = make_line(bank, set_index, 0x330)
+    await bench.acquire(swept, REQ_READ_UNIQUE, target)
+    value = bench.random.getrandbits(512)
+    bench.l1[swept].write(target, value)
+    swept_l1 = bench.l1[swept]
+    swept_l1.config.srsp_delay = (ANSWER_HOLD, ANSWER_HOLD)
+    if kind == "move":
+        await firmware.stage_move(swept, 3)
+        command = move_word()
+    else:
+        command = await firmware.stage_maint("clean_inv", "core", swept)
+    written = await firmware.issue(command)
+    await bench.wait_until(lambda: bench.snoops_to(swept, written, target), 6000,
+                           f"the {kind} sweep's snoop of line {target:#x} at core {swept}")
+    record = bench.request(requester, REQ_READ_SHARED, target)
+    await bench.wait_done([record], 4000)
+    await firmware.wait_command(command, 10000)
+    swept_l1.config.srsp_delay = (0, 0)
+
+    done = answers_of(bench, swept, target, written)
+    found = [(cycle, SNP_NAMES[snp.opcode]) for cycle, snp in bench.snoops_to(swept, written, target)]
+    expect(found and found[0][1] == "SnpInvalid" and len(found) == 1,
+           f"{kind}: core {swept} got {found} for line {target:#x}, expected the sweep's SnpInvalid alone")
+    expect(done and record.first_beat > done[0], f"{kind}: {record} answered at {record.first_beat}, before the "
+                                                 f"swept core's answer at {done}")
+    answered(record, RSP_DATA_E)
+    expect(record.data == value, f"{kind}: {record} did not get the swept core's dirty data")
+    expect(len(reads(bench, target, written)) == 1, f"{kind}: {len(reads(bench, target, written))} reads of line "
+                                                     f"{target:#x}, expected the ReadShared's miss alone")
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_invalidating_sweep_meets_request(dut):
+    """A ReadShared of a line whose only holder is being swept by a clean-invalidate or a MOVE, with the holder's
+    answer held. The request waits for the sweep's BI, misses, and gets DataE with the holder's dirty data."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await invalidating_sweep_meets_request(bench, firmware, "clean_inv", 1, 0x0F4, swept=7, requester=8)
+    await invalidating_sweep_meets_request(bench, firmware, "move", 0, 0x1F2, swept=5, requester=6)
+    await bench.finish()
+
 async def invalidating_sweep_meets_victim(bench, firmware, kind, bank, set_index, swept, kept, requester):
     """The swept core and the kept core share the oldest line of a full set, and 15 younger lines have three
     sharers each. Once the sweep's SnpInvalid has reached the swept core, whose answer is held, a miss in the
