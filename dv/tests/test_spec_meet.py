@@ -393,7 +393,7 @@ async def test_spec_protocol_error_burst(dut):
                           f"after {len(crowd)} reserved-opcode requests of cores 0 to 14 and {len(STRAY_TAGS)} stray "
                           "answers of core 15 among their lookups")
 
-    # one core mixes requests with its own bit set, reserved opcodes and stray answers
+    # one core mixes requests with its own bit set and stray answers
     for address in shared:
         await bench.acquire(11, REQ_READ_SHARED, address)
         await bench.acquire(12, REQ_READ_SHARED, address)
