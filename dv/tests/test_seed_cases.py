@@ -121,6 +121,15 @@ async def test_rcfg_random_maint_seed19(dut):
     same line, taken by core 6 at cycle 18029, is unanswered."""
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
+
+@cocotb.test()
+@top_test
+@fixed_seed(29)
+async def test_rcfg_random_maint_seed29(dut):
+    """Line 0x486a83 is snooped with SnpInvalid under tag 0x7c (core 3, cycle 21481) while the SnpInvalid under tag
+    0x4c to core 6 (cycle 21480) is unanswered, so two entries of the line are active."""
+    await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
+
 # REDUCED CASES
 @cocotb.test()
 @top_test
