@@ -1166,6 +1166,73 @@ The DataE for a ReadShared while a core of the same domain held the line in S,
 seen once in ``test_rcfg_reset_mid_move`` during integration, did not recur in
 the 16 seeds of that test that got past the start.
 
+We then ran the sweep on the seeds that it had not reached, on this revision
+and with the one-active-entry checks of the L1 models and the reference model,
+two runs side by side. Each random test has now run on seeds 1 to 30 across the
+two sweeps. This second sweep made 324 runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 24
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failing seeds
+   * - ``test_random_seed_1``, ``test_random_seed_2``,
+       ``test_random_seed_3``, ``test_random_hot_set``,
+       ``test_random_private``, ``test_random_long_stalls``
+     - 19 to 30
+     - 10 each
+     - 24, 27
+   * - ``test_rcfg_reset_mid_move``
+     - 21 to 30
+     - 8
+     - 24, 27
+   * - ``test_rcfg_random_maint``
+     - 9 to 30
+     - 13
+     - 9, 10, 12, 13, 15, 19, 24, 27, 29
+   * - ``test_rcfg_random_move``, ``test_rcfg_random_move_strict``,
+       ``test_rcfg_random_window``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``,
+       ``test_move_writeback_crossing_sweep_bi``, ``test_dr10_move_drain``,
+       ``test_bypass_random_mixed``, ``test_bypass_reset_mid_traffic``,
+       ``test_dr7_reset_mid_traffic``
+     - 9 to 30
+     - 18 each
+     - 10, 15, 24, 27
+
+The failures come from three causes:
+
+- Seeds 10, 15 and 24 stop at time 0 on the ingress checker's
+  ``a_piece_not_starved`` for bank 0, and seed 27 on the snoop engine
+  checker's ``done_ready_current`` for bank 1. Both fire in the simulator's
+  first evaluation of the random start state, before the testbench drives
+  ``rst_n``, so resetting the start state before the first clock edge did not
+  remove them. Seeds 7 and 12 now pass. The cases are
+  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``, known
+  issues.
+- ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sends a snoop of a line
+  under a second tracker entry while a snoop of the line under another entry
+  is unanswered, each time a victim BI beside a sweep BI of the line. On seeds
+  9 and 19 one core holds both snoops, and on seed 9 the later SnpShared also
+  reaches a core that the earlier SnpInvalid had emptied. The cases are
+  ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``,
+  known issues.
+- ``test_rcfg_random_maint`` on seeds 12 and 16 failed in the model. A clean's
+  BI that had waited for a ReadUnique sent its SnpShared after CMD_DONE while a
+  second ReadUnique of the line waited behind it, and the model took that
+  SnpShared for a request's snoop. Only a ReadShared snoops with SnpShared, so
+  the model now takes it for the clean's, and both seeds pass
+  (``test_rcfg_random_maint_seed12``).
+
+The DataE for a ReadShared seen once in ``test_rcfg_reset_mid_move`` did not
+recur in the 8 seeds of this sweep that got past the start, 24 seeds in all.
+``test_spec_reset_mid_sweep_forgets_lines`` resets the node at five points of a
+MOVE and three of a clean-invalidate and then reads every swept line, and
+passes.
+
 The sweep's cases run in ``make test`` from ``dv/tests/test_seed_cases.py``. A
 test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
 also starts the simulator from that seed's state unless it says
