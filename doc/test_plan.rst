@@ -1214,10 +1214,10 @@ The failures come from three causes:
   ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``, known
   issues.
 - ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sends a snoop of a line
-  under a second tracker entry while a snoop of the line under another entry
-  is unanswered, each time a victim BI beside a sweep BI of the line. On seeds
-  9 and 19 one core holds both snoops, and on seed 9 the later SnpShared also
-  reaches a core that the earlier SnpInvalid had emptied. The cases are
+  under one snoop tag while a snoop of the line under another tag is
+  unanswered, so two entries of the line are active. On seeds 9 and 19 one
+  core holds both snoops, and on seed 9 the later SnpShared also reaches a core
+  that the earlier SnpInvalid had emptied. The cases are
   ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``,
   known issues.
 - ``test_rcfg_random_maint`` on seeds 12 and 16 failed in the model. A clean's
