@@ -87,9 +87,9 @@ async def test_rcfg_random_maint_seed4(dut):
 @top_test
 @fixed_seed(9)
 async def test_rcfg_random_maint_seed9(dut):
-    """A victim BI sends SnpInvalid of line 0x482a80 to core 3 at cycle 11904, and a clean's sweep BI of the
-    same line sends it SnpShared at cycle 11905, before the first answer. Two entries of the line are active at
-    once, and the SnpShared reaches a core that no longer holds the line."""
+    """Core 3 takes SnpInvalid of line 0x482a80 under tag 0x3c at cycle 11904 and SnpShared of the same line under
+    tag 0x14 at cycle 11905, before its first answer. Two entries of the line are active at once, and the
+    SnpShared reaches a core that no longer holds the line."""
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
 
@@ -117,8 +117,8 @@ async def test_rcfg_random_maint_seed13(dut):
 @top_test
 @fixed_seed(19)
 async def test_rcfg_random_maint_seed19(dut):
-    """A victim BI sends SnpInvalid of line 0x484a84 to core 6 at cycle 18032 while the clean's SnpShared of the
-    same line, taken by core 6 at cycle 18029, is unanswered."""
+    """Core 6 takes SnpInvalid of line 0x484a84 under tag 0x3d at cycle 18032 while its SnpShared of the same line
+    under tag 0x1e, taken at cycle 18029, is unanswered."""
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
 
 
