@@ -28,6 +28,7 @@ class L1Config:
     beat_gap: float = 0.0          # chance of idle cycles between the two beats of a REL or SRSP message
     stall_start: float = 0.0       # chance per cycle that SNP or RSP ready drops for a long stretch
     stall_cycles: tuple = (20, 200)
+    no_copy_kinds: tuple = ()      # reserved SRSP kinds sent in turn instead of NO_COPY, each a protocol error
     lines: list = field(default_factory=list)
 
 
@@ -105,6 +106,7 @@ class L1Model:
         self.srsp_gap_until = 0
         self.history = []
         self.snoops_seen = []
+        self.reserved_sent = 0
         self.log_history = False
 
     def state(self, line):
@@ -227,6 +229,13 @@ class L1Model:
         self.snoops_seen.append((cycle, snp.opcode, line))
         if self.rsp_partial is not None and self.rsp_partial.line == line:
             self.error(f"{SNP_NAMES[snp.opcode]} for line {line:#x} between the beats of its response")
+
+        # a snoop comes from the one active entry of its line, which waits for every answer
+        unanswered = self.unanswered(line)
+        if unanswered is not None:
+            self.error(f"{SNP_NAMES[snp.opcode]} tag {snp.tag:#x} for line {line:#x} while the "
+                       f"{SNP_NAMES[unanswered['opcode']]} tag {unanswered['tag']:#x} taken at cycle "
+                       f"{unanswered['cycle']} is unanswered, two snoops of one line")
         dirty = 0
         data = 0
         entry = self.lines.get(line)
@@ -253,6 +262,10 @@ class L1Model:
             else:
                 kind = SRSP_NO_COPY
             del self.lines[line]
+        if kind == SRSP_NO_COPY and self.config.no_copy_kinds:
+            kinds = self.config.no_copy_kinds
+            kind = kinds[self.reserved_sent % len(kinds)]
+            self.reserved_sent += 1
         answer = {"kind": kind, "dirty": dirty, "tag": snp.tag, "line": line, "data": data,
                   "opcode": snp.opcode, "cycle": cycle}
         low, high = self.config.srsp_delay
@@ -264,6 +277,13 @@ class L1Model:
         else:
             self.srsp_queue.append((ready, SrspBeat(kind, 0, snp.tag, 1, 0), answer))
         return answer
+
+    def unanswered(self, line):
+        """The answer of a taken snoop of the line whose last beat has not been sent, None if there is none."""
+        for _, _, answer in self.srsp_queue:
+            if answer["line"] == line and not answer.get("stray"):
+                return answer
+        return None
 
     def stray_answer(self, tag, cycle):
         """Queues a snoop answer that no snoop asked for, a protocol error the node must sink and drop."""
