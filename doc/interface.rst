@@ -423,10 +423,12 @@ Encodings
      - 1
 
 SRSP kinds 5 to 7 are reserved. An answer with one of them is logged as a
-protocol error (class 3) and handled as a one-transfer NO_COPY. A message of
-two transfers carries beat 0 and then beat 1 with ``last`` set on the second,
-and the opcode, id, tag and address fields are the same on both. A message of
-one transfer has ``last`` set.
+protocol error (class 3) and handled as a one-transfer NO_COPY. When no entry
+expects that answer either, it is also logged as an unexpected answer, so it
+counts as two protocol errors. A message of two transfers carries beat 0 and
+then beat 1 with ``last`` set on the second, and the opcode, id, tag and
+address fields are the same on both. A message of one transfer has ``last``
+set.
 
 Channel protocol
 ----------------
@@ -838,6 +840,27 @@ while its RelComp is outstanding.
   for the release when the owner answers RELEASE_PENDING first, and the
   WriteBack's data reaches memory once.
 
+At the ports a BI is active from the lookup of the miss that chose its victim.
+On an idle node that lookup is the cycle in which the miss raises ARVALID. The
+BI ends after the last transfer of its last snoop answer and, when it waits
+for a release, after that release's lookup, which comes before the release's
+RelComp. Its dirty data reaches memory ahead of any later read or write of the
+line. Requests of the line that waited for it send their snoops and memory
+reads only after it has ended.
+
+A request for the victim's line that is accepted close to the lookup that
+chose the victim can be looked up before or after that lookup, and the
+testbench must accept both outcomes:
+
+- Looked up before, the request is served from the filter as usual, and the
+  BI then snoops the requester as well once it has taken its response.
+- Looked up after, the request waits for the BI and then misses, so it gets
+  DataE from memory. A CleanUnique then gets DataE as in the "R not in P" row.
+
+One entry of a line is active at a time, so the snoops of a line under one tag
+are all answered before a snoop of that line under another tag is sent. This
+holds for every pair of requests, BIs and sweep BIs of the line.
+
 Two banks snooping one core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -869,11 +892,39 @@ Ordering summary
    * - snoop and an earlier data or CompE response of the same line
      - response first
    * - request and a back-invalidation of one line
-     - the one active first finishes first
+     - the one active first finishes first, and a request accepted close to
+       the victim choice may come before or after it
    * - two back-invalidations of one line
      - the older gets every answer before the younger snoops
+   * - snoops of one line under two tags
+     - every answer under the first tag before the first snoop under the
+       second
+   * - request and release of one line by two cores
+     - lookup order free, see `A request and a release`_
+   * - sweep pass and traffic in one set
+     - a line held when the walker passes its set is handled, one fetched
+       after the command write may or may not be (see `Maintenance`_)
+   * - MOVE, WINDOW or MAINT and traffic
+     - as given under `Reconfiguration and windows`_
+   * - a command and reset
+     - command abandoned without CMD_DONE (see `Commands`_)
+   * - bypass piece and coherent access of one line
+     - hazard order, except a WriteBack, whose order against a bypass write
+       is free (see `Bypass port`_)
    * - memory accesses to one line in a bank
      - arrival order at the memory master
+   * - RWZ_MODE write and requests
+     - new mode from the second cycle after the write's access cycle, either
+       mode before (see `Register map`_)
+   * - WINDOW command write and bypass bursts
+     - new window from the third cycle after the write's access cycle, either
+       window before (see `A window change with DMA in flight`_)
+   * - register write and an event of that register in one cycle
+     - as listed under `Register map`_
+   * - errors of several sources in one cycle
+     - each counted, capture order as under `Errors`_
+   * - command write while BUSY
+     - PSLVERR, counted as a refused command, the running command goes on
 
 Reconfiguration and windows
 ---------------------------
@@ -1654,8 +1705,9 @@ Errors
 
 An error is an event with a class. The unit that finds it reports it to the
 register block with the number of errors that the report stands for. The
-class's counter RWZ_CNT[c] adds that number, and the event sets its
-RWZ_IRQ_STATUS bit and is offered to the capture register. The first event
+class's counter RWZ_CNT[c] adds that number, also when several units report
+the class in one cycle, and the event sets its RWZ_IRQ_STATUS bit and is
+offered to the capture register. The first event
 while RWZ_ERR_INFO.VALID is clear is captured. OVERFLOW is set when an error
 is counted that the capture does not hold: a later event while VALID is set,
 another event in the cycle of the captured one, or a captured report that
@@ -1735,12 +1787,64 @@ A protocol error found at a core's REL or SRSP port carries the bank of the
 release's line, or the bank bit of the answer's tag. Its line is the release's
 line, and zero for a snoop answer, except that the line captured for an answer
 that no entry expects is not specified. Every protocol error at these ports is
-counted, also several from one core in one cycle. A burst of them can reach
-the registers some cycles late, in reports that each stand for up to 31
-errors and carry the fields of one of the port errors found so far, so which
-of them is captured is free. Memory errors of bypass pieces are
-logged as classes 4 and 5 by the bank's memory master, with the piece's line
-and bank.
+counted, also several from one core in one cycle. A burst of them reaches the
+registers in reports that each stand for up to 31 errors and carry the fields
+of one of the port errors found so far, so which of them is captured is free.
+Memory errors of bypass pieces are logged as classes 4 and 5 by the bank's
+memory master, with the piece's line and bank.
+
+When an error is counted
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An error shows in RWZ_CNT, RWZ_ERR_INFO and RWZ_IRQ_STATUS from the second
+cycle after its unit reports it. The table gives the first cycle in which the
+registers show it, counted from the port event named. Where a unit queues the
+event first, the figure holds when nothing is queued ahead of it, and the
+event is later by the time it waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - Error
+     - Counted from
+     - Waits for
+   * - found by a request's lookup (classes 0 to 3)
+     - the second cycle after the lookup. For a request looked up at once
+       that is the seventh cycle after its REQ transfer, and the second
+       after the cycle in which a memory read issued at the lookup raises
+       ARVALID.
+     - other entries of the line, a BI entry
+   * - tag error found by a release lookup or a sweep pass
+     - the second cycle after that lookup
+     - the release's or the pass's turn in the pipeline
+   * - reserved SRSP kind
+     - the fourth cycle after the answer's transfer
+     - at most 31 port errors are reported per cycle
+   * - release taken past the limit
+     - the fifth cycle after the release's first transfer
+     - as above
+   * - snoop answer that no entry expects
+     - the fifth cycle after its first transfer
+     - the bank's earlier answers from every core, and room in the
+       writeback buffer
+   * - memory read error
+     - the fifth cycle after the last R transfer of the read, and no later
+       than the first transfer of the response that carries ``err``
+     - none
+   * - memory write error
+     - the fourth cycle after the B transfer
+     - none
+   * - bypass decode error
+     - the third cycle after the burst is decoded
+     - the bursts ahead of it and WINDOW holds
+   * - command refused
+     - as given under `Register map`_
+     - none
+
+These figures follow from the RTL. Those for the core and memory ports were
+also read once in a simulation of an idle node of the full build, and no test
+of ``make test`` checks them.
 
 Reset
 -----
