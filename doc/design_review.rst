@@ -124,7 +124,7 @@ the complete node.
      - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
        age order and progress), ``test_dr8_set_full_during_move`` (MOVE done
        in 2,234 cycles)
-     - passes (make test, make model)
+     - passes (make test, make test-alt for the first test, make model)
    * - DR9
      - medium
      - The AR register is loaded from S3 and also by reads issued after

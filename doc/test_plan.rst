@@ -1042,7 +1042,7 @@ Random tests run on fixed seeds kept with the tests.
        ``test_random_seed_3``
      - All request types on a shared pool of lines, random backpressure
        everywhere, with seed 3 on slower SNP, RSP and memory
-     - passes (make test)
+     - passes (make test, and make test-alt for seed 1)
    * - ``test_random_hot_set``
      - Two sets per bank with 40 lines each, so most misses evict and most
        evictions cross releases
@@ -1713,15 +1713,17 @@ We ran the four tests above with ``test_random_hot_set``,
 ``test_dr8_set_full_during_move`` on the final cover modules, and the report
 script of ``make coverage-report`` (``dv/coverage/report.py``) on their seven
 data files. Each of the 34 points listed above was hit, all eight exclusions
-matched their text and their points, and neither new assertion fired. We did
-not run the whole suite with these cover modules, so the figures of the
-results table and the count of 87 cover points hit in one ``make coverage``
-run are still to be measured.
+matched their text and their points, and neither new assertion fired. We have
+not run the whole suite with these cover modules, so this plan gives no
+figures of one ``make coverage`` run over all 87 points.
 
-The table below maps each cover point to its tests. We read the data file of
-every top-level test of the ``make ci`` run of this revision and name the
-tests that hit the point. Where many tests hit it, the directed test written
-for that case is named, with the number of tests in all.
+The table below maps the other cover points to their tests. We read the data
+file of every top-level test of one ``make ci`` run, made before the crossing
+points were split by release, and name the tests that hit each point. Where
+many tests hit it, the directed test written for that case is named, with the
+number of tests in all. The crossing rows therefore name the tests of the
+point before the split, and each split point is hit by
+``test_cover_release_crossings`` (above).
 
 .. list-table::
    :header-rows: 1
@@ -1767,20 +1769,20 @@ for that case is named, with the number of tests in all.
    * - ``cover_byp_*_slverr`` (six points)
      - ``test_cover_bypass_memory_error_kinds``, and
        ``test_bypass_memory_error`` for the two INCR points
-   * - ``cover_cross_snoop_relcomp_first``
+   * - ``cover_cross_snoop_{write_back,evict}_relcomp_first``
      - ``test_wb_crossing_snoop_relcomp_first`` (13 tests)
-   * - ``cover_cross_snoop_pending_unseen``
+   * - ``cover_cross_snoop_{write_back,evict}_pending_unseen``
      - ``test_wb_crossing_snoop_snoop_first``,
        ``test_dr4_writeback_crossing_snoop`` (26 tests)
-   * - ``cover_cross_snoop_pending_seen``
+   * - ``cover_cross_snoop_{write_back,evict}_pending_seen``
      - ``test_model_release_crossing_no_error``,
        ``test_dr1_request_then_release``, ``test_dr2_same_line_burst`` and
        the random tests (26 tests)
-   * - ``cover_corner_cross_bi_relcomp_first``
+   * - ``cover_corner_cross_bi_{write_back,evict}_relcomp_first``
      - ``test_wb_crossing_back_invalidation`` (8 tests)
-   * - ``cover_corner_cross_bi_pending_seen``
+   * - ``cover_corner_cross_bi_{write_back,evict}_pending_seen``
      - ``test_move_writeback_crossing_sweep_bi`` (19 tests)
-   * - ``cover_corner_cross_bi_pending_unseen``
+   * - ``cover_corner_cross_bi_{write_back,evict}_pending_unseen``
      - ``test_dr13_bi_waiter_passes_wakeup``,
        ``test_model_release_crossing_no_error`` and the random tests (15
        tests)
@@ -1801,12 +1803,13 @@ for that case is named, with the number of tests in all.
      - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
        ``test_rcfg_reset_mid_maint``, one each
 
-The three WriteBack crossing tests do not hit
-``cover_cross_snoop_pending_seen`` (RELEASE_PENDING after the release was
-seen). That order is reached by ``test_model_release_crossing_no_error``,
-which crosses a ReadUnique's snoop with a WriteBack and with an Evict. Neither
-BI crossing test hits ``cover_corner_cross_bi_pending_unseen``, so that order
-is checked only by the model's checks in the other tests that reach it.
+In that run the three WriteBack crossing tests did not reach the order in
+which the core answers RELEASE_PENDING after its release was seen. That order
+is reached by ``test_model_release_crossing_no_error``, which crosses a
+ReadUnique's snoop with a WriteBack and with an Evict, and by
+``test_cover_release_crossings``. Neither BI crossing test reached the order
+in which the core answers RELEASE_PENDING before the BI has seen its release,
+which ``test_cover_release_crossings`` reaches.
 
 Cost
 ~~~~
