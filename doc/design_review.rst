@@ -407,7 +407,7 @@ tests.
        reset after the first clock edge, and one model error.
      - ``test_random_seed_1_seed4``, ``test_random_seed_1_seed7``,
        ``test_rcfg_random_maint_seed4``, ``test_outputs_drop_with_rst_n``
-     - passes (make test); the DataE case is open
+     - passes (make test), and the DataE case is open
    * - N3
      - The non-strict MOVE tests shared one line pool across domains, so the
        model stopped checking the moving core's lines after the swap.
@@ -462,13 +462,66 @@ tests.
        unanswered snoop per line per core.
      - ``test_clean_bi_then_victim_bi``, ``one_bi_snoop_per_line`` in the
        tracker checker, tracker unit testbench
-     - passes (top-level run on Verilator, tracker unit testbench)
+     - passes (top-level run on Verilator, tracker unit testbench), and
+       covers M1
    * - N10
      - A clean's BI that waits for a request of its line snoops after the
        MAINT's CMD_DONE (64 cycles later in ``test_rcfg_random_maint_seed4``).
      - MAINT settles until no sweep BI is live before CMD_DONE.
      - ``test_maint_done_after_waiting_bi``
      - passes (top-level run on Verilator)
+
+Faults found by the meeting tests
+---------------------------------
+
+The directed tests of requests meeting on one line or on the error counters,
+and the seed sweep of the random tests, found the faults below. They were
+written down as known issues before the fixes landed. We ran each listed
+top-level test on Verilator on this revision, and the statuses give the
+result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 30 27 15 15
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+     - Status
+   * - M1
+     - high
+     - A victim BI of a line snoops a holder while a sweep BI of that line
+       (a clean, a clean-invalidate by core or a MOVE) still waits for that
+       holder's answer. Two entries of the line are then active, and a core
+       can hold two unanswered snoops of one line.
+     - The N9 fix. Each BI snoops only once the request and sweep BI of its
+       line that it counted at birth have freed.
+     - ``test_spec_clean_sweep_meets_victim_bi``,
+       ``test_spec_invalidating_sweep_meets_victim_bi``,
+       ``test_rcfg_random_maint_seed9``, ``test_rcfg_random_maint_seed13``,
+       ``test_rcfg_random_maint_seed19``, ``test_rcfg_random_maint_seed29``
+     - passes (top-level run on Verilator), still listed as known issues
+   * - M2
+     - medium
+     - Snoop answers of reserved kinds from eight cores close together were
+       counted short (RWZ_CNT_PROTOCOL 40 after 64 answers).
+     - Every protocol error found in ingress enters a backlog count, and
+       each report carries up to 31 errors.
+     - ``test_spec_reserved_answer_burst``,
+       ``protocol_error_bursts_counted_exactly`` (ingress unit)
+     - passes (top-level run on Verilator), still listed as a known issue
+   * - M3
+     - low
+     - From the random start states of seeds 24 and 27, a bound checker
+       fires at time 0, before the testbench drives ``rst_n``. Most checkers
+       are now armed at the first reset, but ``a_swap_no_snoop`` of
+       ``rwz_quiesce_chk`` (seed 24) and ``a_done_after_all`` of
+       ``rwz_snp_prop_chk`` (seed 27) still fire at time 0.
+     - none
+     - ``test_random_seed_1_seed24``, ``test_random_seed_1_seed27``
+     - fails, known issue (make test)
 
 Model runs
 ----------

@@ -1820,7 +1820,8 @@ event is later by the time it waits.
      - the release's or the pass's turn in the pipeline
    * - reserved SRSP kind
      - the fourth cycle after the answer's transfer
-     - at most 31 port errors are reported per cycle
+     - other port errors found before it, of which 31 are reported per
+       cycle
    * - release taken past the limit
      - the fifth cycle after the release's first transfer
      - as above

@@ -142,8 +142,8 @@ What it leaves out
   bypass access is one line piece, one at a time, and a burst that misses
   every window (DECERR) is not issued, since it reaches neither memory nor
   the filter.
-* Silent E to M is the only store; repeated stores to an M line change nothing
-  in the model.
+* Silent E to M is the only store, and repeated stores to an M line change
+  nothing in the model.
 * The other seven windows and overlapping windows. The model has one window,
   so the copy of only the named window (DR14) is left to directed tests.
 * MAINT, and a second WINDOW.

@@ -552,6 +552,12 @@ ECC and error log
    * - Several bad ways in one lookup are each counted
      - ``test_ecc_counts`` (pipeline unit)
      - make test
+   * - Each error is counted within the cycles that the interface
+       specification gives
+     - no test. The tests read the counters tens of cycles after the
+       errors, and the figures were read once in a simulation of an idle
+       node.
+     -
 
 Register header
 ~~~~~~~~~~~~~~~
@@ -884,7 +890,8 @@ Directed tests
        reach the owner only after its answer to the clean. The victim choice
        is free, so another victim is accepted and logged, in which case the
        two BIs do not meet.
-     - fails, known issue (make test)
+     - passes (top-level run on Verilator, the BIs met in both cases), still
+       listed as a known issue
    * - ``test_spec_clean_sweep_meets_request``
      - A ReadUnique and a ReadShared of a line whose clean waits 300 cycles
        for the owner's answer. Each is answered after that answer, with the
@@ -895,7 +902,7 @@ Directed tests
      - The same with a clean-invalidate by core and a MOVE, which leave the
        line with one holder outside the sweep. The victim's SnpInvalid to
        that holder must follow the swept core's answer.
-     - fails, known issue (make test)
+     - passes (top-level run on Verilator), still listed as a known issue
    * - ``test_spec_invalidating_sweep_meets_request``
      - A ReadShared of a dirty line whose only holder is swept by a
        clean-invalidate by core and by a MOVE, with the holder's answer held.
@@ -914,8 +921,8 @@ Directed tests
        from many cores at once, beside lookups that log in both banks.
        RWZ_CNT_PROTOCOL must equal the number sent, and the releases past
        the limit are counted from the port events.
-     - the reserved answer burst fails, known issue, the others pass
-       (make test)
+     - pass (top-level run on Verilator), and the reserved answer burst is
+       still listed as a known issue
    * - ``test_spec_read_with_own_bit_set``
      - ReadShared and ReadUnique from the owner and from a sharer that
        already hold the line, with the snoops, responses and protocol count
@@ -1330,8 +1337,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - Random ReadShared and ReadUnique from 16 cores on both banks, 80-cycle
        memory. AR lines per cycle per bank over the steady part, then the
        cycles from REQ to ARVALID of single misses once the node has drained.
-     - at least 0.45; at most 5
-     - 0.475 (bank 0), 0.473 (bank 1); 5
+     - at least 0.45 lines per cycle, at most 5 cycles
+     - 0.475 (bank 0) and 0.473 (bank 1) lines per cycle, 5 cycles
      - passes (make test)
    * - ``test_read_miss_latency``
      - Single ReadShared and ReadUnique misses on an idle node. Cycles from
@@ -1345,8 +1352,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        write to CMD_DONE, and the 15 cores' accepted-request rate against
        the same run from the same seed without the MOVE. The W channel's
        lines per cycle are printed.
-     - at most 6,000; at least 0.85
-     - 4,262 cycles; 0.970
+     - at most 6,000 cycles, a ratio of at least 0.85
+     - 4,262 cycles, a ratio of 0.970
      - passes (make test)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
