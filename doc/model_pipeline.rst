@@ -94,6 +94,10 @@ What it leaves out
   it decides to, and each core has at most one request and one release
   outstanding.
 * Fewest-sharers replacement, which means nothing with one way per pLRU half.
+* The order of two BIs of one line. Snoops are abstract, so a victim BI and a
+  sweep BI of one line may both be ACTIVE and complete in either order. In the
+  RTL the younger one snoops only after the older one has all its answers,
+  and the directed tests of the test plan check that order.
 
 Decisions made for the model
 ----------------------------
