@@ -336,13 +336,14 @@ reconfiguration engine, sweep walker and second lane found the cases below.
        from a 2-entry queue and its line-data writes are registered. The
        memory master registers every writer beat and works out dependencies
        from registered state.
-     - Standalone synthesis of each unit. The memory master's worst path is
-       now the AW issue arbiter at -9 ps before repair and +88 ps by the
+     - ``make synth``, and a standalone synthesis of each unit run by hand
+       when the fix was made. The memory master's worst path was
+       then the AW issue arbiter at -9 ps before repair and +88 ps by the
        layout estimate, and the ``snp_mem_wb`` path went from 475 to 904 ps of
        slack. Ingress +455 ps, snoop engine +202 ps and router +548 ps before
        repair. Full-build figures are in the README (make synth).
-     - memory master met in ``make synth`` before repair, bank 1's snoop
-       engine 4.4 ps short (README)
+     - met, every unit with positive slack before repair in the latest
+       ``make synth`` (README)
    * - C2
      - ``node_core_req_ready`` depended on the address bit of the offered
        request, a combinational path from a core input to a core output.
@@ -451,7 +452,8 @@ tests.
        queue slots, memory master arrival stage and snoop engine input
        register.
      - ``make synth``
-     - two units still short (README)
+     - met, every unit with positive slack before repair in the latest
+       ``make synth`` (README)
    * - N9
      - A clean, or a clean-invalidate by core or domain, leaves its line in
        the filter. A miss into the set evicts it while the sweep BI still
