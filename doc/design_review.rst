@@ -477,8 +477,8 @@ Faults found by the meeting tests
 ---------------------------------
 
 The directed tests of requests meeting on one line or on the error counters,
-and the seed sweep of the random tests, found the faults below. They were
-written down as known issues before the fixes landed. We ran each listed
+and the seed sweep of the random tests, found the faults below. Each failing
+test was written down as a known issue when it was found. We ran each listed
 top-level test on Verilator on this revision, and the statuses give the
 result.
 
