@@ -1814,7 +1814,7 @@ event is later by the time it waits.
        that is the seventh cycle after its REQ transfer, and the second
        after the cycle in which a memory read issued at the lookup raises
        ARVALID.
-     - other entries of the line, a BI entry
+     - its turn at the bank arbiter, other entries of the line, a BI entry
    * - tag error found by a release lookup or a sweep pass
      - the second cycle after that lookup
      - the release's or the pass's turn in the pipeline
