@@ -96,9 +96,11 @@ the second simulator, run in parts of one to three jobs on a shared machine.
 Their run times added up to 94 minutes, 44 of them in the bypass module, so
 its four random and bandwidth tests were then taken off the list.
 
-A status below names the runs in which the test passed. A known issue fails
-as expected in ``make test`` and is listed with its reason in
-``dv/tests/known_issues.txt``.
+A status below names the runs in which the test passed. A known issue is
+listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
+does not fail on it. Of the nine tests listed there, we ran all on Verilator
+on this revision. The two seed start states of ``test_random_seed_1`` still
+fail, and the other seven pass (see the design review).
 
 Requirements and tests
 ----------------------
