@@ -1883,8 +1883,11 @@ Ordering rules of the pipeline
 
 These rules are visible at the ports, so the tests can check them.
 
-- At most one entry per line and bank is ACTIVE at a time, counting requests,
-  bypass pieces and back-invalidations.
+- At most one request or bypass piece per line and bank is ACTIVE at a time.
+  A back-invalidation of the line can be ACTIVE beside it, but it sends no
+  snoop until that request has completed, and two back-invalidations of one
+  line snoop one after the other. So only one entry of a line snoops at a
+  time.
 - An entry is WAITING from admission until its lookup. A request that cannot
   look up becomes PARKED. WAITING and PARKED entries of a line look up in the
   order they were admitted, and a back-invalidation of the line goes ahead of
