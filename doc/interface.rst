@@ -857,9 +857,9 @@ testbench must accept both outcomes:
 - Looked up after, the request waits for the BI and then misses, so it gets
   DataE from memory. A CleanUnique then gets DataE as in the "R not in P" row.
 
-One entry of a line is active at a time, so the snoops of a line under one tag
-are all answered before a snoop of that line under another tag is sent. This
-holds for every pair of requests, BIs and sweep BIs of the line.
+Only one entry of a line snoops at a time. The snoops of a line under one tag
+are all answered before a snoop of that line under another tag is sent, for
+every pair of requests, BIs and sweep BIs of the line.
 
 Two banks snooping one core
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -319,7 +319,7 @@ Invariants
      - every top-level test, most of all ``test_random_long_stalls`` and
        ``test_bypass_random_mixed``
      - make test
-   * - One entry of a line is active at a time, so a core never holds two
+   * - Only one entry of a line snoops at a time, so a core never holds two
        unanswered snoops of one line and no line is snooped under two tags
        at once (checked by the L1 models and the reference model)
      - every top-level test, most of all
