@@ -18,7 +18,6 @@ module rwz_rcfg_decode_eq
     output logic                          rcfg_reg_done,
     output core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
     output win_t        [NUM_WINDOWS-1:0] dec_active_win,
-    output domain_idx_t [  NUM_CORES-1:0] dec_core_domain,
     output core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask,
     output logic                          dec_pipe_strict,
 
@@ -55,7 +54,6 @@ module rwz_rcfg_decode_eq
       .rcfg_dec_win_copy_idx  (rcfg_dec_win_copy_idx),
       .dec_reg_active_dmask   (dec_reg_active_dmask),
       .dec_active_win         (dec_active_win),
-      .dec_core_domain        (dec_core_domain),
       .dec_pipe_core_dmask    (dec_pipe_core_dmask),
       .dec_pipe_strict        (dec_pipe_strict)
   );

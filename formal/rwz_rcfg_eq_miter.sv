@@ -31,7 +31,6 @@ module rwz_rcfg_eq_miter
   logic gold_rcfg_reg_done;
   core_vec_t   [NUM_DOMAINS-1:0] gold_dec_reg_active_dmask;
   win_t        [NUM_WINDOWS-1:0] gold_dec_active_win;
-  domain_idx_t [  NUM_CORES-1:0] gold_dec_core_domain;
   core_vec_t   [  NUM_CORES-1:0] gold_dec_pipe_core_dmask;
   logic gold_dec_pipe_strict;
   logic gold_rcfg_swp_start;
@@ -49,7 +48,6 @@ module rwz_rcfg_eq_miter
   logic mutant_rcfg_reg_done;
   core_vec_t   [NUM_DOMAINS-1:0] mutant_dec_reg_active_dmask;
   win_t        [NUM_WINDOWS-1:0] mutant_dec_active_win;
-  domain_idx_t [  NUM_CORES-1:0] mutant_dec_core_domain;
   core_vec_t   [  NUM_CORES-1:0] mutant_dec_pipe_core_dmask;
   logic mutant_dec_pipe_strict;
   logic mutant_rcfg_swp_start;
@@ -83,7 +81,6 @@ module rwz_rcfg_eq_miter
       .rcfg_reg_done        (gold_rcfg_reg_done),
       .dec_reg_active_dmask (gold_dec_reg_active_dmask),
       .dec_active_win       (gold_dec_active_win),
-      .dec_core_domain      (gold_dec_core_domain),
       .dec_pipe_core_dmask  (gold_dec_pipe_core_dmask),
       .dec_pipe_strict      (gold_dec_pipe_strict),
       .rcfg_swp_start       (gold_rcfg_swp_start),
@@ -118,7 +115,6 @@ module rwz_rcfg_eq_miter
       .rcfg_reg_done        (mutant_rcfg_reg_done),
       .dec_reg_active_dmask (mutant_dec_reg_active_dmask),
       .dec_active_win       (mutant_dec_active_win),
-      .dec_core_domain      (mutant_dec_core_domain),
       .dec_pipe_core_dmask  (mutant_dec_pipe_core_dmask),
       .dec_pipe_strict      (mutant_dec_pipe_strict),
       .rcfg_swp_start       (mutant_rcfg_swp_start),
@@ -141,7 +137,6 @@ module rwz_rcfg_eq_miter
       (gold_rcfg_reg_done == mutant_rcfg_reg_done) &&
       (gold_dec_reg_active_dmask == mutant_dec_reg_active_dmask) &&
       (gold_dec_active_win == mutant_dec_active_win) &&
-      (gold_dec_core_domain == mutant_dec_core_domain) &&
       (gold_dec_pipe_core_dmask == mutant_dec_pipe_core_dmask) &&
       (gold_dec_pipe_strict == mutant_dec_pipe_strict) &&
       (gold_rcfg_swp_start == mutant_rcfg_swp_start) &&

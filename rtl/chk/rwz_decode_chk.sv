@@ -11,7 +11,6 @@ module rwz_decode_chk
     input window_idx_t                   rcfg_dec_win_copy_idx,
     input core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
     input win_t        [NUM_WINDOWS-1:0] dec_active_win,
-    input domain_idx_t [  NUM_CORES-1:0] dec_core_domain,
     input core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask
 );
 
@@ -49,12 +48,9 @@ module rwz_decode_chk
       end
     end
 
-    a_lowest_domain :
-    assert property (@(posedge clk) disable iff (!checks_on) dec_core_domain[c] == lowest);
-
     a_domain_mask :
     assert property (@(posedge clk) disable iff (!checks_on)
-        dec_pipe_core_dmask[c] == dec_reg_active_dmask[dec_core_domain[c]]);
+        dec_pipe_core_dmask[c] == dec_reg_active_dmask[lowest]);
   end
 
   // MASK SWAP

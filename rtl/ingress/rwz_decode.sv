@@ -18,14 +18,12 @@ module rwz_decode
     // ACTIVE SET
     output core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
     output win_t        [NUM_WINDOWS-1:0] dec_active_win,
-    output domain_idx_t [  NUM_CORES-1:0] dec_core_domain,
     output core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask,   // cores sharing each core's domain
     output logic                          dec_pipe_strict
 );
 
   core_vec_t   [NUM_DOMAINS-1:0] active_q;
   win_t        [NUM_WINDOWS-1:0] active_win_q;
-  domain_idx_t [  NUM_CORES-1:0] core_domain_q;
   core_vec_t   [  NUM_CORES-1:0] core_dmask_q;
   logic                          strict_q;
   domain_idx_t [  NUM_CORES-1:0] shadow_core_domain;
@@ -52,11 +50,9 @@ module rwz_decode
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         active_q[d] <= (d == 0) ? '1 : '0;
       end
-      core_domain_q <= '0;
       core_dmask_q  <= '1;
     end else if (rcfg_dec_swap_dmask) begin
       active_q      <= reg_dec_shadow_dmask;
-      core_domain_q <= shadow_core_domain;
       core_dmask_q  <= shadow_core_dmask;
     end
   end
@@ -86,7 +82,6 @@ module rwz_decode
 
   assign dec_reg_active_dmask = active_q;
   assign dec_active_win = active_win_q;
-  assign dec_core_domain = core_domain_q;
   assign dec_pipe_core_dmask = core_dmask_q;
   assign dec_pipe_strict = strict_q;
 

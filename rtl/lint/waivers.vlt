@@ -6,8 +6,7 @@ lint_off -rule DECLFILENAME -file "*rtl/pkg/rwz_cfg_*_pkg.sv"
 // The package holds constants that only some builds and units read
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rwz_pkg.sv"
 
-// Decode's per-core domain index is read only by its checker, and the tracker's idle flag only by its unit testbench
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rwz_top.sv" -match "*'dec_core_domain'"
+// The tracker's idle flag is read only by its unit testbench
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rwz_bank.sv" -match "*'trk_idle'"
 
 // The synchronizer's last stage is the reset of the node, so it is both a flop output and an asynchronous reset

@@ -155,7 +155,6 @@ module rwz_top
   logic                                           reg_dec_strict;
   core_vec_t    [NUM_DOMAINS-1:0]                 dec_reg_active_dmask;
   win_t         [NUM_WINDOWS-1:0]                 dec_active_win;
-  domain_idx_t  [  NUM_CORES-1:0]                 dec_core_domain;
   core_vec_t    [  NUM_CORES-1:0]                 dec_pipe_core_dmask;
   logic                                           dec_pipe_strict;
   logic                                           reg_rcfg_cmd_valid;
@@ -345,7 +344,6 @@ module rwz_top
       .rcfg_dec_win_copy_idx  (rcfg_dec_win_copy_idx),
       .dec_reg_active_dmask   (dec_reg_active_dmask),
       .dec_active_win         (dec_active_win),
-      .dec_core_domain        (dec_core_domain),
       .dec_pipe_core_dmask    (dec_pipe_core_dmask),
       .dec_pipe_strict        (dec_pipe_strict)
   );

@@ -699,13 +699,10 @@ async def test_swap_and_copy(dut):
     await env.settle(12)
     for d, m in enumerate(masks):
         await env.expect_read(RWZ_DMASK + 4 * d, m, f"RWZ_DMASK[{d}] after MOVE")
-    domains = dut.dec_core_domain.value.to_unsigned()
-    for core in range(NUM_CORES):
-        expected = 2 if core == 5 else 7 if 8 <= core <= 11 else 0
-        assert (domains >> (3 * core)) & 7 == expected, f"core {core} domain"
     core_masks = dut.dec_pipe_core_dmask.value.to_unsigned()
-    assert (core_masks >> (16 * 5)) & 0xFFFF == 1 << 5
-    assert (core_masks >> (16 * 9)) & 0xFFFF == 0x0F00
+    for core in range(NUM_CORES):
+        domain = 2 if core == 5 else 7 if 8 <= core <= 11 else 0
+        assert (core_masks >> (16 * core)) & 0xFFFF == masks[domain], f"core {core} domain mask"
 
     # two windows staged, one commanded
     windows = {3: (0x8400000, 0x843FFFF, 1), 6: (0x100, 0x1FF, 1)}
