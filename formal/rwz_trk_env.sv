@@ -71,7 +71,6 @@ module rwz_trk_env
   logic        trk_rcfg_range_busy;
   core_vec_t   trk_rcfg_req_cores;
   core_vec_t   trk_rcfg_snp_cores;
-  logic        trk_idle;
 
   logic        search_valid_s1;
   trk_search_t search_s1;
@@ -126,8 +125,7 @@ module rwz_trk_env
       .rcfg_trk_range           ('0),
       .trk_rcfg_range_busy      (trk_rcfg_range_busy),
       .trk_rcfg_req_cores       (trk_rcfg_req_cores),
-      .trk_rcfg_snp_cores       (trk_rcfg_snp_cores),
-      .trk_idle                 (trk_idle)
+      .trk_rcfg_snp_cores       (trk_rcfg_snp_cores)
   );
 
   // ABSTRACT PIPELINE

@@ -65,5 +65,6 @@ bind rwz_trk rwz_trk_chk u_chk (
     .birth_valid              (birth_valid),
     .sweep_birth              (sweep_birth),
     .kept_ready               (kept_ready),
+    .admit_valid_q            (admit_valid_q),
     .entry_line               (entry_line)
 );

@@ -74,6 +74,7 @@ module rwz_trk_chk
     input logic                             birth_valid,
     input logic                             sweep_birth,
     input logic                             kept_ready,
+    input logic                             admit_valid_q,
     input line_addr_t                       entry_line      [TRK_ENTRIES]
 );
 
@@ -109,6 +110,10 @@ module rwz_trk_chk
   gen_vec_t request_free;
   gen_vec_t open_entries;
   gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
+  // read only by the unit testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic trk_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTION ARMING
   // The start state is random, so no assertion samples before the first reset. Lint takes a disable on
@@ -123,6 +128,9 @@ module rwz_trk_chk
   assign update_activate = update_lookup && !pipe_trk_update_s4.park;
   assign update2_birth = pipe_trk_update2_valid_s4 && (pipe_trk_update2_s4.kind == OP_SWP)
                       && pipe_trk_update2_s4.bi_valid;
+
+  // IDLE
+  assign trk_idle = ((free_entries | kept_entries) == '1) && !admit_valid_q && (bi_active == '0);
 
   // CREDITS
   // Admitted entries are counted here from admission writes and frees, apart from the tracker's

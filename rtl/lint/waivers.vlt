@@ -6,8 +6,5 @@ lint_off -rule DECLFILENAME -file "*rtl/pkg/rwz_cfg_*_pkg.sv"
 // The package holds constants that only some builds and units read
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/rwz_pkg.sv"
 
-// The tracker's idle flag is read only by its unit testbench
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/rwz_bank.sv" -match "*'trk_idle'"
-
 // The synchronizer's last stage is the reset of the node, so it is both a flop output and an asynchronous reset
 lint_off -rule SYNCASYNCNET -file "*rtl/lib/rwz_reset_sync.sv"

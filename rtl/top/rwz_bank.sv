@@ -160,8 +160,6 @@ module rwz_bank
   logic         mem_trk_byp_wr_done_valid;
   trk_idx_t     mem_trk_byp_wr_done_entry;
 
-  logic         trk_idle;  // read by the tracker's unit testbench only
-
   rwz_sf_pipe #(
       .BANK(BANK)
   ) u_sf_pipe (
@@ -261,8 +259,7 @@ module rwz_bank
       .rcfg_trk_range          (rcfg_trk_range),
       .trk_rcfg_range_busy     (trk_rcfg_range_busy),
       .trk_rcfg_req_cores      (trk_rcfg_req_cores),
-      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores),
-      .trk_idle                (trk_idle)
+      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores)
   );
 
   rwz_snp_eng #(

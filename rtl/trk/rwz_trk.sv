@@ -69,10 +69,7 @@ module rwz_trk
     input  page_range_t [1:0] rcfg_trk_range,
     output logic              trk_rcfg_range_busy,
     output core_vec_t         trk_rcfg_req_cores,
-    output core_vec_t         trk_rcfg_snp_cores,
-
-    // STATUS
-    output logic trk_idle
+    output core_vec_t         trk_rcfg_snp_cores
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
@@ -768,8 +765,5 @@ module rwz_trk
       .trk_rcfg_req_cores (trk_rcfg_req_cores),
       .trk_rcfg_snp_cores (trk_rcfg_snp_cores)
   );
-
-  // STATUS
-  assign trk_idle = ((free_entries | kept_entries) == '1) && !admit_valid_q && (bi_active == '0);
 
 endmodule

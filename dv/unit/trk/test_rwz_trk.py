@@ -530,7 +530,7 @@ class Bench:
             await self.step()
         for _ in range(8):
             await self.step()
-        assert self.get("trk_idle"), "tracker not idle at the end"
+        assert self.dut.u_chk.trk_idle.value, "tracker not idle at the end"
         self.model.check_line_order()
         self.dut._log.info("cycles %d, %s", self.cycle, self.count)
 
@@ -668,7 +668,7 @@ async def reset_mid_traffic(dut):
                        sweep_bi_rate=0.5, range_period=50)
     for _ in range(300):
         await bench.step()
-    assert not dut.trk_idle.value, "traffic did not build up before the reset"
+    assert not dut.u_chk.trk_idle.value, "traffic did not build up before the reset"
 
     await FallingEdge(dut.clk)
     quiet_inputs(dut)
@@ -680,7 +680,7 @@ async def reset_mid_traffic(dut):
                      "trk_pipe_hazard_s3", "trk_byp_wr_go_valid", "trk_pipe_swp_bi_avail_s3",
                      "trk_rcfg_range_busy", "trk_rcfg_req_cores", "trk_rcfg_snp_cores"]:
             assert int(getattr(dut, name).value) == 0, f"{name} raised during reset"
-        assert dut.trk_idle.value, "tracker busy during reset"
+        assert dut.u_chk.trk_idle.value, "tracker busy during reset"
         await FallingEdge(dut.clk)
     await RisingEdge(dut.clk)
     await Timer(1, "ns")
