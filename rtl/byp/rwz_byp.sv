@@ -167,8 +167,6 @@ module rwz_byp
   logic [NUM_BANKS-1:0] rd_piece_ready;
   logic [NUM_WINDOWS-1:0] wr_win_busy;
   logic [NUM_WINDOWS-1:0] rd_win_busy;
-  logic wr_idle;
-  logic rd_idle;
 
   rwz_byp_wr u_wr (
       .clk                (clk),
@@ -196,8 +194,7 @@ module rwz_byp
       .mem_byp_wb_ready   (mem_byp_wb_ready),
       .mem_byp_b_valid    (mem_byp_b_valid),
       .mem_byp_b          (mem_byp_b),
-      .wr_win_busy        (wr_win_busy),
-      .wr_idle            (wr_idle)
+      .wr_win_busy        (wr_win_busy)
   );
 
   rwz_byp_rd u_rd (
@@ -217,8 +214,7 @@ module rwz_byp
       .rd_piece_ready (rd_piece_ready),
       .mem_byp_r_valid(mem_byp_r_valid),
       .mem_byp_r      (mem_byp_r),
-      .rd_win_busy    (rd_win_busy),
-      .rd_idle        (rd_idle)
+      .rd_win_busy    (rd_win_busy)
   );
 
   // PIECES TO THE BANK ARBITERS

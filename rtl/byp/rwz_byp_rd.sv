@@ -27,8 +27,7 @@ module rwz_byp_rd
     input  byp_rbeat_t [NUM_BANKS-1:0] mem_byp_r,
 
     // STATUS
-    output logic [NUM_WINDOWS-1:0] rd_win_busy,
-    output logic                   rd_idle
+    output logic [NUM_WINDOWS-1:0] rd_win_busy
 );
 
   localparam int unsigned RAM_DEPTH = BYP_PIECES * BEATS_PER_LINE;
@@ -396,8 +395,5 @@ module rwz_byp_rd
       .bursts     (ring_q),
       .win_busy   (rd_win_busy)
   );
-
-  assign rd_idle = (ring_valid_q == '0) && (slot_valid_q == '0) && !rd_valid_q && (out_count == '0) &&
-      (issue_count == '0) && (order_count == '0);
 
 endmodule

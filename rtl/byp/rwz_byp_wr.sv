@@ -36,8 +36,7 @@ module rwz_byp_wr
     input  byp_bresp_t   [NUM_BANKS-1:0] mem_byp_b,
 
     // STATUS
-    output logic [NUM_WINDOWS-1:0] wr_win_busy,
-    output logic                   wr_idle
+    output logic [NUM_WINDOWS-1:0] wr_win_busy
 );
 
   localparam int unsigned RAM_DEPTH = NUM_BANKS * BYP_PIECES * BEATS_PER_LINE;
@@ -473,8 +472,5 @@ module rwz_byp_wr
       .bursts     (ring_q),
       .win_busy   (wr_win_busy)
   );
-
-  assign wr_idle = (ring_valid_q == '0) && (slot_valid_q == '0) && !bvalid_q && !rd_valid_q &&
-      (out_count == '0) && (issue_count == '0);
 
 endmodule
