@@ -29,8 +29,7 @@ module rwz_mem_line_buf
 
     // COMPLETION
     output logic         rd_done_valid,
-    output mem_rd_done_t rd_done,
-    output logic         r_idle
+    output mem_rd_done_t rd_done
 );
 
   localparam int unsigned R_DEPTH = 2;
@@ -191,6 +190,5 @@ module rwz_mem_line_buf
 
   assign rd_done_valid = done_valid_q;
   assign rd_done = '{entry: done_entry_q, err: done_err_q};
-  assign r_idle = !r_pop_valid && !done_valid_q && !byp_r_valid_q;
 
 endmodule

@@ -102,9 +102,6 @@ module rwz_mem_master
   line_addr_t   rd_done_line;
   logic         wb_err_valid;
   line_addr_t   wb_err_line;
-  logic         rd_idle;
-  logic         r_idle;
-  logic         wb_idle;
   logic         rd_err_valid_q;
   line_addr_t   rd_err_line_q;
 
@@ -149,8 +146,7 @@ module rwz_mem_master
       .m_axi_arsize        (m_axi_arsize),
       .m_axi_arburst       (m_axi_arburst),
       .m_axi_arvalid       (m_axi_arvalid),
-      .m_axi_arready       (m_axi_arready),
-      .rd_idle             (rd_idle)
+      .m_axi_arready       (m_axi_arready)
   );
 
   rwz_mem_line_buf u_line_buf (
@@ -173,8 +169,7 @@ module rwz_mem_master
       .mem_byp_r_valid     (mem_byp_r_valid),
       .mem_byp_r           (mem_byp_r),
       .rd_done_valid       (rd_done_valid),
-      .rd_done             (rd_done),
-      .r_idle              (r_idle)
+      .rd_done             (rd_done)
   );
 
   assign mem_trk_rd_done_valid = rd_done_valid;
@@ -228,8 +223,7 @@ module rwz_mem_master
       .m_axi_bvalid             (m_axi_bvalid),
       .m_axi_bready             (m_axi_bready),
       .wb_err_valid             (wb_err_valid),
-      .wb_err_line              (wb_err_line),
-      .wb_idle                  (wb_idle)
+      .wb_err_line              (wb_err_line)
   );
 
   // ERROR EVENTS

@@ -44,9 +44,7 @@ module rwz_mem_rd_queue
     output logic [           2:0] m_axi_arsize,
     output logic [           1:0] m_axi_arburst,
     output logic                  m_axi_arvalid,
-    input  logic                  m_axi_arready,
-
-    output logic rd_idle
+    input  logic                  m_axi_arready
 );
 
   // QUEUE STATE
@@ -269,6 +267,5 @@ module rwz_mem_rd_queue
   assign m_axi_arsize = 3'($clog2(AXI_STRB_W));
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arvalid = ar_valid_q;
-  assign rd_idle = (busy_q == '0) && !ar_valid_q && !arr_valid_q;
 
 endmodule

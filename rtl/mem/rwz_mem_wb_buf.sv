@@ -58,8 +58,7 @@ module rwz_mem_wb_buf
 
     // STATUS AND ERRORS
     output logic       wb_err_valid,
-    output line_addr_t wb_err_line,
-    output logic       wb_idle
+    output line_addr_t wb_err_line
 );
 
   localparam int unsigned RAM_DEPTH = WB_SLOTS * BEATS_PER_LINE;
@@ -594,7 +593,5 @@ module rwz_mem_wb_buf
 
   assign wb_err_valid = err_valid_q;
   assign wb_err_line = err_line_q;
-  assign wb_idle = (slot_valid_q == '0) && !stage_valid_q && !err_valid_q && !byp_done_valid_q &&
-      !byp_b_valid_q;
 
 endmodule
