@@ -1,4 +1,4 @@
-// Cover points of one bank: outcome rows, snoop answers, forwarding, BI pressure, crossings, memory reads.
+// Cover points of one bank.
 module rwz_cover_bank
   import rwz_pkg::*;
 (
@@ -51,28 +51,27 @@ module rwz_cover_bank
 
     // S2 READS, per lane
     input logic [1:0] s2_read,
-    input logic [1:0] s2_from_s4,    // set written by the op in S4
-    input logic [1:0] s2_from_s5,    // set written in the last cycle
-    input logic [1:0] s2_merge_next, // the op ahead in S3 merges at S3
+    input logic [1:0] s2_from_s4,    // set written in S4
+    input logic [1:0] s2_from_s5,    // set written last cycle
+    input logic [1:0] s2_merge_next, // op ahead merged in S3
 
     // TRACKER HAZARDS
-    input logic search_freed,  // a holder of a searched line freed in S2 or S3
-    input logic bi_for_older,  // a free BI entry held back for an older waiter
-    input logic bi_blocked_birth,  // a BI born behind an active request of its line
+    input logic search_freed,  // searched holder freed in flight
+    input logic bi_for_older,  // BI entry kept for waiter
+    input logic bi_blocked_birth,  // BI born behind request
 
     // MEMORY MASTER READS
     input logic mem_s3_read,
     input logic mem_trk_read,
-    input logic mem_read_after_write, // a queued read waits for the B of its line
+    input logic mem_read_after_write, // queued read waits for B
 
     // UNREACHABLE ARMS
     input logic [2:0] pass_wait,
-    input logic       pass_waiting,        // a pass valid with the walker running and none taken
+    input logic       pass_waiting,        // pass offered, none taken
     input logic       sweep_bi_empty_pick
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -222,7 +221,7 @@ module rwz_cover_bank
   assign answer_bi       = entry_bi_q[srsp_entry];
   assign seen_write_back = seen_write_back_q[srsp_entry][srsp_core];
 
-  // a release looked up after its core answered release pending
+  // release after pending answer
   always_comb begin
     late_evict         = 1'b0;
     late_evict_bi      = 1'b0;

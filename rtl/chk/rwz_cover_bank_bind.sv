@@ -1,4 +1,4 @@
-// Binds the bank cover points, reaching into the pipeline, tracker and snoop engine.
+// Binds the bank cover points.
 bind rwz_bank rwz_cover_bank u_cover (
     .clk(clk),
     .rst_n(rst_n),

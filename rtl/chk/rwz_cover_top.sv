@@ -1,4 +1,4 @@
-// Cover points of the node: commands, resets, errors, bypass responses and core-port contention.
+// Cover points of the node.
 module rwz_cover_top
   import rwz_pkg::*;
 (
@@ -6,7 +6,7 @@ module rwz_cover_top
     input logic rst_n,
 
     // APB COMMAND WRITES
-    input logic     cmd_write_refused,  // setup cycle of a refused command write
+    input logic     cmd_write_refused,  // refused command write
     input rcfg_op_e cmd_write_op,
     input logic     init_busy,
 
@@ -14,7 +14,7 @@ module rwz_cover_top
     input logic      cmd_take,
     input logic      cmd_refused,
     input logic      cmd_busy,
-    // only the op, window and scope of the command are read
+    // only op, window, scope read
     /* verilator lint_off UNUSEDSIGNAL */
     input rcfg_cmd_t cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,16 +34,16 @@ module rwz_cover_top
 
     // BYPASS
     input logic [NUM_WINDOWS-1:0] write_window_busy,
-    input logic [            1:0] byp_awburst,
+    input logic [AXI_BURST_W-1:0] byp_awburst,
     input logic                   byp_awvalid,
     input logic                   byp_awready,
-    input logic [            1:0] byp_bresp,
+    input logic [ AXI_RESP_W-1:0] byp_bresp,
     input logic                   byp_bvalid,
     input logic                   byp_bready,
-    input logic [            1:0] byp_arburst,
+    input logic [AXI_BURST_W-1:0] byp_arburst,
     input logic                   byp_arvalid,
     input logic                   byp_arready,
-    input logic [            1:0] byp_rresp,
+    input logic [ AXI_RESP_W-1:0] byp_rresp,
     input logic                   byp_rlast,
     input logic                   byp_rvalid,
     input logic                   byp_rready,
@@ -52,7 +52,7 @@ module rwz_cover_top
     input logic                   byp_wready,
 
     // CORE PORTS
-    input core_vec_t                 snp_both_banks,  // both banks offer a snoop to the core
+    input core_vec_t                 snp_both_banks,  // both banks offer snoops
     input core_vec_t                 rsp_valid,
     input core_vec_t                 rsp_ready,
     input core_rsp_t [NUM_CORES-1:0] rsp,
@@ -61,8 +61,7 @@ module rwz_cover_top
     input logic [7:0] err_class_hit
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -73,7 +72,7 @@ module rwz_cover_top
   localparam logic [1:0] BURST_WRAP = 2'd2;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam logic [1:0] RESP_DECERR = 2'd3;
-  localparam int unsigned BURST_SLOTS = 256;  // more than the port can hold
+  localparam int unsigned BURST_SLOTS = 256;  // beyond port capacity
   localparam int unsigned SLOT_W = $clog2(BURST_SLOTS);
 
   /* verilator lint_off SYNCASYNCNET */
@@ -87,7 +86,7 @@ module rwz_cover_top
   cover_cmd_maint_accepted :
   cover property (@(posedge clk) disable iff (!checks_on) cmd_take ##1 !cmd_refused && (cmd.op == CMD_MAINT));
 
-  // refused while busy, by the register block
+  // refused while busy
   cover_cmd_move_refused_busy :
   cover property (@(posedge clk) disable iff (!checks_on)
       cmd_write_refused && !init_busy && (cmd_write_op == CMD_MOVE));
@@ -100,7 +99,7 @@ module rwz_cover_top
   cover_cmd_refused_init :
   cover property (@(posedge clk) disable iff (!checks_on) cmd_write_refused && init_busy);
 
-  // refused for arguments, by the engine
+  // refused for bad arguments
   cover_cmd_move_refused_masks :
   cover property (@(posedge clk) disable iff (!checks_on) cmd_refused && (cmd.op == CMD_MOVE));
   cover_cmd_window_refused_range :

@@ -1,4 +1,4 @@
-// Binds the node cover points, reaching into the register block, engine, bypass unit and trackers.
+// Binds the node cover points.
 bind rwz_top rwz_cover_top u_cover (
     .clk                 (clk),
     .rst_n               (rst_n),

@@ -1,4 +1,4 @@
-// Top-level checks that the reconfiguration engine's settled statuses match the units behind them.
+// Checks of the reconfiguration engine's settled statuses.
 module rwz_quiesce_chk
   import rwz_pkg::*;
   import rwz_byp_pkg::*;

@@ -189,23 +189,27 @@ package rwz_pkg;
   localparam int unsigned AXI_ADDR_W = PA_W;
   localparam int unsigned AXI_DATA_W = BEAT_W;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_RESP_W = 2;
   localparam int unsigned MEM_ID_W = 6;
   localparam int unsigned BYP_ID_W = 4;
 
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
-  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_WRAP = 2'b10;
 
   // APB
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
 
   // BYPASS LINE PIECES
-  localparam int unsigned BYP_PIECES = 16;  // piece slots per bank in the bypass unit
+  localparam int unsigned BYP_PIECES = 16;  // bypass piece slots per bank
   localparam int unsigned BYP_PIECE_W = $clog2(BYP_PIECES);
 
   typedef logic [BYP_PIECE_W-1:0] byp_piece_idx_t;
@@ -259,7 +263,7 @@ package rwz_pkg;
     rel_opcode_e rel_opcode;
     req_id_t     id;           // request id, or release id zero-extended
     line_addr_t  line;
-    core_vec_t   domain_mask;  // cores in the requester's active domain
+    core_vec_t   domain_mask;  // requester's domain cores
     logic        strict;
   } sf_op_t;
 
@@ -299,13 +303,13 @@ package rwz_pkg;
     trk_idx_t    entry;          // request entry, unused for releases
     line_addr_t  line;
     logic        park;           // lookup refused, S4 write suppressed
-    logic        park_for_bi;    // refused only for want of a back-invalidation entry
+    logic        park_for_bi;    // parked for a BI entry
     // request outcome
     core_idx_t   core;
     rsp_opcode_e rsp_opcode;
     logic        need_data;      // response carries a line
     logic        mem_read_s3;    // memory read left in S3
-    logic        owner_snooped;  // the snooped owner may supply the data
+    logic        owner_snooped;  // owner may supply data
     core_idx_t   owner;
     snp_opcode_e snp_opcode;
     core_vec_t   snp_targets;
@@ -315,11 +319,11 @@ package rwz_pkg;
     core_vec_t   bi_targets;
     logic        bi_owned;
     core_idx_t   bi_owner;
-    logic        bi_sweep;       // sweep BI, takes a general entry
+    logic        bi_sweep;       // sweep BI, general entry
     snp_opcode_e bi_snp_opcode;  // SnpShared for a clean sweep, else SnpInvalid
     // release
     core_idx_t   rel_core;
-    logic        rel_hit;        // the release found its line in the filter
+    logic        rel_hit;        // release hit in filter
   } trk_update_t;
 
   // TRACKER TO SNOOP ENGINE
@@ -331,19 +335,19 @@ package rwz_pkg;
     core_vec_t   targets;
     logic        owner_snooped;
     core_idx_t   owner;
-    logic        want_data;      // a data answer goes to the entry's line-data slot
+    logic        want_data;      // data to line-data slot
   } snp_start_t;
 
   typedef struct packed {
     trk_idx_t entry;
-    logic     data_in_slot;  // an answer's data was written to the entry's slot
-    logic     dirty;         // that data was dirty and went to the writeback buffer
+    logic     data_in_slot;  // answer data in slot
+    logic     dirty;         // dirty data to writeback buffer
   } snp_done_t;
 
   // MEMORY READ REQUEST
   typedef struct packed {
     trk_idx_t       entry;
-    logic           byp;    // bypass read piece, R beats also go to the bypass unit
+    logic           byp;    // bypass read piece
     byp_piece_idx_t piece;
     line_addr_t     line;
   } mem_rd_req_t;
@@ -425,7 +429,7 @@ package rwz_pkg;
 
   typedef struct packed {
     set_idx_t set;
-    logic     revisit;  // a selected way was left for a later pass
+    logic     revisit;  // way left for later pass
   } swp_pass_done_t;
 
   // RECONFIGURATION COMMANDS
@@ -469,13 +473,13 @@ package rwz_pkg;
 
   localparam int unsigned ERR_COUNT_W = WAY_W + 1;
   localparam int unsigned ECC_ERR_KINDS = 2;  // corrected, then uncorrected
-  localparam int unsigned PIPE_ERR_SOURCES = 2 * ECC_ERR_KINDS + 1;  // tag errors of both lanes, then policy
+  localparam int unsigned PIPE_ERR_SOURCES = 2 * ECC_ERR_KINDS + 1;  // tag errors, then policy
   localparam int unsigned MEM_ERR_SOURCES = 2;  // R, then B
   localparam int unsigned BANK_ERR_SOURCES = PIPE_ERR_SOURCES + 1 + MEM_ERR_SOURCES;  // pipeline, snoop engine, memory
 
   typedef struct packed {
     err_class_e cls;
-    logic [ERR_COUNT_W-1:0] count;  // events this report stands for, at least one
+    logic [ERR_COUNT_W-1:0] count;  // events in this report
     logic [BANK_W-1:0] bank;
     line_addr_t line;
     core_idx_t core;

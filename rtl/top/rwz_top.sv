@@ -23,97 +23,97 @@ module rwz_top
     output core_rsp_t  [NUM_CORES-1:0] node_core_rsp,
 
     // BYPASS AXI4 SLAVE
-    input  logic [  BYP_ID_W-1:0] byp_awid,
-    input  logic [AXI_ADDR_W-1:0] byp_awaddr,
-    input  logic [           7:0] byp_awlen,
-    input  logic [           2:0] byp_awsize,
-    input  logic [           1:0] byp_awburst,
-    input  logic                  byp_awvalid,
-    output logic                  byp_awready,
-    input  logic [AXI_DATA_W-1:0] byp_wdata,
-    input  logic [AXI_STRB_W-1:0] byp_wstrb,
-    input  logic                  byp_wlast,
-    input  logic                  byp_wvalid,
-    output logic                  byp_wready,
-    output logic [  BYP_ID_W-1:0] byp_bid,
-    output logic [           1:0] byp_bresp,
-    output logic                  byp_bvalid,
-    input  logic                  byp_bready,
-    input  logic [  BYP_ID_W-1:0] byp_arid,
-    input  logic [AXI_ADDR_W-1:0] byp_araddr,
-    input  logic [           7:0] byp_arlen,
-    input  logic [           2:0] byp_arsize,
-    input  logic [           1:0] byp_arburst,
-    input  logic                  byp_arvalid,
-    output logic                  byp_arready,
-    output logic [  BYP_ID_W-1:0] byp_rid,
-    output logic [AXI_DATA_W-1:0] byp_rdata,
-    output logic [           1:0] byp_rresp,
-    output logic                  byp_rlast,
-    output logic                  byp_rvalid,
-    input  logic                  byp_rready,
+    input  logic [   BYP_ID_W-1:0] byp_awid,
+    input  logic [ AXI_ADDR_W-1:0] byp_awaddr,
+    input  logic [  AXI_LEN_W-1:0] byp_awlen,
+    input  logic [ AXI_SIZE_W-1:0] byp_awsize,
+    input  logic [AXI_BURST_W-1:0] byp_awburst,
+    input  logic                   byp_awvalid,
+    output logic                   byp_awready,
+    input  logic [ AXI_DATA_W-1:0] byp_wdata,
+    input  logic [ AXI_STRB_W-1:0] byp_wstrb,
+    input  logic                   byp_wlast,
+    input  logic                   byp_wvalid,
+    output logic                   byp_wready,
+    output logic [   BYP_ID_W-1:0] byp_bid,
+    output logic [ AXI_RESP_W-1:0] byp_bresp,
+    output logic                   byp_bvalid,
+    input  logic                   byp_bready,
+    input  logic [   BYP_ID_W-1:0] byp_arid,
+    input  logic [ AXI_ADDR_W-1:0] byp_araddr,
+    input  logic [  AXI_LEN_W-1:0] byp_arlen,
+    input  logic [ AXI_SIZE_W-1:0] byp_arsize,
+    input  logic [AXI_BURST_W-1:0] byp_arburst,
+    input  logic                   byp_arvalid,
+    output logic                   byp_arready,
+    output logic [   BYP_ID_W-1:0] byp_rid,
+    output logic [ AXI_DATA_W-1:0] byp_rdata,
+    output logic [ AXI_RESP_W-1:0] byp_rresp,
+    output logic                   byp_rlast,
+    output logic                   byp_rvalid,
+    input  logic                   byp_rready,
 
     // MEMORY AXI4 MASTER, BANK 0
-    output logic [  MEM_ID_W-1:0] mem0_awid,
-    output logic [AXI_ADDR_W-1:0] mem0_awaddr,
-    output logic [           7:0] mem0_awlen,
-    output logic [           2:0] mem0_awsize,
-    output logic [           1:0] mem0_awburst,
-    output logic                  mem0_awvalid,
-    input  logic                  mem0_awready,
-    output logic [AXI_DATA_W-1:0] mem0_wdata,
-    output logic [AXI_STRB_W-1:0] mem0_wstrb,
-    output logic                  mem0_wlast,
-    output logic                  mem0_wvalid,
-    input  logic                  mem0_wready,
-    input  logic [  MEM_ID_W-1:0] mem0_bid,
-    input  logic [           1:0] mem0_bresp,
-    input  logic                  mem0_bvalid,
-    output logic                  mem0_bready,
-    output logic [  MEM_ID_W-1:0] mem0_arid,
-    output logic [AXI_ADDR_W-1:0] mem0_araddr,
-    output logic [           7:0] mem0_arlen,
-    output logic [           2:0] mem0_arsize,
-    output logic [           1:0] mem0_arburst,
-    output logic                  mem0_arvalid,
-    input  logic                  mem0_arready,
-    input  logic [  MEM_ID_W-1:0] mem0_rid,
-    input  logic [AXI_DATA_W-1:0] mem0_rdata,
-    input  logic [           1:0] mem0_rresp,
-    input  logic                  mem0_rlast,
-    input  logic                  mem0_rvalid,
-    output logic                  mem0_rready,
+    output logic [   MEM_ID_W-1:0] mem0_awid,
+    output logic [ AXI_ADDR_W-1:0] mem0_awaddr,
+    output logic [  AXI_LEN_W-1:0] mem0_awlen,
+    output logic [ AXI_SIZE_W-1:0] mem0_awsize,
+    output logic [AXI_BURST_W-1:0] mem0_awburst,
+    output logic                   mem0_awvalid,
+    input  logic                   mem0_awready,
+    output logic [ AXI_DATA_W-1:0] mem0_wdata,
+    output logic [ AXI_STRB_W-1:0] mem0_wstrb,
+    output logic                   mem0_wlast,
+    output logic                   mem0_wvalid,
+    input  logic                   mem0_wready,
+    input  logic [   MEM_ID_W-1:0] mem0_bid,
+    input  logic [ AXI_RESP_W-1:0] mem0_bresp,
+    input  logic                   mem0_bvalid,
+    output logic                   mem0_bready,
+    output logic [   MEM_ID_W-1:0] mem0_arid,
+    output logic [ AXI_ADDR_W-1:0] mem0_araddr,
+    output logic [  AXI_LEN_W-1:0] mem0_arlen,
+    output logic [ AXI_SIZE_W-1:0] mem0_arsize,
+    output logic [AXI_BURST_W-1:0] mem0_arburst,
+    output logic                   mem0_arvalid,
+    input  logic                   mem0_arready,
+    input  logic [   MEM_ID_W-1:0] mem0_rid,
+    input  logic [ AXI_DATA_W-1:0] mem0_rdata,
+    input  logic [ AXI_RESP_W-1:0] mem0_rresp,
+    input  logic                   mem0_rlast,
+    input  logic                   mem0_rvalid,
+    output logic                   mem0_rready,
 
     // MEMORY AXI4 MASTER, BANK 1
-    output logic [  MEM_ID_W-1:0] mem1_awid,
-    output logic [AXI_ADDR_W-1:0] mem1_awaddr,
-    output logic [           7:0] mem1_awlen,
-    output logic [           2:0] mem1_awsize,
-    output logic [           1:0] mem1_awburst,
-    output logic                  mem1_awvalid,
-    input  logic                  mem1_awready,
-    output logic [AXI_DATA_W-1:0] mem1_wdata,
-    output logic [AXI_STRB_W-1:0] mem1_wstrb,
-    output logic                  mem1_wlast,
-    output logic                  mem1_wvalid,
-    input  logic                  mem1_wready,
-    input  logic [  MEM_ID_W-1:0] mem1_bid,
-    input  logic [           1:0] mem1_bresp,
-    input  logic                  mem1_bvalid,
-    output logic                  mem1_bready,
-    output logic [  MEM_ID_W-1:0] mem1_arid,
-    output logic [AXI_ADDR_W-1:0] mem1_araddr,
-    output logic [           7:0] mem1_arlen,
-    output logic [           2:0] mem1_arsize,
-    output logic [           1:0] mem1_arburst,
-    output logic                  mem1_arvalid,
-    input  logic                  mem1_arready,
-    input  logic [  MEM_ID_W-1:0] mem1_rid,
-    input  logic [AXI_DATA_W-1:0] mem1_rdata,
-    input  logic [           1:0] mem1_rresp,
-    input  logic                  mem1_rlast,
-    input  logic                  mem1_rvalid,
-    output logic                  mem1_rready,
+    output logic [   MEM_ID_W-1:0] mem1_awid,
+    output logic [ AXI_ADDR_W-1:0] mem1_awaddr,
+    output logic [  AXI_LEN_W-1:0] mem1_awlen,
+    output logic [ AXI_SIZE_W-1:0] mem1_awsize,
+    output logic [AXI_BURST_W-1:0] mem1_awburst,
+    output logic                   mem1_awvalid,
+    input  logic                   mem1_awready,
+    output logic [ AXI_DATA_W-1:0] mem1_wdata,
+    output logic [ AXI_STRB_W-1:0] mem1_wstrb,
+    output logic                   mem1_wlast,
+    output logic                   mem1_wvalid,
+    input  logic                   mem1_wready,
+    input  logic [   MEM_ID_W-1:0] mem1_bid,
+    input  logic [ AXI_RESP_W-1:0] mem1_bresp,
+    input  logic                   mem1_bvalid,
+    output logic                   mem1_bready,
+    output logic [   MEM_ID_W-1:0] mem1_arid,
+    output logic [ AXI_ADDR_W-1:0] mem1_araddr,
+    output logic [  AXI_LEN_W-1:0] mem1_arlen,
+    output logic [ AXI_SIZE_W-1:0] mem1_arsize,
+    output logic [AXI_BURST_W-1:0] mem1_arburst,
+    output logic                   mem1_arvalid,
+    input  logic                   mem1_arready,
+    input  logic [   MEM_ID_W-1:0] mem1_rid,
+    input  logic [ AXI_DATA_W-1:0] mem1_rdata,
+    input  logic [ AXI_RESP_W-1:0] mem1_rresp,
+    input  logic                   mem1_rlast,
+    input  logic                   mem1_rvalid,
+    output logic                   mem1_rready,
 
     // APB4 REGISTERS
     input  logic                    apb_psel,
@@ -232,35 +232,35 @@ module rwz_top
   logic         [  NUM_BANKS-1:0][ NUM_CORES-1:0] rtr_snp_snp_ready;
 
   // AXI MASTERS
-  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_awid;
-  logic         [  NUM_BANKS-1:0][AXI_ADDR_W-1:0] m_axi_awaddr;
-  logic         [  NUM_BANKS-1:0][           7:0] m_axi_awlen;
-  logic         [  NUM_BANKS-1:0][           2:0] m_axi_awsize;
-  logic         [  NUM_BANKS-1:0][           1:0] m_axi_awburst;
-  logic         [  NUM_BANKS-1:0]                 m_axi_awvalid;
-  logic         [  NUM_BANKS-1:0]                 m_axi_awready;
-  logic         [  NUM_BANKS-1:0][AXI_DATA_W-1:0] m_axi_wdata;
-  logic         [  NUM_BANKS-1:0][AXI_STRB_W-1:0] m_axi_wstrb;
-  logic         [  NUM_BANKS-1:0]                 m_axi_wlast;
-  logic         [  NUM_BANKS-1:0]                 m_axi_wvalid;
-  logic         [  NUM_BANKS-1:0]                 m_axi_wready;
-  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_bid;
-  logic         [  NUM_BANKS-1:0][           1:0] m_axi_bresp;
-  logic         [  NUM_BANKS-1:0]                 m_axi_bvalid;
-  logic         [  NUM_BANKS-1:0]                 m_axi_bready;
-  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_arid;
-  logic         [  NUM_BANKS-1:0][AXI_ADDR_W-1:0] m_axi_araddr;
-  logic         [  NUM_BANKS-1:0][           7:0] m_axi_arlen;
-  logic         [  NUM_BANKS-1:0][           2:0] m_axi_arsize;
-  logic         [  NUM_BANKS-1:0][           1:0] m_axi_arburst;
-  logic         [  NUM_BANKS-1:0]                 m_axi_arvalid;
-  logic         [  NUM_BANKS-1:0]                 m_axi_arready;
-  logic         [  NUM_BANKS-1:0][  MEM_ID_W-1:0] m_axi_rid;
-  logic         [  NUM_BANKS-1:0][AXI_DATA_W-1:0] m_axi_rdata;
-  logic         [  NUM_BANKS-1:0][           1:0] m_axi_rresp;
-  logic         [  NUM_BANKS-1:0]                 m_axi_rlast;
-  logic         [  NUM_BANKS-1:0]                 m_axi_rvalid;
-  logic         [  NUM_BANKS-1:0]                 m_axi_rready;
+  logic         [  NUM_BANKS-1:0][   MEM_ID_W-1:0] m_axi_awid;
+  logic         [  NUM_BANKS-1:0][ AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic         [  NUM_BANKS-1:0][  AXI_LEN_W-1:0] m_axi_awlen;
+  logic         [  NUM_BANKS-1:0][ AXI_SIZE_W-1:0] m_axi_awsize;
+  logic         [  NUM_BANKS-1:0][AXI_BURST_W-1:0] m_axi_awburst;
+  logic         [  NUM_BANKS-1:0]                  m_axi_awvalid;
+  logic         [  NUM_BANKS-1:0]                  m_axi_awready;
+  logic         [  NUM_BANKS-1:0][ AXI_DATA_W-1:0] m_axi_wdata;
+  logic         [  NUM_BANKS-1:0][ AXI_STRB_W-1:0] m_axi_wstrb;
+  logic         [  NUM_BANKS-1:0]                  m_axi_wlast;
+  logic         [  NUM_BANKS-1:0]                  m_axi_wvalid;
+  logic         [  NUM_BANKS-1:0]                  m_axi_wready;
+  logic         [  NUM_BANKS-1:0][   MEM_ID_W-1:0] m_axi_bid;
+  logic         [  NUM_BANKS-1:0][ AXI_RESP_W-1:0] m_axi_bresp;
+  logic         [  NUM_BANKS-1:0]                  m_axi_bvalid;
+  logic         [  NUM_BANKS-1:0]                  m_axi_bready;
+  logic         [  NUM_BANKS-1:0][   MEM_ID_W-1:0] m_axi_arid;
+  logic         [  NUM_BANKS-1:0][ AXI_ADDR_W-1:0] m_axi_araddr;
+  logic         [  NUM_BANKS-1:0][  AXI_LEN_W-1:0] m_axi_arlen;
+  logic         [  NUM_BANKS-1:0][ AXI_SIZE_W-1:0] m_axi_arsize;
+  logic         [  NUM_BANKS-1:0][AXI_BURST_W-1:0] m_axi_arburst;
+  logic         [  NUM_BANKS-1:0]                  m_axi_arvalid;
+  logic         [  NUM_BANKS-1:0]                  m_axi_arready;
+  logic         [  NUM_BANKS-1:0][   MEM_ID_W-1:0] m_axi_rid;
+  logic         [  NUM_BANKS-1:0][ AXI_DATA_W-1:0] m_axi_rdata;
+  logic         [  NUM_BANKS-1:0][ AXI_RESP_W-1:0] m_axi_rresp;
+  logic         [  NUM_BANKS-1:0]                  m_axi_rlast;
+  logic         [  NUM_BANKS-1:0]                  m_axi_rvalid;
+  logic         [  NUM_BANKS-1:0]                  m_axi_rready;
 
   // ERROR EVENTS
   logic                                           ing_err_valid;
