@@ -8,13 +8,13 @@ module rwz_byp_decode
     input logic open,   // init walk done
 
     // AXI4 ADDRESS CHANNEL
-    input  logic [  BYP_ID_W-1:0] a_id,
-    input  logic [AXI_ADDR_W-1:0] a_addr,
-    input  logic [           7:0] a_len,
-    input  logic [           2:0] a_size,
-    input  logic [           1:0] a_burst,
-    input  logic                  a_valid,
-    output logic                  a_ready,
+    input  logic [   BYP_ID_W-1:0] a_id,
+    input  logic [ AXI_ADDR_W-1:0] a_addr,
+    input  logic [  AXI_LEN_W-1:0] a_len,
+    input  logic [ AXI_SIZE_W-1:0] a_size,
+    input  logic [AXI_BURST_W-1:0] a_burst,
+    input  logic                   a_valid,
+    output logic                   a_ready,
 
     // WINDOWS AND HOLDS
     input win_t        [NUM_WINDOWS-1:0] dec_byp_win,
@@ -31,11 +31,11 @@ module rwz_byp_decode
   localparam int unsigned END_W = PAGE_LSB + 2;  // up to 256 beats of 32 bytes past the page start
 
   typedef struct packed {
-    logic [BYP_ID_W-1:0]   id;
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [7:0]            len;
-    logic [2:0]            size;
-    logic [1:0]            burst;
+    logic [BYP_ID_W-1:0]    id;
+    logic [AXI_ADDR_W-1:0]  addr;
+    logic [AXI_LEN_W-1:0]   len;
+    logic [AXI_SIZE_W-1:0]  size;
+    logic [AXI_BURST_W-1:0] burst;
   } a_entry_t;
 
   a_entry_t a_push;
@@ -83,7 +83,7 @@ module rwz_byp_decode
   assign incr_end = END_W'(start_aligned) + (END_W'({1'b0, head.len} + 9'd1) << head.size);
 
   always_comb begin
-    legal = (head.size <= 3'($clog2(AXI_STRB_W)));
+    legal = (head.size <= AXI_SIZE_W'($clog2(AXI_STRB_W)));
     unique case (head.burst)
       AXI_BURST_INCR: legal = legal && (incr_end <= END_W'(1 << PAGE_LSB));
       AXI_BURST_WRAP:

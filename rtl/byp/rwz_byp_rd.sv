@@ -14,7 +14,7 @@ module rwz_byp_rd
     // AXI4 READ DATA
     output logic [  BYP_ID_W-1:0] byp_rid,
     output logic [AXI_DATA_W-1:0] byp_rdata,
-    output logic [           1:0] byp_rresp,
+    output logic [AXI_RESP_W-1:0] byp_rresp,
     output logic                  byp_rlast,
     output logic                  byp_rvalid,
     input  logic                  byp_rready,
@@ -51,7 +51,7 @@ module rwz_byp_rd
 
   typedef struct packed {
     logic [BYP_ID_W-1:0]   id;
-    logic [1:0]            resp;
+    logic [AXI_RESP_W-1:0] resp;
     logic                  last;
     logic [AXI_DATA_W-1:0] data;
   } r_entry_t;
@@ -65,9 +65,9 @@ module rwz_byp_rd
   byp_burst_idx_t resp_ptr_q;
 
   // PIECE SLOTS, per bank
-  piece_vec_t [NUM_BANKS-1:0] slot_valid_q;  // reserved at the cut until the last R beat reads it
+  piece_vec_t [NUM_BANKS-1:0] slot_valid_q;  // held from cut to last R
   logic [NUM_BANKS-1:0][BYP_PIECES-1:0][BEATS_PER_LINE-1:0] slot_have_q;  // beats in the RAM
-  piece_vec_t [NUM_BANKS-1:0] slot_err_q;  // a beat came with a memory error
+  piece_vec_t [NUM_BANKS-1:0] slot_err_q;  // memory error seen
 
   assign burst_room = !ring_valid_q[alloc_ptr_q];
 
@@ -100,7 +100,7 @@ module rwz_byp_rd
   assign cut_load = !cut_active && ring_valid_q[issue_ptr_q] && !ring_issued_q[issue_ptr_q] && cut_burst.ok;
   assign cut_skip = !cut_active && ring_valid_q[issue_ptr_q] && !ring_issued_q[issue_ptr_q] && !cut_burst.ok;
 
-  // Only the piece ends of the cut are used, the lanes matter for R data alone.
+  // only piece ends used
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_byp_split u_cut (
       .clk       (clk),
@@ -138,7 +138,7 @@ module rwz_byp_rd
   assign cut_step  = cut_active && (!cut_first || (free_any[cut_bank] && order_push_ready));
   assign cut_alloc = cut_step && cut_first;
 
-  // Piece ends matter only to the R side, which walks the same burst again.
+  // piece ends unused here
   logic unused_cut;
 
   assign unused_cut = cut_piece_end ^ (^cut_burst.id) ^ (^cut_burst.win) ^
@@ -152,7 +152,7 @@ module rwz_byp_rd
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_issue
     assign issue_push[b] = cut_alloc && (cut_bank == BANK_W'(b));
 
-    // A queue holds at most one entry per slot, so it never refuses a push.
+    // never full by construction
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_fifo #(
         .WIDTH($bits(issue_t)),
@@ -238,7 +238,7 @@ module rwz_byp_rd
   assign resp_burst = ring_q[resp_ptr_q];
   assign resp_load  = !resp_active && ring_valid_q[resp_ptr_q];
 
-  // Only the beat's half, its place in the burst and its piece end are used.
+  // half, place and end used
   logic resp_first;
   logic [AXI_STRB_W-1:0] resp_lanes;
   logic unused_resp;
@@ -315,7 +315,7 @@ module rwz_byp_rd
     out_push_data.data = rd_zero_q ? '0 : ram_rd_data[rd_bank_q];
   end
 
-  // The queue has room by construction, so its push ready is not used.
+  // room by construction
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_fifo #(
       .WIDTH($bits(r_entry_t)),

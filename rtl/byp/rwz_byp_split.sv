@@ -8,9 +8,9 @@ module rwz_byp_split
     // BURST
     input logic load,  // starts a burst, its first beat is current next cycle
     input logic [AXI_ADDR_W-1:0] load_addr,
-    input logic [7:0] load_len,
-    input logic [2:0] load_size,
-    input logic [1:0] load_burst,
+    input logic [AXI_LEN_W-1:0] load_len,
+    input logic [AXI_SIZE_W-1:0] load_size,
+    input logic [AXI_BURST_W-1:0] load_burst,
     input logic step,  // the current beat is taken
 
     // CURRENT BEAT
@@ -18,7 +18,7 @@ module rwz_byp_split
     output logic [AXI_ADDR_W-1:0] beat_addr,
     output logic beat_first,  // first beat of its piece
     output logic beat_last,  // last beat of the burst
-    output logic piece_end,  // the next beat lies in another line, or there is none
+    output logic piece_end,  // piece ends with this beat
     output logic [AXI_STRB_W-1:0] beat_lanes  // byte lanes of the beat
 );
 
@@ -33,8 +33,8 @@ module rwz_byp_split
   offset_t offset_q;
   offset_t size_bytes_q;
   offset_t wrap_mask_q;
-  logic [1:0] burst_q;
-  logic [7:0] left_q;
+  logic [AXI_BURST_W-1:0] burst_q;
+  logic [AXI_LEN_W-1:0] left_q;
   offset_t aligned;
   offset_t incr_next;
   offset_t next_offset;

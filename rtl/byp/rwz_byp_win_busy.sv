@@ -4,7 +4,7 @@ module rwz_byp_win_busy
   import rwz_byp_pkg::*;
 (
     input logic [BYP_BURSTS-1:0] burst_valid,
-    // only the ok flag and the window of each burst are read
+    // ok flag and window read
     /* verilator lint_off UNUSEDSIGNAL */
     input byp_burst_t bursts[BYP_BURSTS],
     /* verilator lint_on UNUSEDSIGNAL */

@@ -19,7 +19,7 @@ module rwz_byp_wr
     input  logic                  byp_wvalid,
     output logic                  byp_wready,
     output logic [  BYP_ID_W-1:0] byp_bid,
-    output logic [           1:0] byp_bresp,
+    output logic [AXI_RESP_W-1:0] byp_bresp,
     output logic                  byp_bvalid,
     input  logic                  byp_bready,
 
@@ -63,16 +63,16 @@ module rwz_byp_wr
   // BURST RING
   logic [BYP_BURSTS-1:0] ring_valid_q;
   logic [BYP_BURSTS-1:0] ring_walked_q;  // every W beat taken
-  logic [BYP_BURSTS-1:0] ring_err_q;  // a piece had a memory error
+  logic [BYP_BURSTS-1:0] ring_err_q;  // memory error seen
   byp_burst_t ring_q[BYP_BURSTS];
   byp_burst_idx_t alloc_ptr_q;
   byp_burst_idx_t walk_ptr_q;
   byp_burst_idx_t resp_ptr_q;
 
   // PIECE SLOTS, per bank
-  piece_vec_t [NUM_BANKS-1:0] slot_valid_q;  // from the first W beat to the piece's B
-  piece_vec_t [NUM_BANKS-1:0] slot_go_q;  // the tracker let the piece write
-  piece_vec_t [NUM_BANKS-1:0] slot_sent_q;  // its beats are on the way to the memory master
+  piece_vec_t [NUM_BANKS-1:0] slot_valid_q;  // held from first W to B
+  piece_vec_t [NUM_BANKS-1:0] slot_go_q;  // write granted by tracker
+  piece_vec_t [NUM_BANKS-1:0] slot_sent_q;  // beats sent to memory
   logic [NUM_BANKS-1:0][BYP_PIECES-1:0][BEATS_PER_LINE-1:0] slot_touched_q;  // a beat has strobes
   line_addr_t slot_line_q[NUM_BANKS][BYP_PIECES];
   byp_burst_idx_t slot_tag_q[NUM_BANKS][BYP_PIECES];
@@ -205,7 +205,7 @@ module rwz_byp_wr
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_issue
     assign issue_push[b] = w_store && piece_end && (beat_bank == BANK_W'(b));
 
-    // A queue holds at most one entry per slot, so it never refuses a push.
+    // never full by construction
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_fifo #(
         .WIDTH($bits(issue_t)),
@@ -329,7 +329,7 @@ module rwz_byp_wr
       };
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_out
-    // The queue has room by construction, so its push ready is not used.
+    // room by construction
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_fifo #(
         .WIDTH($bits(byp_wb_beat_t)),
@@ -397,7 +397,7 @@ module rwz_byp_wr
   logic head_done;
   logic bvalid_q;
   logic [BYP_ID_W-1:0] bid_q;
-  logic [1:0] bresp_q;
+  logic [AXI_RESP_W-1:0] bresp_q;
   logic b_load;
 
   always_comb begin

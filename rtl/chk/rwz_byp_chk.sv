@@ -1,4 +1,4 @@
-// Assertions on the bypass unit's AXI handshakes, response order and piece ports.
+// Assertions on the bypass unit.
 module rwz_byp_chk
   import rwz_pkg::*;
   import rwz_byp_pkg::*;
@@ -8,35 +8,35 @@ module rwz_byp_chk
     input logic swp_byp_init_done,
 
     // AXI4 SLAVE
-    input logic [  BYP_ID_W-1:0] byp_awid,
-    input logic [AXI_ADDR_W-1:0] byp_awaddr,
-    input logic [           7:0] byp_awlen,
-    input logic [           2:0] byp_awsize,
-    input logic [           1:0] byp_awburst,
-    input logic                  byp_awvalid,
-    input logic                  byp_awready,
-    input logic [AXI_DATA_W-1:0] byp_wdata,
-    input logic [AXI_STRB_W-1:0] byp_wstrb,
-    input logic                  byp_wlast,
-    input logic                  byp_wvalid,
-    input logic                  byp_wready,
-    input logic [  BYP_ID_W-1:0] byp_bid,
-    input logic [           1:0] byp_bresp,
-    input logic                  byp_bvalid,
-    input logic                  byp_bready,
-    input logic [  BYP_ID_W-1:0] byp_arid,
-    input logic [AXI_ADDR_W-1:0] byp_araddr,
-    input logic [           7:0] byp_arlen,
-    input logic [           2:0] byp_arsize,
-    input logic [           1:0] byp_arburst,
-    input logic                  byp_arvalid,
-    input logic                  byp_arready,
-    input logic [  BYP_ID_W-1:0] byp_rid,
-    input logic [AXI_DATA_W-1:0] byp_rdata,
-    input logic [           1:0] byp_rresp,
-    input logic                  byp_rlast,
-    input logic                  byp_rvalid,
-    input logic                  byp_rready,
+    input logic [   BYP_ID_W-1:0] byp_awid,
+    input logic [ AXI_ADDR_W-1:0] byp_awaddr,
+    input logic [  AXI_LEN_W-1:0] byp_awlen,
+    input logic [ AXI_SIZE_W-1:0] byp_awsize,
+    input logic [AXI_BURST_W-1:0] byp_awburst,
+    input logic                   byp_awvalid,
+    input logic                   byp_awready,
+    input logic [ AXI_DATA_W-1:0] byp_wdata,
+    input logic [ AXI_STRB_W-1:0] byp_wstrb,
+    input logic                   byp_wlast,
+    input logic                   byp_wvalid,
+    input logic                   byp_wready,
+    input logic [   BYP_ID_W-1:0] byp_bid,
+    input logic [ AXI_RESP_W-1:0] byp_bresp,
+    input logic                   byp_bvalid,
+    input logic                   byp_bready,
+    input logic [   BYP_ID_W-1:0] byp_arid,
+    input logic [ AXI_ADDR_W-1:0] byp_araddr,
+    input logic [  AXI_LEN_W-1:0] byp_arlen,
+    input logic [ AXI_SIZE_W-1:0] byp_arsize,
+    input logic [AXI_BURST_W-1:0] byp_arburst,
+    input logic                   byp_arvalid,
+    input logic                   byp_arready,
+    input logic [   BYP_ID_W-1:0] byp_rid,
+    input logic [ AXI_DATA_W-1:0] byp_rdata,
+    input logic [ AXI_RESP_W-1:0] byp_rresp,
+    input logic                   byp_rlast,
+    input logic                   byp_rvalid,
+    input logic                   byp_rready,
 
     // BANKS
     input logic         [NUM_BANKS-1:0] byp_ing_piece_valid,
@@ -61,8 +61,7 @@ module rwz_byp_chk
     input logic [NUM_BANKS-1:0][PIECE_OUT_CNT_W-1:0] piece_count
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -72,11 +71,11 @@ module rwz_byp_chk
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
 
   typedef struct packed {
-    logic [BYP_ID_W-1:0] id;
-    logic [7:0]          len;
+    logic [BYP_ID_W-1:0]  id;
+    logic [AXI_LEN_W-1:0] len;
   } burst_rec_t;
 
-  // Data fields are compared by the testbench's model, not here.
+  // data checked by the model
   logic unused_data;
 
   assign unused_data = ^{byp_wdata, byp_wstrb, byp_rdata, byp_bresp, byp_rresp, byp_err};
@@ -94,8 +93,7 @@ module rwz_byp_chk
   assign r_hs  = byp_rvalid && byp_rready;
 
   // IDLE
-  // The unit keeps no idle flag of its own. The unit testbench reads this one to know that every
-  // burst and piece has left.
+  // idle flag for the testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic byp_idle;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -304,7 +302,7 @@ module rwz_byp_chk
       end
     end
 
-    // Pieces are counted by the testbench, the handshake is only named here.
+    // handshake named for the testbench
     logic unused_piece_hs;
 
     assign unused_piece_hs = piece_hs;
