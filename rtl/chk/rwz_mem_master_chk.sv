@@ -1,4 +1,4 @@
-// Assertions on the memory master's handshakes, read accounting and per-line order.
+// Assertions on the memory master.
 module rwz_mem_master_chk
   import rwz_pkg::*;
 (
@@ -34,35 +34,35 @@ module rwz_mem_master_chk
     input byp_rbeat_t   mem_byp_r,
 
     // AXI4 MASTER
-    input logic [  MEM_ID_W-1:0] m_axi_awid,
-    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic [           7:0] m_axi_awlen,
-    input logic [           2:0] m_axi_awsize,
-    input logic [           1:0] m_axi_awburst,
-    input logic                  m_axi_awvalid,
-    input logic                  m_axi_awready,
-    input logic [AXI_DATA_W-1:0] m_axi_wdata,
-    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    input logic                  m_axi_wlast,
-    input logic                  m_axi_wvalid,
-    input logic                  m_axi_wready,
-    input logic [  MEM_ID_W-1:0] m_axi_bid,
-    input logic [           1:0] m_axi_bresp,
-    input logic                  m_axi_bvalid,
-    input logic                  m_axi_bready,
-    input logic [  MEM_ID_W-1:0] m_axi_arid,
-    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    input logic [           7:0] m_axi_arlen,
-    input logic [           2:0] m_axi_arsize,
-    input logic [           1:0] m_axi_arburst,
-    input logic                  m_axi_arvalid,
-    input logic                  m_axi_arready,
-    input logic [  MEM_ID_W-1:0] m_axi_rid,
-    input logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input logic [           1:0] m_axi_rresp,
-    input logic                  m_axi_rlast,
-    input logic                  m_axi_rvalid,
-    input logic                  m_axi_rready,
+    input logic [   MEM_ID_W-1:0] m_axi_awid,
+    input logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    input logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    input logic [AXI_BURST_W-1:0] m_axi_awburst,
+    input logic                   m_axi_awvalid,
+    input logic                   m_axi_awready,
+    input logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [ AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                   m_axi_wlast,
+    input logic                   m_axi_wvalid,
+    input logic                   m_axi_wready,
+    input logic [   MEM_ID_W-1:0] m_axi_bid,
+    input logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input logic                   m_axi_bvalid,
+    input logic                   m_axi_bready,
+    input logic [   MEM_ID_W-1:0] m_axi_arid,
+    input logic [ AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [  AXI_LEN_W-1:0] m_axi_arlen,
+    input logic [ AXI_SIZE_W-1:0] m_axi_arsize,
+    input logic [AXI_BURST_W-1:0] m_axi_arburst,
+    input logic                   m_axi_arvalid,
+    input logic                   m_axi_arready,
+    input logic [   MEM_ID_W-1:0] m_axi_rid,
+    input logic [ AXI_DATA_W-1:0] m_axi_rdata,
+    input logic [ AXI_RESP_W-1:0] m_axi_rresp,
+    input logic                   m_axi_rlast,
+    input logic                   m_axi_rvalid,
+    input logic                   m_axi_rready,
 
     // internal
     input logic rd_idle,
@@ -71,15 +71,14 @@ module rwz_mem_master_chk
     input logic rd_err_valid_q
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
   wire checks_on = rst_n && reset_seen;
 
   // IDLE
-  // The memory master keeps no idle flag of its own. Its unit testbench reads this one.
+  // idle flag for the testbench
   logic mem_idle;
 
   assign mem_idle = rd_idle && r_idle && wb_idle && !rd_err_valid_q;
@@ -151,7 +150,7 @@ module rwz_mem_master_chk
 
   // READ ACCOUNTING
   trk_vec_t rd_pending_q;  // arrived, not yet done
-  trk_vec_t rd_issued_q;  // AR accepted, last R beat not yet seen
+  trk_vec_t rd_issued_q;  // AR taken, last R pending
   trk_vec_t rd_sent_q;  // AR accepted since arrival
 
   // PER-ENTRY FIELDS
@@ -530,7 +529,7 @@ module rwz_mem_master_chk
   logic           [           WB_SLOTS-1:0] slot_byp_q;
   byp_piece_idx_t                           slot_piece_q [WB_SLOTS];
   logic           [                    1:0] b_byp_due_q;
-  byp_bresp_t     [                    1:0] b_byp_want_q;
+  byp_bresp_t     [         AXI_RESP_W-1:0] b_byp_want_q;
 
   coherent_w_strobes :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -4,12 +4,12 @@ module rwz_mem_line_buf
 (
     input logic clk,
     input logic rst_n,
-    input logic live,   // out of reset for a clock edge
+    input logic live,   // live after first edge
 
     // AXI4 READ DATA
     input  logic [  MEM_ID_W-1:0] m_axi_rid,
     input  logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [           1:0] m_axi_rresp,
+    input  logic [AXI_RESP_W-1:0] m_axi_rresp,
     input  logic                  m_axi_rlast,
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
@@ -46,8 +46,8 @@ module rwz_mem_line_buf
   logic r_push_ready;
   logic r_pop_valid;
   logic r_pop;
-  trk_vec_t err_q;  // an earlier beat of the entry's read failed
-  trk_vec_t byp_q;  // the entry's read is a bypass piece
+  trk_vec_t err_q;  // earlier beat failed
+  trk_vec_t byp_q;  // bypass piece read
   byp_piece_idx_t piece_q[TRK_ENTRIES];
   logic r_byp;
   logic byp_r_valid_q;
@@ -112,7 +112,7 @@ module rwz_mem_line_buf
 
   assign r_byp = byp_q[r_head.entry];
 
-  // The line of an arriving read is kept by the read queue.
+  // line held by read queue
   logic unused_arrive_line;
 
   assign unused_arrive_line = ^rd_arrive.line;

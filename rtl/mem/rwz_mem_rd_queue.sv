@@ -4,7 +4,7 @@ module rwz_mem_rd_queue
 (
     input logic clk,
     input logic rst_n,
-    input logic live,   // out of reset for a clock edge
+    input logic live,   // live after first edge
 
     // READ REQUESTS
     input  logic        pipe_mem_rd_valid_s3,
@@ -29,8 +29,8 @@ module rwz_mem_rd_queue
     output line_addr_t rd_done_line,
 
     // READS AHEAD OF A NEW WRITE
-    input  line_addr_t wb_dep_line,     // registered line of the write taking a slot
-    output logic       wb_dep_rd_hit,   // an earlier read of the line has not completed
+    input  line_addr_t wb_dep_line,     // line of the new write
+    output logic       wb_dep_rd_hit,   // earlier read still busy
     output trk_idx_t   wb_dep_rd_entry,
 
     // ARRIVAL TO THE LINE-DATA BUFFER
@@ -38,13 +38,13 @@ module rwz_mem_rd_queue
     output mem_rd_req_t rd_arrive,
 
     // AXI4 READ ADDRESS
-    output logic [  MEM_ID_W-1:0] m_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [           7:0] m_axi_arlen,
-    output logic [           2:0] m_axi_arsize,
-    output logic [           1:0] m_axi_arburst,
-    output logic                  m_axi_arvalid,
-    input  logic                  m_axi_arready
+    output logic [   MEM_ID_W-1:0] m_axi_arid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
+    output logic [AXI_BURST_W-1:0] m_axi_arburst,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready
 );
 
   // QUEUE STATE
@@ -263,8 +263,8 @@ module rwz_mem_rd_queue
 
   assign m_axi_arid = MEM_ID_W'(ar_s3_q ? ar_s3_entry_q : ar_entry_q);
   assign m_axi_araddr = {ar_s3_q ? ar_s3_line_q : ar_line_q, LINE_OFFSET_W'(0)};
-  assign m_axi_arlen = 8'(BEATS_PER_LINE - 1);
-  assign m_axi_arsize = 3'($clog2(AXI_STRB_W));
+  assign m_axi_arlen = AXI_LEN_W'(BEATS_PER_LINE - 1);
+  assign m_axi_arsize = AXI_SIZE_W'($clog2(AXI_STRB_W));
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arvalid = ar_valid_q;
 

@@ -4,7 +4,7 @@ module rwz_mem_wb_buf
 (
     input logic clk,
     input logic rst_n,
-    input logic live,   // out of reset for a clock edge
+    input logic live,   // live after first edge
 
     // WRITERS
     input  logic         ing_mem_wb_valid,
@@ -25,7 +25,7 @@ module rwz_mem_wb_buf
 
     // READ ORDERING
     input  line_addr_t s3_check_line,
-    output logic       s3_check_hit,     // an earlier write to the line is not yet acknowledged
+    output logic       s3_check_hit,     // earlier write awaits B
     output wb_slot_t   s3_check_slot,    // the youngest such write
     input  line_addr_t trk_check_line,
     output logic       trk_check_hit,
@@ -39,22 +39,22 @@ module rwz_mem_wb_buf
     input  trk_idx_t   rd_done_entry,
 
     // AXI4 WRITE CHANNELS
-    output logic [  MEM_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  MEM_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
+    output logic [   MEM_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [   MEM_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
 
     // STATUS AND ERRORS
     output logic       wb_err_valid,
@@ -100,13 +100,13 @@ module rwz_mem_wb_buf
   endfunction
 
   // SLOT TABLE
-  slot_vec_t slot_valid_q;  // taken on beat 0, freed on B
+  slot_vec_t slot_valid_q;  // beat 0 to B
   slot_vec_t slot_full_q;  // both beats written
   slot_vec_t slot_issued_q;  // AW loaded
   slot_vec_t slot_tail_q;  // youngest write of its line
-  slot_vec_t slot_dep_valid_q;  // waits for the B of an earlier write to the line
-  slot_vec_t slot_rd_dep_valid_q;  // waits for an earlier read of the line
-  slot_vec_t slot_byp_q;  // bypass piece, its B goes to the bypass unit
+  slot_vec_t slot_dep_valid_q;  // waits for earlier B
+  slot_vec_t slot_rd_dep_valid_q;  // waits for earlier read
+  slot_vec_t slot_byp_q;  // bypass piece
   wb_slot_t slot_dep_q[WB_SLOTS];
   trk_idx_t slot_rd_dep_q[WB_SLOTS];
   line_addr_t slot_line_q[WB_SLOTS];
@@ -486,8 +486,8 @@ module rwz_mem_wb_buf
 
   assign m_axi_awid = MEM_ID_W'(aw_slot_q);
   assign m_axi_awaddr = {aw_line_q, LINE_OFFSET_W'(0)};
-  assign m_axi_awlen = 8'(BEATS_PER_LINE - 1);
-  assign m_axi_awsize = 3'($clog2(AXI_STRB_W));
+  assign m_axi_awlen = AXI_LEN_W'(BEATS_PER_LINE - 1);
+  assign m_axi_awsize = AXI_SIZE_W'($clog2(AXI_STRB_W));
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awvalid = aw_valid_q;
 
@@ -528,7 +528,7 @@ module rwz_mem_wb_buf
     end
   end
 
-  // The data FIFO has room by construction, so its push ready is not used.
+  // room by construction
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_fifo #(
       .WIDTH($bits(w_entry_t)),
@@ -592,6 +592,6 @@ module rwz_mem_wb_buf
   end
 
   assign wb_err_valid = err_valid_q;
-  assign wb_err_line = err_line_q;
+  assign wb_err_line  = err_line_q;
 
 endmodule
