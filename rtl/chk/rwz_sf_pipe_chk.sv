@@ -1,4 +1,4 @@
-// Assertions on the snoop-filter pipeline: lane choice, one update per op, parking and forwarding.
+// Assertions on the snoop-filter pipeline.
 
 // The checker takes whole port structs and reads only the fields that its properties need.
 /* verilator lint_off UNUSEDSIGNAL */
@@ -74,8 +74,7 @@ module rwz_sf_pipe_chk
     input set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -206,12 +205,12 @@ module rwz_sf_pipe_chk
   assert property (@(posedge clk) disable iff (!checks_on)
                    pipe_ing_req_ready |-> trk_pipe_credit && !trk_pipe_replay_valid);
 
-  // release run in the traffic lane
+  // traffic-lane release run
   a_release_run_bounded :
   assert property (@(posedge clk) disable iff (!checks_on)
                    (traffic_rel_run_q >= 2'd2) && traffic_offer |-> !traffic_rel_a);
 
-  // a release offered is taken within three cycles whatever the traffic
+  // release taken within three cycles
   a_release_wait_bounded :
   assert property (@(posedge clk) disable iff (!checks_on)
                    init_done_q && ing_pipe_rel_valid && (rel_wait_q == 2'(REL_WAIT_MAX)) |-> pipe_ing_rel_ready);

@@ -1,4 +1,4 @@
-// Simulation form of the S3 ownership proof: an owned way is written with one holder.
+// Simulation form of the S3 ownership proof.
 module rwz_sf_prop_chk
   import rwz_pkg::*;
 (

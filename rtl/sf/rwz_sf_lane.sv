@@ -47,7 +47,7 @@ module rwz_sf_lane
     output logic       valid_s4,
     output logic       park_s4,
     output sf_op_t     op_s4,
-    output set_write_t write_s4,    // valid when the op is a forwarding source
+    output set_write_t write_s4,    // forwarding source valid
     output way_vec_t   wr_mask_s4,
     output way_idx_t   way_s4,
 
@@ -71,7 +71,7 @@ module rwz_sf_lane
     end
   end
 
-  // bypass pieces skip the filter read
+  // no filter read for pieces
   assign read_s1 = valid_s1 && (op_s1.kind != OP_BYP);
 
   // the requester's domain mask

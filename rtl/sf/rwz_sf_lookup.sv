@@ -38,7 +38,7 @@ module rwz_sf_lookup
     return found;
   endfunction
 
-  // make the used way most recent
+  // used way made most recent
   function automatic plru_t plru_touch(plru_t state, way_idx_t used);
     plru_t result;
     result = state;

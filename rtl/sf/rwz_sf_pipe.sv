@@ -220,12 +220,12 @@ module rwz_sf_pipe
   logic       [SUBARRAYS-1:0] fwd_valid_s5_q;
   set_idx_t   [SUBARRAYS-1:0] fwd_set_s5_q;
   set_state_t [SUBARRAYS-1:0] fwd_state_s5_q;
-  logic       [SUBARRAYS-1:0] sub_source_s3;  // an op of the sub-array leaves S3 as a source
+  logic       [SUBARRAYS-1:0] sub_source_s3;  // source leaving S3
   logic       [SUBARRAYS-1:0] sub_lane_s3;
   logic       [SUBARRAYS-1:0] fwd_valid_s4_q;
-  logic       [SUBARRAYS-1:0] sub_write_lane;  // lane of the forwarding source in S4
+  logic       [SUBARRAYS-1:0] sub_write_lane;  // lane of the S4 source
   set_idx_t   [SUBARRAYS-1:0] wr_set_s3;
-  set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q;  // set of that source, for the RAM write ports
+  set_idx_t   [SUBARRAYS-1:0] wr_set_s4_q;  // set of the S4 source
   logic       [SUBARRAYS-1:0] plru_wr_s4_q;
 
   always_comb begin

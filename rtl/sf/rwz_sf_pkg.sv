@@ -4,7 +4,7 @@ package rwz_sf_pkg;
 
   typedef logic [SHARER_CNT_W-1:0] sharer_cnt_t;
 
-  // pLRU sets per word of the pLRU array
+  // pLRU sets per word
   localparam int unsigned PLRU_SETS_PER_WORD = (ROWS_PER_SUBARRAY >= 4) ? 4 : ROWS_PER_SUBARRAY;
   localparam int unsigned PLRU_SLOT_W = (PLRU_SETS_PER_WORD > 1) ? $clog2(PLRU_SETS_PER_WORD) : 1;
 
@@ -18,21 +18,21 @@ package rwz_sf_pkg;
     plru_t                      plru;
   } set_state_t;
 
-  // an older write to a set, visible to younger reads of its sub-array
+  // older write to a set
   typedef struct packed {
-    logic       valid;  // made by an op that did not park
+    logic       valid;  // written by an unparked op
     set_idx_t   set;
     set_state_t state;
   } set_write_t;
 
-  // the op of one sub-array in S3 that will be a forwarding source in S4
+  // next S4 forwarding source
   typedef struct packed {
-    logic     valid;  // neither parked nor a bypass piece
+    logic     valid;  // not parked, not a piece
     logic     lane;
     set_idx_t set;
   } sub_slot_t;
 
-  // lowest erring way of one error kind
+  // lowest erring way per kind
   typedef struct packed {
     logic                valid;
     err_class_e          cls;

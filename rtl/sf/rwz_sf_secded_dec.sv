@@ -9,7 +9,7 @@ module rwz_sf_secded_dec #(
     output logic [CODEWORD_W-1:0] codeword_out,   // corrected data and check bits
     output logic                  corrected,
     output logic                  uncorrectable,
-    output logic [   CHECK_W-1:0] syndrome        // overall parity above the Hamming syndrome
+    output logic [   CHECK_W-1:0] syndrome        // parity above the syndrome
 );
 
   function automatic logic [HAMMING_W-1:0] data_position(int unsigned data_bit);

@@ -17,7 +17,7 @@ module rwz_sf_second_lookup
     output sf_entry_t way_entry,
     output logic [SHARER_CNT_W-1:0] way_sharers,
     output trk_update_t update,
-    output logic revisit  // a selected way is left for a later pass
+    output logic revisit  // way left for later pass
 );
 
   localparam int unsigned PAGE_IN_LINE_LSB = PAGE_LSB - LINE_OFFSET_W;

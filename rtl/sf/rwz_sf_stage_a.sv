@@ -36,15 +36,17 @@ module rwz_sf_stage_a
     output sf_op_t [1:0] lane_op_a
 );
 
-  localparam logic [1:0] REL_RUN_MAX = 2'd2;
-  localparam logic [2:0] PASS_WAIT_MAX = 3'd6;
+  localparam int unsigned REL_RUN_W = 2;
+  localparam int unsigned PASS_WAIT_W = 3;
+  localparam logic [REL_RUN_W-1:0] REL_RUN_MAX = REL_RUN_W'(2);
+  localparam logic [PASS_WAIT_W-1:0] PASS_WAIT_MAX = PASS_WAIT_W'(6);
   localparam int unsigned TRAFFIC = 0;
   localparam int unsigned SECOND = 1;
 
   typedef enum logic [1:0] {
     PICK_NONE  = 2'd0,
     PICK_REL   = 2'd1,
-    PICK_OTHER = 2'd2   // a replay or request in the traffic lane, a pass in the second
+    PICK_OTHER = 2'd2   // traffic op and second-lane pass
   } pick_e;
 
   // CANDIDATES
@@ -57,8 +59,8 @@ module rwz_sf_stage_a
   logic traffic_sub;
   logic any_pass;
 
-  logic [1:0] rel_run_q;
-  logic [2:0] pass_wait_q;
+  logic [REL_RUN_W-1:0] rel_run_q;
+  logic [PASS_WAIT_W-1:0] pass_wait_q;
   logic pass_gap_q;
   logic pass_turn_q;
   logic rel_yield;
