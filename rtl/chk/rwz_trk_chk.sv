@@ -1,4 +1,4 @@
-// Bound checker of the transaction tracker: handshakes, entry life cycle and per-line ordering.
+// Bound checker of the transaction tracker.
 module rwz_trk_chk
   import rwz_pkg::*;
 (
@@ -102,7 +102,7 @@ module rwz_trk_chk
   logic bi_start_second;
   logic birth_behind_two_sweeps;
   trk_vec_t bi_entries;
-  trk_vec_t bi_snooping_q;  // a BI whose snoop has started, until it frees
+  trk_vec_t bi_snooping_q;  // BI snooping until free
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
   logic bi_waiter_taken;
@@ -110,14 +110,12 @@ module rwz_trk_chk
   gen_vec_t request_free;
   gen_vec_t open_entries;
   gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
-  // read only by the unit testbench
+  // read by unit testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic trk_idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion samples before the first reset. Lint takes a disable on
-  // rst_n itself for a synchronous use of the asynchronous reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;

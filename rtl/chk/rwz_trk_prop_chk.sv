@@ -13,7 +13,7 @@ module rwz_trk_prop_chk
     input logic [TRK_GENERAL-1:0] free_onehot,
     input line_addr_t             entry_line       [TRK_ENTRIES],
     input logic                   trk_rtr_rsp_valid,
-    // only the entry of a response is checked
+    // response entry only
     /* verilator lint_off UNUSEDSIGNAL */
     input rtr_rsp_req_t           trk_rtr_rsp,
     /* verilator lint_on UNUSEDSIGNAL */

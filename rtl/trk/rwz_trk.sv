@@ -1,4 +1,4 @@
-// Transaction tracker of one bank: entries, hazard CAM, replay, back-invalidation entries and completion.
+// Transaction tracker of one bank.
 module rwz_trk
   import rwz_pkg::*;
 (
@@ -81,7 +81,7 @@ module rwz_trk
 
   typedef enum logic [2:0] {
     ENTRY_FREE     = 3'd0,
-    ENTRY_KEPT     = 3'd1,  // free, kept for the next sweep BI
+    ENTRY_KEPT     = 3'd1,  // free, held for a sweep BI
     ENTRY_WAITING  = 3'd2,  // lookup in flight
     ENTRY_PARKED   = 3'd3,
     ENTRY_ACTIVE   = 3'd4,  // request or bypass piece
@@ -113,7 +113,7 @@ module rwz_trk
     return onehot;
   endfunction
 
-  // Bit i of the prefix is the OR of bits 0 to i, built as a tree.
+  // prefix OR tree
   function automatic logic two_or_more(input gen_vec_t bits);
     gen_vec_t prefix;
     prefix = bits;
@@ -127,7 +127,7 @@ module rwz_trk
   function automatic gen_vec_t lowest(input gen_vec_t candidates);
     gen_vec_t pick;
     for (int i = 0; i < GENERAL; i++) begin
-      pick[i] = candidates[i] && ((candidates & gen_vec_t'((64'(1) << i) - 64'(1))) == '0);
+      pick[i] = candidates[i] && ((candidates & ((gen_vec_t'(1) << i) - gen_vec_t'(1))) == '0);
     end
     return pick;
   endfunction
@@ -136,10 +136,10 @@ module rwz_trk
   // GENERAL ENTRIES
   entry_state_e state_q[GENERAL];
   gen_vec_t ready_q;  // parked and queued for replay
-  gen_vec_t bi_wait_q;  // in line for the next free BI entry
+  gen_vec_t bi_wait_q;  // waiting for a BI entry
   gen_vec_t snp_busy_q;
   gen_vec_t mem_busy_q;
-  gen_vec_t read_wanted_q;  // deferred memory read not yet offered
+  gen_vec_t read_wanted_q;  // deferred read not offered
   gen_vec_t data_ok_q;
   gen_vec_t need_data_q;
   gen_vec_t read_s3_q;
@@ -147,7 +147,7 @@ module rwz_trk
   gen_vec_t rsp_taken_q;  // loaded into the response offer
   gen_vec_t byp_q;
   gen_vec_t byp_write_q;
-  core_idx_t core_q[GENERAL];  // requester, or owner of a sweep BI
+  core_idx_t core_q[GENERAL];  // requester or sweep BI owner
   req_opcode_e opcode_q[GENERAL];
   req_id_t id_q[GENERAL];
   rsp_opcode_e rsp_opcode_q[GENERAL];
@@ -167,7 +167,7 @@ module rwz_trk
   bi_vec_t bi_active;
 
   // EVENTS
-  // The requester's core comes from admission, so the copy in the update is not read.
+  // core taken from admission
   /* verilator lint_off UNUSEDSIGNAL */
   trk_update_t update;
   trk_update_t update2;

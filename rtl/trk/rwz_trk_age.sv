@@ -1,4 +1,4 @@
-// Admission order of the general tracker entries, kept as an age matrix.
+// Admission order of the general tracker entries.
 module rwz_trk_age
   import rwz_pkg::*;
 #(

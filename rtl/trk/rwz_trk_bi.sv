@@ -1,4 +1,4 @@
-// Reserved back-invalidation entries: hand-out, snoop start behind the holders of the line, and clean-up.
+// Reserved back-invalidation entries of the tracker.
 module rwz_trk_bi
   import rwz_pkg::*;
 #(
@@ -9,7 +9,7 @@ module rwz_trk_bi
 
     // BIRTH AT S4
     input logic birth_valid,
-    input logic [HOLDERS_W-1:0] birth_holders,  // ACTIVE requests and sweep BIs of the victim line
+    input logic [HOLDERS_W-1:0] birth_holders,  // active holders of the victim line
     input core_vec_t birth_targets,
     input logic birth_owned,
     input core_idx_t birth_owner,
@@ -20,7 +20,7 @@ module rwz_trk_bi
 
     // LINES
     input line_addr_t bi_line[TRK_BI_RESERVED],
-    input logic [TRK_BI_RESERVED-1:0] unblock,  // an entry of the line freed
+    input logic [TRK_BI_RESERVED-1:0] unblock,  // line entry freed
 
     // SNOOP ENGINE
     input  logic       alloc_busy,
@@ -44,9 +44,9 @@ module rwz_trk_bi
   typedef logic [RESERVED-1:0] bi_vec_t;
 
   bi_vec_t active_q;
-  bi_vec_t clean_q;  // the snoop engine holds no state of the entry
+  bi_vec_t clean_q;  // clear in the snoop engine
   bi_vec_t start_q;  // snoop still to start
-  logic [HOLDERS_W-1:0] holders_q[RESERVED];  // entries of the line still to finish
+  logic [HOLDERS_W-1:0] holders_q[RESERVED];  // line holders still to finish
   bi_vec_t blocked;
   core_vec_t targets_q[RESERVED];
   logic [RESERVED-1:0] owned_q;

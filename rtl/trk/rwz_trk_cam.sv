@@ -1,4 +1,4 @@
-// Line store and hazard CAM of the tracker, with the searches of both lanes carried from S1 to S4.
+// Line store and hazard CAM of the tracker.
 module rwz_trk_cam
   import rwz_pkg::*;
 (
@@ -20,7 +20,7 @@ module rwz_trk_cam
     input logic [TRK_GENERAL-1:0] pending_entries,  // waiting or parked
     input logic [TRK_GENERAL-1:0] older[TRK_GENERAL],
     input trk_vec_t freed_entries,
-    input logic [TRK_GENERAL-1:0] free_onehot,  // the general entry freed this cycle
+    input logic [TRK_GENERAL-1:0] free_onehot,  // general entry freed now
     input logic bi_free_valid,
     input trk_idx_t bi_free_entry,
 
@@ -38,9 +38,9 @@ module rwz_trk_cam
     output trk_vec_t    match2_s4,
 
     // FREE AND BIRTH COMPARES
-    output trk_vec_t free_match,  // line of the general entry freed last cycle
-    output logic [TRK_GENERAL-1:0] bi_free_match,  // line of the reserved BI freed last cycle
-    output logic [TRK_GENERAL-1:0] birth_match[2]  // line of each BI born this cycle
+    output trk_vec_t free_match,  // matches last general free
+    output logic [TRK_GENERAL-1:0] bi_free_match,  // matches last BI free
+    output logic [TRK_GENERAL-1:0] birth_match[2]  // matches of BIs born now
 );
 
   line_addr_t line_q[TRK_ENTRIES];

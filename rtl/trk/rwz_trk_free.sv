@@ -16,12 +16,12 @@ module rwz_trk_free
 
     // SWEEP BIS
     input logic sweep_active,  // the walker runs a sweep
-    input logic sweep_birth,  // the kept entry becomes a sweep BI
-    input logic clean_port_idle,  // the snoop engine's alloc port is free
-    output logic kept_want,  // an entry is wanted for the sweep
+    input logic sweep_birth,  // kept entry becomes sweep BI
+    input logic clean_port_idle,  // snoop alloc port free
+    output logic kept_want,  // entry wanted for sweep
     output logic [TRK_GENERAL-1:0] kept_pick,  // becomes the kept entry
-    output logic kept_release,  // the kept entry returns to the credits
-    output logic kept_clean,  // the kept entry is cleared in the snoop engine
+    output logic kept_release,  // kept entry back to credits
+    output logic kept_clean,  // kept entry cleared in engine
     output trk_idx_t kept_entry,
     output logic kept_ready,  // kept and cleared
     output logic swp_bi_avail_s3
@@ -32,7 +32,7 @@ module rwz_trk_free
 
   typedef logic [GENERAL-1:0] gen_vec_t;
 
-  gen_vec_t done_q;  // complete, waiting for the free pick
+  gen_vec_t done_q;  // complete, awaiting free pick
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(GENERAL)-1:0] free_index;
   logic free_any;

@@ -1,4 +1,4 @@
-// Response offer to the router and deferred memory reads of the tracker's general entries.
+// Response offer and deferred memory reads of the tracker.
 module rwz_trk_offer
   import rwz_pkg::*;
 (
@@ -6,7 +6,7 @@ module rwz_trk_offer
     input logic rst_n,
 
     // ENTRIES
-    input logic [TRK_GENERAL-1:0] rsp_ready,  // active request with every part in
+    input logic [TRK_GENERAL-1:0] rsp_ready,  // request ready to respond
     input logic [TRK_GENERAL-1:0] read_wanted,
     input logic [TRK_GENERAL-1:0] older[TRK_GENERAL],
     input line_addr_t entry_line[TRK_ENTRIES],

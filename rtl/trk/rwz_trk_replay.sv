@@ -9,10 +9,10 @@ module rwz_trk_replay
     input logic [TRK_GENERAL-1:0] parked,
     input logic [TRK_GENERAL-1:0] ready,  // parked and queued for replay
     input logic [TRK_GENERAL-1:0] older[TRK_GENERAL],
-    input logic [TRK_GENERAL-1:0] free_match,  // line of the general entry freed last cycle
-    input logic [TRK_GENERAL-1:0] bi_free_match,  // line of the reserved BI freed last cycle
-    input logic [TRK_GENERAL-1:0] bi_wait,  // last park was for want of a BI entry
-    input logic bi_available,  // a reserved BI entry is free and not taken now
+    input logic [TRK_GENERAL-1:0] free_match,  // matches last general free
+    input logic [TRK_GENERAL-1:0] bi_free_match,  // matches last BI free
+    input logic [TRK_GENERAL-1:0] bi_wait,  // parked for a BI entry
+    input logic bi_available,  // BI entry free, not taken
     output logic [TRK_GENERAL-1:0] wake,
 
     // ENTRY FIELDS

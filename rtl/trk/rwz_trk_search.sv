@@ -1,4 +1,4 @@
-// One lane's hazard CAM search, carried from S1 to S4 and kept current against line writes.
+// Hazard CAM search of one lane.
 module rwz_trk_search
   import rwz_pkg::*;
 (
@@ -24,8 +24,8 @@ module rwz_trk_search
     output op_kind_e kind_s3,
     output line_addr_t line_s3,
     output trk_vec_t match_s3,
-    output logic [TRK_GENERAL-1:0] older_s3,  // entries admitted before the op in S3
-    output logic note_s4,  // a holder of the line freed while in S3
+    output logic [TRK_GENERAL-1:0] older_s3,  // entries older than the op
+    output logic note_s4,  // holder freed during S3
     output trk_vec_t match_s4
 );
 

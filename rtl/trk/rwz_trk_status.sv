@@ -1,4 +1,4 @@
-// Tracker status for reconfiguration: entries in the held page ranges, requesting and snooped cores.
+// Tracker status for the reconfiguration engine.
 module rwz_trk_status
   import rwz_pkg::*;
 (
@@ -13,13 +13,13 @@ module rwz_trk_status
     input trk_idx_t   [1:0] birth_entry,
     input line_addr_t [1:0] birth_line,
     input line_addr_t       entry_line   [TRK_ENTRIES],
-    input trk_vec_t         write_entries,               // entries whose line is written this cycle
+    input trk_vec_t         write_entries,               // lines written this cycle
 
     // ENTRIES
-    input trk_vec_t                    live,                   // any kind, any state but free
+    input trk_vec_t                    live,                   // every entry not free
     input logic      [TRK_GENERAL-1:0] request,                // core requests in any state
     input core_idx_t                   core    [TRK_GENERAL],
-    input core_vec_t                   snooped [TRK_ENTRIES],  // targets of snoops not yet answered
+    input core_vec_t                   snooped [TRK_ENTRIES],  // unanswered snoop targets
     input logic                        sweep_bi,               // a sweep BI is live
 
     // RECONFIGURATION
@@ -50,7 +50,7 @@ module rwz_trk_status
   core_vec_t req_cores_q;
   core_vec_t snp_cores_q;
 
-  // the line offset within a page is not part of the compare
+  // page offset not compared
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic page_t page_of(input line_addr_t line);
     return line[LINE_ADDR_W-1:PAGE_LINE_LSB];

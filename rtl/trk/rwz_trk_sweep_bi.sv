@@ -1,4 +1,4 @@
-// Sweep back-invalidations held in general entries: snoop start behind the holders of the line and empty frees.
+// Sweep back-invalidations held in general tracker entries.
 module rwz_trk_sweep_bi
   import rwz_pkg::*;
 #(
@@ -10,13 +10,13 @@ module rwz_trk_sweep_bi
     // BIRTH AT S4 OF THE SECOND LANE
     input logic birth_valid,
     input logic [TRK_GENERAL-1:0] birth_onehot,
-    input logic [HOLDERS_W-1:0] birth_holders,  // ACTIVE requests, pieces and sweep BIs of the line
+    input logic [HOLDERS_W-1:0] birth_holders,  // active holders of the line
     input logic birth_owned,
     input snp_opcode_e birth_opcode,
 
     // ENTRIES
-    input logic [TRK_GENERAL-1:0] sweep_bi,  // entries that hold a sweep BI
-    input logic [TRK_GENERAL-1:0] unblock,  // an entry of the line freed
+    input logic [TRK_GENERAL-1:0] sweep_bi,  // entries holding sweep BIs
+    input logic [TRK_GENERAL-1:0] unblock,  // line entry freed
     input line_addr_t entry_line[TRK_ENTRIES],
     input core_vec_t targets[TRK_GENERAL],
     input core_idx_t owner[TRK_GENERAL],
@@ -25,7 +25,7 @@ module rwz_trk_sweep_bi
     input  logic                         start_busy,
     output logic                         start_valid,
     output snp_start_t                   start,
-    output logic       [TRK_GENERAL-1:0] empty_onehot  // a BI with no target, done at once
+    output logic       [TRK_GENERAL-1:0] empty_onehot  // BI without targets
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
@@ -33,7 +33,7 @@ module rwz_trk_sweep_bi
   typedef logic [GENERAL-1:0] gen_vec_t;
 
   gen_vec_t start_q;
-  logic [HOLDERS_W-1:0] holders_q[GENERAL];  // entries of the line still to finish
+  logic [HOLDERS_W-1:0] holders_q[GENERAL];  // line holders still to finish
   gen_vec_t blocked;
   gen_vec_t owned_q;
   gen_vec_t invalid_q;  // snoop with SnpInvalid
@@ -60,7 +60,7 @@ module rwz_trk_sweep_bi
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
       start_pick[i] = start_candidates[i]
-                   && ((start_candidates & gen_vec_t'((64'(1) << i) - 64'(1))) == '0);
+                   && ((start_candidates & ((gen_vec_t'(1) << i) - gen_vec_t'(1))) == '0);
     end
   end
 
