@@ -1,4 +1,4 @@
-// Assertions on the active sets and the per-core domain lookup of the decode unit.
+// Assertions on the active sets of the decode unit.
 module rwz_decode_chk
   import rwz_pkg::*;
 (
@@ -14,8 +14,7 @@ module rwz_decode_chk
     input core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -24,7 +23,7 @@ module rwz_decode_chk
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
-  // an assertion that looks one cycle back holds only when that cycle was out of reset
+  // previous cycle out of reset
   logic live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,4 @@
-// Assertions on the core ports, the request queues and the release and snoop-response paths of the ingress.
+// Assertions on the ingress.
 module rwz_ingress_chk
   import rwz_pkg::*;
 (
@@ -55,14 +55,13 @@ module rwz_ingress_chk
     input core_idx_t  [NUM_BANKS-1:0]                rel_core,
     input logic                                      err_backlog_over,
     input logic                                      ing_err_valid,
-    // only the class and count of a report are checked
+    // only class and count checked
     /* verilator lint_off UNUSEDSIGNAL */
     input err_event_t                                ing_err
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;

@@ -1,4 +1,4 @@
-// Domain and window policy: active and shadow sets, and the per-core domain lookup.
+// Domain and window policy with its active and shadow sets.
 module rwz_decode
   import rwz_pkg::*;
 (
@@ -12,14 +12,14 @@ module rwz_decode
 
     // SWAP AND COPY FROM THE RECONFIGURATION ENGINE
     input logic        rcfg_dec_swap_dmask,      // all shadow masks become active
-    input logic        rcfg_dec_win_copy_valid,  // the named shadow window becomes active
+    input logic        rcfg_dec_win_copy_valid,  // named window goes live
     input window_idx_t rcfg_dec_win_copy_idx,
 
     // ACTIVE SET
-    output core_vec_t   [NUM_DOMAINS-1:0] dec_reg_active_dmask,
-    output win_t        [NUM_WINDOWS-1:0] dec_active_win,
-    output core_vec_t   [  NUM_CORES-1:0] dec_pipe_core_dmask,   // cores sharing each core's domain
-    output logic                          dec_pipe_strict
+    output core_vec_t [NUM_DOMAINS-1:0] dec_reg_active_dmask,
+    output win_t      [NUM_WINDOWS-1:0] dec_active_win,
+    output core_vec_t [  NUM_CORES-1:0] dec_pipe_core_dmask,   // cores sharing each core's domain
+    output logic                        dec_pipe_strict
 );
 
   core_vec_t   [NUM_DOMAINS-1:0] active_q;
@@ -50,10 +50,10 @@ module rwz_decode
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         active_q[d] <= (d == 0) ? '1 : '0;
       end
-      core_dmask_q  <= '1;
+      core_dmask_q <= '1;
     end else if (rcfg_dec_swap_dmask) begin
-      active_q      <= reg_dec_shadow_dmask;
-      core_dmask_q  <= shadow_core_dmask;
+      active_q     <= reg_dec_shadow_dmask;
+      core_dmask_q <= shadow_core_dmask;
     end
   end
 

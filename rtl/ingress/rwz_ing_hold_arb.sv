@@ -1,4 +1,4 @@
-// Round-robin arbiter that keeps its grant from the first offer until the last beat of the message is taken.
+// Round-robin arbiter that holds its grant for a whole message.
 module rwz_ing_hold_arb #(
     parameter  int unsigned N     = 4,
     localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -6,7 +6,7 @@ module rwz_ing_hold_arb #(
     input  logic             clk,
     input  logic             rst_n,
     input  logic [    N-1:0] req,
-    input  logic             taken,       // the granted beat moved this cycle
+    input  logic             taken,       // granted beat taken
     input  logic             taken_last,  // that beat ends the message
     output logic [    N-1:0] grant,
     output logic [IDX_W-1:0] grant_idx,

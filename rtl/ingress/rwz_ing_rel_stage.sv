@@ -1,4 +1,4 @@
-// Release staging of one core: holds one WriteBack or Evict until its data is in the writeback buffer.
+// Release staging of one core.
 module rwz_ing_rel_stage
   import rwz_pkg::*;
 #(
@@ -8,16 +8,16 @@ module rwz_ing_rel_stage
     input logic rst_n,
 
     // CORE PORT
-    input  logic      core_rel_take,  // a REL transfer happens this cycle
+    input  logic      core_rel_take,  // REL handshake
     input  core_rel_t core_rel,
     output logic      rel_room,
-    output logic      rel_mid,        // beat 1 of a WriteBack is due next
+    output logic      rel_mid,        // WriteBack beat 1 next
 
     // WRITEBACK BUFFER WRITER
     output logic     wb_valid,
     output wb_beat_t wb_beat,
     input  logic     wb_taken,
-    input  logic     wb_landed, // beat 1 left the output queue for the writeback buffer
+    input  logic     wb_landed, // beat 1 sent to buffer
 
     // STAGE A OFFER
     output logic     rel_valid,

@@ -1,4 +1,4 @@
-// Request arbiter of one bank: the core queue heads and the bypass piece, granted with a tracker credit.
+// Request arbiter of one bank.
 module rwz_ing_req_arb
   import rwz_pkg::*;
 (
@@ -7,7 +7,7 @@ module rwz_ing_req_arb
 
     // CORE QUEUE HEADS
     input  logic      [NUM_CORES-1:0] core_bid,   // head valid and not held
-    input  logic      [NUM_CORES-1:0] core_prio,  // the core drains ahead of the others
+    input  logic      [NUM_CORES-1:0] core_prio,  // drain priority per core
     input  core_req_t [NUM_CORES-1:0] core_head,
     output logic      [NUM_CORES-1:0] core_pop,
 

@@ -1,4 +1,4 @@
-// Request queue of one core and bank, with the hold flag of its head kept one cycle ahead of the arbiter.
+// Request queue of one core and bank.
 module rwz_ing_req_queue
   import rwz_pkg::*;
 #(
@@ -18,7 +18,7 @@ module rwz_ing_req_queue
     // RANGE HOLD
     input  page_range_t [1:0] hold_range,
     input  logic              hold_active,  // a range is valid
-    output logic              head_held     // the head may not be granted this cycle
+    output logic              head_held     // head held this cycle
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -30,7 +30,7 @@ module rwz_ing_req_queue
   logic [DEPTH-1:0] fill_q;  // thermometer code of the occupancy, without the last cycle's pop
   logic [DEPTH-1:0] fill;
   logic [DEPTH-1:0] fill_d;
-  logic popped_q;  // the head left in the last cycle
+  logic popped_q;  // head popped last cycle
   logic hold_seen_q;
   logic head_held_q;
   logic head_in_range;

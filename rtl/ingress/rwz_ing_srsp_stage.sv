@@ -1,4 +1,4 @@
-// Snoop-response staging of one core: two beats, so a data answer is offered only once it is whole.
+// Snoop-response staging of one core.
 module rwz_ing_srsp_stage
   import rwz_pkg::*;
 (
@@ -6,12 +6,12 @@ module rwz_ing_srsp_stage
     input logic rst_n,
 
     // CORE PORT
-    input  logic       core_srsp_take,  // an SRSP transfer happens this cycle
+    input  logic       core_srsp_take,  // SRSP handshake
     input  core_srsp_t core_srsp,
     output logic       srsp_room,
 
     // BANK OFFER
-    output logic       head_valid,  // the head answer is complete and may be offered
+    output logic       head_valid,  // whole answer at head
     output core_srsp_t head,
     input  logic       head_taken,
 
@@ -22,7 +22,7 @@ module rwz_ing_srsp_stage
 
   localparam int unsigned SRSP_DEPTH = 2;
 
-  logic       second_q;  // the next transfer is beat 1 of a data answer
+  logic       second_q;  // data beat 1 next
   srsp_kind_e first_kind_q;
   snp_tag_t   first_tag_q;
   logic       first_dirty_q;
@@ -79,7 +79,7 @@ module rwz_ing_srsp_stage
   end
 
   // STAGING QUEUE
-  // The entries behind the head are not read.
+  // entries behind head unused
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_shift_queue #(
       .WIDTH($bits(core_srsp_t)),

@@ -1,4 +1,4 @@
-// Core port ingress: per-core per-bank request queues, bank arbiters and the release and snoop-response paths.
+// Ingress of the core ports.
 module rwz_ingress
   import rwz_pkg::*;
 (
@@ -39,9 +39,9 @@ module rwz_ingress
     input  logic     [NUM_BANKS-1:0] pipe_ing_rel_ready,
 
     // RELCOMP SPACE IN THE ROUTER
-    output core_vec_t ing_rtr_rel_accept,     // first transfer of a release taken this cycle
+    output core_vec_t ing_rtr_rel_accept,     // release header taken
     input  core_vec_t rtr_ing_relcomp_space,
-    input  core_vec_t rtr_ing_rel_over,       // a release beyond the four-release limit was taken
+    input  core_vec_t rtr_ing_rel_over,       // release over the limit
 
     // WRITEBACK DATA TO THE MEMORY MASTERS
     output logic     [NUM_BANKS-1:0] ing_mem_wb_valid,
@@ -255,9 +255,9 @@ module rwz_ingress
   wb_item_t  [NUM_BANKS-1:0]                wb_head;
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rel_bid;
   logic      [NUM_BANKS-1:0][NUM_CORES-1:0] rel_grant;
-  // core of the beat on offer and release winner, read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   core_idx_t [NUM_BANKS-1:0]                wb_core;
+  // release winner, read by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
   core_idx_t [NUM_BANKS-1:0]                rel_core;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [NUM_BANKS-1:0]                rel_moved;
@@ -285,13 +285,13 @@ module rwz_ingress
         .grant_valid(wb_grant_valid[b])
     );
 
-    // the output queue is read through its registered state only
+    // registered state only
     /* verilator lint_off UNUSEDSIGNAL */
     logic out_room_next;
     logic out_any_next;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // The entries behind the head are not read.
+    // entries behind head unused
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_shift_queue #(
         .WIDTH($bits(wb_item_t)),
@@ -394,7 +394,7 @@ module rwz_ingress
   logic       [NUM_BANKS-1:0]                srsp_out_pop;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_srsp_bank
-    // the output queue is read through its registered state only
+    // registered state only
     /* verilator lint_off UNUSEDSIGNAL */
     logic out_room_next;
     logic out_any_next;
@@ -427,7 +427,7 @@ module rwz_ingress
       end
     end
 
-    // The entries behind the head are not read.
+    // entries behind head unused
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_shift_queue #(
         .WIDTH($bits(ing_srsp_t)),
@@ -491,7 +491,7 @@ module rwz_ingress
   logic [ ERR_RAISED_W-1:0] err_raised;
   logic [ERR_BACKLOG_W-1:0] err_backlog_q;
   logic [  ERR_BACKLOG_W:0] err_backlog_d;
-  logic                     err_backlog_over;  // read only by the bound checker
+  logic                     err_backlog_over;  // read by the checker
   logic                     err_report;
   logic [  ERR_COUNT_W-1:0] err_report_count;
 
