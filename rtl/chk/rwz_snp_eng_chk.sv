@@ -1,4 +1,4 @@
-// Assertions on the snoop engine's handshakes and its per-entry bookkeeping.
+// Assertions on the snoop engine.
 module rwz_snp_eng_chk
   import rwz_pkg::*;
 #(
@@ -45,12 +45,11 @@ module rwz_snp_eng_chk
     input trk_vec_t done_ready_q,
     input logic     wb_push,
     input trk_vec_t wb_busy,
-    // the dirty beat on offer to the writeback buffer, with its entry
+    // dirty beat and its entry
     input trk_idx_t wb_head_entry
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -77,7 +76,7 @@ module rwz_snp_eng_chk
   logic                         srsp_end;
   logic                         srsp_bank_match;
   logic                         srsp_first;
-  logic                         srsp_owed;  // the answer's snoop went out and is not yet answered
+  logic                         srsp_owed;  // snoop sent, answer owed
   logic                         srsp_middle_q;
 
   assign srsp_entry = ing_snp_srsp.srsp.tag[TRK_W-1:0];
@@ -149,7 +148,7 @@ module rwz_snp_eng_chk
           end
         end
       end
-      // beats are charged to their entry where they enter the writeback buffer
+      // beats charged at the buffer
       if (snp_mem_wb_valid && mem_snp_wb_ready) begin
         wb_open_q[wb_head_entry] <= !snp_mem_wb.last;
         wb_seen_q[wb_head_entry] <= 1'b1;
@@ -172,7 +171,7 @@ module rwz_snp_eng_chk
         snp_rtr_snp[c]
     ));
 
-    // a snoop goes once to each target of the started entry, tagged with this bank
+    // one snoop per target
     snp_sent_once :
     assert property (@(posedge clk) disable iff (!checks_on)
         snp_rtr_snp_valid[c] && rtr_snp_snp_ready[c] |->
@@ -236,20 +235,20 @@ module rwz_snp_eng_chk
       snp_trk_done_valid |->
       !wb_open_q[snp_trk_done.entry] && (snp_trk_done.dirty == wb_seen_q[snp_trk_done.entry]));
 
-  // an answer counts once, and every other answer is logged and dropped
+  // each answer counted once
   unexpected_answer_logged :
   assert property (@(posedge clk) disable iff (!checks_on) srsp_first && !srsp_owed |=> snp_err_valid);
 
   owed_answer_not_logged :
   assert property (@(posedge clk) disable iff (!checks_on) srsp_first && srsp_owed |=> !snp_err_valid);
 
-  // the data sinks are registered, so the line-data write follows its answer by one cycle
+  // line-data write one cycle later
   unexpected_answer_dropped :
   assert property (@(posedge clk) disable iff (!checks_on)
       ing_snp_srsp_valid && snp_ing_srsp_ready && !srsp_middle_q && !srsp_owed |->
       !wb_push ##1 !snp_mem_ldb_valid);
 
-  // a done report waits until the entry's dirty beats have left for the writeback buffer
+  // done after dirty beats leave
   done_after_wb_drained :
   assert property (@(posedge clk) disable iff (!checks_on)
       snp_trk_done_valid |-> !wb_busy[snp_trk_done.entry]);

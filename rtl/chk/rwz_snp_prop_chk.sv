@@ -5,7 +5,7 @@ module rwz_snp_prop_chk
     input logic                          clk,
     input logic                          rst_n,
     input logic                          trk_snp_start_valid,
-    // only the entries, targets and tags are checked
+    // only entries, targets, tags checked
     /* verilator lint_off UNUSEDSIGNAL */
     input snp_start_t                    trk_snp_start,
     input logic                          snp_trk_done_valid,

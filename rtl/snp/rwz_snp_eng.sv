@@ -1,4 +1,4 @@
-// Snoop engine of one bank: per-target snoop sends, response collection and dirty-data forwarding.
+// Snoop engine of one bank.
 module rwz_snp_eng
   import rwz_pkg::*;
 #(
@@ -62,13 +62,13 @@ module rwz_snp_eng
   trk_vec_t active_q;  // started, done not yet reported
   core_vec_t [TRK_ENTRIES-1:0] send_q;  // targets not yet on offer
   core_vec_t [TRK_ENTRIES-1:0] expect_q;  // responses still to come
-  core_vec_t [TRK_ENTRIES-1:0] answerable_q;  // snoop delivered, answer not yet in
+  core_vec_t [TRK_ENTRIES-1:0] answerable_q;  // snoop sent, answer owed
   core_vec_t [TRK_ENTRIES-1:0] relseen_q;
-  trk_vec_t wait_release_q;  // owner answered release pending before its release was seen
+  trk_vec_t wait_release_q;  // pending answer before release
   trk_vec_t data_in_slot_q;
   trk_vec_t dirty_q;
 
-  // entry fields, valid while the entry is active
+  // fields of active entries
   line_addr_t [TRK_ENTRIES-1:0] line_q;
   snp_opcode_e [TRK_ENTRIES-1:0] opcode_q;
   trk_vec_t owner_snooped_q;
@@ -145,7 +145,7 @@ module rwz_snp_eng
   logic       srsp_end;
   logic       srsp_owner;
   logic       srsp_wait;
-  logic       beat_q;  // next beat of the answer in progress
+  logic       beat_q;  // next beat of the answer
   logic       beat_expected_q;
 
   assign srsp_entry = ing_snp_srsp.srsp.tag[TRK_W-1:0];
@@ -200,14 +200,14 @@ module rwz_snp_eng
 
   wb_item_t                      wb_push_item;
   wb_item_t                      wb_head;
-  // the head's entry is read only by the bound checker
+  // head entry read by checker
   /* verilator lint_off UNUSEDSIGNAL */
   trk_idx_t                      wb_head_entry;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          wb_push;
   logic                          wb_pop;
   logic                          wb_head_valid;
-  trk_vec_t                      wb_busy;  // entries with a dirty beat still in the queue
+  trk_vec_t                      wb_busy;  // dirty beats still queued
   logic     [WB_QUEUE_DEPTH-1:0] wb_held;
   wb_item_t [WB_QUEUE_DEPTH-1:0] wb_items;
 
@@ -222,7 +222,7 @@ module rwz_snp_eng
       };
   assign wb_pop = wb_head_valid && mem_snp_wb_ready;
 
-  // The room of the next cycle is not needed.
+  // next-cycle room unused
   /* verilator lint_off PINCONNECTEMPTY */
   rwz_shift_queue #(
       .WIDTH($bits(wb_item_t)),
@@ -295,7 +295,7 @@ module rwz_snp_eng
   for (genvar g = 0; g < DONE_GROUPS; g++) begin : g_done_group
     assign done_group_any[g] = |done_ready_q[g*DONE_GROUP_SIZE+:DONE_GROUP_SIZE];
 
-    // Only the grant of a group that has a ready entry is used.
+    // grant of a ready group
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_rr_arb #(
         .N(DONE_GROUP_SIZE)

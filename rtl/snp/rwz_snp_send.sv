@@ -1,4 +1,4 @@
-// Snoop offer of one core: picks the next pending entry and holds it until the port takes it.
+// Snoop offer of one core.
 module rwz_snp_send
   import rwz_pkg::*;
 #(
@@ -11,8 +11,8 @@ module rwz_snp_send
     input  trk_vec_t                      send_pending,
     input  line_addr_t  [TRK_ENTRIES-1:0] entry_line,
     input  snp_opcode_e [TRK_ENTRIES-1:0] entry_opcode,
-    output trk_vec_t                      send_taken,    // entry moved into the offer this cycle
-    output trk_vec_t                      send_done,     // entry's snoop taken by the port
+    output trk_vec_t                      send_taken,    // entry loaded into the offer
+    output trk_vec_t                      send_done,     // snoop taken by the port
 
     // OFFER
     output logic      snp_valid,
@@ -48,7 +48,7 @@ module rwz_snp_send
   for (genvar g = 0; g < GROUPS; g++) begin : g_group
     assign group_any[g] = |send_pending[g*GROUP_SIZE+:GROUP_SIZE];
 
-    // Only the grant of a group that has a request is used.
+    // grant of a requesting group
     /* verilator lint_off PINCONNECTEMPTY */
     rwz_rr_arb #(
         .N(GROUP_SIZE)
