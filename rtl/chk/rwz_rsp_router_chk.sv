@@ -1,4 +1,4 @@
-// Assertions on the response router's core ports, bank handshakes and RelComp queues.
+// Assertions on the response router.
 module rwz_rsp_router_chk
   import rwz_pkg::*;
 (
@@ -45,8 +45,7 @@ module rwz_rsp_router_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -56,8 +55,7 @@ module rwz_rsp_router_chk
   localparam int unsigned OWED_AGE_W = 8;
 
   // ROUTER STATUS
-  // The router keeps no idle flag or queue overflow of its own, so both are read from its ports'
-  // state here.
+  // idle and overflow flags
   core_vec_t                 port_idle;
   core_vec_t [NUM_BANKS-1:0] relcomp_lost;
   logic                      rtr_idle;
@@ -85,7 +83,7 @@ module rwz_rsp_router_chk
   core_rsp_t [NUM_CORES-1:0]             first_beat_q;
   trk_vec_t  [NUM_BANKS-1:0]             done_owed_q;
 
-  core_vec_t                             last_beat;  // a tracker response left the core this cycle
+  core_vec_t                             last_beat;  // tracker response sent
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_shadow
     logic                  accepted;
@@ -174,7 +172,7 @@ module rwz_rsp_router_chk
         node_core_snp[c]
     ));
 
-    // beat 1 of a data response is the next message on the port
+    // beat 1 follows beat 0
     rsp_beats_contiguous :
     assert property (@(posedge clk) disable iff (!checks_on)
         node_core_rsp_valid[c] && middle_q[c] |->
@@ -187,7 +185,7 @@ module rwz_rsp_router_chk
         node_core_rsp[c].last == ((node_core_rsp[c].opcode == RSP_COMP_E) ||
                                   (node_core_rsp[c].opcode == RSP_REL_COMP)));
 
-    // a tracker response leaves only from a core that held none
+    // one tracker response per core
     rsp_last_owned :
     assert property (@(posedge clk) disable iff (!checks_on)
         node_core_rsp_valid[c] && core_node_rsp_ready[c] && node_core_rsp[c].last &&
@@ -197,7 +195,7 @@ module rwz_rsp_router_chk
     done_report_kept :
     assert property (@(posedge clk) disable iff (!checks_on) last_beat[c] |-> !done_pending[c]);
 
-    // one SNP port is driven by exactly the bank that it answers
+    // SNP port driven by its bank
     snp_ready_one_bank :
     assert property (@(posedge clk) disable iff (!checks_on)
         !(rtr_snp_snp_ready[0][c] && rtr_snp_snp_ready[1][c]));
@@ -332,7 +330,7 @@ module rwz_rsp_router_chk
         rtr_trk_done_valid[b] |-> done_owed_q[b][rtr_trk_done_entry[b]]);
   end
 
-  // a free buffer is shown to one bank only
+  // buffer shown to one bank
   core_ready_exclusive :
   assert property (@(posedge clk) disable iff (!checks_on)
       (rtr_trk_core_ready[0] & rtr_trk_core_ready[1]) == '0);

@@ -6,22 +6,22 @@ module rwz_rsp_core_port
     input logic rst_n,
 
     // TRACKER RESPONSES
-    output logic                     trk_ready,        // the buffer can take a tracker response
+    output logic                     trk_ready,        // buffer free for a response
     input  logic                     trk_load,
     input  logic        [BANK_W-1:0] trk_load_bank,
     input  trk_idx_t                 trk_load_entry,
     input  rsp_opcode_e              trk_load_opcode,
     input  req_id_t                  trk_load_id,
     input  logic                     trk_load_err,
-    input  logic                     line_write,       // line data read for this buffer
+    input  logic                     line_write,       // line data for the buffer
     input  line_data_t               line_write_data,
 
     // RELCOMP
     input logic [NUM_BANKS-1:0][1:0] relcomp_push,
     input rel_id_t [NUM_BANKS-1:0][1:0] relcomp_push_id,
-    input logic rel_accept,  // ingress took the first transfer of a release
-    output logic relcomp_space,  // registered: ingress may take another release
-    output logic rel_over,  // registered pulse: that release broke the limit
+    input logic rel_accept,  // release header taken
+    output logic relcomp_space,  // release room, registered
+    output logic rel_over,  // limit broken, registered
 
     // DONE REPORT
     output logic                  done_pending,
@@ -54,7 +54,7 @@ module rwz_rsp_core_port
   logic [BANK_W-1:0] done_bank_q;
   trk_idx_t done_entry_q;
 
-  logic relcomp_turn_q;  // a RelComp goes before the next tracker response
+  logic relcomp_turn_q;  // RelComp before next response
   logic [BANK_W-1:0] relcomp_bank_q;  // preferred RelComp queue
 
   logic buffer_free;

@@ -47,7 +47,7 @@ module rwz_rsp_router
   logic [NUM_CORES-1:0][BANK_W-1:0] done_bank;
   trk_idx_t [NUM_CORES-1:0] done_entry;
   core_vec_t [NUM_BANKS-1:0] done_taken;
-  core_vec_t bank_turn_q;  // bank shown the core's free buffer
+  core_vec_t bank_turn_q;  // bank shown the buffer
 
   // ACCEPT
   // A free buffer is shown to one bank at a time, so the two banks never meet on one core. A
@@ -57,8 +57,8 @@ module rwz_rsp_router
   // An accept passes the turn at once.
   logic running_q;
   core_vec_t turn_idle_q;  // free and unused by the turn holder last cycle
-  core_vec_t turn_closing_q;  // ready withdrawn before the turn passes
-  core_vec_t turn_open;  // the holder may load the buffer
+  core_vec_t turn_closing_q;  // ready withdrawn before turn passes
+  core_vec_t turn_open;  // holder may load buffer
   logic [NUM_BANKS-1:0] bank_accept;
   logic [NUM_BANKS-1:0] bank_need_data;
   core_vec_t core_load;
