@@ -1,4 +1,4 @@
-// Assertions on the APB slave, interrupt, error log and injection control of the register block.
+// Assertions on the register block.
 module rwz_regs_chk
   import rwz_pkg::*;
 #(
@@ -52,8 +52,7 @@ module rwz_regs_chk
     input logic                 we_inj_ctrl
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -77,7 +76,7 @@ module rwz_regs_chk
 
   assign info_clear = we_err_info && apb_pwdata[0];
 
-  // an assertion that looks one cycle back holds only when that cycle was out of reset
+  // previous cycle out of reset
   logic live_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

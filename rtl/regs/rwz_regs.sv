@@ -129,7 +129,7 @@ module rwz_regs
   // ADDRESS DECODE
   logic addr_mapped;
   logic addr_writable;
-  logic addr_locked;  // shadow registers and the command register, refused while busy
+  logic addr_locked;  // refused while a command runs
   logic addr_cmd;
   apb_data_t read_data;
   logic access_error;
@@ -279,11 +279,11 @@ module rwz_regs
           end
           ADDR_ERR_INFO:        read_data = err_info_value;
           ADDR_ERR_ADDR_LO: begin
-            read_data     = info_pa[31:0];
+            read_data     = info_pa[APB_DATA_W-1:0];
             addr_writable = 1'b0;
           end
           ADDR_ERR_ADDR_HI: begin
-            read_data     = apb_data_t'(info_pa[PA_W-1:32]);
+            read_data     = apb_data_t'(info_pa[PA_W-1:APB_DATA_W]);
             addr_writable = 1'b0;
           end
           ADDR_ECC_INJ_CTRL: begin

@@ -18,7 +18,7 @@ module rwz_regs_err_log
     input logic [NUM_ERR_CLASSES-1:0] reg_log_count_clear,
 
     // LOG STATE
-    output logic [NUM_ERR_CLASSES-1:0] log_reg_class_hit,  // classes with an event this cycle
+    output logic [NUM_ERR_CLASSES-1:0] log_reg_class_hit,  // classes with an event
     output logic log_reg_info_valid,
     output logic log_reg_info_overflow,
     output err_event_t log_reg_info,
