@@ -73,7 +73,7 @@ module rwz_rcfg
   state_e                        state_next;
   logic                          busy_q;
   rcfg_cmd_t                     cmd_q;
-  logic                          early_q;  // written while the init walk ran
+  logic                          early_q;  // written during init walk
   rcfg_op_e                      op_q;
   logic        [    EPOCH_W-1:0] epoch_q;
   logic                          done_q;
