@@ -1,4 +1,4 @@
-// Assertions on the init walk and the set sweeps of the sweep walker.
+// Assertions on the sweep walker.
 module rwz_sweep_chk
   import rwz_pkg::*;
 (
@@ -18,8 +18,7 @@ module rwz_sweep_chk
     input logic                                          swp_trk_sweep_active
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;

@@ -1,4 +1,4 @@
-// Assertions on the revisit queue and pass count of one sweep cursor.
+// Assertions on one sweep cursor.
 module rwz_sweep_cursor_chk #(
     parameter  int unsigned QUEUE_DEPTH = 4,
     localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1)
@@ -13,8 +13,7 @@ module rwz_sweep_cursor_chk #(
     input logic [COUNT_W-1:0] queued
 );
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion or cover samples before the first reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;

@@ -22,7 +22,7 @@ module rwz_sweep
     input  logic       rcfg_swp_start,
     input  swp_scope_t rcfg_swp_scope,
     output logic       swp_rcfg_done,
-    output logic       swp_trk_sweep_active  // from the start until the last pass has left S4
+    output logic       swp_trk_sweep_active  // busy until last pass leaves
 );
 
   localparam int unsigned REVISIT_DEPTH = 4;  // per cursor, above the two or three passes in flight
@@ -37,7 +37,7 @@ module rwz_sweep
   swp_scope_t                                scope_q;
   logic                                      sweep_start;
   logic                                      sweep_idle;
-  logic       [NUM_BANKS-1:0]                gap_q;  // a pass was taken last cycle
+  logic       [NUM_BANKS-1:0]                gap_q;  // pass taken last cycle
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] offer_valid;
   row_idx_t   [NUM_BANKS-1:0][SUBARRAYS-1:0] offer_row;
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] offer_taken;

@@ -9,11 +9,11 @@ module rwz_sweep_cursor
     input  logic     sweep_start,        // walk again from row 0
     output logic     offer_valid,
     output row_idx_t offer_row,
-    input  logic     offer_taken,        // the offer went into stage A this cycle
-    input  logic     pass_done_valid,    // a pass of this sub-array left S4
+    input  logic     offer_taken,        // offer taken by stage A
+    input  logic     pass_done_valid,    // pass left S4
     input  logic     pass_done_revisit,
     input  row_idx_t pass_done_row,
-    output logic     cursor_idle         // every row passed, nothing queued or in flight
+    output logic     cursor_idle         // all rows done, none pending
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -21,7 +21,7 @@ module rwz_sweep_cursor
 
   row_idx_t               row_q;
   logic                   walking_q;  // rows left for the cursor
-  logic     [COUNT_W-1:0] flight_q;  // passes between stage A and S4
+  logic     [COUNT_W-1:0] flight_q;  // passes in flight
   logic     [COUNT_W-1:0] queued;
   logic                   retry_valid;
   row_idx_t               retry_row;
