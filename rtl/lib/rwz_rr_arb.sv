@@ -6,7 +6,7 @@ module rwz_rr_arb #(
     input  logic             clk,
     input  logic             rst_n,
     input  logic [    N-1:0] req,
-    input  logic             advance,     // the grant was taken this cycle
+    input  logic             advance,     // grant taken
     output logic [    N-1:0] grant,
     output logic [IDX_W-1:0] grant_idx,
     output logic             grant_valid

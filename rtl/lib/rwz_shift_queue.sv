@@ -10,10 +10,10 @@ module rwz_shift_queue #(
     input  logic                        pop,
     output logic                        room,
     output logic                        room_next,   // room in the next cycle
-    output logic                        any_next,    // an entry is held in the next cycle
+    output logic                        any_next,    // entry held next cycle
     output logic                        head_valid,
     output logic [WIDTH-1:0]            head,
-    output logic [DEPTH-1:0]            held,        // thermometer code, entry 0 is the head
+    output logic [DEPTH-1:0]            held,        // thermometer code, head first
     output logic [DEPTH-1:0][WIDTH-1:0] items
 );
 
