@@ -323,8 +323,10 @@ Invariants
        unanswered snoops of one line and no line is snooped under two tags
        at once (checked by the L1 models and the reference model)
      - every top-level test, most of all
-       ``test_spec_clean_sweep_meets_victim_bi`` and
-       ``test_spec_invalidating_sweep_meets_victim_bi``
+       ``test_spec_clean_sweep_meets_victim_bi``,
+       ``test_spec_invalidating_sweep_meets_victim_bi``,
+       ``test_spec_victim_meets_request`` and
+       ``test_spec_victim_of_active_request``
      - make test
    * - The protocol, reconfiguration and the WriteBack-snoop race are
        model-checked
@@ -478,6 +480,10 @@ Core channels
      - ``test_protocol_errors``, ``test_protocol_error_log``,
        ``test_c3_fifth_release_held_off``
      - make test, make test-alt
+   * - A snoop answer of a reserved kind that no entry expects counts as two
+       protocol errors and changes nothing else
+     - ``test_spec_unexpected_reserved_answer``
+     - make test
    * - Every protocol error found in ingress is counted, also in bursts from
        one core and from all cores at once
      - ``protocol_error_bursts_counted_exactly`` (ingress unit: 28 errors
@@ -556,10 +562,8 @@ ECC and error log
      - make test
    * - Each error is counted within the cycles that the interface
        specification gives
-     - no test. The tests read the counters tens of cycles after the
-       errors, and the figures were read once in a simulation of an idle
-       node.
-     -
+     - ``test_spec_error_latency``
+     - make test
 
 Register header
 ~~~~~~~~~~~~~~~
@@ -925,6 +929,59 @@ Directed tests
        the limit are counted from the port events.
      - pass (top-level run on Verilator), and the reserved answer burst is
        still listed as a known issue
+   * - ``test_spec_victim_meets_request``
+     - A miss evicts an owner's dirty line while another core's ReadShared
+       or ReadUnique of that line is sent 6 cycles before to 9 cycles after
+       the miss. Served ahead of the victim choice, the request follows the
+       outcome table and the BI snoops the requester only after its
+       response. Served behind it, the request gets DataE from a memory
+       read after the BI's last answer. A request whose lookup would fall
+       three or more cycles from the miss's lookup must take its side's
+       outcome, and no snoop of the line is sent while a snoop of it under
+       another tag is unanswered. Both outcomes were seen for each opcode,
+       with the change between lookup distances -1 and 0.
+     - passes (top-level run on Verilator)
+   * - ``test_spec_victim_of_active_request``
+     - A ReadUnique takes an owner's line with its response held at the
+       requester's RSP port, and misses fill the set until one evicts
+       nothing in sight, which is the held line's BI. A ReadShared of the
+       line from a third core waits meanwhile. Once the response is taken,
+       the BI's SnpInvalid must reach the requester after it, and the
+       ReadShared must get DataE from one memory read after the BI's
+       answer. Run in two sets, one per bank.
+     - passes (top-level run on Verilator)
+   * - ``test_spec_error_latency``
+     - Each error source that the ports can produce, on an idle node with
+       every error cause enabled: reserved REQ opcode, ReadShared and
+       ReadUnique with the requester's bit set, a reserved answer kind, an
+       answer that no entry expects, a release past the limit, corrected
+       and uncorrected tag errors by injection, memory R and B errors,
+       domain violations in both modes, command writes refused while busy
+       and for bad arguments, and bypass writes and reads outside the
+       windows. ``node_irq`` rises in the first cycle that RWZ_IRQ_STATUS
+       shows the error, which must not be later than the counting table's
+       figure. The specification does not say which cycle an APB read
+       samples, so the test measures the lag from ``node_irq`` to the first
+       read of RWZ_IRQ_STATUS that shows a cause, by back-to-back reads
+       started on both cycle parities, and then places one read of the
+       class counter, RWZ_ERR_INFO and RWZ_IRQ_STATUS each at the figure
+       plus that lag, driven on APB at the exact cycle. The bypass decode
+       is not seen at the ports, so its bound is the first W or R transfer
+       plus two. Only the idle-node figures are checked, not the waits of
+       the table's third column.
+     - passes (top-level run on Verilator). ``node_irq`` rose exactly at
+       the figure for every source, and reads show the registers as they
+       were in the setup cycle, one cycle before the access cycle.
+   * - ``test_spec_unexpected_reserved_answer``
+     - A core that holds no line sends answers of kinds 5 to 7 under tags
+       of both banks while 13 cores run random traffic: one at a time, one
+       under the tag of a CleanUnique's snoop whose own answer is held at
+       another core, and ten back to back with one stray NO_COPY among
+       them. RWZ_CNT_PROTOCOL must count two for each reserved answer and
+       one for the NO_COPY, the CleanUnique must wait for its own answer,
+       no other counter or RWZ_STATUS may change, the sender is never
+       snooped, and the traffic completes with memory matching the model.
+     - passes (top-level run on Verilator)
    * - ``test_spec_read_with_own_bit_set``
      - ReadShared and ReadUnique from the owner and from a sharer that
        already hold the line, with the snoops, responses and protocol count
