@@ -607,3 +607,101 @@ async def test_spec_unexpected_reserved_answer(dut):
     expect(served > 100, f"only {served} responses to the traffic cores")
     bench.log.info("%d responses to the traffic cores, RWZ_CNT_PROTOCOL %d", served, counts[ERR_PROTOCOL])
     await bench.finish()
+
+
+# ERRORS OF SEVERAL SOURCES IN ONE CYCLE
+async def together(bench, requests, what):
+    """Sends requests of different cores in one cycle; they are looked up at once in their own banks."""
+    records = [bench.request(core, opcode, address) for core, opcode, address in requests]
+    await bench.wait_done(records)
+    accepted = {record.accepted for record in records}
+    expect(len(accepted) == 1, f"{what}: REQ transfers at {[record.accepted for record in records]}, not in one "
+                               "cycle, so the errors were not reported together")
+    await bench.cycles(10)
+    return records
+
+
+async def expect_log(firmware, counts, capture, what):
+    found = await firmware.counters()
+    want = [counts.get(cls, 0) for cls in range(8)]
+    expect(found == want, f"{what}: counters {dict(zip(ERR_NAMES, found))}, expected {dict(zip(ERR_NAMES, want))}")
+    state = decode_status(0, await firmware.read(RWZ_ERR_INFO), 0)
+    for field, value in capture.items():
+        expect(state[field] == value, f"{what}: captured {field} {state[field]}, expected {value} ({state})")
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_spec_errors_in_one_cycle(dut):
+    """Lookups in both banks in one cycle that log errors of two classes, or of one class twice. Each error is
+    counted, and the capture takes an uncorrected tag error first, then the lowest class, then bank 0, with
+    OVERFLOW set for the other. A lookup that finds both a domain violation and its requester's bit set logs
+    the domain violation alone."""
+    bench, firmware = await start_with_firmware(dut)
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await firmware.domain_move(OUT_OF_DOMAIN, 1)
+    serial = iter(range(1, 100))
+
+    def fresh(bank, set_index=None):
+        number = next(serial)
+        return make_line(bank, 0x2C0 + 3 * number if set_index is None else set_index, 0xC00 + number)
+
+    # one class from both banks
+    await firmware.clear_errors()
+    await together(bench, [(1, REQ_RESERVED, fresh(1)), (2, REQ_RESERVED, fresh(0))], "reserved opcodes")
+    await expect_log(firmware, {ERR_PROTOCOL: 2}, {"error_valid": 1, "error_overflow": 1,
+                                                   "error_class": ERR_PROTOCOL, "error_bank": 0, "error_core": 2},
+                     "reserved opcodes in both banks")
+
+    # a corrected tag error in bank 1 beside a protocol error in bank 0
+    written = fresh(1, 0x0D1)
+    await firmware.inject(1, [5])
+    await bench.acquire(5, REQ_READ_UNIQUE, written)
+    await firmware.clear_errors()
+    await together(bench, [(7, REQ_READ_SHARED, fresh(1, 0x0D1)), (1, REQ_RESERVED, fresh(0))],
+                   "tag error and reserved opcode")
+    await expect_log(firmware, {ERR_ECC_CORRECTED: 1, ERR_PROTOCOL: 1},
+                     {"error_valid": 1, "error_overflow": 1, "error_class": ERR_ECC_CORRECTED, "error_bank": 1},
+                     "corrected tag error in bank 1 and reserved opcode in bank 0")
+
+    # an uncorrected tag error in bank 1 beside a corrected one in bank 0
+    first, second = fresh(0, 0x0E2), fresh(1, 0x0E3)
+    await firmware.inject(0, [9])
+    await bench.acquire(5, REQ_READ_UNIQUE, first)
+    await firmware.inject(1, [9, 30])
+    await bench.acquire(5, REQ_READ_UNIQUE, second)
+    bench.model.mark_incoherent(second)
+    await firmware.clear_errors()
+    await together(bench, [(7, REQ_READ_SHARED, fresh(0, 0x0E2)), (8, REQ_READ_SHARED, fresh(1, 0x0E3))],
+                   "two tag errors")
+    await expect_log(firmware, {ERR_ECC_CORRECTED: 1, ERR_ECC_UNCORRECTED: 1},
+                     {"error_valid": 1, "error_overflow": 1, "error_class": ERR_ECC_UNCORRECTED, "error_bank": 1},
+                     "corrected tag error in bank 0 and uncorrected one in bank 1")
+
+    # a domain violation in bank 1 beside a protocol error in bank 0
+    owned = fresh(1)
+    await bench.acquire(OUT_OF_DOMAIN, REQ_READ_UNIQUE, owned)
+    await firmware.clear_errors()
+    await together(bench, [(4, REQ_READ_SHARED, owned), (1, REQ_RESERVED, fresh(0))], "violation and opcode")
+    bench.model.mark_incoherent(owned)
+    await expect_log(firmware, {ERR_DOMAIN: 1, ERR_PROTOCOL: 1},
+                     {"error_valid": 1, "error_overflow": 1, "error_class": ERR_DOMAIN, "error_bank": 1,
+                      "error_core": 4}, "domain violation in bank 1 and reserved opcode in bank 0")
+
+    # one lookup with both a domain violation and the requester's bit set, in each mode
+    for strict in (0, 1):
+        await firmware.mode(strict)
+        shared = fresh(strict)
+        await bench.acquire(OUT_OF_DOMAIN, REQ_READ_SHARED, shared)
+        await bench.acquire(4, REQ_READ_SHARED, shared)
+        await firmware.clear_errors()
+        await bench.acquire(4, REQ_READ_UNIQUE, shared)
+        if not strict:
+            bench.model.mark_incoherent(shared)
+        await bench.cycles(10)
+        await expect_log(firmware, {ERR_DOMAIN: 1}, {"error_valid": 1, "error_overflow": 0,
+                                                     "error_class": ERR_DOMAIN, "error_core": 4},
+                         f"ReadUnique of a line that the requester and an out-of-domain core share, strict={strict}")
+    await firmware.mode(0)
+    await bench.finish()
