@@ -555,7 +555,8 @@ ECC and error log
    * - Each class is counted, the first event captured, later ones set
        OVERFLOW
      - ``test_counters`` and ``test_capture`` (register unit),
-       ``test_protocol_error_log``, ``test_firmware_refused_commands``
+       ``test_protocol_error_log``, ``test_firmware_refused_commands``,
+       ``test_spec_errors_in_one_cycle``
      - make test, make test-alt
    * - Several bad ways in one lookup are each counted
      - ``test_ecc_counts`` (pipeline unit)
@@ -972,6 +973,16 @@ Directed tests
      - passes (top-level run on Verilator). ``node_irq`` rose exactly at
        the figure for every source, and reads show the registers as they
        were in the setup cycle, one cycle before the access cycle.
+   * - ``test_spec_errors_in_one_cycle``
+     - Requests of two cores accepted in one cycle, one per bank, whose
+       lookups log two reserved opcodes, a corrected tag error beside a
+       reserved opcode, an uncorrected beside a corrected tag error, and a
+       domain violation beside a reserved opcode. Each error must be
+       counted, and the capture must hold the uncorrected error, else the
+       lower class, else bank 0, with OVERFLOW set. A ReadUnique whose
+       requester holds the line in S beside an out-of-domain sharer must
+       log the domain violation alone, in both modes.
+     - passes (top-level run on Verilator)
    * - ``test_spec_unexpected_reserved_answer``
      - A core that holds no line sends answers of kinds 5 to 7 under tags
        of both banks while 13 cores run random traffic: one at a time, one
