@@ -850,7 +850,9 @@ reads only after it has ended.
 
 A request for the victim's line that is accepted close to the lookup that
 chose the victim can be looked up before or after that lookup, and the
-testbench must accept both outcomes:
+testbench must accept both outcomes. On an otherwise idle bank, a request
+accepted three or more cycles before the miss's REQ transfer is looked up
+before it, and one accepted three or more cycles after it is looked up after.
 
 - Looked up before, the request is served from the filter as usual, and the
   BI then snoops the requester as well once it has taken its response.
@@ -1291,8 +1293,9 @@ APB port
      - out
      - 1, level, active high
 
-A transfer completes in its first access cycle. Registers are 32-bit and
-word aligned. PSLVERR is returned, and nothing changes, for:
+A transfer completes in its first access cycle. A read returns the register
+state of its setup cycle, the cycle with ``apb_psel`` high and
+``apb_penable`` low. Registers are 32-bit and word aligned. PSLVERR is returned, and nothing changes, for:
 
 - an unmapped address,
 - a write to a read-only register,
@@ -1797,7 +1800,9 @@ When an error is counted
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 An error shows in RWZ_CNT, RWZ_ERR_INFO and RWZ_IRQ_STATUS from the second
-cycle after its unit reports it. The table gives the first cycle in which the
+cycle after its unit reports it. A register shows a value in a cycle when a
+read whose setup cycle is that cycle returns it, and ``node_irq`` rises in the
+same cycle when the error's interrupt is enabled. The table gives the first cycle in which the
 registers show it, counted from the port event named. Where a unit queues the
 event first, the figure holds when nothing is queued ahead of it, and the
 event is later by the time it waits.
@@ -1837,15 +1842,18 @@ event is later by the time it waits.
      - the fourth cycle after the B transfer
      - none
    * - bypass decode error
-     - the third cycle after the burst is decoded
+     - the third cycle after the burst is decoded, which is no later than
+       the second cycle after the burst's first W transfer, or than its
+       first R transfer
      - the bursts ahead of it and WINDOW holds
    * - command refused
      - as given under `Register map`_
      - none
 
-These figures follow from the RTL. Those for the core and memory ports were
-also read once in a simulation of an idle node of the full build, and no test
-of ``make test`` checks them.
+These figures follow from the RTL. ``test_spec_error_latency`` checks the
+figures of every source on an idle node, from the port event named. The waits
+of the third column, and tag errors found by a release lookup or a sweep pass,
+are not timed by a test.
 
 Reset
 -----
