@@ -56,9 +56,9 @@ async def test_random_seed_1_seed7(dut):
 @top_test
 @fixed_seed(24)
 async def test_random_seed_1_seed24(dut):
-    """Seed 24's start state fires the ingress checker's a_piece_not_starved for bank 0 at time 0, in the
-    simulator's first evaluation, before the bench drives rst_n or clk. Every random test fails there on this
-    seed, as seed 7 did before the bench reset the start state."""
+    """Seed 24's start state fails a bound checker at time 0, in the simulator's first evaluation, before the
+    bench drives rst_n or clk. Every random test failed there on this seed, first on the ingress checker's
+    a_piece_not_starved for bank 0, as seed 7 did before the bench reset the start state."""
     await random_run(dut, 1 + 100 * 23)
 
 
@@ -66,8 +66,8 @@ async def test_random_seed_1_seed24(dut):
 @top_test
 @fixed_seed(27)
 async def test_random_seed_1_seed27(dut):
-    """Seed 27's start state fires the snoop engine checker's done_ready_current for bank 1 at time 0, in the
-    simulator's first evaluation. Every random test fails there on this seed."""
+    """Seed 27's start state fails a bound checker at time 0, in the simulator's first evaluation. Every random
+    test failed there on this seed, first on the snoop engine checker's done_ready_current for bank 1."""
     await random_run(dut, 1 + 100 * 26)
 
 @cocotb.test()
