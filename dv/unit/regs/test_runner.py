@@ -1,4 +1,5 @@
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -73,3 +74,109 @@ def test_header_matches_map():
     assert defines["RWZ_ID_VALUE"] == 0x525A0100
     assert defines["RWZ_IRQ_ENABLE_RESET"] == 0x102
     assert defines["RWZ_IRQ_CMD_DONE"] == test_regs.IRQ_CMD_DONE
+
+
+# HEADER AGAINST THE SPECIFICATION
+HEADER_PREFIX = {
+    "RWZ_ID": "RWZ_ID_", "RWZ_BUILD": "RWZ_BUILD_", "RWZ_MODE": "RWZ_MODE_", "RWZ_STATUS": "RWZ_STATUS_",
+    "RWZ_IRQ_STATUS": "RWZ_IRQ_", "RWZ_RCFG_CMD": "RWZ_RCFG_", "RWZ_MAINT_BASE": "RWZ_", "RWZ_ERR_INFO": "RWZ_ERR_INFO_",
+    "RWZ_CNT": "RWZ_CNT_", "RWZ_ECC_INJ_CTRL": "RWZ_ECC_INJ_", "RWZ_ECC_INJ_MASK_HI": "RWZ_ECC_INJ_MASK_HI_",
+    "RWZ_DMASK": "RWZ_DMASK_", "RWZ_WIN_BASE": "RWZ_", "RWZ_WIN_CTRL": "RWZ_WIN_CTRL_",
+}
+# fields whose header name is not the register prefix and field name
+HEADER_FIELD = {("RWZ_CNT", "COUNT"): "RWZ_CNT_MAX"}
+# a field that fills the whole register needs no mask of its own
+WHOLE_REGISTER = {("RWZ_ECC_INJ_MASK_HI", "MASK")}
+# RWZ_PAGE_SHIFT turns an address into its page number, the field's position being bit 0
+ADDRESS_SHIFT = {"RWZ_PAGE"}
+ENCODING_PREFIX = {"OP": "RWZ_RCFG_OP_", "MAINT_OP": "RWZ_RCFG_MAINT_", "SCOPE": "RWZ_RCFG_SCOPE_"}
+
+
+def header_defines():
+    text = (ROOT / "sw" / "rwz_regs.h").read_text()
+    plain = {name: int(value, 0) for name, value in
+             re.findall(r"#define\s+(RWZ_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u\b", text)}
+    functions = {name: (argument, body.replace("u", "")) for name, argument, body in
+                 re.findall(r"#define\s+(RWZ_\w+)\((\w+)\)\s+(\([^\n]*\))", text)}
+    return plain, functions
+
+
+def spec_table(title):
+    """Rows of a list-table of the interface specification, cells joined across their lines."""
+    text = (ROOT / "doc" / "interface.rst").read_text()
+    lines = text[text.index(title):].splitlines()[1:]
+    rows = []
+    for line in lines:
+        if line and not line.startswith(" "):
+            break
+        if re.match(r"   \* - ", line):
+            rows.append([line[7:].strip()])
+        elif re.match(r"     - ", line):
+            rows[-1].append(line[7:].strip())
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] += " " + line.strip()
+    return rows[1:]
+
+
+def test_header_offsets_match_spec():
+    """Every register of the specification's map sits at its offset in the header, arrays at every index."""
+    plain, functions = header_defines()
+    checked = 0
+    for offset, name, *_ in spec_table(".. list-table::\n   :header-rows: 1\n   :widths: 12 24 10 14 40"):
+        base, *step = re.findall(r"0x[0-9A-Fa-f]+|\d+", offset)
+        register = name.split("[")[0].split(",")[0].strip()
+        if "[" not in name:
+            assert plain.get(register) == int(base, 0), f"{register}: header {plain.get(register)}, map {offset}"
+            checked += 1
+            continue
+        stride = int(step[0]) if step else 4
+        argument, body = functions[register]
+        for index in range(8):
+            value = eval(body, {}, {argument: index})
+            assert value == int(base, 0) + stride * index, f"{register}({index}) is {value:#x}, map {offset}"
+            checked += 1
+    assert checked >= 30, f"only {checked} offsets found in the map"
+
+
+def test_header_fields_match_spec():
+    """Masks, shifts and encodings of the header against the register field table of the specification."""
+    plain, _ = header_defines()
+    rows = spec_table(".. list-table:: Register fields")
+    assert len(rows) >= 30, f"only {len(rows)} rows read from the register field table"
+    missing = []
+    for registers, bits, field, description in rows:
+        register = registers.split(",")[0].split("[")[0].split(" ")[0]
+        high, _, low = bits.partition(":")
+        high, low = int(high), int(low or high)
+        mask = ((1 << (high - low + 1)) - 1) << low
+        if (register, field) in WHOLE_REGISTER:
+            continue
+        prefix = HEADER_PREFIX[register]
+        name = HEADER_FIELD.get((register, field), prefix + field)
+        if name in plain and (high == low or name == HEADER_FIELD.get((register, field))):
+            assert plain[name] == mask, f"{name} is {plain[name]:#x}, {registers} {field} is bits {bits}"
+        elif name + "_MASK" in plain:
+            assert plain[name + "_MASK"] == mask, f"{name}_MASK is {plain[name + '_MASK']:#x}, {field} is bits {bits}"
+        else:
+            missing.append(f"{registers} {field}")
+            continue
+        if name in ADDRESS_SHIFT:
+            page_bit = int(re.search(r"PA\[\d+:(\d+)\]", description).group(1))
+            assert low == 0 and plain[name + "_SHIFT"] == page_bit, f"{name}_SHIFT is {plain[name + '_SHIFT']}, " \
+                                                                    f"{field} holds {description}"
+        elif name + "_SHIFT" in plain:
+            assert plain[name + "_SHIFT"] == low, f"{name}_SHIFT is {plain[name + '_SHIFT']}, {field} is bits {bits}"
+        elif low != 0 and high != low:
+            missing.append(f"{registers} {field} shift")
+        if register == "RWZ_RCFG_CMD" and field in ENCODING_PREFIX:
+            for value, meaning in re.findall(r"(\d+) ([\w-]+)", description):
+                if meaning == "reserved":
+                    continue
+                label = ENCODING_PREFIX[field] + meaning.upper().replace("-INVALIDATE", "_INV")
+                assert plain.get(label) == int(value), f"{label} is {plain.get(label)}, {field} {value} is {meaning}"
+    assert not missing, f"fields of the specification with no mask or shift in the header: {missing}"
+
+    # defined fields of RWZ_RCFG_CMD, which its readback keeps
+    command_fields = sum(plain[name] for name in plain
+                         if name.startswith("RWZ_RCFG_") and name.endswith("_MASK"))
+    assert command_fields == 0x000F0773, f"RWZ_RCFG_CMD fields cover {command_fields:#x}"
