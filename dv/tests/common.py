@@ -36,6 +36,11 @@ def open_firmware(bench=None):
     return current_env().firmware.open(bench)
 
 
+def long_test(function):
+    """Marks a test that dv/tests/run.py leaves out of 'all' and of its module unless --long is given."""
+    return function
+
+
 def watchdog(cycles):
     """Fails the test with the outstanding work listed when it has not finished after a number of cycles."""
     def wrap(function):

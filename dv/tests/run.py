@@ -60,6 +60,14 @@ def fixed_seeds():
     return seeds
 
 
+def long_tests():
+    """Tests marked @long_test run only when named or with --long."""
+    found = set()
+    for path in sorted(HERE.glob("test_*.py")):
+        found.update(re.findall(r"@long_test\s*\n(?:@[^\n]*\n)*async def (test_\w+)", path.read_text()))
+    return found
+
+
 def known_issues():
     path = HERE / "known_issues.txt"
     issues = {}
@@ -214,6 +222,7 @@ def main():
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--build-only", action="store_true")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--long", action="store_true", help="also run the tests marked @long_test under 'all' or a module")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-point coverage and list each test's data file in coverage.list")
     parser.add_argument("--save-durations", action="store_true",
@@ -230,18 +239,26 @@ def main():
         alt_cmd = str(Path(options.alt_cmd).resolve())
 
     catalogue = discover()
+    held_back = set() if options.long else long_tests()
     selected = []
+    left_out = []
     for item in options.tests:
         if item == "all":
-            selected += list(catalogue)
+            group = list(catalogue)
         elif item in catalogue:
             selected.append(item)
+            continue
         elif any(module == item for module in catalogue.values()):
-            selected += [name for name, module in catalogue.items() if module == item]
+            group = [name for name, module in catalogue.items() if module == item]
         else:
             print(f"unknown test {item}")
             return 2
+        selected += [name for name in group if name not in held_back]
+        left_out += [name for name in group if name in held_back]
     selected = list(dict.fromkeys(selected))
+    for name in dict.fromkeys(left_out):
+        if name not in selected:
+            print(f"NOT RUN {name}: a long test, run by name or with --long")
 
     slots = JobSlots(options.jobs)
     if not options.no_build and not alt_cmd:
