@@ -96,6 +96,10 @@ the second simulator, run in parts of one to three jobs on a shared machine.
 Their run times added up to 94 minutes, 44 of them in the bypass module, so
 its four random and bandwidth tests were then taken off the list.
 
+A test marked ``@long_test`` runs only when it is named or with ``--long``,
+so ``make test`` leaves it out and prints it as not run. The only one is
+``test_epoch_wrap``, which takes about 656,000 cycles.
+
 A status below names the runs in which the test passed. A known issue fails
 as expected in ``make test`` and is listed with its reason in
 ``dv/tests/known_issues.txt``.
@@ -127,13 +131,16 @@ Units
      - Run by
    * - Ingress arbitrates each bank round robin over the 16 cores and the
        bypass unit
-     - ``random_requests_holds_priority_and_pieces`` (ingress unit, a
+     - ``test_arbiter_grant_bound`` (each core and the bypass pieces pass at
+       most 16 other grants while they wait, measured at the AR port),
+       ``random_requests_holds_priority_and_pieces`` (ingress unit, a
        waiting piece passes at most 16 core grants),
-       ``test_bypass_no_starvation``. The core side's bound of one grant in
-       17 is not checked.
+       ``test_bypass_no_starvation``
      - make test
    * - Ingress grants only with a tracker credit of the bank
-     - no test of its own. The pipeline checker's ``a_req_ready_rule`` (a
+     - ``test_tracker_credit_holds_grants`` (at most 64 requests of a bank
+       admitted, queues of four still filled, no admission until a response
+       frees an entry). The pipeline checker's ``a_req_ready_rule`` (a
        request is taken only with a credit) and the tracker checker's
        ``credit_only_with_free_entry`` and ``alloc_of_offered_free_entry``
        run in every top-level test.
@@ -237,8 +244,10 @@ Units
        ``test_move_sequence`` (reconfiguration unit)
      - make test, make test-alt
    * - The epoch wraps
-     - ``test_epoch_wrap`` (reconfiguration unit) runs only with the unit
-       runner's long option, so ``make test`` does not check it
+     - ``test_epoch_wrap`` at the top level and in the reconfiguration unit.
+       Both are long tests that ``make test`` leaves out, the top-level one
+       run by name with ``dv/tests/run.py`` and the unit one with its
+       runner's long option.
      -
    * - Other domains run during a MOVE
      - ``test_rcfg_move_target``
@@ -501,6 +510,10 @@ Bypass port
      - ``test_bypass_burst_types``, ``every_burst_type_and_size`` (bypass
        unit)
      - make test, make test-alt
+   * - Read lanes outside a narrow beat carry the rest of the same 32-byte
+       half of the line
+     - ``test_spec_narrow_read_lanes``
+     - make test
    * - Bursts outside an NC window or against the burst rules get DECERR and
        are logged
      - ``test_bypass_decerr``
@@ -565,7 +578,11 @@ Register header
      - Run by
    * - The header for software gives the register map
      - ``test_header_matches_map`` (register unit) checks every offset and
-       reset value. Field positions are not checked.
+       reset value against the testbench's map.
+       ``test_header_offsets_match_spec`` checks every offset, arrays at each
+       index, against the register map of the interface specification, and
+       ``test_header_fields_match_spec`` every field's mask and shift and the
+       encodings of RWZ_RCFG_CMD against its register field table.
      - make test
 
 Sign-off runs
@@ -884,7 +901,7 @@ Directed tests
        reach the owner only after its answer to the clean. The victim choice
        is free, so another victim is accepted and logged, in which case the
        two BIs do not meet.
-     - fails, known issue (make test)
+     - passes (make test)
    * - ``test_spec_clean_sweep_meets_request``
      - A ReadUnique and a ReadShared of a line whose clean waits 300 cycles
        for the owner's answer. Each is answered after that answer, with the
@@ -895,7 +912,7 @@ Directed tests
      - The same with a clean-invalidate by core and a MOVE, which leave the
        line with one holder outside the sweep. The victim's SnpInvalid to
        that holder must follow the swept core's answer.
-     - fails, known issue (make test)
+     - passes (make test)
    * - ``test_spec_invalidating_sweep_meets_request``
      - A ReadShared of a dirty line whose only holder is swept by a
        clean-invalidate by core and by a MOVE, with the holder's answer held.
@@ -914,8 +931,7 @@ Directed tests
        from many cores at once, beside lookups that log in both banks.
        RWZ_CNT_PROTOCOL must equal the number sent, and the releases past
        the limit are counted from the port events.
-     - the reserved answer burst fails, known issue, the others pass
-       (make test)
+     - passes (make test)
    * - ``test_spec_read_with_own_bit_set``
      - ReadShared and ReadUnique from the owner and from a sharer that
        already hold the line, with the snoops, responses and protocol count
@@ -947,6 +963,32 @@ Directed tests
        of a core holding 64 lines. After the init walk the first reader of
        each line gets DataE with no snoop and the second gets DataS after
        one SnpShared to the first.
+     - passes (make test)
+   * - ``test_epoch_wrap``
+     - 65,536 MOVEs that move no core, one every 10 cycles with no polling.
+       None may answer PSLVERR, and RWZ_STATUS.EPOCH must read 1, 0x8000,
+       0xFFFE and 0xFFFF after as many MOVEs and 0 after the last, with
+       CMD_DONE set.
+     - passed in a run by name with ``dv/tests/run.py`` (655,920 cycles,
+       660 s at a load average near 30 on 8 cores), not in make test
+   * - ``test_tracker_credit_holds_grants``
+     - All 16 cores send ten misses each to bank 0 against a memory that
+       answers 1,000 cycles after AR. At most 64 reads (the bank's tracker
+       entries) may start before a response, every core with requests left
+       must have four queued and REQ ready low, and the reads started never
+       exceed those of the saturated bank plus the responses completed. The
+       bank admitted 60 and started its next read 7 cycles after the first
+       response completed.
+     - passes (make test)
+   * - ``test_arbiter_grant_bound``
+     - All 16 cores keep 16 misses to bank 0 outstanding and the bypass port
+       keeps ten line reads of bank 0 waiting, against an 80-cycle memory.
+       Reads start in grant order, so from the AR port no core may see more
+       than 16 other grants between the time its request could have been
+       granted and its read, nor a bypass piece more than 16 core grants
+       (a piece counts as waiting 20 cycles after its AR transfer, since the
+       specification gives no time for the cut). The worst core saw 16 and
+       the bypass 16.
      - passes (make test)
 
 Bypass port
@@ -1021,6 +1063,11 @@ carry bytes of an open bypass burst.
    * - ``test_bypass_bandwidth``
      - Full-line INCR bursts alone, 16 outstanding, bandwidth printed with no
        target
+     - passes (make test)
+   * - ``test_spec_narrow_read_lanes``
+     - Narrow reads of 1 to 16 bytes a beat, INCR, WRAP and FIXED, aligned
+       and unaligned. Every R beat is compared on all 32 lanes with the
+       32-byte half of the line that holds the beat's address (186 beats).
      - passes (make test)
 
 Random tests
@@ -1278,21 +1325,25 @@ two sweeps. This second sweep made 324 runs:
 
 The failures come from three causes:
 
-- Seeds 10, 15 and 24 stop at time 0 on the ingress checker's
+- Seeds 10, 15 and 24 stopped at time 0 on the ingress checker's
   ``a_piece_not_starved`` for bank 0, and seed 27 on the snoop engine
-  checker's ``done_ready_current`` for bank 1. Both fire in the simulator's
+  checker's ``done_ready_current`` for bank 1. Both fired in the simulator's
   first evaluation of the random start state, before the testbench drives
   ``rst_n``, so resetting the start state before the first clock edge did not
   remove them. Seeds 7 and 12 now pass. The cases are
-  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``, known
-  issues.
-- ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sends a snoop of a line
-  under one snoop tag while a snoop of the line under another tag is
-  unanswered, so two entries of the line are active. On seeds 9 and 19 one
-  core holds both snoops, and on seed 9 the later SnpShared also reaches a core
-  that the earlier SnpInvalid had emptied. The cases are
-  ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``,
+  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``. Since the
+  bound checkers are armed at the first reset, both still fail at time 0, on
+  checkers that are not armed yet: seeds 24 and 15 on the quiesce checker's
+  ``a_swap_no_snoop``, seed 27 on the snoop engine property checker's
+  ``a_done_after_all`` and seed 10 on its ``a_send_once``. Both cases stay
   known issues.
+- ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sent a snoop of a line
+  under one snoop tag while a snoop of the line under another tag was
+  unanswered, so two entries of the line were active. On seeds 9 and 19 one
+  core held both snoops, and on seed 9 the later SnpShared also reached a core
+  that the earlier SnpInvalid had emptied. The cases
+  ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``
+  pass since the tracker lets only one BI of a line snoop at a time.
 - ``test_rcfg_random_maint`` on seeds 12 and 16 failed in the model. A clean's
   BI that had waited for a ReadUnique sent its SnpShared after CMD_DONE while a
   second ReadUnique of the line waited behind it, and the model took that
