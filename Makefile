@@ -139,7 +139,7 @@ unit-ingress unit-rsp-router unit-snp-eng: unit-%:
 ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness test_relcomp \
   test_registers test_firmware test_review test_bypass_burst_types test_bypass_decerr \
   test_bypass_outstanding_order test_bypass_coherent_order test_bypass_window_change_in_flight \
-  test_bypass_memory_error test_random_seed_1
+  test_bypass_memory_error test_random_seed_1 test_arbiter test_spec_narrow_read_lanes
 
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \

@@ -53,7 +53,8 @@ Runs
 ``make test-alt`` runs the directed modules listed in ``ALT_TESTS`` of the
 Makefile on the second simulator. These are the outcome table, crossings,
 sets, errors, reset, model traces, fairness, RelComp order, registers,
-firmware calls, review cases and bypass port. The modules below run on
+firmware calls, review cases, bypass port, the arbiter's credit and grant
+bound, and the narrow read lanes. The modules below run on
 Verilator only.
 
 .. list-table::
@@ -85,6 +86,8 @@ Verilator only.
      - The random and bandwidth runs of the bypass module. On the second
        simulator they took 2,233 seconds together, and
        ``test_bypass_reset_mid_traffic`` alone 827
+   * - ``test_epoch``
+     - A long test, run only by name
 
 These modules hold most of the suite's simulated cycles. The second simulator
 runs a test two to four times slower than Verilator and compiles the design
@@ -98,7 +101,7 @@ its four random and bandwidth tests were then taken off the list.
 
 A test marked ``@long_test`` runs only when it is named or with ``--long``,
 so ``make test`` leaves it out and prints it as not run. The only one is
-``test_epoch_wrap``, which takes about 656,000 cycles.
+``test_epoch_wrap``.
 
 A status below names the runs in which the test passed. A known issue fails
 as expected in ``make test`` and is listed with its reason in
@@ -136,7 +139,7 @@ Units
        ``random_requests_holds_priority_and_pieces`` (ingress unit, a
        waiting piece passes at most 16 core grants),
        ``test_bypass_no_starvation``
-     - make test
+     - make test, make test-alt
    * - Ingress grants only with a tracker credit of the bank
      - ``test_tracker_credit_holds_grants`` (at most 64 requests of a bank
        admitted, queues of four still filled, no admission until a response
@@ -513,7 +516,7 @@ Bypass port
    * - Read lanes outside a narrow beat carry the rest of the same 32-byte
        half of the line
      - ``test_spec_narrow_read_lanes``
-     - make test
+     - make test, make test-alt
    * - Bursts outside an NC window or against the burst rules get DECERR and
        are logged
      - ``test_bypass_decerr``
@@ -979,7 +982,7 @@ Directed tests
        exceed those of the saturated bank plus the responses completed. The
        bank admitted 60 and started its next read 7 cycles after the first
        response completed.
-     - passes (make test)
+     - passes (make test, make test-alt)
    * - ``test_arbiter_grant_bound``
      - All 16 cores keep 16 misses to bank 0 outstanding and the bypass port
        keeps ten line reads of bank 0 waiting, against an 80-cycle memory.
@@ -987,9 +990,9 @@ Directed tests
        than 16 other grants between the time its request could have been
        granted and its read, nor a bypass piece more than 16 core grants
        (a piece counts as waiting 20 cycles after its AR transfer, since the
-       specification gives no time for the cut). The worst core saw 16 and
-       the bypass 16.
-     - passes (make test)
+       specification gives no time for the cut). The worst core saw 16
+       other grants, as did the bypass.
+     - passes (make test, make test-alt)
 
 Bypass port
 -----------
@@ -1068,7 +1071,7 @@ carry bytes of an open bypass burst.
      - Narrow reads of 1 to 16 bytes a beat, INCR, WRAP and FIXED, aligned
        and unaligned. Every R beat is compared on all 32 lanes with the
        32-byte half of the line that holds the beat's address (186 beats).
-     - passes (make test)
+     - passes (make test, make test-alt)
 
 Random tests
 ------------
