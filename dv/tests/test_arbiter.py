@@ -81,9 +81,9 @@ async def test_tracker_credit_holds_grants(dut):
         freed = sum(done < cycle for done in completions)
         in_flight = index + 1 - freed
         worst = max(worst, in_flight)
-        if in_flight > credits:
-            expect(False, f"read {index} at cycle {cycle} makes {in_flight} requests of bank 0 admitted with "
-                          f"{freed} responses completed, more than the {credits} it admitted when saturated")
+        expect(in_flight <= credits, f"read {index} at cycle {cycle} makes {in_flight} requests of bank 0 admitted "
+                                     f"with {freed} responses completed, more than the {credits} it admitted when "
+                                     "saturated")
     first_after = reads[credits] if len(reads) > credits else -1
     bench.log.info("first read after saturation at cycle %d, first response completed at %d, most in flight %d",
                    first_after, completions[0], worst)

@@ -81,4 +81,5 @@ async def test_epoch_wrap(dut):
             expect(irq & IRQ_CMD_DONE and not irq & IRQ_COMMAND_REFUSED,
                    f"RWZ_IRQ_STATUS {irq:#x} after {count} empty MOVEs")
             await apb(dut, True, RWZ_IRQ_STATUS, IRQ_CMD_DONE)
-        expect(not refused, f"MOVE number {refused[:1]} answered PSLVERR, the previous one was still busy")
+        expect(not refused, f"MOVE number {refused[0] if refused else 0} answered PSLVERR, the previous one was "
+                            "still busy")
