@@ -103,9 +103,10 @@ A test marked ``@long_test`` runs only when it is named or with ``--long``,
 so ``make test`` leaves it out and prints it as not run. The only one is
 ``test_epoch_wrap``.
 
-A status below names the runs in which the test passed. A known issue fails
-as expected in ``make test`` and is listed with its reason in
-``dv/tests/known_issues.txt``.
+A status below names the runs in which the test passed. A known issue is
+listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
+does not fail on it. Two tests are listed there, the start states of seeds 24
+and 27 (see Seed sweep).
 
 Requirements and tests
 ----------------------
@@ -329,7 +330,7 @@ Invariants
      - every top-level test, most of all ``test_random_long_stalls`` and
        ``test_bypass_random_mixed``
      - make test
-   * - One entry of a line is active at a time, so a core never holds two
+   * - Only one entry of a line snoops at a time, so a core never holds two
        unanswered snoops of one line and no line is snooped under two tags
        at once (checked by the L1 models and the reference model)
      - every top-level test, most of all
@@ -568,6 +569,12 @@ ECC and error log
    * - Several bad ways in one lookup are each counted
      - ``test_ecc_counts`` (pipeline unit)
      - make test
+   * - Each error is counted within the cycles that the interface
+       specification gives
+     - no test. The tests read the counters tens of cycles after the
+       errors, and the figures were read once in a simulation of an idle
+       node.
+     -
 
 Register header
 ~~~~~~~~~~~~~~~
@@ -934,7 +941,7 @@ Directed tests
        from many cores at once, beside lookups that log in both banks.
        RWZ_CNT_PROTOCOL must equal the number sent, and the releases past
        the limit are counted from the port events.
-     - passes (make test)
+     - pass (make test)
    * - ``test_spec_read_with_own_bit_set``
      - ReadShared and ReadUnique from the owner and from a sharer that
        already hold the line, with the snoops, responses and protocol count
@@ -1092,7 +1099,7 @@ Random tests run on fixed seeds kept with the tests.
        ``test_random_seed_3``
      - All request types on a shared pool of lines, random backpressure
        everywhere, with seed 3 on slower SNP, RSP and memory
-     - passes (make test)
+     - passes (make test, and make test-alt for seed 1)
    * - ``test_random_hot_set``
      - Two sets per bank with 40 lines each, so most misses evict and most
        evictions cross releases
@@ -1384,8 +1391,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - Random ReadShared and ReadUnique from 16 cores on both banks, 80-cycle
        memory. AR lines per cycle per bank over the steady part, then the
        cycles from REQ to ARVALID of single misses once the node has drained.
-     - at least 0.45; at most 5
-     - 0.475 (bank 0), 0.473 (bank 1); 5
+     - at least 0.45 lines per cycle, at most 5 cycles
+     - 0.475 (bank 0) and 0.473 (bank 1) lines per cycle, 5 cycles
      - passes (make test)
    * - ``test_read_miss_latency``
      - Single ReadShared and ReadUnique misses on an idle node. Cycles from
@@ -1399,8 +1406,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        write to CMD_DONE, and the 15 cores' accepted-request rate against
        the same run from the same seed without the MOVE. The W channel's
        lines per cycle are printed.
-     - at most 6,000; at least 0.85
-     - 4,262 cycles; 0.970
+     - at most 6,000 cycles, a ratio of at least 0.85
+     - 4,262 cycles, a ratio of 0.970
      - passes (make test)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
@@ -1767,15 +1774,17 @@ We ran the four tests above with ``test_random_hot_set``,
 ``test_dr8_set_full_during_move`` on the final cover modules, and the report
 script of ``make coverage-report`` (``dv/coverage/report.py``) on their seven
 data files. Each of the 34 points listed above was hit, all eight exclusions
-matched their text and their points, and neither new assertion fired. We did
-not run the whole suite with these cover modules, so the figures of the
-results table and the count of 87 cover points hit in one ``make coverage``
-run are still to be measured.
+matched their text and their points, and neither new assertion fired. We have
+not run the whole suite with these cover modules, so this plan gives no
+figures of one ``make coverage`` run over all 87 points.
 
-The table below maps each cover point to its tests. We read the data file of
-every top-level test of the ``make ci`` run of this revision and name the
-tests that hit the point. Where many tests hit it, the directed test written
-for that case is named, with the number of tests in all.
+The table below maps the other cover points to their tests. We read the data
+file of every top-level test of one ``make ci`` run, made before the crossing
+points were split by release, and name the tests that hit each point. Where
+many tests hit it, the directed test written for that case is named, with the
+number of tests in all. The crossing rows therefore name the tests of the
+point before the split, and each split point is hit by
+``test_cover_release_crossings`` (above).
 
 .. list-table::
    :header-rows: 1
@@ -1821,20 +1830,20 @@ for that case is named, with the number of tests in all.
    * - ``cover_byp_*_slverr`` (six points)
      - ``test_cover_bypass_memory_error_kinds``, and
        ``test_bypass_memory_error`` for the two INCR points
-   * - ``cover_cross_snoop_relcomp_first``
+   * - ``cover_cross_snoop_{write_back,evict}_relcomp_first``
      - ``test_wb_crossing_snoop_relcomp_first`` (13 tests)
-   * - ``cover_cross_snoop_pending_unseen``
+   * - ``cover_cross_snoop_{write_back,evict}_pending_unseen``
      - ``test_wb_crossing_snoop_snoop_first``,
        ``test_dr4_writeback_crossing_snoop`` (26 tests)
-   * - ``cover_cross_snoop_pending_seen``
+   * - ``cover_cross_snoop_{write_back,evict}_pending_seen``
      - ``test_model_release_crossing_no_error``,
        ``test_dr1_request_then_release``, ``test_dr2_same_line_burst`` and
        the random tests (26 tests)
-   * - ``cover_corner_cross_bi_relcomp_first``
+   * - ``cover_corner_cross_bi_{write_back,evict}_relcomp_first``
      - ``test_wb_crossing_back_invalidation`` (8 tests)
-   * - ``cover_corner_cross_bi_pending_seen``
+   * - ``cover_corner_cross_bi_{write_back,evict}_pending_seen``
      - ``test_move_writeback_crossing_sweep_bi`` (19 tests)
-   * - ``cover_corner_cross_bi_pending_unseen``
+   * - ``cover_corner_cross_bi_{write_back,evict}_pending_unseen``
      - ``test_dr13_bi_waiter_passes_wakeup``,
        ``test_model_release_crossing_no_error`` and the random tests (15
        tests)
@@ -1855,12 +1864,13 @@ for that case is named, with the number of tests in all.
      - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
        ``test_rcfg_reset_mid_maint``, one each
 
-The three WriteBack crossing tests do not hit
-``cover_cross_snoop_pending_seen`` (RELEASE_PENDING after the release was
-seen). That order is reached by ``test_model_release_crossing_no_error``,
-which crosses a ReadUnique's snoop with a WriteBack and with an Evict. Neither
-BI crossing test hits ``cover_corner_cross_bi_pending_unseen``, so that order
-is checked only by the model's checks in the other tests that reach it.
+In that run the three WriteBack crossing tests did not reach the order in
+which the core answers RELEASE_PENDING after its release was seen. That order
+is reached by ``test_model_release_crossing_no_error``, which crosses a
+ReadUnique's snoop with a WriteBack and with an Evict, and by
+``test_cover_release_crossings``. Neither BI crossing test reached the order
+in which the core answers RELEASE_PENDING before the BI has seen its release,
+which ``test_cover_release_crossings`` reaches.
 
 Cost
 ~~~~

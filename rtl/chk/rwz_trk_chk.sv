@@ -1,4 +1,4 @@
-// Bound checker of the transaction tracker: handshakes, entry life cycle and per-line ordering.
+// Bound checker of the transaction tracker.
 module rwz_trk_chk
   import rwz_pkg::*;
 (
@@ -74,6 +74,7 @@ module rwz_trk_chk
     input logic                             birth_valid,
     input logic                             sweep_birth,
     input logic                             kept_ready,
+    input logic                             admit_valid_q,
     input line_addr_t                       entry_line      [TRK_ENTRIES]
 );
 
@@ -101,7 +102,7 @@ module rwz_trk_chk
   logic bi_start_second;
   logic birth_behind_two_sweeps;
   trk_vec_t bi_entries;
-  trk_vec_t bi_snooping_q;  // a BI whose snoop has started, until it frees
+  trk_vec_t bi_snooping_q;  // BI snooping until free
   logic [1:0] relseen_inactive;
   logic [BOUND_W-1:0] bi_wake_wait_q;
   logic bi_waiter_taken;
@@ -109,10 +110,12 @@ module rwz_trk_chk
   gen_vec_t request_free;
   gen_vec_t open_entries;
   gen_vec_t lookup_entries;  // waiting, or admitted last cycle and written now
+  // read by unit testbench
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic trk_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // ASSERTION ARMING
-  // The start state is random, so no assertion samples before the first reset. Lint takes a disable on
-  // rst_n itself for a synchronous use of the asynchronous reset.
+  // ARMING AFTER A RANDOM START
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(negedge rst_n) reset_seen <= 1'b1;
@@ -123,6 +126,9 @@ module rwz_trk_chk
   assign update_activate = update_lookup && !pipe_trk_update_s4.park;
   assign update2_birth = pipe_trk_update2_valid_s4 && (pipe_trk_update2_s4.kind == OP_SWP)
                       && pipe_trk_update2_s4.bi_valid;
+
+  // IDLE
+  assign trk_idle = ((free_entries | kept_entries) == '1) && !admit_valid_q && (bi_active == '0);
 
   // CREDITS
   // Admitted entries are counted here from admission writes and frees, apart from the tracker's

@@ -43,35 +43,35 @@ module rwz_mem_master
     output line_data_t mem_rtr_ldb_rdata,     // the cycle after the read
 
     // AXI4 MASTER
-    output logic [  MEM_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  MEM_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
-    output logic [  MEM_ID_W-1:0] m_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [           7:0] m_axi_arlen,
-    output logic [           2:0] m_axi_arsize,
-    output logic [           1:0] m_axi_arburst,
-    output logic                  m_axi_arvalid,
-    input  logic                  m_axi_arready,
-    input  logic [  MEM_ID_W-1:0] m_axi_rid,
-    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [           1:0] m_axi_rresp,
-    input  logic                  m_axi_rlast,
-    input  logic                  m_axi_rvalid,
-    output logic                  m_axi_rready,
+    output logic [   MEM_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [   MEM_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    output logic [   MEM_ID_W-1:0] m_axi_arid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
+    output logic [AXI_BURST_W-1:0] m_axi_arburst,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    input  logic [   MEM_ID_W-1:0] m_axi_rid,
+    input  logic [ AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [ AXI_RESP_W-1:0] m_axi_rresp,
+    input  logic                   m_axi_rlast,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
 
     // ERRORS
     output logic       [MEM_ERR_SOURCES-1:0] mem_err_valid,
@@ -102,9 +102,6 @@ module rwz_mem_master
   line_addr_t   rd_done_line;
   logic         wb_err_valid;
   line_addr_t   wb_err_line;
-  logic         rd_idle;
-  logic         r_idle;
-  logic         wb_idle;
   logic         rd_err_valid_q;
   line_addr_t   rd_err_line_q;
 
@@ -149,8 +146,7 @@ module rwz_mem_master
       .m_axi_arsize        (m_axi_arsize),
       .m_axi_arburst       (m_axi_arburst),
       .m_axi_arvalid       (m_axi_arvalid),
-      .m_axi_arready       (m_axi_arready),
-      .rd_idle             (rd_idle)
+      .m_axi_arready       (m_axi_arready)
   );
 
   rwz_mem_line_buf u_line_buf (
@@ -173,8 +169,7 @@ module rwz_mem_master
       .mem_byp_r_valid     (mem_byp_r_valid),
       .mem_byp_r           (mem_byp_r),
       .rd_done_valid       (rd_done_valid),
-      .rd_done             (rd_done),
-      .r_idle              (r_idle)
+      .rd_done             (rd_done)
   );
 
   assign mem_trk_rd_done_valid = rd_done_valid;
@@ -228,8 +223,7 @@ module rwz_mem_master
       .m_axi_bvalid             (m_axi_bvalid),
       .m_axi_bready             (m_axi_bready),
       .wb_err_valid             (wb_err_valid),
-      .wb_err_line              (wb_err_line),
-      .wb_idle                  (wb_idle)
+      .wb_err_line              (wb_err_line)
   );
 
   // ERROR EVENTS
