@@ -979,8 +979,8 @@ Directed tests
        None may answer PSLVERR, and RWZ_STATUS.EPOCH must read 1, 0x8000,
        0xFFFE and 0xFFFF after as many MOVEs and 0 after the last, with
        CMD_DONE set.
-     - passed in two runs by name with ``dv/tests/run.py`` (655,920 cycles,
-       339 and 660 s on the shared 8-core machine), not in make test
+     - passed in three runs by name with ``dv/tests/run.py`` (655,920
+       cycles, 339 to 660 s on the shared 8-core machine), not in make test
    * - ``test_tracker_credit_holds_grants``
      - All 16 cores send ten misses each to bank 0 against a memory that
        answers 1,000 cycles after AR. At most 64 reads (the bank's tracker
