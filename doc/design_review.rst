@@ -478,9 +478,8 @@ Faults found by the meeting tests
 
 The directed tests of requests meeting on one line or on the error counters,
 and the seed sweep of the random tests, found the faults below. Each failing
-test was written down as a known issue when it was found. We ran each listed
-top-level test on Verilator on this revision, and the statuses give the
-result.
+test was written down as a known issue when it was found, and taken off the
+list once it passed.
 
 .. list-table::
    :header-rows: 1
@@ -504,7 +503,7 @@ result.
        ``test_spec_invalidating_sweep_meets_victim_bi``,
        ``test_rcfg_random_maint_seed9``, ``test_rcfg_random_maint_seed13``,
        ``test_rcfg_random_maint_seed19``, ``test_rcfg_random_maint_seed29``
-     - passes (top-level run on Verilator), still listed as known issues
+     - passes (make test)
    * - M2
      - medium
      - Snoop answers of reserved kinds from eight cores close together were
@@ -513,7 +512,7 @@ result.
        each report carries up to 31 errors.
      - ``test_spec_reserved_answer_burst``,
        ``protocol_error_bursts_counted_exactly`` (ingress unit)
-     - passes (top-level run on Verilator), still listed as a known issue
+     - passes (make test)
    * - M3
      - low
      - From the random start states of seeds 24 and 27, a bound checker
