@@ -57,7 +57,10 @@ the set index.
      - SymbiYosys proofs
 
 A bank has 16 ways per set in every build, so the full build tracks 32,768
-lines. Widths in this document are those of the full build unless a table
+lines. Four tracker entries of each bank are kept for back-invalidations, so
+at most 60 requests and bypass pieces of a bank are admitted at once (12 in
+the formal build), and fewer while a sweep's back-invalidations hold general
+entries. Widths in this document are those of the full build unless a table
 says otherwise.
 The snoop tag is one bank bit and a tracker index, so it is 7 bits wide in the
 full and layout builds and 5 bits in the formal build.
