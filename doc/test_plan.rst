@@ -105,8 +105,9 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. Two tests are listed there, the start states of seeds 24
-and 27 (see Seed sweep).
+does not fail on it. Three tests are listed there, the start states of seeds
+24 and 27 (see Seed sweep) and ``test_sweep_rate_one_subarray``, whose sweep
+misses one set every two cycles beside traffic held on one sub-array.
 
 Requirements and tests
 ----------------------
@@ -154,6 +155,10 @@ Units
        ``release_space_and_limit_error`` (ingress unit),
        ``snoop_answer_beats_stay_together`` (ingress unit)
      - make test, make test-alt
+   * - REL and SRSP are taken, and RelComp and a snoop-served response
+       return, while every tracker entry of the bank waits on memory
+     - ``test_releases_sunk_with_tracker_full``
+     - make test
    * - Decode selects the bank by PA[6]
      - ``test_dr5_two_bank_snoop``, ``test_random_seed_1`` (memory of each
        bank compared with the model)
@@ -222,6 +227,10 @@ Units
    * - The memory master keeps a writeback buffer
      - ``writeback_buffer_fill`` (memory unit)
      - make test
+   * - The writeback buffer fills against slow B responses, releases wait
+       for a slot, and every write lands once
+     - ``test_writeback_buffer_full``
+     - make test
    * - Read data returns to the tracker
      - ``read_throughput_80_cycles``, ``random_backpressure`` (memory unit)
      - make test
@@ -264,6 +273,17 @@ Units
        traffic
      - ``test_walker_coverage`` (reconfiguration unit),
        ``test_two_lanes_same_cycle`` (pipeline unit)
+     - make test
+   * - A MAINT sweep takes one set every two cycles per bank, at least
+       2,048 cycles, on an idle node and beside traffic
+     - ``test_maint_scope_at_ports`` (idle), ``test_sweep_rate_random_traffic``,
+       ``test_sweep_rate_one_subarray`` (traffic held on the even sub-array,
+       a known issue)
+     - make test
+   * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
+       and the moving core's REQ ready stays low from the close until it
+       rises with ``node_irq``
+     - ``test_move_swap_at_ports``
      - make test
    * - The response router returns data and RelComp to the 16 cores
      - ``test_relcomp_not_starved``, ``relcomp_turn_against_fast_tracker``
@@ -405,6 +425,11 @@ Firmware calls
        ``test_move_writeback_crossing_sweep_bi``,
        ``test_clean_bi_then_victim_bi``, ``test_maint_done_after_waiting_bi``
      - make test (the first also in make test-alt)
+   * - ``sf.maint`` snoops exactly the holders in scope, clean with
+       SnpShared to owners only and clean-invalidate with SnpInvalid, leaves
+       the epoch alone, and completes an empty domain with no sweep
+     - ``test_maint_scope_at_ports``
+     - make test
    * - ``sf.mode`` with strict set snoops and logs out-of-domain holders,
        with strict clear logs and skips them
      - ``test_domain_violations``, ``test_firmware_calls``
@@ -1068,6 +1093,42 @@ Directed tests
        specification gives no time for the cut). The worst core saw 16
        other grants, as did the bypass.
      - passes (make test, make test-alt)
+   * - ``test_maint_scope_at_ports``
+     - Each MAINT op and scope on an idle node, with lines in a one-page
+       range and in the pages on either side, sharers and owners, and two
+       cores moved to domain 3. The snoops between the command write and
+       ``node_irq`` must be exactly the specified ones, no snoop may follow,
+       copies out of scope keep their state, and dirty data reaches memory.
+       Each sweep must take 2,048 to 2,112 cycles (one set every two cycles
+       per bank, plus 64 for the command start and the last snoops). Each
+       took 2,064, and the empty domain 4.
+     - passes (dv/tests/run.py)
+   * - ``test_sweep_rate_random_traffic``, ``test_sweep_rate_one_subarray``
+     - A clean of core 0, which holds nothing, while the other 15 cores run
+       random ReadShared and ReadUnique traffic, on any set in the first test
+       and on even sets only in the second. The sweep must end within 2,112
+       cycles. It took 2,089 and 5,096 cycles.
+     - the first passes (dv/tests/run.py), the second fails and is a known
+       issue
+   * - ``test_move_swap_at_ports``
+     - A MOVE of a core holding eight lines, with RWZ_STATUS and
+       RWZ_DMASK read back to back until CMD_DONE. Every read must show the
+       state wholly before or after the swap, and the swap once. The moving
+       core's REQ ready must be low from the fourth cycle after the command
+       write until ``node_irq`` and high in that cycle.
+     - passes (dv/tests/run.py)
+   * - ``test_writeback_buffer_full``
+     - 96 WriteBacks of bank 0 against a memory that answers B 400 cycles
+       after the last W beat. The writes open on ``mem0`` must reach the 64
+       IDs and never pass them, every RelComp must return, and reads of the
+       lines written back last must get DataE. The peak was 64.
+     - passes (dv/tests/run.py)
+   * - ``test_releases_sunk_with_tracker_full``
+     - Thirteen cores fill bank 0 with misses against a memory that answers
+       1,000 cycles after AR. A dirty snoop answer and four WriteBacks must be
+       taken within 40 cycles, and the snooped response and the RelComps
+       must return before any read data. The answer was taken in 1 cycle.
+     - passes (dv/tests/run.py)
 
 Bypass port
 -----------
