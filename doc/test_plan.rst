@@ -601,6 +601,11 @@ ECC and error log
    * - Several bad ways in one lookup are each counted
      - ``test_ecc_counts`` (pipeline unit)
      - make test
+   * - Every single flipped codeword bit is corrected and every flipped
+       pair of neighbouring bits is uncorrected, each captured with the
+       syndrome that the codeword layout gives
+     - ``test_ecc_every_bit_at_ports``
+     - make test
    * - Each error is counted within the cycles that the interface
        specification gives
      - ``test_spec_error_latency``
@@ -1128,6 +1133,14 @@ Directed tests
        1,000 cycles after AR. A dirty snoop answer and four WriteBacks must be
        taken within 40 cycles, and the snooped response and the RelComps
        must return before any read data. The answer was taken in 1 cycle.
+     - passes (dv/tests/run.py)
+   * - ``test_ecc_every_bit_at_ports``
+     - Each of the 48 codeword bits flipped alone in a new owned entry, then
+       each pair of neighbouring bits. A single flip must give DataS after one
+       SnpShared to the owner, one corrected error with syndrome 0x40 plus
+       the bit's Hamming position and the line's address, and no error on the
+       next lookup. A pair must give DataE from memory with no snoop and one
+       uncorrected error whose syndrome is the XOR of the two positions.
      - passes (dv/tests/run.py)
 
 Bypass port
