@@ -105,9 +105,10 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. Three tests are listed there, the start states of seeds
-24 and 27 (see Seed sweep) and ``test_sweep_rate_one_subarray``, whose sweep
-misses one set every two cycles beside traffic held on one sub-array.
+does not fail on it. Four tests are listed there, the start states of seeds
+24 and 27 (see Seed sweep), and ``test_sweep_rate_one_subarray`` and
+``test_sweep_rate_random_traffic_seed5``, whose sweeps miss one set every two
+cycles beside traffic.
 
 Requirements and tests
 ----------------------
@@ -277,8 +278,8 @@ Units
    * - A MAINT sweep takes one set every two cycles per bank, at least
        2,048 cycles, on an idle node and beside traffic
      - ``test_maint_scope_at_ports`` (idle), ``test_sweep_rate_random_traffic``,
-       ``test_sweep_rate_one_subarray`` (traffic held on the even sub-array,
-       a known issue)
+       ``test_sweep_rate_one_subarray`` (traffic held on the even sub-array)
+       and ``test_sweep_rate_random_traffic_seed5``, both known issues
      - make test
    * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
        and the moving core's REQ ready stays low from the close until it
@@ -1108,13 +1109,16 @@ Directed tests
        per bank, plus 64 for the command start and the last snoops). Each
        took 2,064, and the empty domain 4.
      - passes (dv/tests/run.py)
-   * - ``test_sweep_rate_random_traffic``, ``test_sweep_rate_one_subarray``
+   * - ``test_sweep_rate_random_traffic``, ``test_sweep_rate_one_subarray``,
+       ``test_sweep_rate_random_traffic_seed5``
      - A clean of core 0, which holds nothing, while the other 15 cores run
        random ReadShared and ReadUnique traffic, on any set in the first test
        and on even sets only in the second. The sweep must end within 2,112
-       cycles. It took 2,089 and 5,096 cycles.
-     - the first passes (dv/tests/run.py), the second fails and is a known
-       issue
+       cycles. It took 2,089 and 5,096 cycles. With seeds 2 to 6 the first
+       took 2,077 to 2,161 cycles, and seed 5, over the limit, is kept as
+       ``test_sweep_rate_random_traffic_seed5``.
+     - the first passes (dv/tests/run.py), the other two fail and are known
+       issues
    * - ``test_move_swap_at_ports``
      - A MOVE of a core holding eight lines, with RWZ_STATUS and
        RWZ_DMASK read back to back until CMD_DONE. Every read must show the

@@ -7,6 +7,7 @@ from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, SNP_INVALID, SNP_NAMES, SNP_SHARED, SETS_PER_BANK, make_line
 from env.firmware import OP_MOVE, RWZ_STATUS, command_word
 from env.l1_model import L1Config
+from test_seed_cases import fixed_seed
 
 TAG = 0x2C0
 OTHER_TAG = 0x2D0
@@ -198,3 +199,12 @@ async def test_sweep_rate_random_traffic(dut):
 async def test_sweep_rate_one_subarray(dut):
     """The walker keeps one set every two cycles per bank beside random traffic held on the even sub-array."""
     await sweep_under_traffic(dut, "even_subarray", 2)
+
+
+@cocotb.test()
+@top_test
+@watchdog(120000)
+@fixed_seed(5)
+async def test_sweep_rate_random_traffic_seed5(dut):
+    """Seed 5 of the random-traffic sweep, found by running seeds 1 to 6 of it."""
+    await sweep_under_traffic(dut, "random_traffic_seed5", 1)
