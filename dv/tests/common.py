@@ -4,7 +4,7 @@ import os
 from cocotb.triggers import SimTimeoutError, with_timeout
 
 from env.bench import CLOCK_NS, Bench
-from env.channels import SNP_NAMES, make_line
+from env.channels import RSP_NAMES, SNP_NAMES, make_line
 from env.l1_model import L1Config
 from env.top_env import current_env, top_test  # noqa: F401
 
@@ -70,9 +70,24 @@ def describe(found):
     return ", ".join(f"{SNP_NAMES[opcode]}->core {core}@{cycle}" for cycle, core, opcode in found) or "none"
 
 
+def holders(bench, address):
+    return [l1.core for l1 in bench.l1 if l1.holds(address)]
+
+
+def answers_of(bench, core, address, since=0):
+    """Cycles of every snoop response of one core for one line since a cycle."""
+    return [cycle for cycle, kind, other, answer in bench.events
+            if kind == "srsp" and other == core and answer["line"] == address and cycle >= since]
+
+
 def reads(bench, address, since=0):
     return [cycle for cycle, bank, line in bench.ar_starts if line == address and cycle >= since]
 
 
 def expect(condition, text):
     assert condition, text
+
+
+def answered(record, opcode):
+    expect(record.rsp_opcode == opcode,
+           f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected {RSP_NAMES[opcode]}")

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from common import expect, open_firmware, seed, start, start_bench, top_test
+from common import expect, holders, open_firmware, seed, start, start_bench, top_test
 from env.bench import Bench
 from env.bypass import ERR_CLASS_MEM_READ, ERR_CLASS_PROTOCOL, RWZ_ID_VALUE, counter_offset
 from env.channels import (
@@ -31,10 +31,6 @@ async def offered_snoop(bench, core, timeout, what):
             return Snp.from_word(int(text[len(text) - low - CORE_SNP.width:len(text) - low], 2))
     bench.checker.error(f"no snoop offered to core {core} within {timeout} cycles while waiting for {what}")
     bench.checker.raise_if_failed()
-
-
-def holders(bench, address):
-    return [l1.core for l1 in bench.l1 if l1.holds(address)]
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, snoops, start, top_test
+from common import expect, holders, snoops, start, top_test
 from env.channels import REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, SNP_INVALID, make_line
 from env.l1_model import L1Config
 
@@ -13,10 +13,6 @@ async def fill_set(bench, bank, set_index, ways, sharers, first_tag=0x100):
                    for way, address in enumerate(lines)]
         await bench.wait_done(records, 6000)
     return lines
-
-
-def holders(bench, address):
-    return [l1.core for l1 in bench.l1 if l1.holds(address)]
 
 
 async def still_tracked(bench, address, probe_core):

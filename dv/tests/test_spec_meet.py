@@ -2,7 +2,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from common import (
-    describe, expect, open_firmware, reads, seed, snoops, start, start_bench, start_with_firmware, top_test, watchdog,
+    answered, answers_of, describe, expect, open_firmware, reads, seed, snoops, start, start_bench,
+    start_with_firmware, top_test, watchdog,
 )
 from env.bench import INIT_WALK_CYCLES, Bench
 from env.channels import (
@@ -20,16 +21,6 @@ from test_review import GreedyReleaser
 
 # cycles that a core keeps a sweep snoop before answering it
 ANSWER_HOLD = 300
-
-
-def answered(record, opcode):
-    expect(record.rsp_opcode == opcode,
-           f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected {RSP_NAMES[opcode]}")
-
-
-def answers_of(bench, core, address, since=0):
-    return [cycle for cycle, kind, c, answer in bench.events
-            if kind == "srsp" and c == core and answer["line"] == address and cycle >= since]
 
 
 async def protocol_count(firmware):

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, reads, start, top_test, watchdog
+from common import answers_of, expect, reads, start, top_test, watchdog
 from env.channels import (
     REQ_NAMES, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, SNP_NAMES,
     SNP_SHARED, line_set, make_line,
@@ -31,11 +31,6 @@ def tag_overlaps(bench, address, since):
         elif kind == "srsp" and item.get("line") == address:
             unanswered.pop((core, item["tag"]), None)
     return found
-
-
-def answers_of(bench, core, address, since):
-    return [cycle for cycle, kind, other, answer in bench.events
-            if kind == "srsp" and other == core and answer.get("line") == address and cycle >= since]
 
 
 async def victim_meets_request(bench, opcode, set_index, delay):

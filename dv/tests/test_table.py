@@ -1,18 +1,13 @@
 import cocotb
 
-from common import describe, expect, line, reads, snoops, start, top_test
+from common import answered, describe, expect, line, reads, snoops, start, top_test
 from env.channels import (
-    REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID,
+    REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, SNP_INVALID,
     SNP_SHARED,
 )
 
 X = line(0, 0x40, 0x100)
 Y = line(1, 0x41, 0x200)
-
-
-def answered(record, opcode):
-    expect(record.rsp_opcode == opcode,
-           f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected {RSP_NAMES[opcode]}")
 
 
 async def share(bench, cores, address):
