@@ -10,7 +10,7 @@ from cocotbext.axi.axi_master import AxiMasterRead, AxiMasterWrite, AxiWriteResp
 
 from .bench import INIT_WALK_CYCLES, Bench, _u
 from .channels import line_bank
-from .driver import RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID
+from .firmware import ID_VALUE, RWZ_CNT, RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID
 from .scoreboard import Scoreboard
 
 BUS_BYTES = 32
@@ -22,18 +22,11 @@ BURST_NAMES = {FIXED: "FIXED", INCR: "INCR", WRAP: "WRAP", RESERVED_BURST: "rese
 OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
-# error counters, one word per class from 0x050
-RWZ_CNT_BASE = 0x050
-ERR_CLASS_PROTOCOL = 3
-ERR_CLASS_MEM_READ = 4
-ERR_CLASS_MEM_WRITE = 5
-ERR_CLASS_BYPASS = 6
-RWZ_ID_VALUE = 0x525A0100
 BURST_TIMEOUT = 6000
 
 
 def counter_offset(error_class):
-    return RWZ_CNT_BASE + 4 * error_class
+    return RWZ_CNT + 4 * error_class
 
 
 # AXI4 BURST GEOMETRY
@@ -424,7 +417,7 @@ class BypassBench(Bench):
 
     async def registers_present(self):
         value = await self.driver.read(RWZ_ID)
-        self.checker.check(value == RWZ_ID_VALUE, f"RWZ_ID reads {value:#x}, the register block does not answer")
+        self.checker.check(value == ID_VALUE, f"RWZ_ID reads {value:#x}, the register block does not answer")
         self.checker.raise_if_failed()
 
     async def window_set(self, index, base, limit, nc=1):

@@ -5,11 +5,11 @@ from cocotb.triggers import FallingEdge, ReadOnly
 
 from common import expect, seed, start_bench, top_test
 from env.bypass import (
-    DECERR, ERR_CLASS_BYPASS, FIXED, INCR, LINE_BYTES, OKAY, PAGE_BYTES, RESERVED_BURST, RESP_NAMES, SLVERR, WRAP,
-    BypassBench, unpause,
+    DECERR, FIXED, INCR, LINE_BYTES, OKAY, PAGE_BYTES, RESERVED_BURST, RESP_NAMES, SLVERR, WRAP, BypassBench, unpause,
     legal, make_burst, random_burst,
 )
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank
+from env.firmware import ERR_BYPASS_DECODE
 from env.l1_model import L1Config
 from test_random import address_pool
 
@@ -88,7 +88,7 @@ async def test_bypass_decerr(dut):
     bench.fill(OUTSIDE, 2 * PAGE_BYTES)
     bench.fill(CLOSED, PAGE_BYTES)
     await bench.clear_capture()
-    before = await bench.error_count(ERR_CLASS_BYPASS)
+    before = await bench.error_count(ERR_BYPASS_DECODE)
     bursts = [
         make_burst(rng, True, OUTSIDE + 0x40, 4, 5, INCR),
         make_burst(rng, False, OUTSIDE + 0x100, 8, 5, INCR),
@@ -114,11 +114,11 @@ async def test_bypass_decerr(dut):
         await bench.run_burst(burst)
         # a good burst between the bad ones is still served
         await bench.run_burst(make_burst(rng, burst.write, WINDOW + rng.randrange(0, 0x8000, 64), 2, 5, INCR))
-    after = await bench.error_count(ERR_CLASS_BYPASS)
+    after = await bench.error_count(ERR_BYPASS_DECODE)
     info, address = await bench.captured()
     expect(after - before == len(bursts), f"class 6 counter went from {before} to {after} for {len(bursts)} bursts")
-    expect(info & 1 and (info >> 4 & 7) == ERR_CLASS_BYPASS,
-           f"RWZ_ERR_INFO {info:#x}, expected a valid capture of class {ERR_CLASS_BYPASS}")
+    expect(info & 1 and (info >> 4 & 7) == ERR_BYPASS_DECODE,
+           f"RWZ_ERR_INFO {info:#x}, expected a valid capture of class {ERR_BYPASS_DECODE}")
     expect(address >> 6 == first.addr >> 6, f"captured address {address:#x}, expected the line of {first.addr:#x}")
     expect(bench.check_image(), "a DECERR write changed memory")
     await bench.finish()

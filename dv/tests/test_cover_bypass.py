@@ -3,9 +3,8 @@ import random
 import cocotb
 
 from common import expect, seed, top_test
-from env.bypass import (
-    DECERR, ERR_CLASS_BYPASS, FIXED, INCR, LINE_BYTES, OKAY, RESP_NAMES, SLVERR, WRAP, beat_lanes, make_burst,
-)
+from env.bypass import DECERR, FIXED, INCR, LINE_BYTES, OKAY, RESP_NAMES, SLVERR, WRAP, beat_lanes, make_burst
+from env.firmware import ERR_BYPASS_DECODE
 from test_bypass import OUTSIDE, WATCHDOG_US, WINDOW, open_window, start
 
 
@@ -69,7 +68,7 @@ async def test_cover_bypass_decerr_both_channels(dut):
     rng = random.Random(seed() * 41 + 3)
     await open_window(bench)
     bench.fill(OUTSIDE, 0x1000)
-    before = await bench.error_count(ERR_CLASS_BYPASS)
+    before = await bench.error_count(ERR_BYPASS_DECODE)
     pairs = 12
     for index in range(pairs):
         write = make_burst(rng, True, OUTSIDE + 0x40 * index, 1 + index % 4, 5, INCR)
@@ -79,7 +78,7 @@ async def test_cover_bypass_decerr_both_channels(dut):
         tasks = [bench.start_burst(write), bench.start_burst(read)]
         for task in tasks:
             await task
-    after = await bench.error_count(ERR_CLASS_BYPASS)
+    after = await bench.error_count(ERR_BYPASS_DECODE)
     expect(after - before == 2 * pairs, f"class 6 counter went from {before} to {after} for {2 * pairs} bursts")
     expect(bench.check_image(), "a DECERR write changed memory")
     await bench.finish()

@@ -5,12 +5,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from common import expect, holders, open_firmware, seed, start, start_bench, top_test
 from env.bench import Bench
-from env.bypass import ERR_CLASS_MEM_READ, ERR_CLASS_PROTOCOL, RWZ_ID_VALUE, counter_offset
+from env.bypass import counter_offset
 from env.channels import (
     CORE_MAX_RELS, CORE_REQ, CORE_SNP, REL_EVICT, REL_WRITE_BACK, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E,
     RSP_DATA_S, RSP_NAMES, RSP_REL_COMP, SNP_INVALID, Snp, make_line, split_line,
 )
-from env.driver import RWZ_ID
+from env.firmware import ERR_MEM_READ, ERR_PROTOCOL, ID_VALUE, RWZ_ID
 from env.l1_model import MODIFIED, L1Config, L1Model, RelBeat, Release
 from test_crossing import crossing
 
@@ -192,9 +192,9 @@ async def test_dr15_retry_after_read_error(dut):
         expect(reads, f"{retry} was not served from memory")
     await bench.wait_done([bench.release(4 + index, address) for index, address in enumerate(lines)])
     ident = await driver.read(RWZ_ID)
-    expect(ident == RWZ_ID_VALUE, f"RWZ_ID reads {ident:#x}, the error counters cannot be read")
-    protocol = await driver.read(counter_offset(ERR_CLASS_PROTOCOL))
-    memory = await driver.read(counter_offset(ERR_CLASS_MEM_READ))
+    expect(ident == ID_VALUE, f"RWZ_ID reads {ident:#x}, the error counters cannot be read")
+    protocol = await driver.read(counter_offset(ERR_PROTOCOL))
+    memory = await driver.read(counter_offset(ERR_MEM_READ))
     expect(protocol == len(retries), f"protocol error counter {protocol}, expected {len(retries)}")
     expect(memory == len(lines), f"memory read error counter {memory}, expected {len(lines)}")
     await bench.finish()
@@ -314,8 +314,8 @@ async def test_c3_fifth_release_held_off(dut):
     watcher.cancel()
     driver = open_firmware()
     ident = await driver.read(RWZ_ID)
-    expect(ident == RWZ_ID_VALUE, f"RWZ_ID reads {ident:#x}, the error counters cannot be read")
-    protocol = await driver.read(counter_offset(ERR_CLASS_PROTOCOL))
+    expect(ident == ID_VALUE, f"RWZ_ID reads {ident:#x}, the error counters cannot be read")
+    protocol = await driver.read(counter_offset(ERR_PROTOCOL))
     # every release taken while four were outstanding is logged, and the first four never are
     expect(len(taken) - 4 <= protocol <= len(releases) - 4,
            f"protocol error counter {protocol} after {len(releases)} releases, {len(taken)} of them taken while "
