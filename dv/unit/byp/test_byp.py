@@ -4,7 +4,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, ReadOnly, RisingEdge
-from cocotbext.axi import AxiBus, AxiMaster, AxiBurstType
+from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_channels import (AxiARSource, AxiARTransaction, AxiAWSource, AxiAWTransaction, AxiBSink,
                                         AxiRSink, AxiWSource, AxiWTransaction)
 
