@@ -113,7 +113,7 @@
 
 /* PAGE FIELDS OF THE WINDOW AND MAINTENANCE REGISTERS, PA[39:12] */
 #define RWZ_PAGE_MASK            0x0FFFFFFFu
-#define RWZ_PAGE_SHIFT           12u
+#define RWZ_PAGE_ADDR_SHIFT      12u  /* address to page number */
 
 /* RWZ_WIN_CTRL AND RWZ_SHADOW_WIN_CTRL */
 #define RWZ_WIN_CTRL_NC          0x00000001u

@@ -87,8 +87,8 @@ HEADER_PREFIX = {
 HEADER_FIELD = {("RWZ_CNT", "COUNT"): "RWZ_CNT_MAX"}
 # a field that fills the whole register needs no mask of its own
 WHOLE_REGISTER = {("RWZ_ECC_INJ_MASK_HI", "MASK")}
-# RWZ_PAGE_SHIFT turns an address into its page number, the field's position being bit 0
-ADDRESS_SHIFT = {"RWZ_PAGE"}
+# page fields sit at bit 0, and their own shift turns an address into a page number
+ADDRESS_SHIFT = {"RWZ_PAGE": "RWZ_PAGE_ADDR_SHIFT"}
 ENCODING_PREFIX = {"OP": "RWZ_RCFG_OP_", "MAINT_OP": "RWZ_RCFG_MAINT_", "SCOPE": "RWZ_RCFG_SCOPE_"}
 
 
@@ -162,8 +162,8 @@ def test_header_fields_match_spec():
             continue
         if name in ADDRESS_SHIFT:
             page_bit = int(re.search(r"PA\[\d+:(\d+)\]", description).group(1))
-            assert low == 0 and plain[name + "_SHIFT"] == page_bit, f"{name}_SHIFT is {plain[name + '_SHIFT']}, " \
-                                                                    f"{field} holds {description}"
+            shift = ADDRESS_SHIFT[name]
+            assert low == 0 and plain[shift] == page_bit, f"{shift} is {plain[shift]}, {field} holds {description}"
         elif name + "_SHIFT" in plain:
             assert plain[name + "_SHIFT"] == low, f"{name}_SHIFT is {plain[name + '_SHIFT']}, {field} is bits {bits}"
         elif low != 0 and high != low:
