@@ -1,5 +1,5 @@
-# Clock and port timing of one bank (rwz_bank) for the layout. Times are in picoseconds (ASAP7 cells).
-
+# CLOCK
+# Times are in picoseconds, the unit of the ASAP7 cell libraries.
 set clock_period 2780
 set clock_port clk
 
