@@ -1,5 +1,3 @@
-# Ruwenzori-SF build and test entry points. Tool commands live in tools/tools.mk.
-
 BUILD ?= build
 PYTHON ?= python3
 BUILDS := full layout formal
@@ -91,6 +89,7 @@ test: test-unit test-top
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
 
+# verilated top level for the CI parts that follow it
 test-top-build: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage --build-only
 
@@ -108,6 +107,7 @@ test-unit: | $(BUILD)
 	$(MAKE) --no-print-directory --output-sync=target $(if $(filter --jobserver%,$(MAKEFLAGS)),,-j$(UNIT_JOBS)) \
 	  $(UNIT_TESTS)
 
+# the L1 models, reference model and invariants against a small home node in Python
 unit-env:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/env/tests
 
