@@ -35,10 +35,7 @@ def file_list(name):
 
 
 def sources():
-    found = file_list("rwz_full.f") + file_list("rwz_sim.f")
-    if (RTL / "rwz_chk.f").exists():
-        found += file_list("rwz_chk.f")
-    return found
+    return file_list("rwz_full.f") + file_list("rwz_sim.f") + file_list("rwz_chk.f")
 
 
 def discover():
@@ -152,10 +149,7 @@ def build(slots=None):
 
 
 def file_lists():
-    lists = [RTL / "rwz_full.f", RTL / "rwz_sim.f"]
-    if (RTL / "rwz_chk.f").exists():
-        lists.append(RTL / "rwz_chk.f")
-    return [str(path) for path in lists]
+    return [str(RTL / name) for name in ("rwz_full.f", "rwz_sim.f", "rwz_chk.f")]
 
 
 def run_one(name, module, seed, alt_cmd=None, work=None):
