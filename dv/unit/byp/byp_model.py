@@ -1,4 +1,3 @@
-"""Reference rules of the bypass port and a model of the two banks behind the bypass unit."""
 import random
 
 import cocotb

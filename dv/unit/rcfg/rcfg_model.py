@@ -1,6 +1,3 @@
-"""Struct layouts and the peer models of the reconfiguration bench: pass-done behaviour of the two
-banks, and the registered statuses of ingress, the trackers and the bypass unit."""
-
 import collections
 import os
 from dataclasses import dataclass

@@ -30,7 +30,7 @@ def sources(build):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="full", choices=["full", "layout", "formal"])
     parser.add_argument("--out", default=str(ROOT / "build" / "unit_rcfg"))
     parser.add_argument("--test", default=None)

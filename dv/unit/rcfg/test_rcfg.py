@@ -1,5 +1,3 @@
-"""Unit tests of the reconfiguration engine and the sweep walker against models of their peers."""
-
 import os
 import random
 

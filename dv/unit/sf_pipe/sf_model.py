@@ -1,5 +1,3 @@
-"""Transaction-level model of one snoop-filter bank, written from the specification."""
-
 from dataclasses import dataclass, field
 
 BUILDS = {

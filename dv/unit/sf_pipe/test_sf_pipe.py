@@ -1,5 +1,3 @@
-"""Unit tests of the snoop-filter pipeline against the transaction-level model."""
-
 import os
 import random
 from collections import deque
