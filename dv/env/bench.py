@@ -6,7 +6,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from .channels import LINE_W, NUM_CORES, RSP_NAMES, SNP_NAMES, line_bank
+from .channels import LINE_W, NUM_CORES, SNP_NAMES, line_bank
 from .checker import Checker
 from .invariants import Invariants
 from .l1_model import L1Config, L1Model
@@ -307,7 +307,3 @@ class Bench:
         print(text)
         self.log.info(text)
         return text
-
-
-def describe_response(record):
-    return f"{record} answered {RSP_NAMES.get(record.rsp_opcode, '?')} at cycle {record.done}"

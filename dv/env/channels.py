@@ -57,10 +57,6 @@ def line_set(line):
     return (line >> 1) & (SETS_PER_BANK - 1)
 
 
-def line_tag(line):
-    return line >> (1 + SET_W)
-
-
 def make_line(bank, set_index, tag):
     return (tag << (1 + SET_W)) | (set_index << 1) | bank
 

@@ -102,9 +102,6 @@ class HomeModel:
     def masks_now(self):
         return self.policy[-1].masks
 
-    def strict_now(self):
-        return self.policy[-1].strict
-
     def set_policy(self, masks=None, strict=None, earliest=0, latest=0):
         """A new mask set or mode took effect somewhere between earliest and latest."""
         current = self.policy[-1]
@@ -545,14 +542,6 @@ class HomeModel:
     # BULK CHECKS
     def outstanding(self):
         return len(self.requests) + len(self.snoops) + sum(len(r.releasing) for r in self.lines.values())
-
-    def set_occupancy(self):
-        occupancy = {}
-        for line, record in self.lines.items():
-            if record.presence:
-                key = (line_bank(line), line_set(line))
-                occupancy[key] = occupancy.get(key, 0) + 1
-        return occupancy
 
     def final_check(self, read_memory, cycle, holders=None):
         """Memory must hold the last written value of every line that no core keeps dirty."""

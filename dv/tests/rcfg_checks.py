@@ -1,5 +1,5 @@
 from env.channels import SNP_INVALID, make_line
-from env.firmware import OP_MAINT, OP_MOVE, OP_WINDOW, SCOPES, command_word
+from env.firmware import OP_MOVE, OP_WINDOW, command_word
 from env.l1_model import EXCLUSIVE, MODIFIED
 from env.ref_model import core_domain
 
@@ -82,10 +82,6 @@ def move_word():
 
 def window_word(w):
     return command_word(OP_WINDOW, window=w)
-
-
-def maint_word(op, scope, arg=0):
-    return command_word(OP_MAINT, maint_op=1 if op == "clean_inv" else 0, scope=SCOPES[scope], arg=arg)
 
 
 class DomainPools:

@@ -36,10 +36,6 @@ async def open_window(bench, index=0, base=WINDOW, size=WINDOW_SIZE, fill=True):
         bench.fill(base, size)
 
 
-def lines_of(base, size):
-    return range(base // LINE_BYTES, (base + size) // LINE_BYTES)
-
-
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 @top_test
 async def test_bypass_burst_types(dut):

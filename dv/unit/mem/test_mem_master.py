@@ -870,15 +870,6 @@ async def router_line(dut, entry):
     return [ldb_beat(value, 0), ldb_beat(value, 1)]
 
 
-async def wait_read_done(dut, entry, limit=2000):
-    for _ in range(limit):
-        await FallingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.mem_trk_rd_done_valid.value) and (int(dut.mem_trk_rd_done.value) >> 1) == entry:
-            return
-    assert False, f"read of entry {entry} never completed"
-
-
 @cocotb.test()
 async def dirty_beats_before_direct_read(dut):
     """Dirty snoop beats enter the buffer in the cycles around a read of their line from S3 or the tracker.
