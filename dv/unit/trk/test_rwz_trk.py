@@ -64,6 +64,7 @@ class Bench:
         self.ranges = [{"valid": 0, "base": 0, "limit": 0}, {"valid": 0, "base": 0, "limit": 0}]
         self.range_changed = 0
         self.expect_prev = None
+        self.status_trace = []
         self.count = dict.fromkeys(
             ["parks", "bi_parks", "replays", "births", "bi_blocked", "deferred_reads",
              "releases", "releases2", "relseen2", "release_misses", "responses", "read_errors",
@@ -504,12 +505,19 @@ class Bench:
                     f"cycle {self.cycle}: range busy {busy}, model {exp_busy}, ranges "
                     f"{self.ranges}, live pages {[hex(page_of(x)) for x in self.expect_lines]} "
                     f"in_range {self.dut.u_status.in_range_q.value} live {self.dut.u_status.live.value} "
-                    f"wh {self.dut.u_status.write_hit.value} scan {self.dut.u_status.scan_q.value} {self.trace}")
+                    f"write_hit {self.dut.u_status.write_hit.value} scan {self.dut.u_status.scan_q.value} "
+                    f"recent {self.status_trace}")
             elif exp_busy:
                 assert busy, f"cycle {self.cycle}: range busy low during a range change"
         self.expect_lines = self.model.live_lines()
-        st = self.dut.u_status
-        self.trace = getattr(self, "trace", [])[-3:] + [(self.cycle, str(st.in_range_q.value), str(st.live.value), str(st.write_hit.value), str(st.scan_q.value), str(st.range_changed.value), [(i, e.state, hex(page_of(e.line))) for i, e in self.model.entries.items() if e.state != "free"], [hex(page_of(b.line)) for b in self.model.bis])]
+        # the last four cycles of range status, shown when the range check fails
+        status = self.dut.u_status
+        entries = [(index, entry.state, hex(page_of(entry.line))) for index, entry in self.model.entries.items()
+                   if entry.state != "free"]
+        bis = [hex(page_of(bi.line)) for bi in self.model.bis]
+        self.status_trace = self.status_trace[-3:] + [
+            (self.cycle, str(status.in_range_q.value), str(status.live.value), str(status.write_hit.value),
+             str(status.scan_q.value), str(status.range_changed.value), entries, bis)]
         in_range = any(r["valid"] and r["base"] <= page_of(line) <= r["limit"]
                        for line in self.expect_lines for r in self.ranges)
         # a live sweep BI keeps the status busy whatever the ranges
