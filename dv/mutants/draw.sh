@@ -1,7 +1,5 @@
 #!/usr/bin/env bash
 # Usage: draw.sh UNIT TEST COUNT SEED FILE...
-# Draws COUNT one-line faults from the unit's files, half on control lines, and prints table rows:
-# id, unit, file, line, operator, old text, new text, test.
 set -euo pipefail
 unit=$1
 test_name=$2
