@@ -51,7 +51,6 @@ async def test_random_seed_1_seed7(dut):
     await random_run(dut, 1 + 100 * 6)
 
 
-
 @cocotb.test()
 @top_test
 @fixed_seed(24)
@@ -70,6 +69,7 @@ async def test_random_seed_1_seed27(dut):
     test failed there on this seed, first on the snoop engine checker's done_ready_current for bank 1."""
     await random_run(dut, 1 + 100 * 26)
 
+
 @cocotb.test()
 @top_test
 @fixed_seed(4, start_state=False)
@@ -79,7 +79,6 @@ async def test_rcfg_random_maint_seed4(dut):
     ReadShared (core 7), which the node rightly answered DataS from memory."""
     # the module's test is already a pyuvm test, so its body is called inside this one
     await test_rcfg_random.test_rcfg_random_maint.func.__wrapped__(dut)
-
 
 
 @cocotb.test()

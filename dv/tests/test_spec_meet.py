@@ -159,6 +159,7 @@ async def test_spec_clean_sweep_meets_request(dut):
     await clean_meets_request(bench, firmware, REQ_READ_SHARED, 1, 0x1D7, owner=11, requester=2)
     await bench.finish()
 
+
 async def invalidating_sweep_meets_request(bench, firmware, kind, bank, set_index, swept, requester):
     """The swept core dirties a line that it alone holds, and the sweep's SnpInvalid of it is answered late.
     A ReadShared of the line meanwhile waits for the sweep's BI, misses, and reads the written-back data."""
@@ -204,6 +205,7 @@ async def test_spec_invalidating_sweep_meets_request(dut):
     await invalidating_sweep_meets_request(bench, firmware, "clean_inv", 1, 0x0F4, swept=7, requester=8)
     await invalidating_sweep_meets_request(bench, firmware, "move", 0, 0x1F2, swept=5, requester=6)
     await bench.finish()
+
 
 async def invalidating_sweep_meets_victim(bench, firmware, kind, bank, set_index, swept, kept, requester):
     """The swept core and the kept core share the oldest line of a full set, and 15 younger lines have three
@@ -402,7 +404,6 @@ async def test_spec_protocol_error_burst(dut):
     await bench.finish()
 
 
-
 @cocotb.test()
 @top_test
 @watchdog(40000)
@@ -438,6 +439,7 @@ async def test_spec_reserved_answer_burst(dut):
                               f"after {len(sent)} answers of reserved kinds from cores "
                               f"{sorted(sharer for sharer, _, _ in pairs)} in cycles {min(sent)} to {max(sent)}")
     await bench.finish()
+
 
 def limit_breaches(releases):
     """Releases whose first transfer was taken while four others of the core were outstanding. A WriteBack's

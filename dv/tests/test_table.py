@@ -164,7 +164,6 @@ async def test_table_releases(dut):
     await bench.finish()
 
 
-
 @cocotb.test()
 @top_test
 async def test_release_and_answers_sunk(dut):

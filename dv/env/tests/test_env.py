@@ -143,7 +143,6 @@ def test_l1_takes_next_snoop_once_answered():
     assert not checker.errors
 
 
-
 def test_model_flags_two_tags_snooping_one_line():
     checker = Checker(fail_fast=False)
     model = HomeModel(checker, {0x40: 11})
