@@ -432,8 +432,7 @@ class BypassBench(Bench):
 
     def note_windows(self):
         """Hands the active windows to the home model, which then leaves their memory reads to this bench."""
-        if hasattr(self.model, "bypass_pages"):
-            self.model.bypass_pages = [(base >> 12, limit >> 12) for base, limit in self.windows.values()]
+        self.model.bypass_pages = [(base >> 12, limit >> 12) for base, limit in self.windows.values()]
 
     async def error_count(self, error_class):
         return await self.driver.read(counter_offset(error_class))

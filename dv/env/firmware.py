@@ -193,7 +193,7 @@ class FirmwareDriver:
             self.pending = (record.value & 3, list(self.shadow), record.cycle)
 
     def _finished(self, refused, cycle):
-        pending = getattr(self, "pending", None)
+        pending = self.pending
         self.pending = None
         if self.model is None or pending is None:
             return

@@ -175,7 +175,7 @@ async def test_dr15_retry_after_read_error(dut):
             # a second core shares the line first, so the retry meets a shared entry
             await bench.acquire(9, REQ_READ_SHARED, address)
         mark = bench.cycle
-        if index == 0 and hasattr(bench.model, "incoherent"):
+        if index == 0:
             # The specification serves the retry "as if the bit were clear" but does not say whether an owned
             # entry left with no holder answers DataE (a miss) or DataS (owner skipped), so both are taken here.
             bench.model.incoherent.add(address)
