@@ -14,7 +14,6 @@ from byp_model import (DECERR, FIXED, INCR, LINE_W, OKAY, PAGE_W, SLVERR, WRAP, 
 SEED_OFFSET = int(os.environ.get("RWZ_SEED_OFFSET", "0"))
 # a hang fails the test after a fixed number of cycles, whatever the wall time
 WATCHDOG_NS = 150_000  # about four times the longest test
-NUM_WINDOWS = 8
 ERR_BYPASS_DECODE = 6
 
 # window 0 and 2 serve, window 1 is not NC

@@ -11,7 +11,6 @@ LINE_W = 34
 BEAT_W = 256
 SNP_W = 1 + 7 + LINE_W
 SRSP_W = 3 + 1 + 7 + 1 + BEAT_W
-WB_W = LINE_W + 1 + BEAT_W
 BANK = 0
 
 SNP_SHARED, SNP_INVALID = 0, 1

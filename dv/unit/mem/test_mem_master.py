@@ -8,7 +8,6 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, ClockCycles
 from cocotbext.axi import AxiBus, AxiRam
 
 TRK_ENTRIES = int(os.environ.get("RWZ_TRK_ENTRIES", "64"))
-TRK_W = (TRK_ENTRIES - 1).bit_length()
 PIECE_W = 4
 STRB_W = 32
 MEMORY_LATENCY = 80
