@@ -173,6 +173,8 @@ formal-quiesce: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce
 
 # SEED SWEEP, outside CI
+# With SEED_TESTS empty the sweep runs the random tests that seeds.py lists. SEED_LIMITS caps the seeds of
+# single long tests (TEST=N,...).
 SEEDS ?= 30
 SEED_TESTS ?=
 SEED_LIMITS ?=
