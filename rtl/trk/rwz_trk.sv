@@ -195,6 +195,7 @@ module rwz_trk
   // FREES AND SWEEP BIS
   gen_vec_t free_events;
   gen_vec_t free_onehot;
+  logic free_valid;
   logic kept_want;
   gen_vec_t kept_pick;
   logic kept_release;
@@ -319,6 +320,7 @@ module rwz_trk
       .rst_n           (rst_n),
       .free_events     (free_events),
       .free_onehot     (free_onehot),
+      .free_valid      (free_valid),
       .open_entries    (open_entries),
       .kept_entries    (kept_entries),
       .sweep_bi_entries(sweep_bi_entries),
@@ -350,6 +352,7 @@ module rwz_trk
       .older           (older),
       .freed_entries   (freed_entries),
       .free_onehot     (free_onehot),
+      .free_valid      (free_valid),
       .bi_free_valid   (bi_free_valid),
       .bi_free_entry   (bi_free_entry),
       .search_valid_s1 (pipe_trk_search_valid_s1),

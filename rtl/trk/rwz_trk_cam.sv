@@ -21,6 +21,7 @@ module rwz_trk_cam
     input logic [TRK_GENERAL-1:0] older[TRK_GENERAL],
     input trk_vec_t freed_entries,
     input logic [TRK_GENERAL-1:0] free_onehot,  // general entry freed now
+    input logic free_valid,  // from the pick state, ahead of the grant
     input logic bi_free_valid,
     input trk_idx_t bi_free_entry,
 
@@ -165,13 +166,13 @@ module rwz_trk_cam
       free_pending_q <= 1'b0;
       bi_free_pending_q <= 1'b0;
     end else begin
-      free_pending_q <= free_onehot != '0;
+      free_pending_q <= free_valid;
       bi_free_pending_q <= bi_free_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (free_onehot != '0) begin
+    if (free_valid) begin
       line_addr_t line;
       line = '0;
       for (int i = 0; i < TRK_GENERAL; i++) begin

@@ -6,8 +6,9 @@ module rwz_trk_free
     input logic rst_n,
 
     // COMPLETIONS
-    input  logic [TRK_GENERAL-1:0] free_events,  // entries that complete this cycle
+    input logic [TRK_GENERAL-1:0] free_events,  // entries that complete this cycle
     output logic [TRK_GENERAL-1:0] free_onehot,  // the entry freed this cycle
+    output logic free_valid,  // an entry frees this cycle
 
     // ENTRIES
     input logic [TRK_GENERAL-1:0] open_entries,  // free and not being admitted
@@ -35,7 +36,6 @@ module rwz_trk_free
   gen_vec_t done_q;  // complete, awaiting free pick
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(GENERAL)-1:0] free_index;
-  logic free_any;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [SWEEP_COUNT_W-1:0] sweep_count_q;
@@ -65,7 +65,7 @@ module rwz_trk_free
       .advance    (1'b1),
       .grant      (free_onehot),
       .grant_idx  (free_index),
-      .grant_valid(free_any)
+      .grant_valid(free_valid)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
