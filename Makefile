@@ -164,7 +164,9 @@ PNR_BANKS ?= 0 1
 PNR_CORES ?= 4
 PNR_DIR = $(abspath $(BUILD))/pnr
 PNR_TARGETS = $(addprefix pnr-bank,$(PNR_BANKS))
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow scripts' rules are not safe in parallel (2_floorplan.sdc needs 2_1_floorplan.sdc, which no rule
+# makes), so each bank's flow runs serially even under make -j.
+PNR_FLOW = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath flow/config.mk) WORK_HOME=$(PNR_DIR)/bank$(1) BANK_INDEX=$(1) \
   BANK_NETLIST=$(PNR_DIR)/bank$(1)/synth/rwz_bank.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
   $(PNR_FLOW_VARS)
