@@ -28,8 +28,9 @@ done
 gatesyn ref --top rwz_bank -G "BANK=$bank" "${lib_args[@]}" --threads "$threads" \
   --findings "$work/in/ref.findings" -o "$work/in/ref.v" -F "$root/rtl/rwz_layout.f"
 
-# The RTL leaves some values open (reads past the end of an index range, assignments of x), so an x of
-# the reference may take any value in the netlist.
+# An x of the reference must match whatever it holds (golden_x: free). The RTL assigns no x and every
+# case has a default. The reference still writes x where a register holds through its enable and where
+# the writeback buffer indexes its padded writer vector, but neither can reach a compare point.
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -38,7 +39,7 @@ verilog_design1_top: 'rwz_bank'
 verilog_design2_top: 'rwz_bank'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: dont_care
+golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
