@@ -32,11 +32,10 @@ export PLACE_DENSITY = 0.60
 # delay, so they time data pins only. The reset is timed again from clock tree synthesis on, after the
 # placer's repair has buffered it.
 export PRE_FLOORPLAN_TCL = $(FLOW_CONFIG_DIR)/reset_untimed.tcl
-# The register file macro has its M4 pins on one side edge, 24 nm wide, with its own M4 supply rails
-# ending 48 nm inside. Where an M5 track fell 3 to 15 nm inside that edge, the router found no clean
-# access to any pin there and left hundreds of spacing and end-of-line violations per macro. After
-# macro placement each macro is moved along x by at most half an M5 pitch, so that a track lies 16 nm
-# outside its pin edge. The 2 um halo keeps the move clear of other cells.
+# The register file macro's M4 pins sit on one side edge, and its own M4 rails end 48 nm inside it.
+# Where an M5 or M3 track falls just inside that edge, the router finds no clean access to the pins and
+# leaves hundreds of violations there. After macro placement each macro is moved along x by less than
+# 0.1 um, so that an M5 track lies 16 nm outside the pin edge and no M3 track lies 2 to 16 nm inside it.
 export POST_MACRO_PLACE_TCL = $(FLOW_CONFIG_DIR)/macro_align.tcl
 export PRE_CTS_TCL = $(FLOW_CONFIG_DIR)/reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(FLOW_CONFIG_DIR)/signoff_report.tcl
