@@ -35,6 +35,15 @@ Flow set-up
   register of the bank, because the units across the ports hang on the same
   tree.
 - The clock tree is built to a skew limit of 60 ps.
+- After macro placement, ``flow/macro_align.tcl`` moves each macro along x by
+  less than 0.1 um, so that an M5 track lies 16 nm outside its pin edge and no
+  M3 track lies 2 to 16 nm inside it (see below). The halo stays at 2 um, and
+  the power grid is the platform's.
+- After detailed routing, a hook of the router (``tools/route_mend.tcl``)
+  mends the violations that the router left when its count stopped falling,
+  and writes the DRC report again from a check of the whole routed design.
+- Each bank's flow runs serially inside ``make`` (``-j1``), because the flow
+  scripts' floorplan rules race under ``make -j``.
 - The reset leaves synthesis as one unbuffered net to every register. From the
   floorplan through placement a hook (``flow/reset_untimed.tcl``) takes it out
   of timing, so that the floorplan repair and the timing-driven placement see
@@ -49,6 +58,41 @@ missing report or figure, a line it cannot read, a negative slack, a violation
 or an unrouted net. The equivalence checker then proves the routed netlist of
 the bank equal to its RTL, and only a proof passes. An undecided answer after
 ``EQUIV_BUDGET_S`` (1,800 s) fails.
+
+Macro pin access
+----------------
+
+The register file macro has its 210 signal pins on M4 along one side edge,
+each 24 nm wide, and its own M4 supply rails end 48 nm inside that edge. In
+the second attempt, bank 1's detailed routing stopped with 3,052 violations in
+its report, and 2,991 of them lay within 0.25 um of the pin edges of 8 of its
+39 macros, spread along the whole of each edge whatever the macro's
+orientation or neighbours, while no other macro had more than 8. What set the 8 edges
+apart was where the routing tracks fell. On each of them an M5 track lay 3 to
+15 nm inside the pin edge, while on the clean edges the nearest M5 track lay
+between 11 nm outside and 1 nm inside, or 15 to 32 nm inside. The standard
+cell grid's M5 straps lay near none of the 8 edges and over the pins of two
+clean ones.
+
+We then took three steps:
+
+- Bank 1's clock tree result of the second attempt, rerouted with every macro
+  moved so that an M5 track lies 16 nm outside its pin edge, stopped with 88
+  violations, 79 of them at one macro.
+- The third attempt ran both banks through the whole flow with that move
+  (bank 0 also had a power grid of its own that kept every M5 strap 2 um from
+  the pin edges, which made no difference). Detailed routing stopped with 303
+  violations in bank 0 and 247 in bank 1. Of these, 297 lay at the pin edges
+  of 4 macros in bank 0 and 228 at 2 macros in bank 1. Each of the 6 had an
+  M3 track 11 nm inside its pin edge, as had the one macro left in the
+  reroute. With the M5 track in place, the M3 tracks fall 1, 7 or 13 nm
+  outside, or 5, 11 or 17 nm inside a pin edge, and no edge at a position
+  other than 11 nm had more than 7 violations.
+- Bank 1's clock tree result of the third attempt, rerouted with the macros
+  also moved off those M3 positions (8 macros moved by a further 48 nm), left
+  no violation at any pin edge. The 44 left were all on the supply rails of one
+  macro, whose power grid vias had been placed before the move. In the flow
+  the move comes before the power grid.
 
 Results
 -------
