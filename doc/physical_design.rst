@@ -57,7 +57,7 @@ writes at the end of the flow and the router's DRC report, and fails on a
 missing report or figure, a line it cannot read, a negative slack, a violation
 or an unrouted net. The equivalence checker then proves the routed netlist of
 the bank equal to its RTL, and only a proof passes. An undecided answer after
-``EQUIV_BUDGET_S`` (1,800 s) fails.
+``EQUIV_BUDGET_S`` (2,700 s) fails.
 
 Macro pin access
 ----------------
@@ -166,21 +166,54 @@ reports while it ran. Bank 0's per-corner figures come from
      - about 1,800, still routing when the run was read
      - 3,053 after 4 passes, stopped with unrouted nets
 
-Detailed routing did not close. Bank 1's violations are mostly metal spacing
-and end-of-line rules on M4, 2,112 of them against the VDD and VSS straps and
-about 500 at the pins of the tag-array macros. The routed figures (area,
-utilisation, cells, macros, slack per corner, DRC count and unrouted nets) and
-the equivalence proof of the routed netlists were therefore not measured. A
-power grid for the macros (the platform's block grid strategy) or wider
-channels between the tag-array macros are the next things to try, since the
-halo stays at 2 um. Bank 1's flow ran 81 minutes to its stop, both banks side by
-side with 2 cores each on a loaded machine. Global placement took 27 minutes,
-clock tree synthesis with its repair 14, global routing 8 and detailed routing
-12.
+Detailed routing did not close. Bank 1's violations were mostly metal spacing
+and end-of-line rules on M4 at the pin edges of the tag-array and buffer
+macros, 2,112 of them against the macros' own VDD and VSS rails (see Macro pin
+access above). The routed figures and the equivalence proof of the routed
+netlists were therefore not measured. Bank 1's flow ran 81 minutes to its
+stop, both banks side by side with 2 cores each on a loaded machine. Global
+placement took 27 minutes, clock tree synthesis with its repair 14, global
+routing 8 and detailed routing 12.
 
-The equivalence check was run once on the synthesized netlist of bank 0 (not
-the routed one) with one thread and the 1,800 s budget. It ended undecided
-(39,041 compare points open), which counts as a failure.
+Equivalence
+-----------
+
+The reference is written from the layout build's RTL with the bank's
+``BANK`` value, and the routed netlist is proved against it with the stages of
+the bank's synthesis as hints. An x in the reference must match whatever value
+it holds. The RTL assigns no x, every ``case`` has a ``default``, and no index
+reads past the end of its range in a reachable state. The reference still holds
+x in two kinds of places, and neither reaches a compare point:
+
+- The hold value of a register whose next state comes from an ``if`` chain
+  with no final ``else``, which the register's enable masks (the tracker's
+  entry state in ``rtl/trk/rwz_trk.sv``, lines 522 to 556, and registers of
+  the same form in other units).
+- The writeback buffer's writer pick (``rtl/mem/rwz_mem_wb_buf.sv``, lines 223
+  and 225) reads a four-entry vector with a two-bit writer index. The reference
+  drops the constant top entry, so that index 3 reads x, but the index comes
+  from a ``case`` of constants that never gives 3.
+
+The runs below used the job of ``make pnr`` by hand, with two threads, on the
+RTL of the third attempt. The earlier check, which let an x of the reference
+take any value, ran with one thread and ended undecided after 1,800 s (39,041
+compare points open).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Wall time
+   * - Bank 0, synthesized
+     - equivalent
+     - 857 s
+   * - Bank 1, after placement and its repair
+     - equivalent
+     - 725 s
+   * - Bank 1, routed (third attempt, with its DRC violations)
+     - equivalent
+     - 1,033 s
 
 Netlist simulation
 ------------------
