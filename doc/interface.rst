@@ -527,7 +527,8 @@ whether the answer carries data, its ``dirty`` flag, and whether it is
 RELEASE_PENDING.
 
 A snoop tag is not sent again until every core that it snooped has answered,
-so a core never holds two unanswered snoops with one tag. An answer is
+so a core never holds two unanswered snoops with one tag. A core also holds
+at most one unanswered snoop of a line, whatever the tags. An answer is
 expected when its tag names a snoop that the core has taken and not yet
 answered. Any other answer, such as one whose tag names a tracker entry that
 did not snoop this core or a second answer to one snoop, is a protocol error.
@@ -557,11 +558,15 @@ Node guarantees on the core ports
   logged for the line, a core that holds it in S never receives SnpShared.
 - Every ready on a core port depends only on the node's registers, never on a
   valid or payload in the same cycle. REQ ready is itself a register. Each
-  core has a queue of four requests per bank, and REQ ready is low in the
-  cycle after a transfer that leaves either queue full, so a request to one
-  bank can wait while the core's queue for the other bank is full. A queued
-  request leaves its queue when the bank arbiter grants it, and that cycle is
-  free for the testbench to predict.
+  core has a queue of four requests per bank. REQ ready is high in cycle n+1
+  only if each of the core's two queues holds fewer than four requests when
+  every request accepted up to cycle n is counted and only the grants made
+  before cycle n are taken off. So REQ ready is low in the cycle after a
+  transfer that leaves either queue full, a full queue lets it rise no
+  earlier than two cycles after the grant that frees a slot, and a request to
+  one bank can wait while the core's queue for the other bank is full. A
+  queued request leaves its queue when the bank arbiter grants it, and that
+  cycle is free for the testbench to predict.
 
 Transactions
 ------------
@@ -825,6 +830,10 @@ while its RelComp is outstanding.
 - While a BI of a line is active, requests for that line wait for it. The
   request then misses in the filter and reads memory after the BI's dirty
   write.
+- A clean, or a clean-invalidate by core or domain, leaves its line in the
+  filter while its BI snoops, so a lookup can choose that line as a victim.
+  The victim's BI then sends its snoops only after every answer of the
+  sweep's BI is in.
 - A WriteBack crossing a BI behaves as it does against a request. The BI waits
   for the release when the owner answers RELEASE_PENDING first, and the
   WriteBack's data reaches memory once.
@@ -861,6 +870,8 @@ Ordering summary
      - response first
    * - request and a back-invalidation of one line
      - the one active first finishes first
+   * - two back-invalidations of one line
+     - the older gets every answer before the younger snoops
    * - memory accesses to one line in a bank
      - arrival order at the memory master
 
@@ -978,6 +989,10 @@ empty mask completes at once with no sweep. Every set of both banks is passed
 at least once, at most one set per two cycles per bank, so a sweep takes at
 least 2,048 cycles in the full build (512 in the layout build, 8 in the formal
 build). MAINT does not change the epoch.
+
+CMD_DONE of a MAINT is set once every set has been passed and every BI of the
+sweep has all its answers in, including a BI that waited for a request of its
+line. No snoop of the sweep is sent after CMD_DONE.
 
 Each line is handled when the walker passes its set, and a core may fetch it
 again afterwards. A line in scope that is held at the command write and still
@@ -1262,7 +1277,7 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
      - RWZ_BUILD
      - RO
      - per build
-     - Build sizes
+     - Build sizes: 0x00400A10 full, 0x00400810 layout, 0x00100204 formal
    * - 0x008
      - RWZ_MODE
      - RW
@@ -1719,7 +1734,11 @@ Fields that a class does not use read zero:
 A protocol error found at a core's REL or SRSP port carries the bank of the
 release's line, or the bank bit of the answer's tag. Its line is the release's
 line, and zero for a snoop answer, except that the line captured for an answer
-that no entry expects is not specified. Memory errors of bypass pieces are
+that no entry expects is not specified. Every protocol error at these ports is
+counted, also several from one core in one cycle. A burst of them can reach
+the registers some cycles late, in reports that each stand for up to 31
+errors and carry the fields of one of the port errors found so far, so which
+of them is captured is free. Memory errors of bypass pieces are
 logged as classes 4 and 5 by the bank's memory master, with the piece's line
 and bank.
 

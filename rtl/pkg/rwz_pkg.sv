@@ -1,4 +1,4 @@
-// Widths, encodings and the structs passed between the units of the node.
+// Widths, encodings and structs shared by the units.
 package rwz_pkg;
 
   // BUILD CONFIGURATION
@@ -216,7 +216,7 @@ package rwz_pkg;
     line_addr_t     line;
   } byp_piece_t;
 
-  // INGRESS TO STAGE A, a core request or a bypass piece
+  // INGRESS TO STAGE A
   typedef struct packed {
     logic           byp;
     logic           byp_write;
@@ -263,7 +263,7 @@ package rwz_pkg;
     logic        strict;
   } sf_op_t;
 
-  // REPLAY AND ADMISSION (tracker to and from stage A)
+  // REPLAY AND ADMISSION
   typedef struct packed {
     trk_idx_t       entry;
     logic           byp;
@@ -468,7 +468,10 @@ package rwz_pkg;
   } err_class_e;
 
   localparam int unsigned ERR_COUNT_W = WAY_W + 1;
-  localparam int unsigned BANK_ERR_SOURCES = 8;  // tag errors of both lanes (corrected, uncorrected), policy, snoop, memory R, memory B
+  localparam int unsigned ECC_ERR_KINDS = 2;  // corrected, then uncorrected
+  localparam int unsigned PIPE_ERR_SOURCES = 2 * ECC_ERR_KINDS + 1;  // tag errors of both lanes, then policy
+  localparam int unsigned MEM_ERR_SOURCES = 2;  // R, then B
+  localparam int unsigned BANK_ERR_SOURCES = PIPE_ERR_SOURCES + 1 + MEM_ERR_SOURCES;  // pipeline, snoop engine, memory
 
   typedef struct packed {
     err_class_e cls;
@@ -479,5 +482,41 @@ package rwz_pkg;
     way_idx_t way;
     logic [SF_ECC_W-1:0] syndrome;
   } err_event_t;
+
+  // REGISTER FIELDS
+  localparam int unsigned REG_CORE_W = 4;  // core field of RWZ_ERR_INFO
+
+  typedef struct packed {
+    logic [EPOCH_W-1:0] epoch;
+    logic [9:0]         reserved1;
+    rcfg_op_e           op;
+    logic [1:0]         reserved0;
+    logic               init;
+    logic               busy;
+  } reg_status_t;
+
+  typedef struct packed {
+    logic [11:0]  reserved3;
+    logic [3:0]   arg;
+    logic [4:0]   reserved2;
+    maint_scope_e scope;
+    logic         maint_op;  // clean-invalidate, else clean
+    logic         reserved1;
+    window_idx_t  window;
+    logic [1:0]   reserved0;
+    rcfg_op_e     op;
+  } reg_rcfg_cmd_t;
+
+  typedef struct packed {
+    logic [8:0]          reserved1;
+    logic [SF_ECC_W-1:0] syndrome;
+    way_idx_t            way;
+    logic [REG_CORE_W-1:0] core;
+    logic [BANK_W-1:0]   bank;
+    err_class_e          cls;
+    logic [1:0]          reserved0;
+    logic                overflow;
+    logic                valid;
+  } reg_err_info_t;
 
 endpackage
