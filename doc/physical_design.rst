@@ -182,17 +182,15 @@ The reference is written from the layout build's RTL with the bank's
 ``BANK`` value, and the routed netlist is proved against it with the stages of
 the bank's synthesis as hints. An x in the reference must match whatever value
 it holds. The RTL assigns no x, every ``case`` has a ``default``, and no index
-reads past the end of its range in a reachable state. The reference still holds
-x in two kinds of places, and neither reaches a compare point:
-
-- The hold value of a register whose next state comes from an ``if`` chain
-  with no final ``else``, which the register's enable masks (the tracker's
-  entry state in ``rtl/trk/rwz_trk.sv``, lines 522 to 556, and registers of
-  the same form in other units).
-- The writeback buffer's writer pick (``rtl/mem/rwz_mem_wb_buf.sv``, lines 223
-  and 225) reads a four-entry vector with a two-bit writer index. The reference
-  drops the constant top entry, so that index 3 reads x, but the index comes
-  from a ``case`` of constants that never gives 3.
+reads past the end of its range in a reachable state. The bank's reference
+still holds x in one place, which reaches no compare point. The writeback
+buffer's writer pick (``rtl/mem/rwz_mem_wb_buf.sv``, lines 223 and 225) reads
+a four-entry vector with a two-bit writer index. The reference drops the
+constant top entry, so that index 3 reads x, but the index comes from a
+``case`` of constants that never gives 3. On the RTL of the third attempt the
+tracker's entry state (``rtl/trk/rwz_trk.sv``) also held x in the reference,
+as the hold value of an ``if`` chain with no final ``else``, which the
+register's enable masks.
 
 The runs below used the job of ``make pnr`` by hand, with two threads, on the
 RTL of the third attempt. The earlier check, which let an x of the reference
