@@ -97,7 +97,7 @@ We then took three steps:
 Results
 -------
 
-Two attempts were made, both on the RTL before the last timing changes of the
+The first two attempts ran on the RTL before the last timing changes of the
 pipeline, tracker, memory master and snoop engine. The first built the clock
 tree without a skew limit and counted the port delays from the clock port. The
 tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the
@@ -174,6 +174,45 @@ netlists were therefore not measured. Bank 1's flow ran 81 minutes to its
 stop, both banks side by side with 2 cores each on a loaded machine. Global
 placement took 27 minutes, clock tree synthesis with its repair 14, global
 routing 8 and detailed routing 12.
+
+The third attempt ran on the RTL before the last tracker, ingress and snoop
+engine changes, with each macro's M5 track aligned but not yet its M3 tracks,
+and with the mending pass after detailed routing. Its figures come from the
+flow's logs. Bank 0 also had a power grid of its own for the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis
+     - 272,470, 38,181, 48,117.5 um2
+     - 273,707, 38,183, 48,256.2 um2
+   * - Clock tree latency and skew at WC
+     - 454.5 to 495.7 ps, 41.2 ps
+     - 334.9 to 388.9 ps, 53.9 ps
+   * - Hold buffers after the clock tree, and after global routing
+     - 35,928 and 3,230
+     - 35,720 and 3,854
+   * - Design area after global routing, utilisation
+     - 54,854 um2, 51%
+     - 55,261 um2, 51%
+   * - Setup slack after global routing and its repair
+     - +216.5 ps
+     - +205.1 ps
+   * - Detailed routing, violations left by the router
+     - 303
+     - 247
+   * - Violations left after the mending pass
+     - 294
+     - 238
+   * - Global placement, clock tree, global and detailed routing, minutes
+     - 9, 8, 6, 15
+     - 8, 9, 7, 15
+
+The final report stopped at extraction, which refuses a layout with shorts, so
+there are no routed slacks for this attempt.
 
 Equivalence
 -----------
