@@ -63,7 +63,9 @@ Verilator only.
    * - Module
      - Reason
    * - ``test_random``
-     - Six random runs of 3,000 to 5,000 cycles under traffic from every core
+     - Six random runs of 3,000 to 5,000 cycles under traffic from every core.
+       ``test_random_seed_1`` alone also runs on the second simulator, where
+       the top-level mutants run it
    * - ``test_metrics``
      - The latency and throughput targets, with ``test_throughput`` filling
        1,024 lines per core before its window
@@ -314,6 +316,13 @@ Invariants
        matches the model at the end
      - every top-level test, most of all ``test_random_long_stalls`` and
        ``test_bypass_random_mixed``
+     - make test
+   * - One entry of a line is active at a time, so a core never holds two
+       unanswered snoops of one line and no line is snooped under two tags
+       at once (checked by the L1 models and the reference model)
+     - every top-level test, most of all
+       ``test_spec_clean_sweep_meets_victim_bi`` and
+       ``test_spec_invalidating_sweep_meets_victim_bi``
      - make test
    * - The protocol, reconfiguration and the WriteBack-snoop race are
        model-checked
@@ -868,6 +877,77 @@ Directed tests
      - With bank 0 saturated, PA[6] of an offered request is flipped and
        restored within the cycle for 3,000 cycles. REQ ready must not change.
      - passes (make test, make test-alt)
+   * - ``test_spec_clean_sweep_meets_victim_bi``
+     - A clean by core and a clean by range snoop the owner of the oldest
+       line of a full set, whose answer is held for 300 cycles. A miss in the
+       set then picks that line as the victim. The victim's SnpInvalid must
+       reach the owner only after its answer to the clean. The victim choice
+       is free, so another victim is accepted and logged, in which case the
+       two BIs do not meet.
+     - fails, known issue (make test)
+   * - ``test_spec_clean_sweep_meets_request``
+     - A ReadUnique and a ReadShared of a line whose clean waits 300 cycles
+       for the owner's answer. Each is answered after that answer, with the
+       owner's dirty data, and follows the not-owned rows of the outcome
+       table.
+     - passes (make test)
+   * - ``test_spec_invalidating_sweep_meets_victim_bi``
+     - The same with a clean-invalidate by core and a MOVE, which leave the
+       line with one holder outside the sweep. The victim's SnpInvalid to
+       that holder must follow the swept core's answer.
+     - fails, known issue (make test)
+   * - ``test_spec_invalidating_sweep_meets_request``
+     - A ReadShared of a dirty line whose only holder is swept by a
+       clean-invalidate by core and by a MOVE, with the holder's answer held.
+       The request must wait for the sweep's BI, miss, and get DataE with
+       the holder's data from one memory read.
+     - passes (make test)
+   * - ``test_spec_clean_unique_meets_victim``
+     - A CleanUnique sent 0 to 14 cycles after a miss that picks its line as
+       the victim. It gets DataE behind the BI's SnpInvalid, or CompE with
+       any later SnpInvalid after it. Both outcomes were seen.
+     - passes (make test)
+   * - ``test_spec_protocol_error_burst``, ``test_spec_reserved_answer_burst``,
+       ``test_spec_release_limit_burst``
+     - Protocol errors in bursts: stray answers, reserved REQ opcodes,
+       reserved answer kinds and releases past the limit, from one core and
+       from many cores at once, beside lookups that log in both banks.
+       RWZ_CNT_PROTOCOL must equal the number sent, and the releases past
+       the limit are counted from the port events.
+     - the reserved answer burst fails, known issue, the others pass
+       (make test)
+   * - ``test_spec_read_with_own_bit_set``
+     - ReadShared and ReadUnique from the owner and from a sharer that
+       already hold the line, with the snoops, responses and protocol count
+       of the owner-skipped and not-owned rows
+     - passes (make test)
+   * - ``test_spec_mode_write_meets_requests``
+     - ReadShareds of lines owned in another domain, one per cycle around a
+       write of RWZ_MODE in each direction. Those sent two or more cycles
+       after the write's access cycle must follow the new mode, and every
+       lookup logs one domain violation.
+     - passes (make test)
+   * - ``test_spec_snoop_waits_for_last_beat``
+     - A response held at the core's RSP port before its first beat or
+       between its beats while another core asks for the line. No snoop
+       reaches the core before it has taken the last transfer.
+     - passes (make test)
+   * - ``test_spec_crossings_log_nothing``
+     - WriteBacks and Evicts crossing request snoops in each order and a
+       victim's BI. Every release gets RelComp and no error is logged.
+     - passes (make test)
+   * - ``test_spec_window_write_meets_bursts``
+     - Single-beat bypass reads of the old and new range of a window, one per
+       cycle around the command write of the WINDOW that moves it. Reads
+       whose AR transfer comes three or more cycles after the write's access
+       cycle must be decoded under the new window.
+     - passes (make test)
+   * - ``test_spec_reset_mid_sweep_forgets_lines``
+     - Reset 10 to 1,900 cycles into a MOVE and a clean-invalidate by core
+       of a core holding 64 lines. After the init walk the first reader of
+       each line gets DataE with no snoop and the second gets DataS after
+       one SnpShared to the first.
+     - passes (make test)
 
 Bypass port
 -----------
@@ -1158,6 +1238,73 @@ the seed's state and pass in ``make test``.
 The DataE for a ReadShared while a core of the same domain held the line in S,
 seen once in ``test_rcfg_reset_mid_move`` during integration, did not recur in
 the 16 seeds of that test that got past the start.
+
+We then ran the sweep on the seeds that it had not reached, on this revision
+and with the one-active-entry checks of the L1 models and the reference model,
+two runs side by side. Each random test has now run on seeds 1 to 30 across the
+two sweeps. This second sweep made 324 runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 24
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failing seeds
+   * - ``test_random_seed_1``, ``test_random_seed_2``,
+       ``test_random_seed_3``, ``test_random_hot_set``,
+       ``test_random_private``, ``test_random_long_stalls``
+     - 19 to 30
+     - 10 each
+     - 24, 27
+   * - ``test_rcfg_reset_mid_move``
+     - 21 to 30
+     - 8
+     - 24, 27
+   * - ``test_rcfg_random_maint``
+     - 9 to 30
+     - 13
+     - 9, 10, 12, 13, 15, 19, 24, 27, 29
+   * - ``test_rcfg_random_move``, ``test_rcfg_random_move_strict``,
+       ``test_rcfg_random_window``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``,
+       ``test_move_writeback_crossing_sweep_bi``, ``test_dr10_move_drain``,
+       ``test_bypass_random_mixed``, ``test_bypass_reset_mid_traffic``,
+       ``test_dr7_reset_mid_traffic``
+     - 9 to 30
+     - 18 each
+     - 10, 15, 24, 27
+
+The failures come from three causes:
+
+- Seeds 10, 15 and 24 stop at time 0 on the ingress checker's
+  ``a_piece_not_starved`` for bank 0, and seed 27 on the snoop engine
+  checker's ``done_ready_current`` for bank 1. Both fire in the simulator's
+  first evaluation of the random start state, before the testbench drives
+  ``rst_n``, so resetting the start state before the first clock edge did not
+  remove them. Seeds 7 and 12 now pass. The cases are
+  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``, known
+  issues.
+- ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sends a snoop of a line
+  under one snoop tag while a snoop of the line under another tag is
+  unanswered, so two entries of the line are active. On seeds 9 and 19 one
+  core holds both snoops, and on seed 9 the later SnpShared also reaches a core
+  that the earlier SnpInvalid had emptied. The cases are
+  ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``,
+  known issues.
+- ``test_rcfg_random_maint`` on seeds 12 and 16 failed in the model. A clean's
+  BI that had waited for a ReadUnique sent its SnpShared after CMD_DONE while a
+  second ReadUnique of the line waited behind it, and the model took that
+  SnpShared for a request's snoop. Only a ReadShared snoops with SnpShared, so
+  the model now takes it for the clean's, and both seeds pass
+  (``test_rcfg_random_maint_seed12``).
+
+The DataE for a ReadShared seen once in ``test_rcfg_reset_mid_move`` did not
+recur in the 8 seeds of this sweep that got past the start, 24 seeds in all.
+``test_spec_reset_mid_sweep_forgets_lines`` resets the node at five points of a
+MOVE and three of a clean-invalidate and then reads every swept line, and
+passes.
 
 The sweep's cases run in ``make test`` from ``dv/tests/test_seed_cases.py``. A
 test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
@@ -1923,6 +2070,22 @@ which ``dv/mutants/waived.tsv`` waives with their reasons:
 Both proofs run under ``make mutants-equiv`` and are described under Formal.
 ``rsp-03``, which survived an earlier run, is killed by
 ``relcomp_turn_against_fast_tracker`` (``dv/unit/ingress``).
+
+A mutant whose catching test is a top-level test runs it on the second
+simulator first, which compiles the mutated copy in seconds where Verilator
+takes minutes, and ``make test-alt`` runs the same test there without a mutant.
+A mutant that survives there runs again on Verilator. Every run stops at its
+first failing test, and a mutant of the ingress runner runs only the unit tops
+whose sources hold its line, so only a survivor runs all of its tests.
+
+The second simulator prints a failed concurrent assertion as an error line and
+still lets the cocotb test pass. ``snp-02`` showed it: ``done_data_written`` of
+the snoop engine's checker failed at 6,682 ns on both simulators, but only the
+Verilator run failed ``test_random_seed_1``. The second simulator's script
+therefore ends a run at its first error, as Verilator stops at a failed
+assertion, and fails a run whose output holds an error line. Before that
+change, ``make test-alt`` did not fail on a failed assertion. None of the 64
+logs of its last run before the change held an error line.
 
 Murphi counterexamples
 ----------------------

@@ -188,14 +188,22 @@ class HomeModel:
         key = (core, tag)
         if key in self.snoops:
             self.error(f"{SNP_NAMES[opcode]} to core {core} reuses tag {tag:#x} that is still unanswered", cycle)
-        # A SnpShared with no request of the line outstanding is a clean's sweep BI. Such a BI waits for the
-        # request active at its pass, so it can snoop after the command's CMD_DONE.
-        requested = any(r.line == line for r in self.requests.values())
-        late_clean = opcode == SNP_SHARED and not requested
+        # A SnpShared with no ReadShared of the line outstanding is a clean's sweep BI, since no other request
+        # snoops with it. Such a BI waits for the request active at its pass, so it can snoop after the
+        # command's CMD_DONE, and other requests of the line can wait behind it.
+        shared_requested = any(r.line == line and r.opcode not in (REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE)
+                               for r in self.requests.values())
+        late_clean = opcode == SNP_SHARED and not shared_requested
         sweep = self.sweep_active or late_clean
         # a MOVE sweep sends only SnpInvalid, and only to the moving cores
         swept = late_clean or self.sweep_active and (
             self.sweep_cores is None or core in self.sweep_cores and opcode == SNP_INVALID)
+        # the tag names the tracker entry, and one entry of a line is active until its snoops are answered
+        rival = next((s for s in self.snoops.values() if s.line == line and s.tag != tag), None)
+        if rival is not None:
+            self.error(f"{SNP_NAMES[opcode]} line {line:#x} tag {tag:#x} to core {core} while the "
+                       f"{SNP_NAMES[rival.opcode]} tag {rival.tag:#x} to core {rival.core} of cycle {rival.cycle} is "
+                       "unanswered, two entries of one line active", cycle)
         sent = Snoop(cycle, core, opcode, tag, line, sweep, swept)
         self.snoops[key] = sent
         if line in self.incoherent:
@@ -225,7 +233,7 @@ class HomeModel:
             record.presence.discard(core)
             if record.owner == core:
                 record.owner = None
-        elif sweep and not requested:
+        elif sweep and not shared_requested:
             # a clean by the sweep leaves the owner in S and the line not owned
             record.owner = None
 
@@ -328,7 +336,12 @@ class HomeModel:
             if opcode == RSP_DATA_E and definite:
                 self.error(f"DataE for {name} while cores {sorted(definite)} hold the line, expected DataS",
                            cycle)
-            if opcode == RSP_DATA_S and not (definite or maybe or shared_snoops):
+            # the requester's own bit makes the lookup a hit, served as if clear (owner skipped or not owned)
+            held = core in record.presence
+            if held and opcode != RSP_DATA_S:
+                self.error(f"{RSP_NAMES[opcode]} for {name} sent while the requester holds the line, expected "
+                           "DataS", cycle)
+            if opcode == RSP_DATA_S and not (definite or maybe or shared_snoops or held):
                 self.error(f"DataS for {name} while no other core holds the line, expected DataE", cycle)
 
         if view["loses_coherence"]:
