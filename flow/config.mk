@@ -38,4 +38,7 @@ export PRE_FLOORPLAN_TCL = $(FLOW_CONFIG_DIR)/reset_untimed.tcl
 # 0.1 um, so that an M5 track lies 16 nm outside the pin edge and no M3 track lies 2 to 16 nm inside it.
 export POST_MACRO_PLACE_TCL = $(FLOW_CONFIG_DIR)/macro_align.tcl
 export PRE_CTS_TCL = $(FLOW_CONFIG_DIR)/reset_timed.tcl
+# The router stops once its count of violations no longer falls. A mending pass, where the router has
+# one (ROUTE_MEND_TCL), takes what is left, and the DRC report is then written from a full check.
+export POST_DETAIL_ROUTE_TCL = $(FLOW_CONFIG_DIR)/route_check.tcl
 export POST_FINAL_REPORT_TCL = $(FLOW_CONFIG_DIR)/signoff_report.tcl
