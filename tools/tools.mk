@@ -61,11 +61,11 @@ BANK_SYNTH_CMD = $(SYNTH_BIN) tools/synth.tcl -top rwz_bank -filelist rtl/rwz_la
 # 60 ps (about 2% of the period), because the bank's port delays count from the clock at one register.
 # Left free, the tree came out with 395 ps of skew, and hold repair stalled on thousands of ends.
 # The router stops once its count of violations no longer falls, which can leave a few scattered ones.
-# After detailed routing a hook (route_mend.tcl) mends what it can and writes the DRC report again
-# from a check of the whole routed design, so the report check reads what is really left.
+# The flow's hook after detailed routing sources route_mend.tcl, which mends what it can with the
+# router's own command, before it checks the whole design.
 PNR_EXE = $(shell command -v $(PNR_BIN))
 PNR_FLOW_VARS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 60' \
-  POST_DETAIL_ROUTE_TCL=$(abspath tools/route_mend.tcl)
+  ROUTE_MEND_TCL=$(abspath tools/route_mend.tcl)
 
 # EQUIVALENCE OF A ROUTED BANK
 # Proves netlist $(2) of bank $(4) equal to its RTL in work folder $(1), with the stages of the bank's
