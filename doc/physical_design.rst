@@ -15,7 +15,7 @@ are not laid out. They are timed at full size by ``make synth`` only.
 The two banks are one module with parameter ``BANK``, which sets the bank bit
 of line addresses, snoop tags and error records. Both are synthesized, laid
 out, checked and proved, one after the other (``PNR_BANKS = 0 1``,
-``PNR_CORES = 4``). ``make -j2 pnr PNR_CORES=2`` runs them side by side.
+``PNR_CORES = 4``). ``make -j2 pnr PNR_CORES=3`` runs them side by side.
 
 Flow set-up
 -----------
@@ -39,9 +39,13 @@ Flow set-up
   less than 0.1 um, so that an M5 track lies 16 nm outside its pin edge and no
   M3 track lies 2 to 16 nm inside it (see below). The halo stays at 2 um, and
   the power grid is the platform's.
-- After detailed routing, a hook of the router (``tools/route_mend.tcl``)
-  mends the violations that the router left when its count stopped falling,
-  and writes the DRC report again from a check of the whole routed design.
+- Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``) after the
+  clock tree and after global routing, because extraction after detailed
+  routing moves some paths by a few picoseconds (see Results).
+- After detailed routing, ``flow/route_check.tcl`` runs the router's own
+  mending pass (``ROUTE_MEND_TCL``, set in ``tools/``) on what the router left
+  when its count of violations stopped falling, and then writes the DRC report
+  again from a check of the whole routed design.
 - Each bank's flow runs serially inside ``make`` (``-j1``), because the flow
   scripts' floorplan rules race under ``make -j``.
 - The reset leaves synthesis as one unbuffered net to every register. From the
@@ -93,9 +97,95 @@ We then took three steps:
   no violation at any pin edge. The 44 left were all on the supply rails of one
   macro, whose power grid vias had been placed before the move. In the flow
   the move comes before the power grid.
+- The fourth run took both banks through the whole flow with both moves.
+  Detailed routing ended with no violation in either bank (see Results).
 
 Results
 -------
+
+The figures below come from ``make -j2 pnr PNR_CORES=3`` on the current RTL,
+with both banks side by side on a loaded machine. That run repaired hold with
+no margin. Its one miss is bank 0's hold slack at BC, so ``make pnr`` fails on
+bank 0 and passes on bank 1. The hold margin of the flow set-up was added after
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis
+     - 272,640, 38,253, 48,167.0 um2
+     - 271,953, 38,255, 48,198.9 um2
+   * - Layout estimate of synthesis
+     - met, +15 ps
+     - met, +8 ps
+   * - Clock tree latency and skew at WC
+     - 399.7 to 457.4 ps, 57.7 ps
+     - 351.1 to 414.3 ps, 63.2 ps
+   * - Hold buffers after the clock tree, and after global routing
+     - 34,584 and 2,662
+     - 34,309 and 4,839
+   * - Design area after global routing, utilisation
+     - 54,856 um2, 51%
+     - 55,129 um2, 51%
+   * - Worst setup slack after global routing and its repair (WC)
+     - +204.5 ps
+     - +238.8 ps
+   * - Worst hold slack after global routing and its repair (BC)
+     - +3.9 ps
+     - +6.8 ps
+   * - Detailed routing, violations after the first pass
+     - 44,492
+     - 42,647
+   * - Violations left by the router, and after the mending pass
+     - 0 and 0
+     - 0 and 0
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Routed cells (taps and fillers excluded), cell area, macro area
+     - 348,295, 43,635.1 um2, 10,954.9 um2
+     - 352,852, 43,813.3 um2, 10,954.9 um2
+   * - Die area, utilisation of the core
+     - 110,167.6 um2, 50.8%
+     - 110,239.3 um2, 51.0%
+   * - Routed setup slack, WC / BC
+     - +239.3 / +659.1 ps
+     - +273.3 / +646.1 ps
+   * - Routed hold slack, WC / BC
+     - +23.2 / **-1.2** ps
+     - +37.1 / +5.8 ps
+   * - Routed netlist against its RTL
+     - equivalent, 772 s
+     - equivalent, 756 s
+   * - Global placement, clock tree, global and detailed routing, minutes
+     - 7.5, 8.1, 3.8, 11.3
+     - 7.5, 8.2, 3.6, 10.4
+   * - Whole flow after synthesis, minutes
+     - 42.5
+     - 41.8
+
+The routed figures come from ``flow/signoff_report.tcl`` through
+``flow/check_reports.py``, and the figures after global routing from the flow's
+global routing report, which gives the worst corner of each check. Synthesis
+took about 4 minutes per bank, and both equivalence proofs ran side by side
+with two threads each, the reference included in their times. The tree of
+bank 1 came out 3.2 ps over its 60 ps skew limit, which the clock tree step
+accepted. No DRC violation was left for the mending pass in either bank, and
+the full check after it found none.
+
+The failing path of bank 0 runs from input ``byp_mem_wb[323]`` to the
+writeback buffer's staging register (``u_mem_master/u_wb_buf/stage_q[323]``).
+It has the 20 ps minimum input delay and 49 ps of cells and wire, against 7 ps
+of clock skew, 50 ps of uncertainty and 14 ps of hold time. The next end,
+``byp_mem_wb[325]``, met by 0.6 ps. By the global routing estimate no end of
+bank 0 was under +3.9 ps, so extraction after detailed routing took at least
+one end down by 5 ps.
+
+Earlier attempts
+~~~~~~~~~~~~~~~~
 
 The first two attempts ran on the RTL before the last timing changes of the
 pipeline, tracker, memory master and snoop engine. The first built the clock
@@ -231,8 +321,9 @@ tracker's entry state (``rtl/trk/rwz_trk.sv``) also held x in the reference,
 as the hold value of an ``if`` chain with no final ``else``, which the
 register's enable masks.
 
-The runs below used the job of ``make pnr`` by hand, with two threads, on the
-RTL of the third attempt. The earlier check, which let an x of the reference
+Within ``make pnr`` on the current RTL, both routed banks were proved
+equivalent in under 13 minutes each (see Results). The runs below used the job
+of ``make pnr`` by hand, with two threads, on the RTL of the third attempt. The earlier check, which let an x of the reference
 take any value, ran with one thread and ended undecided after 1,800 s (39,041
 compare points open).
 
