@@ -369,14 +369,16 @@ layout build's init walk takes 128 cycles instead of 512
      - Result
      - Time
    * - ``make netlist-test``: ``test_table_read_shared_owned`` on the layout
-       build's top netlist (720,519 cells, 511 cycles)
+       build's top netlist (729,931 cells, 511 cycles)
      - pass
-     - 20 min
+     - 15 min synthesis, 7 min simulation
    * - ``make netlist-reset``: control outputs known from X, reset 16 cycles,
        600 cycles after release
-     - pass
-     - 72 s
+     - pass, outputs known from cycle 1 to 615
+     - 58 s
 
-Both ran on the RTL before the last timing changes. The reset check was also
-run once on a copy of its testbench that never asserts reset, where it failed
-on every control output from the first cycle, so the netlist does start from X.
+Both ran on the current RTL, beside the layout runs. On the RTL before the last
+timing changes they had also passed. The reset check was also run once, on that
+earlier RTL, on a copy of its testbench that never asserts reset, where it
+failed on every control output from the first cycle, so the netlist does start
+from X.
