@@ -15,7 +15,7 @@ are not laid out. They are timed at full size by ``make synth`` only.
 The two banks are one module with parameter ``BANK``, which sets the bank bit
 of line addresses, snoop tags and error records. Both are synthesized, laid
 out, checked and proved, one after the other (``PNR_BANKS = 0 1``,
-``PNR_CORES = 4``). ``make -j2 pnr PNR_CORES=2`` runs them side by side.
+``PNR_CORES = 4``). ``make -j2 pnr PNR_CORES=3`` runs them side by side.
 
 Flow set-up
 -----------
@@ -35,6 +35,19 @@ Flow set-up
   register of the bank, because the units across the ports hang on the same
   tree.
 - The clock tree is built to a skew limit of 60 ps.
+- After macro placement, ``flow/macro_align.tcl`` moves each macro along x by
+  less than 0.1 um, so that an M5 track lies 16 nm outside its pin edge and no
+  M3 track lies 2 to 16 nm inside it (see below). The halo stays at 2 um, and
+  the power grid is the platform's.
+- Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``) after the
+  clock tree and after global routing, because extraction after detailed
+  routing moves some paths by a few picoseconds (see Results).
+- After detailed routing, ``flow/route_check.tcl`` runs the router's own
+  mending pass (``ROUTE_MEND_TCL``, set in ``tools/``) on what the router left
+  when its count of violations stopped falling, and then writes the DRC report
+  again from a check of the whole routed design.
+- Each bank's flow runs serially inside ``make`` (``-j1``), because the flow
+  scripts' floorplan rules race under ``make -j``.
 - The reset leaves synthesis as one unbuffered net to every register. From the
   floorplan through placement a hook (``flow/reset_untimed.tcl``) takes it out
   of timing, so that the floorplan repair and the timing-driven placement see
@@ -48,12 +61,133 @@ writes at the end of the flow and the router's DRC report, and fails on a
 missing report or figure, a line it cannot read, a negative slack, a violation
 or an unrouted net. The equivalence checker then proves the routed netlist of
 the bank equal to its RTL, and only a proof passes. An undecided answer after
-``EQUIV_BUDGET_S`` (1,800 s) fails.
+``EQUIV_BUDGET_S`` (2,700 s) fails.
+
+Macro pin access
+----------------
+
+The register file macro has its 210 signal pins on M4 along one side edge,
+each 24 nm wide, and its own M4 supply rails end 48 nm inside that edge. In
+the second attempt, bank 1's detailed routing stopped with 3,052 violations in
+its report, and 2,991 of them lay within 0.25 um of the pin edges of 8 of its
+39 macros, spread along the whole of each edge whatever the macro's
+orientation or neighbours, while no other macro had more than 8. What set the 8 edges
+apart was where the routing tracks fell. On each of them an M5 track lay 3 to
+15 nm inside the pin edge, while on the clean edges the nearest M5 track lay
+between 11 nm outside and 1 nm inside, or 15 to 32 nm inside. The standard
+cell grid's M5 straps lay near none of the 8 edges and over the pins of two
+clean ones.
+
+We then took three steps:
+
+- Bank 1's clock tree result of the second attempt, rerouted with every macro
+  moved so that an M5 track lies 16 nm outside its pin edge, stopped with 88
+  violations, 79 of them at one macro.
+- The third attempt ran both banks through the whole flow with that move
+  (bank 0 also had a power grid of its own that kept every M5 strap 2 um from
+  the pin edges, which made no difference). Detailed routing stopped with 303
+  violations in bank 0 and 247 in bank 1. Of these, 297 lay at the pin edges
+  of 4 macros in bank 0 and 228 at 2 macros in bank 1. Each of the 6 had an
+  M3 track 11 nm inside its pin edge, as had the one macro left in the
+  reroute. With the M5 track in place, the M3 tracks fall 1, 7 or 13 nm
+  outside, or 5, 11 or 17 nm inside a pin edge, and no edge at a position
+  other than 11 nm had more than 7 violations.
+- Bank 1's clock tree result of the third attempt, rerouted with the macros
+  also moved off those M3 positions (8 macros moved by a further 48 nm), left
+  no violation at any pin edge. The 44 left were all on the supply rails of one
+  macro, whose power grid vias had been placed before the move. In the flow
+  the move comes before the power grid.
+- The fourth run took both banks through the whole flow with both moves.
+  Detailed routing ended with no violation in either bank (see Results).
 
 Results
 -------
 
-Two attempts were made, both on the RTL before the last timing changes of the
+The figures below come from ``make -j2 pnr PNR_CORES=3`` on the current RTL,
+with both banks side by side on a loaded machine. That run repaired hold with
+no margin. Its one miss is bank 0's hold slack at BC, so ``make pnr`` fails on
+bank 0 and passes on bank 1. The hold margin of the flow set-up was added after
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis
+     - 272,640, 38,253, 48,167.0 um2
+     - 271,953, 38,255, 48,198.9 um2
+   * - Layout estimate of synthesis
+     - met, +15 ps
+     - met, +8 ps
+   * - Clock tree latency and skew at WC
+     - 399.7 to 457.4 ps, 57.7 ps
+     - 351.1 to 414.3 ps, 63.2 ps
+   * - Hold buffers after the clock tree, and after global routing
+     - 34,584 and 2,662
+     - 34,309 and 4,839
+   * - Design area after global routing, utilisation
+     - 54,856 um2, 51%
+     - 55,129 um2, 51%
+   * - Worst setup slack after global routing and its repair (WC)
+     - +204.5 ps
+     - +238.8 ps
+   * - Worst hold slack after global routing and its repair (BC)
+     - +3.9 ps
+     - +6.8 ps
+   * - Detailed routing, violations after the first pass
+     - 44,492
+     - 42,647
+   * - Violations left by the router, and after the mending pass
+     - 0 and 0
+     - 0 and 0
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Routed cells (taps and fillers excluded), cell area, macro area
+     - 348,295, 43,635.1 um2, 10,954.9 um2
+     - 352,852, 43,813.3 um2, 10,954.9 um2
+   * - Die area, utilisation of the core
+     - 110,167.6 um2, 50.8%
+     - 110,239.3 um2, 51.0%
+   * - Routed setup slack, WC / BC
+     - +239.3 / +659.1 ps
+     - +273.3 / +646.1 ps
+   * - Routed hold slack, WC / BC
+     - +23.2 / **-1.2** ps
+     - +37.1 / +5.8 ps
+   * - Routed netlist against its RTL
+     - equivalent, 772 s
+     - equivalent, 756 s
+   * - Global placement, clock tree, global and detailed routing, minutes
+     - 7.5, 8.1, 3.8, 11.3
+     - 7.5, 8.2, 3.6, 10.4
+   * - Whole flow after synthesis, minutes
+     - 42.5
+     - 41.8
+
+The routed figures come from ``flow/signoff_report.tcl`` through
+``flow/check_reports.py``, and the figures after global routing from the flow's
+global routing report, which gives the worst corner of each check. Synthesis
+took about 4 minutes per bank, and both equivalence proofs ran side by side
+with two threads each, the reference included in their times. The tree of
+bank 1 came out 3.2 ps over its 60 ps skew limit, which the clock tree step
+accepted. No DRC violation was left for the mending pass in either bank, and
+the full check after it found none.
+
+The failing path of bank 0 runs from input ``byp_mem_wb[323]`` to the
+writeback buffer's staging register (``u_mem_master/u_wb_buf/stage_q[323]``).
+It has the 20 ps minimum input delay and 49 ps of cells and wire, against 7 ps
+of clock skew, 50 ps of uncertainty and 14 ps of hold time. The next end,
+``byp_mem_wb[325]``, met by 0.6 ps. By the global routing estimate no end of
+bank 0 was under +3.9 ps, so extraction after detailed routing took at least
+one end down by 5 ps.
+
+Earlier attempts
+~~~~~~~~~~~~~~~~
+
+The first two attempts ran on the RTL before the last timing changes of the
 pipeline, tracker, memory master and snoop engine. The first built the clock
 tree without a skew limit and counted the port delays from the clock port. The
 tree came out with 395 ps of skew (latency 295 to 690 ps), outputs lost the
@@ -122,21 +256,92 @@ reports while it ran. Bank 0's per-corner figures come from
      - about 1,800, still routing when the run was read
      - 3,053 after 4 passes, stopped with unrouted nets
 
-Detailed routing did not close. Bank 1's violations are mostly metal spacing
-and end-of-line rules on M4, 2,112 of them against the VDD and VSS straps and
-about 500 at the pins of the tag-array macros. The routed figures (area,
-utilisation, cells, macros, slack per corner, DRC count and unrouted nets) and
-the equivalence proof of the routed netlists were therefore not measured. A
-power grid for the macros (the platform's block grid strategy) or wider
-channels between the tag-array macros are the next things to try, since the
-halo stays at 2 um. Bank 1's flow ran 81 minutes to its stop, both banks side by
-side with 2 cores each on a loaded machine. Global placement took 27 minutes,
-clock tree synthesis with its repair 14, global routing 8 and detailed routing
-12.
+Detailed routing did not close. Bank 1's violations were mostly metal spacing
+and end-of-line rules on M4 at the pin edges of the tag-array and buffer
+macros, 2,112 of them against the macros' own VDD and VSS rails (see Macro pin
+access above). The routed figures and the equivalence proof of the routed
+netlists were therefore not measured. Bank 1's flow ran 81 minutes to its
+stop, both banks side by side with 2 cores each on a loaded machine. Global
+placement took 27 minutes, clock tree synthesis with its repair 14, global
+routing 8 and detailed routing 12.
 
-The equivalence check was run once on the synthesized netlist of bank 0 (not
-the routed one) with one thread and the 1,800 s budget. It ended undecided
-(39,041 compare points open), which counts as a failure.
+The third attempt ran on the RTL before the last tracker, ingress and snoop
+engine changes, with each macro's M5 track aligned but not yet its M3 tracks,
+and with the mending pass after detailed routing. Its figures come from the
+flow's logs. Bank 0 also had a power grid of its own for the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis
+     - 272,470, 38,181, 48,117.5 um2
+     - 273,707, 38,183, 48,256.2 um2
+   * - Clock tree latency and skew at WC
+     - 454.5 to 495.7 ps, 41.2 ps
+     - 334.9 to 388.9 ps, 53.9 ps
+   * - Hold buffers after the clock tree, and after global routing
+     - 35,928 and 3,230
+     - 35,720 and 3,854
+   * - Design area after global routing, utilisation
+     - 54,854 um2, 51%
+     - 55,261 um2, 51%
+   * - Setup slack after global routing and its repair
+     - +216.5 ps
+     - +205.1 ps
+   * - Detailed routing, violations left by the router
+     - 303
+     - 247
+   * - Violations left after the mending pass
+     - 294
+     - 238
+   * - Global placement, clock tree, global and detailed routing, minutes
+     - 9, 8, 6, 15
+     - 8, 9, 7, 15
+
+The final report stopped at extraction, which refuses a layout with shorts, so
+there are no routed slacks for this attempt.
+
+Equivalence
+-----------
+
+The reference is written from the layout build's RTL with the bank's
+``BANK`` value, and the routed netlist is proved against it with the stages of
+the bank's synthesis as hints. An x in the reference must match whatever value
+it holds. The RTL assigns no x, every ``case`` has a ``default``, and no index
+reads past the end of its range in a reachable state. The bank's reference
+still holds x in one place, which reaches no compare point. The writeback
+buffer's writer pick (``rtl/mem/rwz_mem_wb_buf.sv``, lines 223 and 225) reads
+a four-entry vector with a two-bit writer index. The reference drops the
+constant top entry, so that index 3 reads x, but the index comes from a
+``case`` of constants that never gives 3. On the RTL of the third attempt the
+tracker's entry state (``rtl/trk/rwz_trk.sv``) also held x in the reference,
+as the hold value of an ``if`` chain with no final ``else``, which the
+register's enable masks.
+
+Within ``make pnr`` on the current RTL, both routed banks were proved
+equivalent in under 13 minutes each (see Results). The runs below used the job
+of ``make pnr`` by hand, with two threads, on the RTL of the third attempt. The earlier check, which let an x of the reference
+take any value, ran with one thread and ended undecided after 1,800 s (39,041
+compare points open).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+     - Wall time
+   * - Bank 0, synthesized
+     - equivalent
+     - 857 s
+   * - Bank 1, after placement and its repair
+     - equivalent
+     - 725 s
+   * - Bank 1, routed (third attempt, with its DRC violations)
+     - equivalent
+     - 1,033 s
 
 Netlist simulation
 ------------------
@@ -164,14 +369,16 @@ layout build's init walk takes 128 cycles instead of 512
      - Result
      - Time
    * - ``make netlist-test``: ``test_table_read_shared_owned`` on the layout
-       build's top netlist (720,519 cells, 511 cycles)
+       build's top netlist (729,931 cells, 511 cycles)
      - pass
-     - 20 min
+     - 15 min synthesis, 7 min simulation
    * - ``make netlist-reset``: control outputs known from X, reset 16 cycles,
        600 cycles after release
-     - pass
-     - 72 s
+     - pass, outputs known from cycle 1 to 615
+     - 58 s
 
-Both ran on the RTL before the last timing changes. The reset check was also
-run once on a copy of its testbench that never asserts reset, where it failed
-on every control output from the first cycle, so the netlist does start from X.
+Both ran on the current RTL, beside the layout runs. On the RTL before the last
+timing changes they had also passed. The reset check was also run once, on that
+earlier RTL, on a copy of its testbench that never asserts reset, where it
+failed on every control output from the first cycle, so the netlist does start
+from X.

@@ -26,11 +26,24 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
+# TIMING REPAIR
+# Hold is repaired to 10 ps above zero. With no margin, extraction after detailed routing took bank 0's
+# worst hold slack at BC from +3.9 ps by the global routing estimate to -1.2 ps, on an input port path.
+export HOLD_SLACK_MARGIN = 10
+
 # HOOKS
 # The reset leaves synthesis as one unbuffered net to every flop of the bank. The floorplan repair and
 # the timing-driven placement would see its recovery and removal checks as one failing path of huge
 # delay, so they time data pins only. The reset is timed again from clock tree synthesis on, after the
 # placer's repair has buffered it.
 export PRE_FLOORPLAN_TCL = $(FLOW_CONFIG_DIR)/reset_untimed.tcl
+# The register file macro's M4 pins sit on one side edge, and its own M4 rails end 48 nm inside it.
+# Where an M5 or M3 track falls just inside that edge, the router finds no clean access to the pins and
+# leaves hundreds of violations there. After macro placement each macro is moved along x by less than
+# 0.1 um, so that an M5 track lies 16 nm outside the pin edge and no M3 track lies 2 to 16 nm inside it.
+export POST_MACRO_PLACE_TCL = $(FLOW_CONFIG_DIR)/macro_align.tcl
 export PRE_CTS_TCL = $(FLOW_CONFIG_DIR)/reset_timed.tcl
+# The router stops once its count of violations no longer falls. A mending pass, where the router has
+# one (ROUTE_MEND_TCL), takes what is left, and the DRC report is then written from a full check.
+export POST_DETAIL_ROUTE_TCL = $(FLOW_CONFIG_DIR)/route_check.tcl
 export POST_FINAL_REPORT_TCL = $(FLOW_CONFIG_DIR)/signoff_report.tcl

@@ -60,13 +60,19 @@ BANK_SYNTH_CMD = $(SYNTH_BIN) tools/synth.tcl -top rwz_bank -filelist rtl/rwz_la
 # The flow scripts call the router through OPENROAD_EXE. The clock tree is built to a skew limit of
 # 60 ps (about 2% of the period), because the bank's port delays count from the clock at one register.
 # Left free, the tree came out with 395 ps of skew, and hold repair stalled on thousands of ends.
+# The router stops once its count of violations no longer falls, which can leave a few scattered ones.
+# The flow's hook after detailed routing sources route_mend.tcl, which mends what it can with the
+# router's own command, before it checks the whole design.
 PNR_EXE = $(shell command -v $(PNR_BIN))
-PNR_FLOW_VARS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 60'
+PNR_FLOW_VARS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 60' \
+  ROUTE_MEND_TCL=$(abspath tools/route_mend.tcl)
 
 # EQUIVALENCE OF A ROUTED BANK
 # Proves netlist $(2) of bank $(4) equal to its RTL in work folder $(1), with the stages of the bank's
 # synthesis in $(3) as hints. An undecided proof after EQUIV_BUDGET_S seconds fails.
-EQUIV_BUDGET_S ?= 1800
+# A routed bank took 1,033 s with two threads on a loaded machine, so the budget leaves room for two
+# banks proved side by side.
+EQUIV_BUDGET_S ?= 2700
 EQUIV_BANK_CMD = tools/equiv_bank.sh $(1) $(2) $(3) $(4) $(EQUIV_BUDGET_S) $(SYNTH_THREADS) $(SYNTH_LIBS)
 
 # NETLIST SIMULATION
