@@ -103,11 +103,12 @@ We then took three steps:
 Results
 -------
 
-The figures below come from ``make -j2 pnr PNR_CORES=3`` on the current RTL,
-with both banks side by side on a loaded machine. That run repaired hold with
-no margin. Its one miss is bank 0's hold slack at BC, so ``make pnr`` fails on
-bank 0 and passes on bank 1. The hold margin of the flow set-up was added after
-it.
+With the set-up above, both banks route with no DRC violation, meet setup and
+hold at WC and BC, and are proved equal to their RTL (see Hold margin below).
+The figures below come from the first ``make -j2 pnr PNR_CORES=3`` on the
+current RTL, both banks side by side on a loaded machine, which repaired hold
+with no margin. Its one miss was bank 0's hold slack at BC, so ``make pnr``
+failed on bank 0 and passed on bank 1.
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +184,58 @@ of clock skew, 50 ps of uncertainty and 14 ps of hold time. The next end,
 ``byp_mem_wb[325]``, met by 0.6 ps. By the global routing estimate no end of
 bank 0 was under +3.9 ps, so extraction after detailed routing took at least
 one end down by 5 ps.
+
+Hold margin
+~~~~~~~~~~~
+
+We then set ``HOLD_SLACK_MARGIN = 10`` and ran ``make -j2 pnr PNR_CORES=3``
+again, both banks side by side. Synthesis gave the same netlists, and the clock
+trees came out as before. ``make pnr`` passed on both banks, with every check
+of the report met and both routed netlists proved equal to their RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, with the 10 ps hold margin
+     - Bank 0
+     - Bank 1
+   * - Hold buffers after the clock tree, and after global routing
+     - 37,341 and 4,475
+     - 37,467 and 4,408
+   * - Design area after global routing, utilisation
+     - 55,256 um2, 51%
+     - 55,336 um2, 51%
+   * - Worst setup / hold slack after global routing and its repair
+     - +240.1 / +10.0 ps
+     - +230.8 / +10.0 ps
+   * - Detailed routing, violations after the first pass
+     - 44,289
+     - 42,629
+   * - Violations left by the router, after the mending pass, unrouted nets
+     - 0, 0, 0
+     - 0, 0, 0
+   * - Routed cells (taps and fillers excluded), cell area
+     - 352,872, 44,035.1 um2
+     - 355,585, 44,019.6 um2
+   * - Utilisation of the core
+     - 51.2%
+     - 51.1%
+   * - Routed setup slack, WC / BC
+     - +273.7 / +673.7 ps
+     - +270.6 / +644.1 ps
+   * - Routed hold slack, WC / BC
+     - +46.2 / +7.3 ps
+     - +40.6 / +7.8 ps
+   * - Routed netlist against its RTL
+     - equivalent, 376 s
+     - equivalent, 434 s
+   * - Whole flow after synthesis, minutes
+     - 38.3
+     - 36.7
+
+The margin added 4,577 cells to bank 0 and 2,733 to bank 1 after routing,
+and 400.0 and 206.3 um2 of cell area (0.9% and 0.5%). Routed hold slack at BC
+came out 2.7 and 2.2 ps under the margin.
 
 Earlier attempts
 ~~~~~~~~~~~~~~~~
