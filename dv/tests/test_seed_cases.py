@@ -72,6 +72,16 @@ async def test_random_seed_1_seed27(dut):
 
 @cocotb.test()
 @top_test
+@fixed_seed(37)
+async def test_random_seed_1_seed37(dut):
+    """Seed 37's start state fires the quiesce checker's a_swap_no_snoop at time 0, in the simulator's first
+    evaluation, before the bench drives rst_n or clk. Every random test fails there on this seed, and on seeds
+    47 and 49 the same way."""
+    await random_run(dut, 1 + 100 * 36)
+
+
+@cocotb.test()
+@top_test
 @fixed_seed(4, start_state=False)
 async def test_rcfg_random_maint_seed4(dut):
     """The clean sweep's BI of a line waited for core 5's ReadShared and sent its SnpShared 64 cycles after
