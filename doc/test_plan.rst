@@ -105,8 +105,8 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. Four tests are listed there, the start states of seeds
-24 and 27 (see Seed sweep), and ``test_sweep_rate_one_subarray`` and
+does not fail on it. Five tests are listed there, the start states of seeds
+24, 27 and 37 (see Seed sweep), and ``test_sweep_rate_one_subarray`` and
 ``test_sweep_rate_random_traffic_seed5``, whose sweeps miss one set every two
 cycles beside traffic.
 
@@ -1512,6 +1512,49 @@ recur in the 8 seeds of this sweep that got past the start, 24 seeds in all.
 ``test_spec_reset_mid_sweep_forgets_lines`` resets the node at five points of a
 MOVE and three of a clean-invalidate and then reads every swept line, and
 passes.
+
+A third sweep ran seeds beyond 30, three runs side by side from seed 31, until
+a set stop time. It ran on the revision before the latest tests of MAINT
+scopes, sweep rate, codewords and errors, with the RTL as it was before the
+last tidying and timing changes. Thirty new seeds per test did not fit, so
+seeds 54 to 60 were not run (53 to 60 in the second row's tests). The sweep
+made 406 runs, and every failure stopped at time 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 24
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failing seeds
+   * - ``test_random_seed_1``, ``test_random_seed_2``,
+       ``test_random_seed_3``, ``test_random_hot_set``,
+       ``test_random_private``, ``test_random_long_stalls``,
+       ``test_rcfg_random_move``, ``test_rcfg_random_move_strict``,
+       ``test_rcfg_random_window``, ``test_rcfg_random_maint``
+     - 31 to 53
+     - 20 each
+     - 37, 47, 49
+   * - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``,
+       ``test_move_writeback_crossing_sweep_bi``, ``test_dr10_move_drain``,
+       ``test_bypass_random_mixed``, ``test_bypass_reset_mid_traffic``,
+       ``test_dr7_reset_mid_traffic``
+     - 31 to 52
+     - 19 each
+     - 37, 47, 49
+
+- Seeds 37, 47 and 49 stop on the quiesce checker's ``a_swap_no_snoop`` in
+  the simulator's first evaluation of the random start state, before the
+  testbench drives ``rst_n``, in every test, as seeds 15 and 24 do. Each
+  repeated when run alone, and ``test_random_seed_1`` on this revision stops
+  there on all three. The case is ``test_random_seed_1_seed37``, a known
+  issue.
+- ``test_rcfg_random_maint`` passed on all 20 seeds that got past the start,
+  so two active entries of one line did not recur. The DataE for a
+  ReadShared once seen in ``test_rcfg_reset_mid_move`` did not recur in its 19
+  seeds past the start.
 
 The sweep's cases run in ``make test`` from ``dv/tests/test_seed_cases.py``. A
 test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
