@@ -18,6 +18,7 @@ module rwz_trk_env
     input line_addr_t  release_line,
     input logic        victim_want,
     input trk_update_t outcome,
+    input logic        sweep_active,
 
     // UNITS AROUND THE TRACKER
     input logic         snoop_done_valid,
@@ -123,6 +124,7 @@ module rwz_trk_env
       .rtr_trk_core_ready       (core_ready),
       .rtr_trk_done_valid       (rsp_done_valid),
       .rtr_trk_done_entry       (rsp_done_entry),
+      .swp_trk_sweep_active     (sweep_active),
       .rcfg_trk_range           ('0),
       .trk_rcfg_range_busy      (trk_rcfg_range_busy),
       .trk_rcfg_req_cores       (trk_rcfg_req_cores),
@@ -135,6 +137,7 @@ module rwz_trk_env
   // BI entry offer, and S4 parks the op on a hazard or on a wanted victim with no BI entry.
   typedef struct packed {
     logic       valid;
+    logic       fresh;  // a new admission, not a replay
     op_kind_e   kind;
     trk_idx_t   entry;
     line_addr_t line;
@@ -158,6 +161,7 @@ module rwz_trk_env
     op_a.valid = alloc_take || replay_taken || release_take;
     op_a.victim = victim_want;
     if (alloc_take) begin
+      op_a.fresh = 1'b1;
       op_a.kind = alloc.byp ? OP_BYP : OP_REQ;
       op_a.entry = alloc.entry;
       op_a.line = alloc.line;
@@ -319,17 +323,147 @@ module rwz_trk_env
   assume property (@(posedge clk) !rsp_done_valid
       || ((rsp_done_entry < TRK_W'(GENERAL)) && rsp_out_q[rsp_done_entry]));
 
+  // HARNESS INVARIANTS
+  // The bookkeeping above agrees with the tracker's entries in every reachable state. These are
+  // asserted for the induction step, and hold by construction of the harness.
+  logic [GENERAL-1:0] offered_entry;
+
+  always_comb begin
+    for (int e = 0; e < GENERAL; e++) begin
+      offered_entry[e] = trk_rtr_rsp_valid && (trk_rtr_rsp.entry == TRK_W'(e));
+    end
+  end
+
+  p_rsp_out_entry :
+  assert property (@(posedge clk) !rst_n
+      || ((rsp_out_q & ~(u_trk.request_active & ~u_trk.byp_q & u_trk.rsp_taken_q & ~offered_entry
+                         & ~u_trk.u_free.done_q)) == '0));
+  p_write_out_entry :
+  assert property (@(posedge clk) !rst_n
+      || (((write_out_q & ~(u_trk.request_active & u_trk.byp_q & u_trk.byp_write_q
+                            & ~u_trk.u_free.done_q)) == '0)
+          && ((u_trk.byp_q & u_trk.byp_write_q & (u_trk.mem_busy_q | u_trk.read_wanted_q)) == '0)));
+
+  logic [GENERAL-1:0] queued_reads;
+
+  always_comb begin
+    queued_reads = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (u_trk.u_offer.read_count_q > 2'(k)) begin
+        queued_reads |= GENERAL'(1) << u_trk.u_offer.read_slot_q[u_trk.u_offer.read_head_q ^ 1'(k)].entry;
+      end
+    end
+  end
+
+  p_read_out_entry :
+  assert property (@(posedge clk) !rst_n
+      || (((read_out_q & ~(u_trk.request_active & ~u_trk.u_free.done_q)) == '0)
+          && ((read_out_q & queued_reads) == '0) && (u_trk.mem_busy_q == (read_out_q | queued_reads))));
+  p_snoop_out_entry :
+  assert property (@(posedge clk) !rst_n
+      || ((snoop_out_q[GENERAL-1:0] & ~(u_trk.request_active & u_trk.snp_busy_q)) == '0)
+      && ((snoop_out_q[TRK_ENTRIES-1:GENERAL] & ~(u_trk.u_bi.active_q & ~u_trk.u_bi.start_q)) == '0));
+  p_no_sweep_bi :
+  assert property (@(posedge clk) !rst_n
+      || ((u_trk.sweep_bi_entries == '0) && (u_trk.u_sweep_bi.empty_q == '0)));
+
+  // Each lookup in flight belongs to its own entry, which waits for it, and the CAM's search
+  // registers follow the ops.
+  stage_t ops[4];
+  logic   pipe_wrong;
+  logic   search_wrong;
+
+  assign ops[0] = op_s1;
+  assign ops[1] = op_s2;
+  assign ops[2] = op_s3;
+  assign ops[3] = op_s4;
+
+  always_comb begin
+    pipe_wrong = 1'b0;
+    for (int s = 0; s < 4; s++) begin
+      if (ops[s].valid && (ops[s].kind != OP_REL)) begin
+        if ((ops[s].kind == OP_SWP) || (ops[s].entry >= TRK_W'(GENERAL))) begin
+          pipe_wrong = 1'b1;
+        end else if ((s == 0) && ops[s].fresh) begin
+          pipe_wrong |= !u_trk.admit_valid_q || (u_trk.admit_q.entry != ops[s].entry)
+                     || (u_trk.admit_q.line != ops[s].line)
+                     || (u_trk.admit_q.byp != (ops[s].kind == OP_BYP))
+                     || ((u_trk.admit_q.byp && u_trk.admit_q.byp_write) != ops[s].byp_write)
+                     || !u_trk.free_entries[ops[s].entry];
+        end else begin
+          pipe_wrong |= !u_trk.waiting_entries[ops[s].entry]
+                     || (u_trk.entry_line[ops[s].entry] != ops[s].line)
+                     || (u_trk.byp_q[ops[s].entry] != (ops[s].kind == OP_BYP))
+                     || (ops[s].byp_write != (u_trk.byp_q[ops[s].entry] && u_trk.byp_write_q[ops[s].entry]));
+        end
+        for (int t = s + 1; t < 4; t++) begin
+          if (ops[t].valid && (ops[t].kind != OP_REL) && (ops[t].entry == ops[s].entry)) begin
+            pipe_wrong = 1'b1;
+          end
+        end
+      end
+    end
+    if (u_trk.admit_valid_q != (op_s1.valid && op_s1.fresh && (op_s1.kind != OP_REL))) begin
+      pipe_wrong = 1'b1;
+    end
+    // a BI entry offered in S3 is still free in S4, since only the op in S4 takes one
+    if (op_s4.valid && op_s4.bi_avail && (u_trk.bi_free_clean == '0)) begin
+      pipe_wrong = 1'b1;
+    end
+    if (op_s1.valid && !op_s1.fresh && (op_s1.kind != OP_REL)) begin
+      pipe_wrong |= u_trk.replay_onehot != (GENERAL'(1) << op_s1.entry);
+    end else begin
+      pipe_wrong |= u_trk.replay_onehot != '0;
+    end
+  end
+
+  always_comb begin
+    search_wrong = (u_trk.u_cam.u_search.valid_s2_q != op_s2.valid)
+                || (u_trk.u_cam.u_search.valid_s3_q != op_s3.valid);
+    if (op_s2.valid) begin
+      search_wrong |= (u_trk.u_cam.u_search.kind_s2_q != op_s2.kind)
+                   || (u_trk.u_cam.u_search.entry_s2_q != op_s2.entry)
+                   || (u_trk.u_cam.u_search.line_s2_q != op_s2.line);
+      for (int e = 0; e < TRK_ENTRIES; e++) begin
+        search_wrong |= u_trk.u_cam.u_search.match_s2_q[e] != (u_trk.entry_line[e] == op_s2.line);
+      end
+    end
+    if (op_s3.valid) begin
+      search_wrong |= (u_trk.u_cam.u_search.kind_s3_q != op_s3.kind)
+                   || (u_trk.u_cam.u_search.line_s3_q != op_s3.line);
+      for (int e = 0; e < TRK_ENTRIES; e++) begin
+        search_wrong |= u_trk.u_cam.u_search.match_s3_q[e] != (u_trk.entry_line[e] == op_s3.line);
+      end
+      if (op_s3.kind != OP_REL) begin
+        search_wrong |= u_trk.u_cam.u_search.older_s3_q != u_trk.older[op_s3.entry];
+      end
+    end
+    if (op_s4.valid) begin
+      for (int e = 0; e < TRK_ENTRIES; e++) begin
+        search_wrong |= u_trk.u_cam.u_search.match_s4_q[e] != (u_trk.entry_line[e] == op_s4.line);
+      end
+    end
+  end
+
+  p_pipe_entries :
+  assert property (@(posedge clk) !rst_n || !pipe_wrong);
+  p_search_follows :
+  assert property (@(posedge clk) !rst_n || !search_wrong);
+
   // BOUNDED DELAYS
+  // An answer comes at most DELAY cycles after its request, and an offer waits at most DELAY - 1
+  // cycles. The age of an answered request is stale for a cycle, so only outstanding ones count.
   logic late;
 
   always_comb begin
     late = (offer_age_q >= AGE_W'(DELAY)) || (read_offer_age_q >= AGE_W'(DELAY));
     for (int e = 0; e < TRK_ENTRIES; e++) begin
-      late |= snoop_age_q[e] >= AGE_W'(DELAY);
+      late |= snoop_out_q[e] && (snoop_age_q[e] >= AGE_W'(DELAY));
     end
     for (int e = 0; e < GENERAL; e++) begin
-      late |= (read_age_q[e] >= AGE_W'(DELAY)) || (write_age_q[e] >= AGE_W'(DELAY))
-           || (rsp_age_q[e] >= AGE_W'(DELAY));
+      late |= (read_out_q[e] && (read_age_q[e] >= AGE_W'(DELAY)))
+           || (write_out_q[e] && (write_age_q[e] >= AGE_W'(DELAY)))
+           || (rsp_out_q[e] && (rsp_age_q[e] >= AGE_W'(DELAY)));
     end
   end
 
@@ -338,6 +472,36 @@ module rwz_trk_env
   assume property (@(posedge clk) !CLOSE || !rst_n || !late);
   a_core_ready :
   assume property (@(posedge clk) !CLOSE || (core_ready == '1));
+
+  // FILTER CONTENTS
+  // A victim is a line the filter holds, from a request's lookup of it until its BI is born.
+  // Without this the harness could evict a parked entry's line again and again, which the
+  // filter cannot do, so the progress proof assumes it.
+  localparam int unsigned LINES = 2 ** LINE_BITS;
+
+  logic [LINES-1:0] held_lines_q;
+  logic [LINE_BITS-1:0] victim_line;
+  logic [LINE_BITS-1:0] lookup_line;
+
+  assign victim_line = outcome.bi_line[LINE_BITS-1:0];
+  assign lookup_line = op_s4.line[LINE_BITS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_lines_q <= '0;
+    end else begin
+      if (update_s4.bi_valid) begin
+        held_lines_q[victim_line] <= 1'b0;
+      end
+      if (lookup_s4 && !park_s4 && (op_s4.kind == OP_REQ)) begin
+        held_lines_q[lookup_line] <= 1'b1;
+      end
+    end
+  end
+
+  a_victim_held :
+  assume property (@(posedge clk) !CLOSE || !update_s4.bi_valid
+      || (held_lines_q[victim_line] && (victim_line != lookup_line)));
 
   // CLOSE
   // Once a core closes, stage A admits nothing more of it.
@@ -378,6 +542,102 @@ module rwz_trk_env
                        && (u_trk.core_q[i] == core_idx_t'(CLOSE_CORE));
     end
   end
+
+  // PROGRESS INVARIANTS
+  // Every entry that waits has something that ends the wait within bounded time. These hold in
+  // every reachable state and keep the induction of the quiesce property away from stuck states.
+  localparam int unsigned RESERVED = TRK_BI_RESERVED;
+
+  logic [GENERAL-1:0]  in_flight;
+  logic [GENERAL-1:0]  unwoken;
+  logic [GENERAL-1:0]  request_stuck;
+  logic [RESERVED-1:0] bi_stuck;
+  logic [GENERAL-1:0]  go_entry;
+
+  always_comb begin
+    in_flight = '0;
+    for (int s = 0; s < 4; s++) begin
+      if (ops[s].valid && (ops[s].kind != OP_REL) && !((s == 0) && ops[s].fresh)) begin
+        in_flight |= GENERAL'(1) << ops[s].entry;
+      end
+    end
+    for (int e = 0; e < GENERAL; e++) begin
+      go_entry[e] = u_trk.trk_byp_wr_go_valid && (u_trk.trk_byp_wr_go.entry == TRK_W'(e));
+    end
+  end
+
+  // A parked entry is woken by the free of an ACTIVE entry or BI of its line, by the oldest
+  // entry of its line ahead of it, or by a free BI entry when it waits for one.
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      logic waker;
+      waker = u_trk.bi_wait_q[i]
+           || (u_trk.u_cam.free_pending_q && (u_trk.u_cam.free_line_q == u_trk.entry_line[i]))
+           || (u_trk.u_cam.bi_free_pending_q && (u_trk.u_cam.bi_free_line_q == u_trk.entry_line[i]));
+      for (int j = 0; j < GENERAL; j++) begin
+        if ((j != i) && (u_trk.entry_line[j] == u_trk.entry_line[i])
+            && (u_trk.request_active[j]
+                || ((u_trk.waiting_entries[j] || u_trk.parked_entries[j]) && u_trk.older[i][j]))) begin
+          waker = 1'b1;
+        end
+      end
+      for (int r = 0; r < RESERVED; r++) begin
+        if (u_trk.bi_active[r] && (u_trk.entry_line[GENERAL+r] == u_trk.entry_line[i])) begin
+          waker = 1'b1;
+        end
+      end
+      unwoken[i] = u_trk.parked_entries[i] && !u_trk.ready_q[i] && !waker;
+    end
+  end
+
+  // An ACTIVE entry always has a part in flight, or everything in for its response.
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      logic done;
+      done = u_trk.u_free.done_q[i];
+      request_stuck[i] = u_trk.request_active[i] && (
+          (!u_trk.byp_q[i] && !u_trk.rsp_taken_q[i] && u_trk.need_data_q[i] && !u_trk.data_ok_q[i]
+           && !u_trk.snp_busy_q[i] && !u_trk.mem_busy_q[i] && !u_trk.read_wanted_q[i])
+          || (!u_trk.byp_q[i] && u_trk.rsp_taken_q[i] && !offered_entry[i] && !rsp_out_q[i] && !done)
+          || (u_trk.snp_busy_q[i] && !snoop_out_q[i])
+          || (u_trk.byp_q[i] && u_trk.byp_write_q[i] && !go_entry[i] && !write_out_q[i] && !done)
+          || (u_trk.byp_q[i] && !u_trk.byp_write_q[i] && !u_trk.mem_busy_q[i] && !u_trk.read_wanted_q[i]
+              && !done));
+    end
+  end
+
+  // A BI waits for the ACTIVE request of its line, or for its snoop.
+  always_comb begin
+    for (int r = 0; r < RESERVED; r++) begin
+      logic holder;
+      holder = u_trk.u_cam.free_pending_q && (u_trk.u_cam.free_line_q == u_trk.entry_line[GENERAL+r]);
+      for (int j = 0; j < GENERAL; j++) begin
+        if (u_trk.request_active[j] && (u_trk.entry_line[j] == u_trk.entry_line[GENERAL+r])) begin
+          holder = 1'b1;
+        end
+      end
+      bi_stuck[r] = u_trk.u_bi.active_q[r]
+                 && ((u_trk.u_bi.start_q[r] && u_trk.u_bi.blocked_q[r] && !holder)
+                     || (!u_trk.u_bi.start_q[r] && !snoop_out_q[GENERAL+r]));
+    end
+  end
+
+  p_in_flight :
+  assert property (@(posedge clk) !CLOSE || !rst_n || (u_trk.waiting_entries == in_flight));
+  p_replay_ready :
+  assert property (@(posedge clk) !CLOSE || !rst_n
+      || (!u_trk.u_replay.hold_q && ((u_trk.ready_q & ~(u_trk.parked_entries | u_trk.replay_onehot)) == '0)));
+  p_woken :
+  assert property (@(posedge clk) !CLOSE || !rst_n || (unwoken == '0));
+  p_request_moves :
+  assert property (@(posedge clk) !CLOSE || !rst_n || (request_stuck == '0));
+  p_bi_moves :
+  assert property (@(posedge clk) !CLOSE || !rst_n || (bi_stuck == '0));
+  p_since_closed :
+  assert property (@(posedge clk) !CLOSE || !rst_n || closed_q || (since_q == '0));
+
+  c_drain_late :
+  cover property (@(posedge clk) CLOSE && (since_q == SINCE_W'(BOUND)) && (closed_entries != '0));
 
   p_quiesce :
   assert property (@(posedge clk) !(CLOSE && (since_q > SINCE_W'(BOUND)) && (closed_entries != '0)));

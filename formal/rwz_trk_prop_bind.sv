@@ -12,5 +12,20 @@ bind rwz_trk rwz_trk_prop u_prop (
     .entry_line       (entry_line),
     .trk_rtr_rsp_valid(trk_rtr_rsp_valid),
     .trk_rtr_rsp      (trk_rtr_rsp),
-    .rtr_trk_rsp_ready(rtr_trk_rsp_ready)
+    .rtr_trk_rsp_ready(rtr_trk_rsp_ready),
+    .older            (older),
+    .rsp_taken_q      (rsp_taken_q),
+    .free_pending     (u_free.done_q),
+    .trk_byp_wr_go_valid(trk_byp_wr_go_valid),
+    .trk_byp_wr_go    (trk_byp_wr_go),
+    .mem_busy_q       (mem_busy_q),
+    .sweep_bi         (sweep_bi_entries),
+    .byp_write_q      (byp_write_q),
+    .snp_busy_q       (snp_busy_q),
+    .read_s3_q        (read_s3_q),
+    .read_wanted_q    (read_wanted_q),
+    .read_count       (u_offer.read_count_q),
+    .read_head        (u_offer.read_head_q),
+    .read_tail        (u_offer.read_tail_q),
+    .read_slot        (u_offer.read_slot_q)
 );
