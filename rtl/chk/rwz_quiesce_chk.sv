@@ -77,6 +77,22 @@ module rwz_quiesce_chk
     end
   end
 
+  // REQUESTS IN ADMISSION
+  // Stage A's offer and the tracker's admission register hold a request before its entry shows it.
+  core_vec_t [NUM_BANKS-1:0] admitted;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_admit
+    always_comb begin
+      admitted[b] = '0;
+      if (g_bank[b].u_bank.u_trk.pipe_trk_alloc_valid && !g_bank[b].u_bank.u_trk.pipe_trk_alloc.byp) begin
+        admitted[b][g_bank[b].u_bank.u_trk.pipe_trk_alloc.core] = 1'b1;
+      end
+      if (g_bank[b].u_bank.u_trk.admit_valid_q && !g_bank[b].u_bank.u_trk.admit_q.byp) begin
+        admitted[b][g_bank[b].u_bank.u_trk.admit_q.core] = 1'b1;
+      end
+    end
+  end
+
   // SNOOPS TO EACH CORE
   // A snoop is outstanding from its start in the engine until its answer is counted there.
   core_vec_t [NUM_BANKS-1:0] snooped;
@@ -145,6 +161,26 @@ module rwz_quiesce_chk
   a_sweep_start_no_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_start |-> ((tracked[0] | tracked[1]) & moving) == '0);
+
+  // MOVE SWEEP AND SETTLE
+  // The status is trusted after a run of idle cycles, so a request that slipped between the
+  // statuses would show only later. Every cycle from the sweep start to the swap is checked.
+  logic sweeping_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping_q <= 1'b0;
+    end else if (sweep_start) begin
+      sweeping_q <= 1'b1;
+    end else if (swap || !u_rcfg.busy_q) begin
+      sweeping_q <= 1'b0;
+    end
+  end
+
+  a_sweep_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_start || sweeping_q
+      |-> ((queued | offered | admitted[0] | admitted[1] | tracked[0] | tracked[1]) & moving) == '0);
 
   // MOVE SWAP
   a_swap_no_snoop :
