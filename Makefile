@@ -112,16 +112,16 @@ coverage-report: | $(BUILD)
 
 # FORMAL
 # Each proof is a task of a SymbiYosys file in formal/. Any result but PASS fails the target.
-FORMAL_TASKS ?= sf:prove snp:prove trk:safety_bmc
+FORMAL_TASKS ?= sf:prove snp:prove trk:safety trk:safety_bmc trk:quiesce_inv
 FORMAL_JOBS ?= 3
 
 formal: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal $(FORMAL_JOBS) $(FORMAL_TASKS)
 
-# The quiesce-progress proof runs outside CI because it has not finished within its limit yet, so this
+# The quiesce bound runs outside CI because it has not been decided within its 2,700 s limit, so this
 # target fails. The drain bound is checked in simulation by the quiesce checker meanwhile.
 formal-quiesce: | $(BUILD)
-	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce
+	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce_inv trk:quiesce
 
 # SEED SWEEP, outside CI
 SEEDS ?= 30

@@ -381,6 +381,9 @@ module rwz_trk_env
   always_comb begin
     pipe_wrong = 1'b0;
     for (int s = 0; s < 4; s++) begin
+      if (ops[s].valid && ((ops[s].line >> LINE_BITS) != '0)) begin
+        pipe_wrong = 1'b1;
+      end
       if (ops[s].valid && (ops[s].kind != OP_REL)) begin
         if ((ops[s].kind == OP_SWP) || (ops[s].entry >= TRK_W'(GENERAL))) begin
           pipe_wrong = 1'b1;
@@ -401,6 +404,17 @@ module rwz_trk_env
             pipe_wrong = 1'b1;
           end
         end
+      end
+    end
+    for (int e = 0; e < GENERAL; e++) begin
+      if ((u_trk.waiting_entries[e] || u_trk.parked_entries[e] || u_trk.request_active[e])
+          && ((u_trk.entry_line[e] >> LINE_BITS) != '0)) begin
+        pipe_wrong = 1'b1;
+      end
+    end
+    for (int r = 0; r < TRK_BI_RESERVED; r++) begin
+      if (u_trk.bi_active[r] && ((u_trk.entry_line[GENERAL+r] >> LINE_BITS) != '0)) begin
+        pipe_wrong = 1'b1;
       end
     end
     if (u_trk.admit_valid_q != (op_s1.valid && op_s1.fresh && (op_s1.kind != OP_REL))) begin
@@ -617,10 +631,34 @@ module rwz_trk_env
         end
       end
       bi_stuck[r] = u_trk.u_bi.active_q[r]
-                 && ((u_trk.u_bi.start_q[r] && u_trk.u_bi.blocked_q[r] && !holder)
+                 && ((u_trk.u_bi.start_q[r] && !u_trk.u_bi.start_candidates[r] && !holder)
                      || (!u_trk.u_bi.start_q[r] && !snoop_out_q[GENERAL+r]));
     end
   end
+
+  // ONE BI PER LINE
+  // A victim leaves the filter at its BI's birth and returns only with a lookup of its line, which
+  // waits for the BI, so two reserved BIs never hold one line.
+  logic bi_line_clash;
+
+  always_comb begin
+    bi_line_clash = 1'b0;
+    for (int r = 0; r < RESERVED; r++) begin
+      if (u_trk.bi_active[r]) begin
+        if (held_lines_q[u_trk.entry_line[GENERAL+r][LINE_BITS-1:0]]) begin
+          bi_line_clash = 1'b1;
+        end
+        for (int q = r + 1; q < RESERVED; q++) begin
+          if (u_trk.bi_active[q] && (u_trk.entry_line[GENERAL+q] == u_trk.entry_line[GENERAL+r])) begin
+            bi_line_clash = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  p_bi_one_per_line :
+  assert property (@(posedge clk) !CLOSE || !rst_n || !bi_line_clash);
 
   p_in_flight :
   assert property (@(posedge clk) !CLOSE || !rst_n || (u_trk.waiting_entries == in_flight));

@@ -1,0 +1,8 @@
+// Build configuration for the tracker's unbounded proofs: the formal build with four general tracker entries.
+package rwz_cfg_pkg;
+
+  localparam int unsigned NUM_CORES = 4;
+  localparam int unsigned SETS_PER_BANK = 4;
+  localparam int unsigned TRK_ENTRIES = 8;
+
+endpackage
