@@ -55,8 +55,9 @@ the complete node.
        flight records frees of its line and BI frees, and is queued for replay
        at once if it parks.
      - ``test_dr2_same_line_burst``, ``test_dr2_same_line_burst_timed``,
-       pipeline Murphi model
-     - passes (make test, make test-alt, make model)
+       pipeline Murphi model, ``p_woken`` and ``p_rsp_once`` (tracker
+       harness, k-induction on 6 and 8 tracker entries)
+     - passes (make test, make test-alt, make model, make formal)
    * - DR3
      - high
      - CleanUnique while a sharer's SNP port is stalled. CompE leaves and the
@@ -233,8 +234,9 @@ the complete node.
        is looked up within a bound.
      - ``test_dr18_release_on_held_subarray``, and the pipeline checker's
        release bound (``a_release_run_bounded``, ``a_release_wait_bounded``:
-       a release offered is taken within 3 cycles). The quiesce-progress
-       proof has not been written yet.
+       a release offered is taken within 3 cycles). No proof covers it: the
+       tracker harness keeps the second lane idle, and its quiesce bound is
+       not decided (``make formal-quiesce``).
      - passes (make test)
 
 Cases of the second review
@@ -415,11 +417,12 @@ A review of the node with every unit at the top level found the cases below.
    * - N4
      - The reconfiguration engine trusts the ingress and tracker statuses
        after six idle cycles, and nothing checked it.
-     - Top-level assertions at sweep start, swap and window copy, and a
-       drain bound.
+     - Top-level assertions at sweep start, in every cycle of the sweep and
+       settle steps, at swap and window copy, and a drain bound.
      - ``rwz_quiesce_chk`` in every top-level test, ``test_move_request_at_close``;
        the deliberate test bug of the test plan
-     - passes (make test, make test-alt); a count cut to two was not caught
+     - passes (make test, make test-alt); a count cut to two was not caught,
+       also not by ``a_sweep_no_request``
    * - N5
      - The tracker inferred a running sweep from the passes it saw, with a
        64-cycle timer, so the first pass of each sweep found no BI entry.

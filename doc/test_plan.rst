@@ -318,8 +318,10 @@ Invariants
      - make model
    * - Hazard ordering and quiesce progress are proved within a stated bound
        on the formal build
-     - ``p_order`` and ``p_piece_order`` (bounded, depth 14); ``p_quiesce``
-       is not decided (see Formal)
+     - ``p_order`` and ``p_piece_order`` (k-induction on 8 tracker entries,
+       and bounded to depth 14 on the formal build's 16); the progress
+       invariants are proved on 6 entries, but ``p_quiesce`` is not decided
+       (see Formal)
      - make formal, make formal-quiesce
 
 Corner cases
@@ -1429,15 +1431,12 @@ each property is written that way in a harness under ``formal/``, with
 auxiliary flops where a property needs history. Each harness drives one unit
 and states its surroundings as assumptions. Every property also has a twin in
 concurrent SVA in a bound checker in ``rtl/chk/``, which runs in every
-top-level simulation of ``make test`` and ``make test-alt``. Any result other
-than PASS (a failed, undecided or timed-out proof) fails the target. The
-quiesce property has its own target, ``make formal-quiesce``, outside CI,
-because it has not been decided within its limit, so that target fails. The
-times below are from one run of all four tasks with ``FORMAL_JOBS=1``, which
-took 8 minutes 11 seconds in all and failed on ``trk:quiesce``. The S3 task
-was run again after the pipeline moved its check bits to S4 and its lookup to
-plain entries, with the added assumption that the valid tags of a set are
-distinct, and passed.
+top-level simulation of ``make test`` and ``make test-alt``. The exception is
+the harness invariants below, which tie the harness's own pipeline model and
+bookkeeping to the tracker and have nothing to compare in the node. Any result
+other than PASS (a failed, undecided or timed-out proof) fails the target. The
+times below are from one ``make formal`` run with ``FORMAL_JOBS=3`` on a
+machine shared with other jobs, which took 3 minutes 59 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -1452,7 +1451,7 @@ distinct, and passed.
      - The S3 decision writes an owned way with exactly one presence bit when
        every way it read was so, unless it logs a domain violation.
      - k-induction, smtbmc with bitwuzla
-     - 4 s
+     - 32 s
      - proved
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
@@ -1460,49 +1459,135 @@ distinct, and passed.
        once and only after its snoop was delivered, and done is reported once
        per start, after every target has been counted.
      - unbounded, abc pdr
-     - 145 s
+     - 239 s
      - proved
-   * - ``p_order``, ``p_piece_order`` (``trk:safety_bmc``)
+   * - ``p_order``, ``p_piece_order`` (``trk:safety``)
      - An entry passes the CAM only when no entry of its line admitted before
        it is still waiting or parked, and a bypass piece only when every
        earlier request of its line has freed.
-     - bounded, depth 14, abc bmc3
-     - 39 s, all five
-     - no counterexample to depth 14
-   * - ``p_one_active`` (``trk:safety_bmc``)
+     - k-induction, depth 3, smtbmc with yices, 8 tracker entries
+     - 65 s, all of ``trk:safety``
+     - proved
+   * - ``p_one_active`` (``trk:safety``)
      - At most one request or bypass piece of a line is ACTIVE. BIs sit in
        their own entries and are allowed beside it.
-     - bounded, depth 14, abc bmc3
      - (same run)
-     - no counterexample to depth 14
-   * - ``p_rsp_once``, ``p_free_answered`` (``trk:safety_bmc``)
+     - (same run)
+     - proved
+   * - ``p_rsp_once``, ``p_free_answered`` (``trk:safety``)
      - A request entry offers its response exactly once per admission and
        frees only after it was taken.
-     - bounded, depth 14, abc bmc3
      - (same run)
+     - (same run)
+     - proved
+   * - ``p_order``, ``p_piece_order``, ``p_one_active``, ``p_rsp_once``,
+       ``p_free_answered`` (``trk:safety_bmc``)
+     - The same five properties on the formal build's 16 tracker entries.
+     - bounded, depth 14, abc bmc3
+     - 83 s
      - no counterexample to depth 14
+   * - progress invariants and ``p_bi_one_per_line`` (``trk:quiesce_inv``)
+     - In the quiesce configuration, every parked entry has something that
+       will wake it, every ACTIVE entry and BI has a part in flight, every
+       lookup in flight belongs to a waiting entry, and no two reserved BIs
+       hold one line.
+     - k-induction, depth 3, smtbmc with yices, 6 tracker entries
+     - 31 s
+     - proved
    * - ``p_quiesce`` (``trk:quiesce``, ``make formal-quiesce``)
-     - 160 cycles after core 0 closes, no request entry of core 0 is left.
-     - bounded, depth 200, abc bmc3, 300 s limit
-     - 302 s
-     - not proved (time-out), fails its target
+     - 32 cycles after core 0 closes, no request entry of core 0 is left.
+     - unbounded, abc pdr, 6 tracker entries, with the invariants of
+       ``trk:quiesce_inv`` assumed, 2,700 s limit
+     - stopped after 32 minutes
+     - not decided, fails its target
 
-The tracker properties were also run unbounded (``trk:safety``, abc pdr). After
-7 minutes one of the five was proved and the run was stopped, so only the
-bounded result is claimed. Depth 14 covers only the first few requests after
-reset. It was chosen because it finishes in a few minutes, and a longer run
-reached depth 17 in 519 s with no counterexample. Each harness was checked
-against a planted fault on a copy: with the tracker's hazard forced low,
-``trk:safety_bmc`` fails, and with the snoop engine's done no longer waiting
-for its answers, ``p_done_after_all`` fails at step 5. In the first case the
-engine reports the failure but SymbiYosys stops with an error while writing the
-trace, which still fails the target.
+The unbounded tracker proofs run on their own configuration packages, which
+keep the 4 cores and 4 sets of the formal build and cut only the tracker:
+``formal/rwz_cfg_trk_pkg.sv`` has 8 entries (4 general and the 4 reserved for
+BIs) for ``trk:safety``, and ``formal/rwz_cfg_quiesce_pkg.sv`` has 6 (2
+general) for the two quiesce tasks. The same induction on the 16 entries of
+the formal build was stopped unfinished after 10 minutes, and with 12
+entries after 1 minute, while 8 entries took 24 s alone. ``trk:safety_bmc``
+keeps the bounded check of the same five properties on the formal build
+itself, to depth 14, without the strengthening invariants, which a bounded
+run does not need.
 
-The quiesce property could not be decided in the time. A bounded run with a
-bound of 12 cycles and answers within 2 cycles reached depth 15 in 549 s. That
-covers only closes in the first three cycles after reset, too early for any
-request to exist, so it shows nothing and is not claimed. Drain progress is
-checked in simulation only, by ``a_closed_drained`` below.
+An induction step starts from any state in which the properties hold, and the
+tracker's properties alone fail from states that it never reaches, so the
+harness asserts strengthening invariants beside them. Each is proved in the
+same run and, where it speaks of the tracker alone, has a twin in
+``rwz_trk_prop_chk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Invariant
+     - Holds
+     - Twin
+   * - ``p_age_order``, ``p_age``
+     - The age matrix is a total order, and on live entries it agrees with
+       the admission order that the property keeps itself.
+     - ``a_age_order``, ``a_age``
+   * - ``p_offer_entry``, ``p_offer_live``, ``p_taken_idle``,
+       ``p_taken_answered``, ``p_answered_taken``, ``p_pending_unanswered``
+     - The response offer names an ACTIVE request whose response was loaded
+       and not yet taken. A loaded request has no snoop, read or deferred
+       read left, and it is answered once the offer has moved on.
+     - ``a_offer_live``, ``a_taken_idle``, ``a_taken_answered``,
+       ``a_answered_taken``, ``a_pending_unanswered``
+   * - ``p_free_pending_live``, ``p_free_pending``
+     - An entry waiting for the free pick is ACTIVE or a sweep BI, has
+       nothing in flight and, if a request, was answered.
+     - ``a_free_pending_live``, ``a_free_pending``
+   * - ``p_snoop_busy``, ``p_read_wanted``, ``p_read_queue``, ``p_go_entry``
+     - Snoop, read and write flags sit only on ACTIVE entries of the right
+       kind, and each read in the two-slot queue belongs to its own busy
+       entry with its line.
+     - ``a_snoop_busy``, ``a_read_wanted``, ``a_read_queue``,
+       ``a_go_entry``
+   * - ``p_pipe_entries``, ``p_search_follows``, ``p_rsp_out_entry``,
+       ``p_write_out_entry``, ``p_read_out_entry``, ``p_snoop_out_entry``,
+       ``p_no_sweep_bi``
+     - Harness invariants. Each op of the abstract pipeline belongs to its
+       own waiting entry with its line, the CAM's search registers follow the
+       ops, and every request the harness counts as outstanding at a unit
+       belongs to an entry that waits for it.
+     - none (the harness's own pipeline and units)
+
+The progress invariants are proved in the quiesce configuration with the
+delays bounded (``trk:quiesce_inv``), together with the invariants above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Invariant
+     - Holds
+     - Twin
+   * - ``p_woken``
+     - A parked entry not queued for replay has something that will wake
+       it: the free of an ACTIVE entry or BI of its line, an older entry of
+       its line still to finish, or a free BI entry when it waits for one.
+     - ``a_woken``
+   * - ``p_replay_ready``
+     - Only parked entries are queued for replay, and the replay offer never
+       waits (the harness takes it at once).
+     - ``a_ready_parked`` (the first part)
+   * - ``p_bi_moves``
+     - A BI that has not snooped waits for a holder of its line still to
+       free, and one that has snooped has its snoop outstanding.
+     - ``a_bi_held`` (the first part)
+   * - ``p_request_moves``, ``p_in_flight``, ``p_since_closed``
+     - Every ACTIVE entry has a part at a unit or everything in for its
+       response, every waiting entry has its op in the pipeline, and the
+       close counter runs only after the close.
+     - none (harness)
+   * - ``p_bi_one_per_line``
+     - No two reserved BIs hold one line. The harness reaches no sweep BI,
+       so the rule that a sweep BI and a traffic BI of one line do not snoop
+       together is not proved.
+     - ``a_bi_one_per_line``
 
 The harnesses assume the following.
 
@@ -1510,32 +1595,70 @@ The harnesses assume the following.
   from stage A to S4 in four cycles, one op per cycle, replays ahead of new
   requests, each new request with a credit and the entry the tracker offers.
   S4 parks an op on the hazard sampled in S3, or on a wanted victim with no BI
-  entry offered, as the pipeline does. Lines come from four values so that ops
-  meet. Releases use the traffic lane, and the second lane and sweeps are idle.
-  The snoop engine, memory master, bypass unit and router answer only what they
-  were given, once. For ``trk:quiesce`` they answer within 2 cycles, the
-  response offer and the read offer are taken within 2 cycles, and the closed
-  core gets no new entry.
+  entry offered, as the pipeline does. Lines come from four values (two in
+  the quiesce tasks) so that ops meet. Releases use the traffic lane, the
+  second lane is idle and the sweep flag is free, so sweep BIs are not
+  reached. The snoop engine, memory master, bypass unit and router answer only
+  what they were given, once.
+- Quiesce tasks, in addition: each unit answers in the cycle after its request
+  and takes an offer in the cycle it is made (``DELAY=1``), cores are always
+  ready, a victim is a line that a request has looked up since its last BI
+  (so a line leaves the filter at its BI and comes back only with a lookup),
+  and the closed core gets no new entry.
 - Snoop engine (``formal/rwz_snp_env.sv``): the tracker starts an entry at most
   once until its done, with at least one target. Cores may answer anything,
   twice or unasked, but a data answer is two beats in a row.
 - S3 decision (``formal/rwz_sf_env.sv``): the valid tags of a set are
-  distinct, and every way read satisfies the property itself. Together with the init walk, which writes every way invalid, this is
-  the step of an induction over the filter contents. S2 forwarding, the second
-  lane and the S4 write are not covered.
+  distinct, and every way read satisfies the property itself. Together with
+  the init walk, which writes every way invalid, this is the step of an
+  induction over the filter contents. S2 forwarding, the second lane and the
+  S4 write are not covered.
+
+The tracker harness used to count an answered request as late for one more
+cycle. With answers allowed within 2 cycles the earlier quiesce runs in fact
+allowed only 1, and with a limit of 1 no unit could answer at all, so a
+bounded run showed nothing. The harness has a cover point, ``c_drain_late``,
+for an entry of the closed core still live when the bound runs out. Run by
+hand in cover mode with a bound of 8, it was reached at step 12, so the
+quiesce harness lets entries live past the close.
+
+Quiesce bound
+~~~~~~~~~~~~~
+
+``p_quiesce`` says that 32 cycles after core 0 closes, no request entry of
+core 0 is left. It is stated in the quiesce configuration, where the closed
+core's entries meet the other cores' entries of the same lines, BIs and the BI
+entry hand-out. The bound is not decided, so ``make formal-quiesce`` fails.
+The runs were made on a machine shared with other jobs.
+
+- ``trk:quiesce``, abc pdr with the invariants of ``trk:quiesce_inv``
+  assumed: the run reached frame 13 of its passes in 32 minutes and was
+  stopped unfinished. Assuming them is sound, because ``trk:quiesce_inv``
+  proves them from reset in the same configuration.
+- k-induction (smtbmc with yices) at depth 43 for a bound of 40, with every
+  invariant asserted beside it: after 6.5 minutes the induction step had
+  reached a window of 12 cycles and the base case a depth of 18, and the run
+  was stopped.
+- Bounded, abc bmc3 from reset: with a bound of 24 the property fails at step
+  30, so an entry of the closed core can live more than 24 cycles after the
+  close. With the bound of 32 there is no counterexample to depth 44 (117 s),
+  which covers only closes in the first 10 cycles after reset and is not
+  claimed as a proof.
+- k-induction (smtbmc with yices) at depth 35 for the bound of 32, with the
+  invariants of ``trk:quiesce_inv`` assumed: the base case passed in 40 s,
+  and the induction step had reached a window of 14 cycles after 2 minutes
+  when this table was written.
+
+Drain progress is therefore checked in simulation only, by the quiesce
+checker's ``a_closed_drained`` (1,000 cycles). Note that with two general
+entries the bound, once decided, would not cover one case found by reading: a
+reserved BI's snoop start yields to a request's snoop start in the same cycle,
+so with many general entries, requests that activate with snoops in every
+cycle would hold a BI back, and with it the entries parked behind it.
 
 The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk`` and
 ``rwz_sf_prop_chk``. The tracker twin keeps its own admission order, apart from
 the tracker's age matrix, as the harness does.
-
-The two waived mutants are shown equivalent by ``make mutants-equiv``, outside
-CI. ``trk-04`` passed the equivalence check of ``rwz_trk_bi`` in 16 s.
-``rcfg-03`` is visible at the engine's own ``rcfg_dec_win_copy_idx`` port while
-``rcfg_dec_win_copy_valid`` is low, and the equivalence check of the engine
-with the decode gave no answer in 1,800 s, so a SymbiYosys miter of the engine
-and decode (``formal/rcfg_eq.sh``) proved it with abc pdr in 4 minutes 32
-seconds. The miter fails at step 2 when the epoch's reset value is changed
-instead.
 
 Quiesce checks
 --------------
@@ -1566,6 +1689,11 @@ its answer is counted there.
    * - ``a_copy_no_entry``, ``a_copy_no_burst``
      - a window is copied
      - no live tracker entry or accepted bypass burst lies in the held ranges
+   * - ``a_sweep_no_request``
+     - every cycle from a MOVE's sweep start to its swap
+     - no request of a moving core is queued, offered by an arbiter, in stage
+       A's admission or the tracker's admission register, or in a tracker
+       entry
    * - ``a_closed_drained``
      - 1,000 cycles after a core's REQ port closes
      - no request of the core is queued, offered or tracked
@@ -1603,6 +1731,14 @@ copy. These are deliberate test bugs.
      - ``test_rcfg`` (7), ``test_rcfg_target`` (1),
        ``test_move_request_at_close``
      - all pass, no assertion fired
+   * - 2, with ``a_sweep_no_request`` and the new tracker twins
+     - ``test_move_request_at_close``, ``test_rcfg`` (7),
+       ``test_rcfg_target`` (1)
+     - all pass, no assertion fired
+   * - 1, with ``a_sweep_no_request`` and the new tracker twins
+     - ``test_move_request_at_close``
+     - fails, ``a_sweep_start_no_queued`` fired at 159,882 ns, and the run
+       stopped there
    * - 1
      - ``test_move_request_at_close``
      - fails, ``a_sweep_start_no_offer`` fired at 159,880 ns (cycle 15,988),
@@ -1618,6 +1754,12 @@ cycle shows in the ingress status in the next cycle. The range status is set
 one cycle after the range changes. With a count of 1, a request taken in the
 first drain cycle is not yet in any status, and the sweep starts while it is
 at the arbiter. The count of 6 therefore has a margin of 4 cycles.
+``a_sweep_no_request`` checks every cycle of the sweep and settle steps, and
+counts a request also in stage A's admission and in the tracker's admission
+register, so a request that slipped between the statuses would show however
+late it surfaced. It did not fire with a count of 2 either, which agrees with
+the reading above. A count of 2 was not proved safe, since no proof covers
+ingress and the engine.
 
 Mutants
 -------

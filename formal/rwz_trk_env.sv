@@ -558,8 +558,8 @@ module rwz_trk_env
   end
 
   // PROGRESS INVARIANTS
-  // Every entry that waits has something that ends the wait within bounded time. These hold in
-  // every reachable state and keep the induction of the quiesce property away from stuck states.
+  // Every entry that waits has something that will end the wait. These hold in every reachable
+  // state and keep the induction of the quiesce property away from stuck states.
   localparam int unsigned RESERVED = TRK_BI_RESERVED;
 
   logic [GENERAL-1:0]  in_flight;
@@ -580,8 +580,8 @@ module rwz_trk_env
     end
   end
 
-  // A parked entry is woken by the free of an ACTIVE entry or BI of its line, by the oldest
-  // entry of its line ahead of it, or by a free BI entry when it waits for one.
+  // A parked entry is woken by the free of an ACTIVE entry or BI of its line, after an older
+  // entry of its line, or by a free BI entry when it waits for one.
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
       logic waker;
