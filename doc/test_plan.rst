@@ -1570,10 +1570,11 @@ delays bounded (``trk:quiesce_inv``), together with the invariants above.
        it: the free of an ACTIVE entry or BI of its line, an older entry of
        its line still to finish, or a free BI entry when it waits for one.
      - ``a_woken``
-   * - ``p_replay_ready``
-     - Only parked entries are queued for replay, and the replay offer never
-       waits (the harness takes it at once).
-     - ``a_ready_parked`` (the first part)
+   * - ``p_replay_ready``, ``p_bi_wait_pending``
+     - Only parked entries are queued for replay, the replay offer never
+       waits (the harness takes it at once), and only waiting or parked
+       entries are in line for a BI entry.
+     - ``a_ready_parked`` (the first part), ``a_bi_wait_pending``
    * - ``p_bi_moves``
      - A BI that has not snooped waits for a holder of its line still to
        free, and one that has snooped has its snoop outstanding.
@@ -1646,8 +1647,13 @@ The runs were made on a machine shared with other jobs.
   claimed as a proof.
 - k-induction (smtbmc with yices) at depth 35 for the bound of 32, with the
   invariants of ``trk:quiesce_inv`` assumed: the base case passed in 40 s,
-  and the induction step had reached a window of 14 cycles after 2 minutes
-  when this table was written.
+  and the induction step failed after 19 minutes. Its counterexample starts
+  from a state that the tracker never reaches: an entry that had freed was
+  still in line for a BI entry, so the level wake-up, which goes to the oldest
+  entry in line, never reached the parked entry of the closed core.
+  ``p_bi_wait_pending`` now excludes that state and is proved in
+  ``trk:quiesce_inv``. The same induction with it was started again and had
+  not finished when this was written.
 
 Drain progress is therefore checked in simulation only, by the quiesce
 checker's ``a_closed_drained`` (1,000 cycles). Note that with two general

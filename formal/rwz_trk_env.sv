@@ -662,6 +662,9 @@ module rwz_trk_env
 
   p_in_flight :
   assert property (@(posedge clk) !CLOSE || !rst_n || (u_trk.waiting_entries == in_flight));
+  p_bi_wait_pending :
+  assert property (@(posedge clk) !CLOSE || !rst_n
+      || ((u_trk.bi_wait_q & ~(u_trk.waiting_entries | u_trk.parked_entries)) == '0));
   p_replay_ready :
   assert property (@(posedge clk) !CLOSE || !rst_n
       || (!u_trk.u_replay.hold_q && ((u_trk.ready_q & ~(u_trk.parked_entries | u_trk.replay_onehot)) == '0)));

@@ -241,6 +241,8 @@ module rwz_trk_prop_chk
 
   a_woken :
   assert property (@(posedge clk) disable iff (!rst_n) unwoken == '0);
+  a_bi_wait_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) (bi_wait_q & ~pending) == '0);
   a_ready_parked :
   assert property (@(posedge clk) disable iff (!rst_n) (ready_q & ~(parked_entries | replay_onehot)) == '0);
   a_bi_held :
