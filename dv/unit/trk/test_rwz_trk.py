@@ -69,7 +69,7 @@ class Bench:
              "releases", "releases2", "relseen2", "release_misses", "responses", "read_errors",
              "hazards", "hazards_from_birth_ahead", "pieces", "piece_writes", "sweep_passes",
              "sweep_births", "sweep_blocked", "sweep_full", "sweep_avail", "range_busy",
-             "range_checks", "late_frees", "sweeps", "kept_at_start"], 0)
+             "range_checks", "late_frees", "sweeps", "kept_at_start", "bi_behind_sweep"], 0)
 
     def get(self, name):
         return int(getattr(self.dut, name).value)
@@ -184,11 +184,13 @@ class Bench:
 
     def victim_line(self, op):
         sub = sub_array(op["line"])
-        # half of the victims are lines of ops still in flight behind this one
+        # half of the victims are lines of ops still in flight behind this one, and a line with a
+        # sweep BI may be chosen, as after a clean that leaves it in the filter
         behind = [self.stages[s]["line"] for s in ("s1", "s2") if self.stages[s] is not None]
         pool = behind if behind and self.rng.random() < 0.5 else self.lines
         victims = [line for line in pool
-                   if line != op["line"] and sub_array(line) == sub and not self.model.bi_of(line)
+                   if line != op["line"] and sub_array(line) == sub
+                   and not any(b.line == line for b in self.model.bis)
                    and not (self.stages["s4"] is not None and self.stages["s4"].get("bi_valid")
                             and self.stages["s4"]["bi_line"] == line)]
         return self.rng.choice(victims) if victims else None
@@ -470,6 +472,7 @@ class Bench:
             if update.get("bi_valid"):
                 self.count["births"] += 1
                 self.count["bi_blocked"] += bool(model.line_holders(update["bi_line"]))
+                self.count["bi_behind_sweep"] += bool(model.sweep_bis(update["bi_line"]))
             model.update({k: update.get(k, 0) for k in self.layout["update_names"]}, self.cycle)
         if sweep_birth:
             assert bin(kept).count("1") == 1, f"cycle {self.cycle}: sweep birth without kept entry"
@@ -509,7 +512,9 @@ class Bench:
         self.trace = getattr(self, "trace", [])[-3:] + [(self.cycle, str(st.in_range_q.value), str(st.live.value), str(st.write_hit.value), str(st.scan_q.value), str(st.range_changed.value), [(i, e.state, hex(page_of(e.line))) for i, e in self.model.entries.items() if e.state != "free"], [hex(page_of(b.line)) for b in self.model.bis])]
         in_range = any(r["valid"] and r["base"] <= page_of(line) <= r["limit"]
                        for line in self.expect_lines for r in self.ranges)
-        self.expect_prev = (self.model.req_cores(), self.model.snp_cores(), int(in_range))
+        # a live sweep BI keeps the status busy whatever the ranges
+        busy = in_range or bool(self.model.sweep_bis())
+        self.expect_prev = (self.model.req_cores(), self.model.snp_cores(), int(busy))
 
     async def run(self, limit):
         while self.to_send > 0 or model_busy(self):
@@ -616,6 +621,7 @@ async def sweep_bis(dut):
     await bench.run(limit=80000)
     assert bench.count["sweep_births"] > 100, "too few sweep BIs"
     assert bench.count["sweep_blocked"] > 0, "no sweep BI waited for a request"
+    assert bench.count["bi_behind_sweep"] > 0, "no victim BI waited for a sweep BI of its line"
     assert bench.count["sweep_full"] > 50, "sweep BIs seldom reached their limit"
     assert bench.count["sweeps"] > 10, "too few sweeps"
     assert bench.count["kept_at_start"] > bench.count["sweeps"] // 2, \
@@ -871,26 +877,26 @@ async def bi_wake_after_waiter_parks_on_line(dut):
 
 def test_rwz_trk():
     """Builds the tracker with its checker on Verilator and runs the tests above."""
+    import sys
+
     from cocotb_tools.runner import get_runner
 
     config = os.environ.get("RWZ_CFG", "formal")
     here = Path(__file__).resolve().parent
+    sys.path.insert(0, str(here.parent))
+    import unit_coverage
+
     rtl = here.parents[2] / "rtl"
     # the tracker alone, so the unit builds while other units change
     sources = [rtl / "pkg" / f"rwz_cfg_{config}_pkg.sv", rtl / "pkg" / "rwz_pkg.sv"]
     sources += sorted((rtl / "lib").glob("*.sv")) + sorted((rtl / "trk").glob("*.sv"))
     sources += [rtl / "chk" / "rwz_trk_chk.sv", rtl / "chk" / "rwz_trk_bind.sv"]
     build_dir = Path(os.environ.get("RWZ_BUILD_DIR", "sim_build")) / f"trk_{config}"
-    coverage = ["--coverage-line", "--coverage-user"] if os.environ.get("RWZ_COVERAGE") == "1" else []
-    plusargs = []
-    if coverage:
-        (build_dir / "coverage.dat").unlink(missing_ok=True)
-        plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
     runner = get_runner("verilator")
     runner.build(sources=sources, hdl_toplevel="rwz_trk", build_dir=build_dir,
-                 build_args=["--assert", "-Wno-fatal"] + coverage, timescale=("1ns", "1ps"))
+                 build_args=["--assert", "-Wno-fatal"] + unit_coverage.build_args(), timescale=("1ns", "1ps"))
     results = runner.test(hdl_toplevel="rwz_trk", test_module="test_rwz_trk",
-                          build_dir=build_dir, test_dir=build_dir, plusargs=plusargs,
+                          build_dir=build_dir, test_dir=build_dir, plusargs=unit_coverage.plusargs(build_dir),
                           test_filter=os.environ.get("RWZ_TRK_TESTS"),
                           extra_env={"RWZ_CFG": config, "PYTHONPATH": str(here)})
     from cocotb_tools.check_results import get_results
