@@ -11,6 +11,13 @@ module rwz_quiesce_chk
     input logic rst_n
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -155,11 +162,11 @@ module rwz_quiesce_chk
 
   // MOVE SWEEP START
   a_sweep_start_no_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> (queued & moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) sweep_start |-> (queued & moving) == '0);
   a_sweep_start_no_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> (offered & moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) sweep_start |-> (offered & moving) == '0);
   a_sweep_start_no_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       sweep_start |-> ((tracked[0] | tracked[1]) & moving) == '0);
 
   // MOVE SWEEP AND SETTLE
@@ -178,16 +185,16 @@ module rwz_quiesce_chk
   end
 
   a_sweep_no_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       sweep_start || sweeping_q
       |-> ((queued | offered | admitted[0] | admitted[1] | tracked[0] | tracked[1]) & moving) == '0);
 
   // MOVE SWAP
   a_swap_no_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       swap |-> ((snooped[0] | snooped[1]) & moving) == '0);
   a_swap_no_snoop_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> (snoop_offered & moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) swap |-> (snoop_offered & moving) == '0);
 
   // DRAIN PROGRESS
   localparam int unsigned DRAIN_W = $clog2(DRAIN_BOUND + 2);
@@ -208,15 +215,15 @@ module rwz_quiesce_chk
   end
 
   a_closed_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       closed_cycles_q > DRAIN_W'(DRAIN_BOUND)
       |-> ((queued | offered | tracked[0] | tracked[1]) & closed) == '0);
 
   // WINDOW COPY
   a_copy_no_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) copy |-> range_entry == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) copy |-> range_entry == '0);
   a_copy_no_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) copy |-> !range_burst);
+  assert property (@(posedge clk) disable iff (!checks_on) copy |-> !range_burst);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -11,6 +11,13 @@ module rwz_sf_prop_chk
     input err_class_e                    policy_err_cls
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -32,7 +39,7 @@ module rwz_sf_prop_chk
 
   // EXCLUSIVE OWNERSHIP
   a_owned_one_holder :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       ways_exclusive && way_write && !(policy_err_valid && (policy_err_cls == ERR_DOMAIN))
       |-> exclusive(way_entry));
 

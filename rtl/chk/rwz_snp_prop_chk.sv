@@ -20,6 +20,13 @@ module rwz_snp_prop_chk
     input core_idx_t                     srsp_core
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -74,13 +81,13 @@ module rwz_snp_prop_chk
   // EVERY SNOOP SENT ONCE, ANSWERED AND COUNTED ONCE
   for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_entry
     a_send_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         sent_now[e] != '0 |-> open_q[e] && ((sent_now[e] & ~(target_q[e] & ~sent_q[e])) == '0));
     a_count_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         counted_now[e] != '0 |-> (counted_now[e] & ~(sent_q[e] & ~counted_q[e])) == '0);
     a_done_after_all :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         done_now[e] |-> open_q[e] && (counted_q[e] == target_q[e]));
   end
 

@@ -48,6 +48,13 @@ module rwz_trk_prop_chk
     input logic [TRK_BI_RESERVED-1:0] bi_start_candidates
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -114,23 +121,23 @@ module rwz_trk_prop_chk
   for (genvar i = 0; i < GENERAL; i++) begin : g_entry
     // HAZARD ORDERING
     a_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         activate_onehot[i] |-> (before_q[i] & pending & same_line[i]) == '0);
     a_piece_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         activate_onehot[i] && byp_q[i] |-> (before_q[i] & live & ~byp_q & same_line[i]) == '0);
 
     // EXCLUSIVE LINE
     a_one_active :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         request_active[i] |-> (request_active & same_line[i]) == '0);
 
     // EXACTLY ONCE
     a_rsp_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         rsp_onehot[i] |-> request_active[i] && !byp_q[i] && !answered_q[i]);
     a_free_answered :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!checks_on)
         free_onehot[i] && request_active[i] && !byp_q[i] |-> answered_q[i] || rsp_onehot[i]);
   end
 
@@ -200,7 +207,7 @@ module rwz_trk_prop_chk
   end
 
   a_bi_one_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !bi_line_clash);
+  assert property (@(posedge clk) disable iff (!checks_on) !bi_line_clash);
 
   // WAKE-UPS
   // A parked entry not yet queued for replay has something that will wake it: the free of an
@@ -240,51 +247,51 @@ module rwz_trk_prop_chk
   end
 
   a_woken :
-  assert property (@(posedge clk) disable iff (!rst_n) unwoken == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) unwoken == '0);
   a_bi_wait_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) (bi_wait_q & ~pending) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (bi_wait_q & ~pending) == '0);
   a_ready_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) (ready_q & ~(parked_entries | replay_onehot)) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (ready_q & ~(parked_entries | replay_onehot)) == '0);
   a_bi_held :
-  assert property (@(posedge clk) disable iff (!rst_n) bi_unheld == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) bi_unheld == '0);
 
   a_age_order :
-  assert property (@(posedge clk) disable iff (!rst_n) !age_cycle);
+  assert property (@(posedge clk) disable iff (!checks_on) !age_cycle);
   a_age :
-  assert property (@(posedge clk) disable iff (!rst_n) !age_differs);
+  assert property (@(posedge clk) disable iff (!checks_on) !age_differs);
   a_go_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       trk_byp_wr_go_valid |-> trk_byp_wr_go.entry < TRK_W'(GENERAL)
                               && (go_onehot & ~(request_active & byp_q & byp_write_q)) == '0);
   a_offer_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       trk_rtr_rsp_valid |-> trk_rtr_rsp.entry < TRK_W'(GENERAL)
                             && (offer_onehot & ~(request_active & ~byp_q & rsp_taken_q & ~answered_q)) == '0);
   a_taken_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (request_active & ~byp_q & rsp_taken_q & (mem_busy_q | snp_busy_q | read_wanted_q)) == '0);
   a_taken_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (request_active & ~byp_q & rsp_taken_q & ~offer_onehot & ~answered_q) == '0);
   a_answered_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (live & answered_q & ~rsp_taken_q) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (live & answered_q & ~rsp_taken_q) == '0);
   a_pending_unanswered :
-  assert property (@(posedge clk) disable iff (!rst_n) (pending & answered_q) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) (pending & answered_q) == '0);
   a_free_pending_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (free_pending & (~(request_active | sweep_bi) | mem_busy_q | read_wanted_q | snp_busy_q)) == '0);
   a_free_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (free_pending & request_active & ~byp_q & ~answered_q) == '0);
   a_snoop_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (snp_busy_q & ~(request_active & ~byp_q)) == '0
       && (snp_busy_q & ~read_s3_q & (mem_busy_q | read_wanted_q)) == '0);
   a_read_wanted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       (read_wanted_q & ~(request_active & ~mem_busy_q)) == '0);
   a_read_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) !reads_wrong);
+  assert property (@(posedge clk) disable iff (!checks_on) !reads_wrong);
 
   /* verilator lint_on SYNCASYNCNET */
 
