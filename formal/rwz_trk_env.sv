@@ -620,7 +620,8 @@ module rwz_trk_env
     end
   end
 
-  // A BI waits for the ACTIVE request of its line, or for its snoop.
+  // A BI waits for the ACTIVE request of its line, or for its snoop. The harness has no sweep BI, so
+  // a BI counts at most one holder, and only while that holder is still to free.
   always_comb begin
     for (int r = 0; r < RESERVED; r++) begin
       logic holder;
@@ -632,7 +633,8 @@ module rwz_trk_env
       end
       bi_stuck[r] = u_trk.u_bi.active_q[r]
                  && ((u_trk.u_bi.start_q[r] && !u_trk.u_bi.start_candidates[r] && !holder)
-                     || (!u_trk.u_bi.start_q[r] && !snoop_out_q[GENERAL+r]));
+                     || (!u_trk.u_bi.start_q[r] && !snoop_out_q[GENERAL+r])
+                     || (u_trk.u_bi.holders_q[r] > (holder ? 2'd1 : 2'd0)));
     end
   end
 

@@ -37,5 +37,6 @@ bind rwz_trk rwz_trk_prop_chk u_prop_chk (
     .bi_free_pending  (u_cam.bi_free_pending_q),
     .bi_free_line     (u_cam.bi_free_line_q),
     .bi_start_q       (u_bi.start_q),
-    .bi_start_candidates(u_bi.start_candidates)
+    .bi_start_candidates(u_bi.start_candidates),
+    .bi_holders       (u_bi.holders_q)
 );

@@ -45,7 +45,8 @@ module rwz_trk_prop_chk
     input logic                   bi_free_pending,
     input line_addr_t             bi_free_line,
     input logic [TRK_BI_RESERVED-1:0] bi_start_q,
-    input logic [TRK_BI_RESERVED-1:0] bi_start_candidates
+    input logic [TRK_BI_RESERVED-1:0] bi_start_candidates,
+    input logic [1:0]             bi_holders     [TRK_BI_RESERVED]
 );
 
   // ASSERTION ARMING
@@ -212,7 +213,8 @@ module rwz_trk_prop_chk
   // WAKE-UPS
   // A parked entry not yet queued for replay has something that will wake it: the free of an
   // ACTIVE entry or BI of its line, an older entry of its line still to finish, or a free BI entry
-  // when it waits for one. A BI that waits to snoop has a holder of its line still to free.
+  // when it waits for one. A BI that waits to snoop has a holder of its line still to free, and it
+  // counts no more holders than are left.
   gen_vec_t unwoken;
   logic [TRK_BI_RESERVED-1:0] bi_unheld;
 
@@ -236,13 +238,22 @@ module rwz_trk_prop_chk
     end
     for (int r = 0; r < TRK_BI_RESERVED; r++) begin
       logic holder;
-      holder = line_free_pending && (line_free == entry_line[GENERAL+r]);
+      logic request_holder;
+      logic sweep_holder;
+      logic free_holder;
+      request_holder = 1'b0;
+      sweep_holder = 1'b0;
+      free_holder = line_free_pending && (line_free == entry_line[GENERAL+r]);
       for (int j = 0; j < GENERAL; j++) begin
-        if ((request_active[j] || sweep_bi[j]) && (entry_line[j] == entry_line[GENERAL+r])) begin
-          holder = 1'b1;
+        if (entry_line[j] == entry_line[GENERAL+r]) begin
+          request_holder |= request_active[j];
+          sweep_holder |= sweep_bi[j];
         end
       end
-      bi_unheld[r] = bi_active[r] && bi_start_q[r] && !bi_start_candidates[r] && !holder;
+      holder = request_holder || sweep_holder || free_holder;
+      bi_unheld[r] = bi_active[r]
+                  && ((bi_start_q[r] && !bi_start_candidates[r] && !holder)
+                      || (3'(bi_holders[r]) > 3'(request_holder) + 3'(sweep_holder) + 3'(free_holder)));
     end
   end
 
