@@ -4,5 +4,6 @@ package rwz_cfg_pkg;
   localparam int unsigned NUM_CORES = 4;
   localparam int unsigned SETS_PER_BANK = 4;
   localparam int unsigned TRK_ENTRIES = 16;
+  localparam int unsigned PA_W = 40;
 
 endpackage

@@ -7,7 +7,7 @@ package rwz_pkg;
   localparam int unsigned TRK_ENTRIES = rwz_cfg_pkg::TRK_ENTRIES;
 
   // ADDRESS GEOMETRY
-  localparam int unsigned PA_W = 40;
+  localparam int unsigned PA_W = rwz_cfg_pkg::PA_W;
   localparam int unsigned LINE_OFFSET_W = 6;
   localparam int unsigned LINE_ADDR_W = PA_W - LINE_OFFSET_W;
   localparam int unsigned NUM_BANKS = 2;
