@@ -124,8 +124,10 @@ the complete node.
        waiter.
      - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
        age order and progress), ``test_dr8_set_full_during_move`` (MOVE done
-       in 2,234 cycles)
-     - passes (make test, make model)
+       in 2,234 cycles), ``p_quiesce`` (tracker harness with 2 general
+       entries and one-cycle answers: a closed core's entries are gone 40
+       cycles after the close, k-induction)
+     - passes (make test, make model, make formal-quiesce)
    * - DR9
      - medium
      - The AR register is loaded from S3 and also by reads issued after
@@ -235,8 +237,8 @@ the complete node.
      - ``test_dr18_release_on_held_subarray``, and the pipeline checker's
        release bound (``a_release_run_bounded``, ``a_release_wait_bounded``:
        a release offered is taken within 3 cycles). No proof covers it: the
-       tracker harness keeps the second lane idle, and its quiesce bound is
-       not decided (``make formal-quiesce``).
+       tracker harness keeps the second lane idle, so its quiesce bound
+       (``make formal-quiesce``) has every release in the traffic lane.
      - passes (make test, make test-alt)
 
 Cases of the second review

@@ -333,9 +333,11 @@ Invariants
    * - Hazard ordering and quiesce progress are proved within a stated bound
        on the formal build
      - ``p_order`` and ``p_piece_order`` (k-induction on 8 tracker entries,
-       and bounded to depth 14 on the formal build's 16); the progress
-       invariants are proved on 6 entries, but ``p_quiesce`` is not decided
-       (see Formal)
+       and bounded to depth 14 on the formal build's 16); ``p_quiesce``
+       (k-induction on 6 entries): a closed core's tracker entries are gone
+       40 cycles after the close, with every unit answering in the next
+       cycle. Requests still in the ingress queue at the close are not in
+       the proof (see Formal).
      - make formal, make formal-quiesce
 
 Corner cases
@@ -594,7 +596,8 @@ Sign-off runs
      - make coverage
    * - Ordering, exclusive ownership, nothing lost or duplicated and progress
        proved at small sizes
-     - see Formal. The quiesce-progress proof is not decided.
+     - see Formal. The quiesce-progress proof covers the tracker, not the
+       ingress queues.
      - make formal, make formal-quiesce
    * - 30 one-line RTL faults, each caught or shown equivalent
      - see Mutants
@@ -1286,8 +1289,9 @@ The failures come from three causes:
   first evaluation of the random start state, before the testbench drives
   ``rst_n``, so resetting the start state before the first clock edge did not
   remove them. Seeds 7 and 12 now pass. The cases are
-  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``, known
-  issues.
+  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``. Since
+  every bound checker is armed at the first reset, both pass. The sweep was
+  not run again.
 - ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sends a snoop of a line
   under one snoop tag while a snoop of the line under another tag is
   unanswered, so two entries of the line are active. On seeds 9 and 19 one
@@ -1868,8 +1872,9 @@ top-level simulation of ``make test`` and ``make test-alt``. The exception is
 the harness invariants below, which tie the harness's own pipeline model and
 bookkeeping to the tracker and have nothing to compare in the node. Any result
 other than PASS (a failed, undecided or timed-out proof) fails the target. The
-times below are from one ``make formal`` run with ``FORMAL_JOBS=3`` on a
-machine shared with other jobs, which took 3 minutes 59 seconds in all.
+times below are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
+machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
+``make formal-quiesce`` run, which took 8 minutes 19 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1884,7 +1889,7 @@ machine shared with other jobs, which took 3 minutes 59 seconds in all.
      - The S3 decision writes an owned way with exactly one presence bit when
        every way it read was so, unless it logs a domain violation.
      - k-induction, smtbmc with bitwuzla
-     - 32 s
+     - 11 s
      - proved
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
@@ -1892,14 +1897,14 @@ machine shared with other jobs, which took 3 minutes 59 seconds in all.
        once and only after its snoop was delivered, and done is reported once
        per start, after every target has been counted.
      - unbounded, abc pdr
-     - 239 s
+     - 127 s
      - proved
    * - ``p_order``, ``p_piece_order`` (``trk:safety``)
      - An entry passes the CAM only when no entry of its line admitted before
        it is still waiting or parked, and a bypass piece only when every
        earlier request of its line has freed.
      - k-induction, depth 3, smtbmc with yices, 8 tracker entries
-     - 65 s, all of ``trk:safety``
+     - 22 s, all of ``trk:safety``
      - proved
    * - ``p_one_active`` (``trk:safety``)
      - At most one request or bypass piece of a line is ACTIVE. BIs sit in
@@ -1917,28 +1922,33 @@ machine shared with other jobs, which took 3 minutes 59 seconds in all.
        ``p_free_answered`` (``trk:safety_bmc``)
      - The same five properties on the formal build's 16 tracker entries.
      - bounded, depth 14, abc bmc3
-     - 83 s
+     - 42 s
      - no counterexample to depth 14
    * - progress invariants and ``p_bi_one_per_line`` (``trk:quiesce_inv``)
      - In the quiesce configuration, every parked entry has something that
        will wake it, every ACTIVE entry and BI has a part in flight, every
        lookup in flight belongs to a waiting entry, and no two reserved BIs
        hold one line.
-     - k-induction, depth 3, smtbmc with yices, 6 tracker entries
-     - 31 s
+     - k-induction, depth 3, smtbmc with yices, 6 tracker entries and
+       13-bit addresses
+     - 7 s (5 s under ``make formal-quiesce``)
      - proved
    * - ``p_quiesce`` (``trk:quiesce``, ``make formal-quiesce``)
-     - 32 cycles after core 0 closes, no request entry of core 0 is left.
-     - unbounded, abc pdr, 6 tracker entries, with the invariants of
-       ``trk:quiesce_inv`` assumed, 2,700 s limit
-     - stopped after 32 minutes
-     - not decided, fails its target
+     - 40 cycles after core 0 closes, no request entry of core 0 is left.
+     - k-induction, depth 44, smtbmc with bitwuzla, 6 tracker entries and
+       13-bit addresses, with the invariants of ``trk:quiesce_inv`` assumed
+     - 494 s
+     - proved
 
 The unbounded tracker proofs run on their own configuration packages, which
-keep the 4 cores and 4 sets of the formal build and cut only the tracker:
+keep the 4 cores and 4 sets of the formal build and cut the tracker:
 ``formal/rwz_cfg_trk_pkg.sv`` has 8 entries (4 general and the 4 reserved for
 BIs) for ``trk:safety``, and ``formal/rwz_cfg_quiesce_pkg.sv`` has 6 (2
-general) for the two quiesce tasks. The same induction on the 16 entries of
+general) for the two quiesce tasks. The quiesce package also cuts the
+physical address to 13 bits, which leaves a 4-bit tag. The harness draws
+lines from two values, and at 40 bits the unused line bits of the entries,
+the CAM search stages and the read queue more than doubled the state (831
+latches against 372 in the model that abc reads). The same induction on the 16 entries of
 the formal build was stopped unfinished after 10 minutes, and with 12
 entries after 1 minute, while 8 entries took 24 s alone. ``trk:safety_bmc``
 keeps the bounded check of the same five properties on the formal build
@@ -2010,8 +2020,11 @@ delays bounded (``trk:quiesce_inv``), together with the invariants above.
      - ``a_ready_parked`` (the first part), ``a_bi_wait_pending``
    * - ``p_bi_moves``
      - A BI that has not snooped waits for a holder of its line still to
-       free, and one that has snooped has its snoop outstanding.
-     - ``a_bi_held`` (the first part)
+       free, and one that has snooped has its snoop outstanding. The count
+       of holders that a BI waits for is at most one in the harness, which
+       has no sweep BI, and is zero once that holder has freed.
+     - ``a_bi_held`` (the first part, and a count no larger than the
+       request, sweep BI and pending free of its line)
    * - ``p_request_moves``, ``p_in_flight``, ``p_since_closed``
      - Every ACTIVE entry has a part at a unit or everything in for its
        response, every waiting entry has its op in the pipeline, and the
@@ -2038,7 +2051,10 @@ The harnesses assume the following.
   and takes an offer in the cycle it is made (``DELAY=1``), cores are always
   ready, a victim is a line that a request has looked up since its last BI
   (so a line leaves the filter at its BI and comes back only with a lookup),
-  and the closed core gets no new entry.
+  and the closed core gets no new entry from the cycle of its close. The
+  snoop answers of the cores and the memory reads are therefore bounded to
+  one cycle. These are the delay assumptions of the quiesce bound, stated
+  in ``formal/rwz_trk_env.sv`` (``a_bounded_delays``, ``a_core_ready``).
 - Snoop engine (``formal/rwz_snp_env.sv``): the tracker starts an entry at most
   once until its done, with at least one target. Cores may answer anything,
   twice or unasked, but a data answer is two beats in a row.
@@ -2059,45 +2075,88 @@ quiesce harness lets entries live past the close.
 Quiesce bound
 ~~~~~~~~~~~~~
 
-``p_quiesce`` says that 32 cycles after core 0 closes, no request entry of
-core 0 is left. It is stated in the quiesce configuration, where the closed
-core's entries meet the other cores' entries of the same lines, BIs and the BI
-entry hand-out. The bound is not decided, so ``make formal-quiesce`` fails.
-The runs were made on a machine shared with other jobs.
+``p_quiesce`` says that 40 cycles after core 0 closes, no request entry of
+core 0 is left in the tracker. It is stated in the quiesce configuration,
+where the closed core's entries meet the other cores' entries of the same
+lines, BIs and the BI entry hand-out, and it holds under the delay
+assumptions listed above: every unit, the cores' snoop answers and the memory
+reads included, answers in the cycle after its request. ``trk:quiesce``
+proves it by k-induction at depth 44 with the invariants of
+``trk:quiesce_inv`` assumed. Assuming them is sound, because
+``trk:quiesce_inv`` proves them from reset in the same configuration. The
+base case covers the closes in the first few cycles after reset, and the
+induction step carries the bound to any later close.
 
-- ``trk:quiesce``, abc pdr with the invariants of ``trk:quiesce_inv``
-  assumed: the run reached frame 13 of its passes in 32 minutes and was
-  stopped unfinished. Assuming them is sound, because ``trk:quiesce_inv``
-  proves them from reset in the same configuration.
-- k-induction (smtbmc with yices) at depth 43 for a bound of 40, with every
-  invariant asserted beside it: after 6.5 minutes the induction step had
-  reached a window of 12 cycles and the base case a depth of 18, and the run
-  was stopped.
-- Bounded, abc bmc3 from reset: with a bound of 24 the property fails at step
-  30, so an entry of the closed core can live more than 24 cycles after the
-  close. With the bound of 32 there is no counterexample to depth 44 (117 s),
-  which covers only closes in the first 10 cycles after reset and is not
-  claimed as a proof.
-- k-induction (smtbmc with yices) at depth 35 for the bound of 32, with the
-  invariants of ``trk:quiesce_inv`` assumed: the base case passed in 40 s,
-  and the induction step failed after 19 minutes. Its counterexample starts
-  from a state that the tracker never reaches: an entry that had freed was
-  still in line for a BI entry, so the level wake-up, which goes to the oldest
-  entry in line, never reached the parked entry of the closed core.
-  ``p_bi_wait_pending`` now excludes that state and is proved in
-  ``trk:quiesce_inv``. The same induction with it was started again and had
-  not finished when this was written.
+The proof does not cover the following.
 
-Drain progress is therefore checked in simulation only, by the quiesce
-checker's ``a_closed_drained`` (1,000 cycles). Note that with two general
-entries the bound, once decided, would not cover one case found by reading: a
-reserved BI's snoop start yields to a request's snoop start in the same cycle,
-so with many general entries, requests that activate with snoops in every
-cycle would hold a BI back, and with it the entries parked behind it.
+- Requests of the closed core still in its ingress queue at the close. The
+  harness admits none of its requests from the close on, so the arbiter
+  priority that drains the queue is checked in simulation only, by the
+  quiesce checker's ``a_closed_drained`` (1,000 cycles).
+- Slower units. The bound is for one-cycle answers, and no run was made with
+  ``DELAY`` above 1.
+- Sweep BIs, the second lane and more than two general entries. With many
+  general entries one case found by reading is outside the bound: a reserved
+  BI's snoop start yields to a request's snoop start in the same cycle, so
+  requests that activate with snoops in every cycle would hold a BI back, and
+  with it the entries parked behind it.
+
+We made these runs of the bound on a machine shared with other jobs. The
+first five used the 13-bit addresses of the quiesce package. The last two ran
+on the tracker as it was before a BI waited for every holder of its line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Bound
+     - Run
+     - Time
+     - Result
+   * - 40
+     - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``)
+     - 494 s
+     - proved
+   * - 40
+     - the same, before the run above
+     - induction step 4 minutes, base case 11 minutes
+     - proved
+   * - 32
+     - k-induction, depth 36, smtbmc with bitwuzla
+     - induction step 4.5 minutes
+     - induction step fails (see below), base case passes
+   * - 32
+     - k-induction, depth 36, smtbmc with yices
+     - stopped after 9 minutes at step 17 of the induction step
+     - not decided
+   * - 32
+     - abc pdr
+     - stopped after 20 minutes in frame 22
+     - not decided
+   * - 32
+     - abc pdr, 40-bit addresses
+     - stopped after 32 minutes in frame 13
+     - not decided
+   * - 24
+     - abc bmc3 from reset, 40-bit addresses
+     - not recorded
+     - fails at step 30
+
+The failed induction step for the bound of 32 starts with both general
+entries held by core 0 on one line, one of them parked for a BI entry while
+the snoop engine still holds all four. The first entry is served with a snoop
+and a read. A request of another core then takes the freed entry, and its
+victim is the line of the second entry, which parks again behind that BI and
+is still live 33 cycles after the close. Whether that start is reachable was
+not settled. The bmc3 run shows that an entry of the closed core can live more
+than 24 cycles after the close, so the smallest bound lies between 25 and 40.
 
 The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk`` and
 ``rwz_sf_prop_chk``. The tracker twin keeps its own admission order, apart from
-the tracker's age matrix, as the harness does.
+the tracker's age matrix, as the harness does. Like every other bound checker,
+the twins and ``rwz_quiesce_chk`` are armed at the first reset, so no assertion
+samples the random start state. The proofs read their harnesses, not these
+checkers, so the arming does not change what is proved.
 
 Quiesce checks
 --------------
