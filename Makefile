@@ -167,9 +167,10 @@ FORMAL_JOBS ?= 3
 formal: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal $(FORMAL_JOBS) $(FORMAL_TASKS)
 
-# The quiesce bound runs outside CI because its base case and induction step take about 8 minutes.
+# The quiesce bounds run outside CI because their base cases and induction steps take about 18 minutes.
+# The second pair lets every unit take two cycles to answer.
 formal-quiesce: | $(BUILD)
-	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce_inv trk:quiesce
+	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce_inv trk:quiesce trk:quiesce_inv_d2 trk:quiesce_d2
 
 # SEED SWEEP, outside CI
 SEEDS ?= 30
