@@ -125,8 +125,8 @@ the complete node.
      - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
        age order and progress), ``test_dr8_set_full_during_move`` (MOVE done
        in 2,234 cycles), ``p_quiesce`` (tracker harness with 2 general
-       entries and one-cycle answers: a closed core's entries are gone 40
-       cycles after the close, k-induction)
+       entries: a closed core's entries are gone 40 cycles after the close
+       with one-cycle answers and 64 with two-cycle answers, k-induction)
      - passes (make test, make model, make formal-quiesce)
    * - DR9
      - medium

@@ -335,9 +335,10 @@ Invariants
      - ``p_order`` and ``p_piece_order`` (k-induction on 8 tracker entries,
        and bounded to depth 14 on the formal build's 16); ``p_quiesce``
        (k-induction on 6 entries): a closed core's tracker entries are gone
-       40 cycles after the close, with every unit answering in the next
-       cycle. Requests still in the ingress queue at the close are not in
-       the proof (see Formal).
+       40 cycles after the close when every unit answers in the next cycle,
+       and 64 cycles after it when every unit takes up to two. Requests
+       still in the ingress queue at the close are not in the proof (see
+       Formal).
      - make formal, make formal-quiesce
 
 Corner cases
@@ -1874,7 +1875,7 @@ bookkeeping to the tracker and have nothing to compare in the node. Any result
 other than PASS (a failed, undecided or timed-out proof) fails the target. The
 times below are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
 machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
-``make formal-quiesce`` run, which took 8 minutes 19 seconds.
+``make formal-quiesce`` run, which took 17 minutes 31 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -1931,29 +1932,43 @@ machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
        hold one line.
      - k-induction, depth 3, smtbmc with yices, 6 tracker entries and
        13-bit addresses
-     - 7 s (5 s under ``make formal-quiesce``)
+     - 7 s (4 s under ``make formal-quiesce``)
      - proved
    * - ``p_quiesce`` (``trk:quiesce``, ``make formal-quiesce``)
      - 40 cycles after core 0 closes, no request entry of core 0 is left.
      - k-induction, depth 44, smtbmc with bitwuzla, 6 tracker entries and
        13-bit addresses, with the invariants of ``trk:quiesce_inv`` assumed
-     - 494 s
+     - 491 s
+     - proved
+   * - progress invariants and ``p_bi_one_per_line``
+       (``trk:quiesce_inv_d2``, ``make formal-quiesce``)
+     - As ``trk:quiesce_inv``, with every unit taking up to two cycles.
+     - k-induction, depth 6, smtbmc with yices, 6 tracker entries and
+       13-bit addresses
+     - 7 s
+     - proved
+   * - ``p_quiesce`` (``trk:quiesce_d2``, ``make formal-quiesce``)
+     - 64 cycles after core 0 closes, no request entry of core 0 is left,
+       with every unit taking up to two cycles.
+     - k-induction, depth 68, smtbmc with bitwuzla, with the invariants of
+       ``trk:quiesce_inv_d2`` assumed
+     - 549 s
      - proved
 
 The unbounded tracker proofs run on their own configuration packages, which
 keep the 4 cores and 4 sets of the formal build and cut the tracker:
 ``formal/rwz_cfg_trk_pkg.sv`` has 8 entries (4 general and the 4 reserved for
 BIs) for ``trk:safety``, and ``formal/rwz_cfg_quiesce_pkg.sv`` has 6 (2
-general) for the two quiesce tasks. The quiesce package also cuts the
-physical address to 13 bits, which leaves a 4-bit tag. The harness draws
-lines from two values, and at 40 bits the unused line bits of the entries,
-the CAM search stages and the read queue more than doubled the state (831
-latches against 372 in the model that abc reads). The same induction on the 16 entries of
-the formal build was stopped unfinished after 10 minutes, and with 12
-entries after 1 minute, while 8 entries took 24 s alone. ``trk:safety_bmc``
-keeps the bounded check of the same five properties on the formal build
-itself, to depth 14, without the strengthening invariants, which a bounded
-run does not need.
+general) for the quiesce tasks. The same induction as ``trk:safety`` on the
+16 entries of the formal build was stopped unfinished after 10 minutes, and
+with 12 entries after 1 minute, while 8 entries took 24 s alone.
+``trk:safety_bmc`` keeps the bounded check of the same five properties on the
+formal build itself, to depth 14, without the strengthening invariants, which
+a bounded run does not need. The quiesce package also cuts the physical
+address to 13 bits, which leaves a 4-bit tag. The harness draws lines from two
+values, and at 40 bits the unused line bits of the entries, the CAM search
+stages and the read queue more than doubled the state (831 latches against
+372 in the model that abc reads).
 
 An induction step starts from any state in which the properties hold, and the
 tracker's properties alone fail from states that it never reaches, so the
@@ -2048,13 +2063,15 @@ The harnesses assume the following.
   reached. The snoop engine, memory master, bypass unit and router answer only
   what they were given, once.
 - Quiesce tasks, in addition: each unit answers in the cycle after its request
-  and takes an offer in the cycle it is made (``DELAY=1``), cores are always
-  ready, a victim is a line that a request has looked up since its last BI
-  (so a line leaves the filter at its BI and comes back only with a lookup),
-  and the closed core gets no new entry from the cycle of its close. The
+  and takes an offer in the cycle it is made (``DELAY=1``), or within two
+  cycles in the ``_d2`` tasks (``DELAY=2``), cores are always ready, a victim
+  is a line that a request has looked up since its last BI (so a line leaves
+  the filter at its BI and comes back only with a lookup), and the closed
+  core gets no new entry from the cycle of its close. The
   snoop answers of the cores and the memory reads are therefore bounded to
-  one cycle. These are the delay assumptions of the quiesce bound, stated
-  in ``formal/rwz_trk_env.sv`` (``a_bounded_delays``, ``a_core_ready``).
+  one or two cycles. These are the delay assumptions of the quiesce bounds,
+  stated in ``formal/rwz_trk_env.sv`` (``a_bounded_delays``,
+  ``a_core_ready``).
 - Snoop engine (``formal/rwz_snp_env.sv``): the tracker starts an entry at most
   once until its done, with at least one target. Cores may answer anything,
   twice or unasked, but a data answer is two beats in a row.
@@ -2075,17 +2092,18 @@ quiesce harness lets entries live past the close.
 Quiesce bound
 ~~~~~~~~~~~~~
 
-``p_quiesce`` says that 40 cycles after core 0 closes, no request entry of
-core 0 is left in the tracker. It is stated in the quiesce configuration,
+``p_quiesce`` says that a bounded time after core 0 closes, no request entry
+of core 0 is left in the tracker. It is stated in the quiesce configuration,
 where the closed core's entries meet the other cores' entries of the same
 lines, BIs and the BI entry hand-out, and it holds under the delay
-assumptions listed above: every unit, the cores' snoop answers and the memory
-reads included, answers in the cycle after its request. ``trk:quiesce``
-proves it by k-induction at depth 44 with the invariants of
-``trk:quiesce_inv`` assumed. Assuming them is sound, because
-``trk:quiesce_inv`` proves them from reset in the same configuration. The
-base case covers the closes in the first few cycles after reset, and the
-induction step carries the bound to any later close.
+assumptions listed above. The bound is 40 cycles when every unit, the cores'
+snoop answers and the memory reads included, answers in the cycle after its
+request (``trk:quiesce``), and 64 cycles when each takes up to two cycles
+(``trk:quiesce_d2``). Each is proved by k-induction, at depth 44 and 68, with
+the invariants of its own ``_inv`` task assumed. Assuming them is sound,
+because that task proves them from reset in the same configuration and with
+the same delays. The base case covers the closes in the first few cycles
+after reset, and the induction step carries the bound to any later close.
 
 The proof does not cover the following.
 
@@ -2093,17 +2111,18 @@ The proof does not cover the following.
   harness admits none of its requests from the close on, so the arbiter
   priority that drains the queue is checked in simulation only, by the
   quiesce checker's ``a_closed_drained`` (1,000 cycles).
-- Slower units. The bound is for one-cycle answers, and no run was made with
-  ``DELAY`` above 1.
+- Units slower than two cycles. No run was made with ``DELAY`` above 2.
 - Sweep BIs, the second lane and more than two general entries. With many
   general entries one case found by reading is outside the bound: a reserved
   BI's snoop start yields to a request's snoop start in the same cycle, so
   requests that activate with snoops in every cycle would hold a BI back, and
   with it the entries parked behind it.
 
-We made these runs of the bound on a machine shared with other jobs. The
-first five used the 13-bit addresses of the quiesce package. The last two ran
-on the tracker as it was before a BI waited for every holder of its line.
+We made these runs of the bound on a machine shared with other jobs. All but
+the last two used the 13-bit addresses of the quiesce package, and the last
+two ran on the tracker as it was before a BI waited for every holder of its
+line. With two-cycle answers the progress invariants need depth 6, since the
+induction at depth 3 failed on ``p_request_moves``.
 
 .. list-table::
    :header-rows: 1
@@ -2115,10 +2134,23 @@ on the tracker as it was before a BI waited for every holder of its line.
      - Result
    * - 40
      - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``)
+     - 491 s
+     - proved
+   * - 64, two-cycle answers
+     - k-induction, depth 68, smtbmc with bitwuzla (``make formal-quiesce``)
+     - 549 s
+     - proved
+   * - 64, two-cycle answers
+     - an earlier run of the same task
+     - 660 s
+     - proved
+   * - 40
+     - k-induction, depth 44, smtbmc with bitwuzla, ``make formal-quiesce``
+       before the two-cycle tasks were added
      - 494 s
      - proved
    * - 40
-     - the same, before the run above
+     - an earlier run of the same task
      - induction step 4 minutes, base case 11 minutes
      - proved
    * - 32
