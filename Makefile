@@ -1,5 +1,3 @@
-# Ruwenzori-SF build and test entry points. Tool commands live in tools/tools.mk.
-
 BUILD ?= build
 PYTHON ?= python3
 BUILDS := full layout formal
@@ -91,6 +89,7 @@ test: test-unit test-top
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
 
+# verilated top level for the CI parts that follow it
 test-top-build: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage --build-only
 
@@ -108,6 +107,7 @@ test-unit: | $(BUILD)
 	$(MAKE) --no-print-directory --output-sync=target $(if $(filter --jobserver%,$(MAKEFLAGS)),,-j$(UNIT_JOBS)) \
 	  $(UNIT_TESTS)
 
+# the L1 models, reference model and invariants against a small home node in Python
 unit-env:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/env/tests
 
@@ -139,7 +139,7 @@ unit-ingress unit-rsp-router unit-snp-eng: unit-%:
 ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness test_relcomp \
   test_registers test_firmware test_review test_bypass_burst_types test_bypass_decerr \
   test_bypass_outstanding_order test_bypass_coherent_order test_bypass_window_change_in_flight \
-  test_bypass_memory_error test_random_seed_1
+  test_bypass_memory_error test_random_seed_1 test_arbiter test_spec_narrow_read_lanes
 
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
@@ -173,6 +173,8 @@ formal-quiesce: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce_inv trk:quiesce trk:quiesce_inv_d2 trk:quiesce_d2
 
 # SEED SWEEP, outside CI
+# With SEED_TESTS empty the sweep runs the random tests that seeds.py lists. SEED_LIMITS caps the seeds of
+# single long tests (TEST=N,...).
 SEEDS ?= 30
 SEED_TESTS ?=
 SEED_LIMITS ?=

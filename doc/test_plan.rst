@@ -53,7 +53,8 @@ Runs
 ``make test-alt`` runs the directed modules listed in ``ALT_TESTS`` of the
 Makefile on the second simulator. These are the outcome table, crossings,
 sets, errors, reset, model traces, fairness, RelComp order, registers,
-firmware calls, review cases and bypass port. The modules below run on
+firmware calls, review cases, bypass port, the arbiter's credit and grant
+bound, and the narrow read lanes. The modules below run on
 Verilator only.
 
 .. list-table::
@@ -85,6 +86,8 @@ Verilator only.
      - The random and bandwidth runs of the bypass module. On the second
        simulator they took 2,233 seconds together, and
        ``test_bypass_reset_mid_traffic`` alone 827
+   * - ``test_epoch``
+     - A long test, run only by name
 
 These modules hold most of the suite's simulated cycles. The second simulator
 runs a test two to four times slower than Verilator and compiles the design
@@ -96,9 +99,16 @@ the second simulator, run in parts of one to three jobs on a shared machine.
 Their run times added up to 94 minutes, 44 of them in the bypass module, so
 its four random and bandwidth tests were then taken off the list.
 
-A status below names the runs in which the test passed. A known issue fails
-as expected in ``make test`` and is listed with its reason in
-``dv/tests/known_issues.txt``.
+A test marked ``@long_test`` runs only when it is named or with ``--long``,
+so ``make test`` leaves it out and prints it as not run. The only one is
+``test_epoch_wrap``.
+
+A status below names the runs in which the test passed. A known issue is
+listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
+does not fail on it. Four tests are listed there, the start states of seeds
+24 and 27 (see Seed sweep), and ``test_sweep_rate_one_subarray`` and
+``test_sweep_rate_random_traffic_seed5``, whose sweeps miss one set every two
+cycles beside traffic.
 
 Requirements and tests
 ----------------------
@@ -127,13 +137,16 @@ Units
      - Run by
    * - Ingress arbitrates each bank round robin over the 16 cores and the
        bypass unit
-     - ``random_requests_holds_priority_and_pieces`` (ingress unit, a
+     - ``test_arbiter_grant_bound`` (each core and the bypass pieces pass at
+       most 16 other grants while they wait, measured at the AR port),
+       ``random_requests_holds_priority_and_pieces`` (ingress unit, a
        waiting piece passes at most 16 core grants),
-       ``test_bypass_no_starvation``. The core side's bound of one grant in
-       17 is not checked.
-     - make test
+       ``test_bypass_no_starvation``
+     - make test, make test-alt
    * - Ingress grants only with a tracker credit of the bank
-     - no test of its own. The pipeline checker's ``a_req_ready_rule`` (a
+     - ``test_tracker_credit_holds_grants`` (at most 64 requests of a bank
+       admitted, queues of four still filled, no admission until a response
+       frees an entry). The pipeline checker's ``a_req_ready_rule`` (a
        request is taken only with a credit) and the tracker checker's
        ``credit_only_with_free_entry`` and ``alloc_of_offered_free_entry``
        run in every top-level test.
@@ -143,6 +156,10 @@ Units
        ``release_space_and_limit_error`` (ingress unit),
        ``snoop_answer_beats_stay_together`` (ingress unit)
      - make test, make test-alt
+   * - REL and SRSP are taken, and RelComp and a snoop-served response
+       return, while every tracker entry of the bank waits on memory
+     - ``test_releases_sunk_with_tracker_full``
+     - make test
    * - Decode selects the bank by PA[6]
      - ``test_dr5_two_bank_snoop``, ``test_random_seed_1`` (memory of each
        bank compared with the model)
@@ -211,6 +228,10 @@ Units
    * - The memory master keeps a writeback buffer
      - ``writeback_buffer_fill`` (memory unit)
      - make test
+   * - The writeback buffer fills against slow B responses, releases wait
+       for a slot, and every write lands once
+     - ``test_writeback_buffer_full``
+     - make test
    * - Read data returns to the tracker
      - ``read_throughput_80_cycles``, ``random_backpressure`` (memory unit)
      - make test
@@ -237,8 +258,10 @@ Units
        ``test_move_sequence`` (reconfiguration unit)
      - make test, make test-alt
    * - The epoch wraps
-     - ``test_epoch_wrap`` (reconfiguration unit) runs only with the unit
-       runner's long option, so ``make test`` does not check it
+     - ``test_epoch_wrap`` at the top level and in the reconfiguration unit.
+       Both are long tests that ``make test`` leaves out, the top-level one
+       run by name with ``dv/tests/run.py`` and the unit one with its
+       runner's long option.
      -
    * - Other domains run during a MOVE
      - ``test_rcfg_move_target``
@@ -251,6 +274,17 @@ Units
        traffic
      - ``test_walker_coverage`` (reconfiguration unit),
        ``test_two_lanes_same_cycle`` (pipeline unit)
+     - make test
+   * - A MAINT sweep takes one set every two cycles per bank, at least
+       2,048 cycles, on an idle node and beside traffic
+     - ``test_maint_scope_at_ports`` (idle), ``test_sweep_rate_random_traffic``,
+       ``test_sweep_rate_one_subarray`` (traffic held on the even sub-array)
+       and ``test_sweep_rate_random_traffic_seed5``, both known issues
+     - make test
+   * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
+       and the moving core's REQ ready stays low from the close until it
+       rises with ``node_irq``
+     - ``test_move_swap_at_ports``
      - make test
    * - The response router returns data and RelComp to the 16 cores
      - ``test_relcomp_not_starved``, ``relcomp_turn_against_fast_tracker``
@@ -317,12 +351,14 @@ Invariants
      - every top-level test, most of all ``test_random_long_stalls`` and
        ``test_bypass_random_mixed``
      - make test
-   * - One entry of a line is active at a time, so a core never holds two
+   * - Only one entry of a line snoops at a time, so a core never holds two
        unanswered snoops of one line and no line is snooped under two tags
        at once (checked by the L1 models and the reference model)
      - every top-level test, most of all
-       ``test_spec_clean_sweep_meets_victim_bi`` and
-       ``test_spec_invalidating_sweep_meets_victim_bi``
+       ``test_spec_clean_sweep_meets_victim_bi``,
+       ``test_spec_invalidating_sweep_meets_victim_bi``,
+       ``test_spec_victim_meets_request`` and
+       ``test_spec_victim_of_active_request``
      - make test
    * - The protocol, reconfiguration and the WriteBack-snoop race are
        model-checked
@@ -395,6 +431,11 @@ Firmware calls
        ``test_move_writeback_crossing_sweep_bi``,
        ``test_clean_bi_then_victim_bi``, ``test_maint_done_after_waiting_bi``
      - make test (the first also in make test-alt)
+   * - ``sf.maint`` snoops exactly the holders in scope, clean with
+       SnpShared to owners only and clean-invalidate with SnpInvalid, leaves
+       the epoch alone, and completes an empty domain with no sweep
+     - ``test_maint_scope_at_ports``
+     - make test
    * - ``sf.mode`` with strict set snoops and logs out-of-domain holders,
        with strict clear logs and skips them
      - ``test_domain_violations``, ``test_firmware_calls``
@@ -481,6 +522,10 @@ Core channels
      - ``test_protocol_errors``, ``test_protocol_error_log``,
        ``test_c3_fifth_release_held_off``
      - make test, make test-alt
+   * - A snoop answer of a reserved kind that no entry expects counts as two
+       protocol errors and changes nothing else
+     - ``test_spec_unexpected_reserved_answer``
+     - make test
    * - Every protocol error found in ingress is counted, also in bursts from
        one core and from all cores at once
      - ``protocol_error_bursts_counted_exactly`` (ingress unit: 28 errors
@@ -505,6 +550,10 @@ Bypass port
        strobes
      - ``test_bypass_burst_types``, ``every_burst_type_and_size`` (bypass
        unit)
+     - make test, make test-alt
+   * - Read lanes outside a narrow beat carry the rest of the same 32-byte
+       half of the line
+     - ``test_spec_narrow_read_lanes``
      - make test, make test-alt
    * - Bursts outside an NC window or against the burst rules get DECERR and
        are logged
@@ -552,10 +601,20 @@ ECC and error log
    * - Each class is counted, the first event captured, later ones set
        OVERFLOW
      - ``test_counters`` and ``test_capture`` (register unit),
-       ``test_protocol_error_log``, ``test_firmware_refused_commands``
+       ``test_protocol_error_log``, ``test_firmware_refused_commands``,
+       ``test_spec_errors_in_one_cycle``
      - make test, make test-alt
    * - Several bad ways in one lookup are each counted
      - ``test_ecc_counts`` (pipeline unit)
+     - make test
+   * - Every single flipped codeword bit is corrected and every flipped
+       pair of neighbouring bits is uncorrected, each captured with the
+       syndrome that the codeword layout gives
+     - ``test_ecc_every_bit_at_ports``
+     - make test
+   * - Each error is counted within the cycles that the interface
+       specification gives
+     - ``test_spec_error_latency``
      - make test
 
 Register header
@@ -570,7 +629,11 @@ Register header
      - Run by
    * - The header for software gives the register map
      - ``test_header_matches_map`` (register unit) checks every offset and
-       reset value. Field positions are not checked.
+       reset value against the testbench's map.
+       ``test_header_offsets_match_spec`` checks every offset, arrays at each
+       index, against the register map of the interface specification, and
+       ``test_header_fields_match_spec`` every field's mask and shift and the
+       encodings of RWZ_RCFG_CMD against its register field table.
      - make test
 
 Sign-off runs
@@ -890,7 +953,7 @@ Directed tests
        reach the owner only after its answer to the clean. The victim choice
        is free, so another victim is accepted and logged, in which case the
        two BIs do not meet.
-     - fails, known issue (make test)
+     - passes (make test)
    * - ``test_spec_clean_sweep_meets_request``
      - A ReadUnique and a ReadShared of a line whose clean waits 300 cycles
        for the owner's answer. Each is answered after that answer, with the
@@ -901,7 +964,7 @@ Directed tests
      - The same with a clean-invalidate by core and a MOVE, which leave the
        line with one holder outside the sweep. The victim's SnpInvalid to
        that holder must follow the swept core's answer.
-     - fails, known issue (make test)
+     - passes (make test)
    * - ``test_spec_invalidating_sweep_meets_request``
      - A ReadShared of a dirty line whose only holder is swept by a
        clean-invalidate by core and by a MOVE, with the holder's answer held.
@@ -920,8 +983,70 @@ Directed tests
        from many cores at once, beside lookups that log in both banks.
        RWZ_CNT_PROTOCOL must equal the number sent, and the releases past
        the limit are counted from the port events.
-     - the reserved answer burst fails, known issue, the others pass
-       (make test)
+     - pass (make test)
+   * - ``test_spec_victim_meets_request``
+     - A miss evicts an owner's dirty line while another core's ReadShared
+       or ReadUnique of that line is sent 6 cycles before to 9 cycles after
+       the miss. Served ahead of the victim choice, the request follows the
+       outcome table and the BI snoops the requester only after its
+       response. Served behind it, the request gets DataE from a memory
+       read after the BI's last answer. A request whose lookup would fall
+       three or more cycles from the miss's lookup must take its side's
+       outcome, and no snoop of the line is sent while a snoop of it under
+       another tag is unanswered. Both outcomes were seen for each opcode,
+       with the change between lookup distances -1 and 0.
+     - passes (top-level run on Verilator)
+   * - ``test_spec_victim_of_active_request``
+     - A ReadUnique takes an owner's line with its response held at the
+       requester's RSP port, and misses fill the set until one evicts
+       nothing in sight, which is the held line's BI. A ReadShared of the
+       line from a third core waits meanwhile. Once the response is taken,
+       the BI's SnpInvalid must reach the requester after it, and the
+       ReadShared must get DataE from one memory read after the BI's
+       answer. Run in two sets, one per bank.
+     - passes (top-level run on Verilator)
+   * - ``test_spec_error_latency``
+     - Each error source that the ports can produce, on an idle node with
+       every error cause enabled: reserved REQ opcode, ReadShared and
+       ReadUnique with the requester's bit set, a reserved answer kind, an
+       answer that no entry expects, a release past the limit, corrected
+       and uncorrected tag errors by injection, memory R and B errors,
+       domain violations in both modes, command writes refused while busy
+       and for bad arguments, and bypass writes and reads outside the
+       windows. ``node_irq`` rises in the first cycle that RWZ_IRQ_STATUS
+       shows the error, which must not be later than the counting table's
+       figure. The specification does not say which cycle an APB read
+       samples, so the test measures the lag from ``node_irq`` to the first
+       read of RWZ_IRQ_STATUS that shows a cause, by back-to-back reads
+       started on both cycle parities, and then places one read of the
+       class counter, RWZ_ERR_INFO and RWZ_IRQ_STATUS each at the figure
+       plus that lag, driven on APB at the exact cycle. The bypass decode
+       is not seen at the ports, so its bound is the first W or R transfer
+       plus two. Only the idle-node figures are checked, not the waits of
+       the table's third column.
+     - passes (top-level run on Verilator). ``node_irq`` rose exactly at
+       the figure for every source, and reads show the registers as they
+       were in the setup cycle, one cycle before the access cycle.
+   * - ``test_spec_errors_in_one_cycle``
+     - Requests of two cores accepted in one cycle, one per bank, whose
+       lookups log two reserved opcodes, a corrected tag error beside a
+       reserved opcode, an uncorrected beside a corrected tag error, and a
+       domain violation beside a reserved opcode. Each error must be
+       counted, and the capture must hold the uncorrected error, else the
+       lower class, else bank 0, with OVERFLOW set. A ReadUnique whose
+       requester holds the line in S beside an out-of-domain sharer must
+       log the domain violation alone, in both modes.
+     - passes (top-level run on Verilator)
+   * - ``test_spec_unexpected_reserved_answer``
+     - A core that holds no line sends answers of kinds 5 to 7 under tags
+       of both banks while 13 cores run random traffic: one at a time, one
+       under the tag of a CleanUnique's snoop whose own answer is held at
+       another core, and ten back to back with one stray NO_COPY among
+       them. RWZ_CNT_PROTOCOL must count two for each reserved answer and
+       one for the NO_COPY, the CleanUnique must wait for its own answer,
+       no other counter or RWZ_STATUS may change, the sender is never
+       snooped, and the traffic completes with memory matching the model.
+     - passes (top-level run on Verilator)
    * - ``test_spec_read_with_own_bit_set``
      - ReadShared and ReadUnique from the owner and from a sharer that
        already hold the line, with the snoops, responses and protocol count
@@ -954,6 +1079,79 @@ Directed tests
        each line gets DataE with no snoop and the second gets DataS after
        one SnpShared to the first.
      - passes (make test)
+   * - ``test_epoch_wrap``
+     - 65,536 MOVEs that move no core, one every 10 cycles with no polling.
+       None may answer PSLVERR, and RWZ_STATUS.EPOCH must read 1, 0x8000,
+       0xFFFE and 0xFFFF after as many MOVEs and 0 after the last, with
+       CMD_DONE set.
+     - passed in three runs by name with ``dv/tests/run.py`` (655,920
+       cycles, 339 to 660 s on the shared 8-core machine), not in make test
+   * - ``test_tracker_credit_holds_grants``
+     - All 16 cores send ten misses each to bank 0 against a memory that
+       answers 1,000 cycles after AR. At most 64 reads (the bank's tracker
+       entries) may start before a response, every core with requests left
+       must have four queued and REQ ready low, and the reads started never
+       exceed those of the saturated bank plus the responses completed. The
+       bank admitted 60 and started its next read 7 cycles after the first
+       response completed.
+     - passes (make test, make test-alt)
+   * - ``test_arbiter_grant_bound``
+     - All 16 cores keep 16 misses to bank 0 outstanding and the bypass port
+       keeps ten line reads of bank 0 waiting, against an 80-cycle memory.
+       Reads start in grant order, so from the AR port no core may see more
+       than 16 other grants between the time its request could have been
+       granted and its read, nor a bypass piece more than 16 core grants
+       (a piece counts as waiting 20 cycles after its AR transfer, since the
+       specification gives no time for the cut). The worst core saw 16
+       other grants, as did the bypass.
+     - passes (make test, make test-alt)
+   * - ``test_maint_scope_at_ports``
+     - Each MAINT op and scope on an idle node, with lines in a one-page
+       range and in the pages on either side, sharers and owners, and two
+       cores moved to domain 3. The snoops between the command write and
+       ``node_irq`` must be exactly the specified ones, no snoop may follow,
+       copies out of scope keep their state, and dirty data reaches memory.
+       Each sweep must take 2,048 to 2,112 cycles (one set every two cycles
+       per bank, plus 64 for the command start and the last snoops). Each
+       took 2,064, and the empty domain 4.
+     - passes (dv/tests/run.py)
+   * - ``test_sweep_rate_random_traffic``, ``test_sweep_rate_one_subarray``,
+       ``test_sweep_rate_random_traffic_seed5``
+     - A clean of core 0, which holds nothing, while the other 15 cores run
+       random ReadShared and ReadUnique traffic, on any set in the first test
+       and on even sets only in the second. The sweep must end within 2,112
+       cycles. It took 2,089 and 5,096 cycles. With seeds 2 to 6 the first
+       took 2,077 to 2,161 cycles, and seed 5, over the limit, is kept as
+       ``test_sweep_rate_random_traffic_seed5``.
+     - the first passes (dv/tests/run.py), the other two fail and are known
+       issues
+   * - ``test_move_swap_at_ports``
+     - A MOVE of a core holding eight lines, with RWZ_STATUS and
+       RWZ_DMASK read back to back until CMD_DONE. Every read must show the
+       state wholly before or after the swap, and the swap once. The moving
+       core's REQ ready must be low from the fourth cycle after the command
+       write until ``node_irq`` and high in that cycle.
+     - passes (dv/tests/run.py)
+   * - ``test_writeback_buffer_full``
+     - 96 WriteBacks of bank 0 against a memory that answers B 400 cycles
+       after the last W beat. The writes open on ``mem0`` must reach the 64
+       IDs and never pass them, every RelComp must return, and reads of the
+       lines written back last must get DataE. The peak was 64.
+     - passes (dv/tests/run.py)
+   * - ``test_releases_sunk_with_tracker_full``
+     - Thirteen cores fill bank 0 with misses against a memory that answers
+       1,000 cycles after AR. A dirty snoop answer and four WriteBacks must be
+       taken within 40 cycles, and the snooped response and the RelComps
+       must return before any read data. The answer was taken in 1 cycle.
+     - passes (dv/tests/run.py)
+   * - ``test_ecc_every_bit_at_ports``
+     - Each of the 48 codeword bits flipped alone in a new owned entry, then
+       each pair of neighbouring bits. A single flip must give DataS after one
+       SnpShared to the owner, one corrected error with syndrome 0x40 plus
+       the bit's Hamming position and the line's address, and no error on the
+       next lookup. A pair must give DataE from memory with no snoop and one
+       uncorrected error whose syndrome is the XOR of the two positions.
+     - passes (dv/tests/run.py)
 
 Bypass port
 -----------
@@ -1028,6 +1226,11 @@ carry bytes of an open bypass burst.
      - Full-line INCR bursts alone, 16 outstanding, bandwidth printed with no
        target
      - passes (make test)
+   * - ``test_spec_narrow_read_lanes``
+     - Narrow reads of 1 to 16 bytes a beat, INCR, WRAP and FIXED, aligned
+       and unaligned. Every R beat is compared on all 32 lanes with the
+       32-byte half of the line that holds the beat's address (186 beats).
+     - passes (make test, make test-alt)
 
 Random tests
 ------------
@@ -1048,7 +1251,7 @@ Random tests run on fixed seeds kept with the tests.
        ``test_random_seed_3``
      - All request types on a shared pool of lines, random backpressure
        everywhere, with seed 3 on slower SNP, RSP and memory
-     - passes (make test)
+     - passes (make test, and make test-alt for seed 1)
    * - ``test_random_hot_set``
      - Two sets per bank with 40 lines each, so most misses evict and most
        evictions cross releases
@@ -1284,22 +1487,25 @@ two sweeps. This second sweep made 324 runs:
 
 The failures come from three causes:
 
-- Seeds 10, 15 and 24 stop at time 0 on the ingress checker's
+- Seeds 10, 15 and 24 stopped at time 0 on the ingress checker's
   ``a_piece_not_starved`` for bank 0, and seed 27 on the snoop engine
-  checker's ``done_ready_current`` for bank 1. Both fire in the simulator's
+  checker's ``done_ready_current`` for bank 1. Both fired in the simulator's
   first evaluation of the random start state, before the testbench drives
   ``rst_n``, so resetting the start state before the first clock edge did not
   remove them. Seeds 7 and 12 now pass. The cases are
-  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``. Since
-  every bound checker is armed at the first reset, both pass. The sweep was
-  not run again.
-- ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sends a snoop of a line
-  under one snoop tag while a snoop of the line under another tag is
-  unanswered, so two entries of the line are active. On seeds 9 and 19 one
-  core holds both snoops, and on seed 9 the later SnpShared also reaches a core
-  that the earlier SnpInvalid had emptied. The cases are
-  ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``,
-  known issues.
+  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``. Arming
+  the rest of the bound checkers left them failing at time 0 on the checkers
+  still unarmed: seeds 24 and 15 on the quiesce checker's
+  ``a_swap_no_snoop``, seed 27 on the snoop engine property checker's
+  ``a_done_after_all`` and seed 10 on its ``a_send_once``. With those
+  checkers armed as well, both cases pass. The sweep was not run again.
+- ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sent a snoop of a line
+  under one snoop tag while a snoop of the line under another tag was
+  unanswered, so two entries of the line were active. On seeds 9 and 19 one
+  core held both snoops, and on seed 9 the later SnpShared also reached a core
+  that the earlier SnpInvalid had emptied. The cases
+  ``test_rcfg_random_maint_seed9``, ``_seed13``, ``_seed19`` and ``_seed29``
+  pass since the tracker lets only one BI of a line snoop at a time.
 - ``test_rcfg_random_maint`` on seeds 12 and 16 failed in the model. A clean's
   BI that had waited for a ReadUnique sent its SnpShared after CMD_DONE while a
   second ReadUnique of the line waited behind it, and the model took that
@@ -1337,8 +1543,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - Random ReadShared and ReadUnique from 16 cores on both banks, 80-cycle
        memory. AR lines per cycle per bank over the steady part, then the
        cycles from REQ to ARVALID of single misses once the node has drained.
-     - at least 0.45; at most 5
-     - 0.475 (bank 0), 0.473 (bank 1); 5
+     - at least 0.45 lines per cycle, at most 5 cycles
+     - 0.475 (bank 0) and 0.473 (bank 1) lines per cycle, 5 cycles
      - passes (make test)
    * - ``test_read_miss_latency``
      - Single ReadShared and ReadUnique misses on an idle node. Cycles from
@@ -1352,8 +1558,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        write to CMD_DONE, and the 15 cores' accepted-request rate against
        the same run from the same seed without the MOVE. The W channel's
        lines per cycle are printed.
-     - at most 6,000; at least 0.85
-     - 4,262 cycles; 0.970
+     - at most 6,000 cycles, a ratio of at least 0.85
+     - 4,262 cycles, a ratio of 0.970
      - passes (make test)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
@@ -1720,15 +1926,17 @@ We ran the four tests above with ``test_random_hot_set``,
 ``test_dr8_set_full_during_move`` on the final cover modules, and the report
 script of ``make coverage-report`` (``dv/coverage/report.py``) on their seven
 data files. Each of the 34 points listed above was hit, all eight exclusions
-matched their text and their points, and neither new assertion fired. We did
-not run the whole suite with these cover modules, so the figures of the
-results table and the count of 87 cover points hit in one ``make coverage``
-run are still to be measured.
+matched their text and their points, and neither new assertion fired. We have
+not run the whole suite with these cover modules, so this plan gives no
+figures of one ``make coverage`` run over all 87 points.
 
-The table below maps each cover point to its tests. We read the data file of
-every top-level test of the ``make ci`` run of this revision and name the
-tests that hit the point. Where many tests hit it, the directed test written
-for that case is named, with the number of tests in all.
+The table below maps the other cover points to their tests. We read the data
+file of every top-level test of one ``make ci`` run, made before the crossing
+points were split by release, and name the tests that hit each point. Where
+many tests hit it, the directed test written for that case is named, with the
+number of tests in all. The crossing rows therefore name the tests of the
+point before the split, and each split point is hit by
+``test_cover_release_crossings`` (above).
 
 .. list-table::
    :header-rows: 1
@@ -1774,20 +1982,20 @@ for that case is named, with the number of tests in all.
    * - ``cover_byp_*_slverr`` (six points)
      - ``test_cover_bypass_memory_error_kinds``, and
        ``test_bypass_memory_error`` for the two INCR points
-   * - ``cover_cross_snoop_relcomp_first``
+   * - ``cover_cross_snoop_{write_back,evict}_relcomp_first``
      - ``test_wb_crossing_snoop_relcomp_first`` (13 tests)
-   * - ``cover_cross_snoop_pending_unseen``
+   * - ``cover_cross_snoop_{write_back,evict}_pending_unseen``
      - ``test_wb_crossing_snoop_snoop_first``,
        ``test_dr4_writeback_crossing_snoop`` (26 tests)
-   * - ``cover_cross_snoop_pending_seen``
+   * - ``cover_cross_snoop_{write_back,evict}_pending_seen``
      - ``test_model_release_crossing_no_error``,
        ``test_dr1_request_then_release``, ``test_dr2_same_line_burst`` and
        the random tests (26 tests)
-   * - ``cover_corner_cross_bi_relcomp_first``
+   * - ``cover_corner_cross_bi_{write_back,evict}_relcomp_first``
      - ``test_wb_crossing_back_invalidation`` (8 tests)
-   * - ``cover_corner_cross_bi_pending_seen``
+   * - ``cover_corner_cross_bi_{write_back,evict}_pending_seen``
      - ``test_move_writeback_crossing_sweep_bi`` (19 tests)
-   * - ``cover_corner_cross_bi_pending_unseen``
+   * - ``cover_corner_cross_bi_{write_back,evict}_pending_unseen``
      - ``test_dr13_bi_waiter_passes_wakeup``,
        ``test_model_release_crossing_no_error`` and the random tests (15
        tests)
@@ -1808,12 +2016,13 @@ for that case is named, with the number of tests in all.
      - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
        ``test_rcfg_reset_mid_maint``, one each
 
-The three WriteBack crossing tests do not hit
-``cover_cross_snoop_pending_seen`` (RELEASE_PENDING after the release was
-seen). That order is reached by ``test_model_release_crossing_no_error``,
-which crosses a ReadUnique's snoop with a WriteBack and with an Evict. Neither
-BI crossing test hits ``cover_corner_cross_bi_pending_unseen``, so that order
-is checked only by the model's checks in the other tests that reach it.
+In that run the three WriteBack crossing tests did not reach the order in
+which the core answers RELEASE_PENDING after its release was seen. That order
+is reached by ``test_model_release_crossing_no_error``, which crosses a
+ReadUnique's snoop with a WriteBack and with an Evict, and by
+``test_cover_release_crossings``. Neither BI crossing test reached the order
+in which the core answers RELEASE_PENDING before the BI has seen its release,
+which ``test_cover_release_crossings`` reaches.
 
 Cost
 ~~~~

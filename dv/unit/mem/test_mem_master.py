@@ -8,7 +8,6 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, ClockCycles
 from cocotbext.axi import AxiBus, AxiRam
 
 TRK_ENTRIES = int(os.environ.get("RWZ_TRK_ENTRIES", "64"))
-TRK_W = (TRK_ENTRIES - 1).bit_length()
 PIECE_W = 4
 STRB_W = 32
 MEMORY_LATENCY = 80
@@ -868,15 +867,6 @@ async def router_line(dut, entry):
     await ReadOnly()
     value = dut.mem_rtr_ldb_rdata.value
     return [ldb_beat(value, 0), ldb_beat(value, 1)]
-
-
-async def wait_read_done(dut, entry, limit=2000):
-    for _ in range(limit):
-        await FallingEdge(dut.clk)
-        await ReadOnly()
-        if int(dut.mem_trk_rd_done_valid.value) and (int(dut.mem_trk_rd_done.value) >> 1) == entry:
-            return
-    assert False, f"read of entry {entry} never completed"
 
 
 @cocotb.test()
