@@ -161,16 +161,16 @@ coverage-report: | $(BUILD)
 
 # FORMAL
 # Each proof is a task of a SymbiYosys file in formal/. Any result but PASS fails the target.
-FORMAL_TASKS ?= sf:prove snp:prove trk:safety_bmc
+FORMAL_TASKS ?= sf:prove snp:prove trk:safety trk:safety_bmc trk:quiesce_inv
 FORMAL_JOBS ?= 3
 
 formal: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal $(FORMAL_JOBS) $(FORMAL_TASKS)
 
-# The quiesce-progress proof runs outside CI because it has not finished within its limit yet, so this
-# target fails. The drain bound is checked in simulation by the quiesce checker meanwhile.
+# The quiesce bounds run outside CI because their base cases and induction steps take about 18 minutes.
+# The second pair lets every unit take two cycles to answer.
 formal-quiesce: | $(BUILD)
-	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce
+	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce_inv trk:quiesce trk:quiesce_inv_d2 trk:quiesce_d2
 
 # SEED SWEEP, outside CI
 # With SEED_TESTS empty the sweep runs the random tests that seeds.py lists. SEED_LIMITS caps the seeds of

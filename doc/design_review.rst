@@ -55,8 +55,9 @@ the complete node.
        flight records frees of its line and BI frees, and is queued for replay
        at once if it parks.
      - ``test_dr2_same_line_burst``, ``test_dr2_same_line_burst_timed``,
-       pipeline Murphi model
-     - passes (make test, make test-alt, make model)
+       pipeline Murphi model, ``p_woken`` and ``p_rsp_once`` (tracker
+       harness, k-induction on 6 and 8 tracker entries)
+     - passes (make test, make test-alt, make model, make formal)
    * - DR3
      - high
      - CleanUnique while a sharer's SNP port is stalled. CompE leaves and the
@@ -123,8 +124,11 @@ the complete node.
        waiter.
      - ``test_dr8_set_full_tracker_near_full``, pipeline Murphi model (BI
        age order and progress), ``test_dr8_set_full_during_move`` (MOVE done
-       in 2,234 cycles)
-     - passes (make test, make test-alt for the first test, make model)
+       in 2,234 cycles), ``p_quiesce`` (tracker harness with 2 general
+       entries: a closed core's entries are gone 40 cycles after the close
+       with one-cycle answers and 64 with two-cycle answers, k-induction)
+     - passes (make test, make test-alt for the first test, make model,
+       make formal-quiesce)
    * - DR9
      - medium
      - The AR register is loaded from S3 and also by reads issued after
@@ -233,8 +237,9 @@ the complete node.
        is looked up within a bound.
      - ``test_dr18_release_on_held_subarray``, and the pipeline checker's
        release bound (``a_release_run_bounded``, ``a_release_wait_bounded``:
-       a release offered is taken within 3 cycles). The quiesce-progress
-       proof (``make formal-quiesce``) is not decided within its limit.
+       a release offered is taken within 3 cycles). No proof covers it: the
+       tracker harness keeps the second lane idle, so its quiesce bound
+       (``make formal-quiesce``) has every release in the traffic lane.
      - passes (make test, make test-alt)
 
 Cases of the second review
@@ -419,11 +424,12 @@ tests.
    * - N4
      - The reconfiguration engine trusts the ingress and tracker statuses
        after six idle cycles, and nothing checked it.
-     - Top-level assertions at sweep start, swap and window copy, and a
-       drain bound.
+     - Top-level assertions at sweep start, in every cycle of the sweep and
+       settle steps, at swap and window copy, and a drain bound.
      - ``rwz_quiesce_chk`` in every top-level test, ``test_move_request_at_close``;
        the deliberate test bug of the test plan
-     - passes (make test, make test-alt); a count cut to two was not caught
+     - passes (make test, make test-alt); a count cut to two was not caught,
+       also not by ``a_sweep_no_request``
    * - N5
      - The tracker inferred a running sweep from the passes it saw, with a
        64-cycle timer, so the first pass of each sweep found no BI entry.

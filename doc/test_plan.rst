@@ -368,8 +368,13 @@ Invariants
      - make model
    * - Hazard ordering and quiesce progress are proved within a stated bound
        on the formal build
-     - ``p_order`` and ``p_piece_order`` (bounded, depth 14); ``p_quiesce``
-       is not decided (see Formal)
+     - ``p_order`` and ``p_piece_order`` (k-induction on 8 tracker entries,
+       and bounded to depth 14 on the formal build's 16); ``p_quiesce``
+       (k-induction on 6 entries): a closed core's tracker entries are gone
+       40 cycles after the close when every unit answers in the next cycle,
+       and 64 cycles after it when every unit takes up to two. Requests
+       still in the ingress queue at the close are not in the proof (see
+       Formal).
      - make formal, make formal-quiesce
 
 Corner cases
@@ -655,7 +660,8 @@ Sign-off runs
      - make coverage
    * - Ordering, exclusive ownership, nothing lost or duplicated and progress
        proved at small sizes
-     - see Formal. The quiesce-progress proof is not decided.
+     - see Formal. The quiesce-progress proof covers the tracker, not the
+       ingress queues.
      - make formal, make formal-quiesce
    * - 30 one-line RTL faults, each caught or shown equivalent
      - see Mutants
@@ -1487,12 +1493,12 @@ The failures come from three causes:
   first evaluation of the random start state, before the testbench drives
   ``rst_n``, so resetting the start state before the first clock edge did not
   remove them. Seeds 7 and 12 now pass. The cases are
-  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``. Since the
-  bound checkers are armed at the first reset, both still fail at time 0, on
-  checkers that are not armed yet: seeds 24 and 15 on the quiesce checker's
+  ``test_random_seed_1_seed24`` and ``test_random_seed_1_seed27``. Arming
+  the rest of the bound checkers left them failing at time 0 on the checkers
+  still unarmed: seeds 24 and 15 on the quiesce checker's
   ``a_swap_no_snoop``, seed 27 on the snoop engine property checker's
-  ``a_done_after_all`` and seed 10 on its ``a_send_once``. Both cases stay
-  known issues.
+  ``a_done_after_all`` and seed 10 on its ``a_send_once``. With those
+  checkers armed as well, both cases pass. The sweep was not run again.
 - ``test_rcfg_random_maint`` on seeds 9, 13, 19 and 29 sent a snoop of a line
   under one snoop tag while a snoop of the line under another tag was
   unanswered, so two entries of the line were active. On seeds 9 and 19 one
@@ -2115,15 +2121,13 @@ each property is written that way in a harness under ``formal/``, with
 auxiliary flops where a property needs history. Each harness drives one unit
 and states its surroundings as assumptions. Every property also has a twin in
 concurrent SVA in a bound checker in ``rtl/chk/``, which runs in every
-top-level simulation of ``make test`` and ``make test-alt``. Any result other
-than PASS (a failed, undecided or timed-out proof) fails the target. The
-quiesce property has its own target, ``make formal-quiesce``, outside CI,
-because it has not been decided within its limit, so that target fails. The
-times below are from one run of all four tasks with ``FORMAL_JOBS=1``, which
-took 8 minutes 11 seconds in all and failed on ``trk:quiesce``. The S3 task
-was run again after the pipeline moved its check bits to S4 and its lookup to
-plain entries, with the added assumption that the valid tags of a set are
-distinct, and passed.
+top-level simulation of ``make test`` and ``make test-alt``. The exception is
+the harness invariants below, which tie the harness's own pipeline model and
+bookkeeping to the tracker and have nothing to compare in the node. Any result
+other than PASS (a failed, undecided or timed-out proof) fails the target. The
+times below are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
+machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
+``make formal-quiesce`` run, which took 17 minutes 31 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -2138,7 +2142,7 @@ distinct, and passed.
      - The S3 decision writes an owned way with exactly one presence bit when
        every way it read was so, unless it logs a domain violation.
      - k-induction, smtbmc with bitwuzla
-     - 4 s
+     - 11 s
      - proved
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
@@ -2146,49 +2150,158 @@ distinct, and passed.
        once and only after its snoop was delivered, and done is reported once
        per start, after every target has been counted.
      - unbounded, abc pdr
-     - 145 s
+     - 127 s
      - proved
-   * - ``p_order``, ``p_piece_order`` (``trk:safety_bmc``)
+   * - ``p_order``, ``p_piece_order`` (``trk:safety``)
      - An entry passes the CAM only when no entry of its line admitted before
        it is still waiting or parked, and a bypass piece only when every
        earlier request of its line has freed.
-     - bounded, depth 14, abc bmc3
-     - 39 s, all five
-     - no counterexample to depth 14
-   * - ``p_one_active`` (``trk:safety_bmc``)
+     - k-induction, depth 3, smtbmc with yices, 8 tracker entries
+     - 22 s, all of ``trk:safety``
+     - proved
+   * - ``p_one_active`` (``trk:safety``)
      - At most one request or bypass piece of a line is ACTIVE. BIs sit in
        their own entries and are allowed beside it.
-     - bounded, depth 14, abc bmc3
      - (same run)
-     - no counterexample to depth 14
-   * - ``p_rsp_once``, ``p_free_answered`` (``trk:safety_bmc``)
+     - (same run)
+     - proved
+   * - ``p_rsp_once``, ``p_free_answered`` (``trk:safety``)
      - A request entry offers its response exactly once per admission and
        frees only after it was taken.
-     - bounded, depth 14, abc bmc3
      - (same run)
+     - (same run)
+     - proved
+   * - ``p_order``, ``p_piece_order``, ``p_one_active``, ``p_rsp_once``,
+       ``p_free_answered`` (``trk:safety_bmc``)
+     - The same five properties on the formal build's 16 tracker entries.
+     - bounded, depth 14, abc bmc3
+     - 42 s
      - no counterexample to depth 14
+   * - progress invariants and ``p_bi_one_per_line`` (``trk:quiesce_inv``)
+     - In the quiesce configuration, every parked entry has something that
+       will wake it, every ACTIVE entry and BI has a part in flight, every
+       lookup in flight belongs to a waiting entry, and no two reserved BIs
+       hold one line.
+     - k-induction, depth 3, smtbmc with yices, 6 tracker entries and
+       13-bit addresses
+     - 7 s (4 s under ``make formal-quiesce``)
+     - proved
    * - ``p_quiesce`` (``trk:quiesce``, ``make formal-quiesce``)
-     - 160 cycles after core 0 closes, no request entry of core 0 is left.
-     - bounded, depth 200, abc bmc3, 300 s limit
-     - 302 s
-     - not proved (time-out), fails its target
+     - 40 cycles after core 0 closes, no request entry of core 0 is left.
+     - k-induction, depth 44, smtbmc with bitwuzla, 6 tracker entries and
+       13-bit addresses, with the invariants of ``trk:quiesce_inv`` assumed
+     - 491 s
+     - proved
+   * - progress invariants and ``p_bi_one_per_line``
+       (``trk:quiesce_inv_d2``, ``make formal-quiesce``)
+     - As ``trk:quiesce_inv``, with every unit taking up to two cycles.
+     - k-induction, depth 6, smtbmc with yices, 6 tracker entries and
+       13-bit addresses
+     - 7 s
+     - proved
+   * - ``p_quiesce`` (``trk:quiesce_d2``, ``make formal-quiesce``)
+     - 64 cycles after core 0 closes, no request entry of core 0 is left,
+       with every unit taking up to two cycles.
+     - k-induction, depth 68, smtbmc with bitwuzla, with the invariants of
+       ``trk:quiesce_inv_d2`` assumed
+     - 549 s
+     - proved
 
-The tracker properties were also run unbounded (``trk:safety``, abc pdr). After
-7 minutes one of the five was proved and the run was stopped, so only the
-bounded result is claimed. Depth 14 covers only the first few requests after
-reset. It was chosen because it finishes in a few minutes, and a longer run
-reached depth 17 in 519 s with no counterexample. Each harness was checked
-against a planted fault on a copy: with the tracker's hazard forced low,
-``trk:safety_bmc`` fails, and with the snoop engine's done no longer waiting
-for its answers, ``p_done_after_all`` fails at step 5. In the first case the
-engine reports the failure but SymbiYosys stops with an error while writing the
-trace, which still fails the target.
+The unbounded tracker proofs run on their own configuration packages, which
+keep the 4 cores and 4 sets of the formal build and cut the tracker:
+``formal/rwz_cfg_trk_pkg.sv`` has 8 entries (4 general and the 4 reserved for
+BIs) for ``trk:safety``, and ``formal/rwz_cfg_quiesce_pkg.sv`` has 6 (2
+general) for the quiesce tasks. The same induction as ``trk:safety`` on the
+16 entries of the formal build was stopped unfinished after 10 minutes, and
+with 12 entries after 1 minute, while 8 entries took 24 s alone.
+``trk:safety_bmc`` keeps the bounded check of the same five properties on the
+formal build itself, to depth 14, without the strengthening invariants, which
+a bounded run does not need. The quiesce package also cuts the physical
+address to 13 bits, which leaves a 4-bit tag. The harness draws lines from two
+values, and at 40 bits the unused line bits of the entries, the CAM search
+stages and the read queue more than doubled the state (831 latches against
+372 in the model that abc reads).
 
-The quiesce property could not be decided in the time. A bounded run with a
-bound of 12 cycles and answers within 2 cycles reached depth 15 in 549 s. That
-covers only closes in the first three cycles after reset, too early for any
-request to exist, so it shows nothing and is not claimed. Drain progress is
-checked in simulation only, by ``a_closed_drained`` below.
+An induction step starts from any state in which the properties hold, and the
+tracker's properties alone fail from states that it never reaches, so the
+harness asserts strengthening invariants beside them. Each is proved in the
+same run and, where it speaks of the tracker alone, has a twin in
+``rwz_trk_prop_chk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Invariant
+     - Holds
+     - Twin
+   * - ``p_age_order``, ``p_age``
+     - The age matrix is a total order, and on live entries it agrees with
+       the admission order that the property keeps itself.
+     - ``a_age_order``, ``a_age``
+   * - ``p_offer_entry``, ``p_offer_live``, ``p_taken_idle``,
+       ``p_taken_answered``, ``p_answered_taken``, ``p_pending_unanswered``
+     - The response offer names an ACTIVE request whose response was loaded
+       and not yet taken. A loaded request has no snoop, read or deferred
+       read left, and it is answered once the offer has moved on.
+     - ``a_offer_live``, ``a_taken_idle``, ``a_taken_answered``,
+       ``a_answered_taken``, ``a_pending_unanswered``
+   * - ``p_free_pending_live``, ``p_free_pending``
+     - An entry waiting for the free pick is ACTIVE or a sweep BI, has
+       nothing in flight and, if a request, was answered.
+     - ``a_free_pending_live``, ``a_free_pending``
+   * - ``p_snoop_busy``, ``p_read_wanted``, ``p_read_queue``, ``p_go_entry``
+     - Snoop, read and write flags sit only on ACTIVE entries of the right
+       kind, and each read in the two-slot queue belongs to its own busy
+       entry with its line.
+     - ``a_snoop_busy``, ``a_read_wanted``, ``a_read_queue``,
+       ``a_go_entry``
+   * - ``p_pipe_entries``, ``p_search_follows``, ``p_rsp_out_entry``,
+       ``p_write_out_entry``, ``p_read_out_entry``, ``p_snoop_out_entry``,
+       ``p_no_sweep_bi``
+     - Harness invariants. Each op of the abstract pipeline belongs to its
+       own waiting entry with its line, the CAM's search registers follow the
+       ops, and every request the harness counts as outstanding at a unit
+       belongs to an entry that waits for it.
+     - none (the harness's own pipeline and units)
+
+The progress invariants are proved in the quiesce configuration with the
+delays bounded (``trk:quiesce_inv``), together with the invariants above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Invariant
+     - Holds
+     - Twin
+   * - ``p_woken``
+     - A parked entry not queued for replay has something that will wake
+       it: the free of an ACTIVE entry or BI of its line, an older entry of
+       its line still to finish, or a free BI entry when it waits for one.
+     - ``a_woken``
+   * - ``p_replay_ready``, ``p_bi_wait_pending``
+     - Only parked entries are queued for replay, the replay offer never
+       waits (the harness takes it at once), and only waiting or parked
+       entries are in line for a BI entry.
+     - ``a_ready_parked`` (the first part), ``a_bi_wait_pending``
+   * - ``p_bi_moves``
+     - A BI that has not snooped waits for a holder of its line still to
+       free, and one that has snooped has its snoop outstanding. The count
+       of holders that a BI waits for is at most one in the harness, which
+       has no sweep BI, and is zero once that holder has freed.
+     - ``a_bi_held`` (the first part, and a count no larger than the
+       request, sweep BI and pending free of its line)
+   * - ``p_request_moves``, ``p_in_flight``, ``p_since_closed``
+     - Every ACTIVE entry has a part at a unit or everything in for its
+       response, every waiting entry has its op in the pipeline, and the
+       close counter runs only after the close.
+     - none (harness)
+   * - ``p_bi_one_per_line``
+     - No two reserved BIs hold one line. The harness reaches no sweep BI,
+       so the rule that a sweep BI and a traffic BI of one line do not snoop
+       together is not proved.
+     - ``a_bi_one_per_line``
 
 The harnesses assume the following.
 
@@ -2196,32 +2309,138 @@ The harnesses assume the following.
   from stage A to S4 in four cycles, one op per cycle, replays ahead of new
   requests, each new request with a credit and the entry the tracker offers.
   S4 parks an op on the hazard sampled in S3, or on a wanted victim with no BI
-  entry offered, as the pipeline does. Lines come from four values so that ops
-  meet. Releases use the traffic lane, and the second lane and sweeps are idle.
-  The snoop engine, memory master, bypass unit and router answer only what they
-  were given, once. For ``trk:quiesce`` they answer within 2 cycles, the
-  response offer and the read offer are taken within 2 cycles, and the closed
-  core gets no new entry.
+  entry offered, as the pipeline does. Lines come from four values (two in
+  the quiesce tasks) so that ops meet. Releases use the traffic lane, the
+  second lane is idle and the sweep flag is free, so sweep BIs are not
+  reached. The snoop engine, memory master, bypass unit and router answer only
+  what they were given, once.
+- Quiesce tasks, in addition: each unit answers in the cycle after its request
+  and takes an offer in the cycle it is made (``DELAY=1``), or within two
+  cycles in the ``_d2`` tasks (``DELAY=2``), cores are always ready, a victim
+  is a line that a request has looked up since its last BI (so a line leaves
+  the filter at its BI and comes back only with a lookup), and the closed
+  core gets no new entry from the cycle of its close. The
+  snoop answers of the cores and the memory reads are therefore bounded to
+  one or two cycles. These are the delay assumptions of the quiesce bounds,
+  stated in ``formal/rwz_trk_env.sv`` (``a_bounded_delays``,
+  ``a_core_ready``).
 - Snoop engine (``formal/rwz_snp_env.sv``): the tracker starts an entry at most
   once until its done, with at least one target. Cores may answer anything,
   twice or unasked, but a data answer is two beats in a row.
 - S3 decision (``formal/rwz_sf_env.sv``): the valid tags of a set are
-  distinct, and every way read satisfies the property itself. Together with the init walk, which writes every way invalid, this is
-  the step of an induction over the filter contents. S2 forwarding, the second
-  lane and the S4 write are not covered.
+  distinct, and every way read satisfies the property itself. Together with
+  the init walk, which writes every way invalid, this is the step of an
+  induction over the filter contents. S2 forwarding, the second lane and the
+  S4 write are not covered.
+
+The tracker harness used to count an answered request as late for one more
+cycle. With answers allowed within 2 cycles the earlier quiesce runs in fact
+allowed only 1, and with a limit of 1 no unit could answer at all, so a
+bounded run showed nothing. The harness has a cover point, ``c_drain_late``,
+for an entry of the closed core still live when the bound runs out. Run by
+hand in cover mode with a bound of 8, it was reached at step 12, so the
+quiesce harness lets entries live past the close.
+
+Quiesce bound
+~~~~~~~~~~~~~
+
+``p_quiesce`` says that a bounded time after core 0 closes, no request entry
+of core 0 is left in the tracker. It is stated in the quiesce configuration,
+where the closed core's entries meet the other cores' entries of the same
+lines, BIs and the BI entry hand-out, and it holds under the delay
+assumptions listed above. The bound is 40 cycles when every unit, the cores'
+snoop answers and the memory reads included, answers in the cycle after its
+request (``trk:quiesce``), and 64 cycles when each takes up to two cycles
+(``trk:quiesce_d2``). Each is proved by k-induction, at depth 44 and 68, with
+the invariants of its own ``_inv`` task assumed. Assuming them is sound,
+because that task proves them from reset in the same configuration and with
+the same delays. The base case covers the closes in the first few cycles
+after reset, and the induction step carries the bound to any later close.
+
+The proof does not cover the following.
+
+- Requests of the closed core still in its ingress queue at the close. The
+  harness admits none of its requests from the close on, so the arbiter
+  priority that drains the queue is checked in simulation only, by the
+  quiesce checker's ``a_closed_drained`` (1,000 cycles).
+- Units slower than two cycles. No run was made with ``DELAY`` above 2.
+- Sweep BIs, the second lane and more than two general entries. With many
+  general entries one case found by reading is outside the bound: a reserved
+  BI's snoop start yields to a request's snoop start in the same cycle, so
+  requests that activate with snoops in every cycle would hold a BI back, and
+  with it the entries parked behind it.
+
+We made these runs of the bound on a machine shared with other jobs. All but
+the last two used the 13-bit addresses of the quiesce package, and the last
+two ran on the tracker as it was before a BI waited for every holder of its
+line. With two-cycle answers the progress invariants need depth 6, since the
+induction at depth 3 failed on ``p_request_moves``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Bound
+     - Run
+     - Time
+     - Result
+   * - 40
+     - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``)
+     - 491 s
+     - proved
+   * - 64, two-cycle answers
+     - k-induction, depth 68, smtbmc with bitwuzla (``make formal-quiesce``)
+     - 549 s
+     - proved
+   * - 64, two-cycle answers
+     - an earlier run of the same task
+     - 660 s
+     - proved
+   * - 40
+     - k-induction, depth 44, smtbmc with bitwuzla, ``make formal-quiesce``
+       before the two-cycle tasks were added
+     - 494 s
+     - proved
+   * - 40
+     - an earlier run of the same task
+     - induction step 4 minutes, base case 11 minutes
+     - proved
+   * - 32
+     - k-induction, depth 36, smtbmc with bitwuzla
+     - induction step 4.5 minutes
+     - induction step fails (see below), base case passes
+   * - 32
+     - k-induction, depth 36, smtbmc with yices
+     - stopped after 9 minutes at step 17 of the induction step
+     - not decided
+   * - 32
+     - abc pdr
+     - stopped after 20 minutes in frame 22
+     - not decided
+   * - 32
+     - abc pdr, 40-bit addresses
+     - stopped after 32 minutes in frame 13
+     - not decided
+   * - 24
+     - abc bmc3 from reset, 40-bit addresses
+     - not recorded
+     - fails at step 30
+
+The failed induction step for the bound of 32 starts with both general
+entries held by core 0 on one line, one of them parked for a BI entry while
+the snoop engine still holds all four. The first entry is served with a snoop
+and a read. A request of another core then takes the freed entry, and its
+victim is the line of the second entry, which parks again behind that BI and
+is still live 33 cycles after the close. Whether that start is reachable was
+not settled. The bmc3 run shows that an entry of the closed core can live more
+than 24 cycles after the close, so the smallest bound lies between 25 and 40.
 
 The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk`` and
 ``rwz_sf_prop_chk``. The tracker twin keeps its own admission order, apart from
-the tracker's age matrix, as the harness does.
-
-The two waived mutants are shown equivalent by ``make mutants-equiv``, outside
-CI. ``trk-04`` passed the equivalence check of ``rwz_trk_bi`` in 16 s.
-``rcfg-03`` is visible at the engine's own ``rcfg_dec_win_copy_idx`` port while
-``rcfg_dec_win_copy_valid`` is low, and the equivalence check of the engine
-with the decode gave no answer in 1,800 s, so a SymbiYosys miter of the engine
-and decode (``formal/rcfg_eq.sh``) proved it with abc pdr in 4 minutes 32
-seconds. The miter fails at step 2 when the epoch's reset value is changed
-instead.
+the tracker's age matrix, as the harness does. Like every other bound checker,
+the twins and ``rwz_quiesce_chk`` are armed at the first reset, so no assertion
+samples the random start state. The proofs read their harnesses, not these
+checkers, so the arming does not change what is proved.
 
 Quiesce checks
 --------------
@@ -2252,6 +2471,11 @@ its answer is counted there.
    * - ``a_copy_no_entry``, ``a_copy_no_burst``
      - a window is copied
      - no live tracker entry or accepted bypass burst lies in the held ranges
+   * - ``a_sweep_no_request``
+     - every cycle from a MOVE's sweep start to its swap
+     - no request of a moving core is queued, offered by an arbiter, in stage
+       A's admission or the tracker's admission register, or in a tracker
+       entry
    * - ``a_closed_drained``
      - 1,000 cycles after a core's REQ port closes
      - no request of the core is queued, offered or tracked
@@ -2289,6 +2513,14 @@ copy. These are deliberate test bugs.
      - ``test_rcfg`` (7), ``test_rcfg_target`` (1),
        ``test_move_request_at_close``
      - all pass, no assertion fired
+   * - 2, with ``a_sweep_no_request`` and the new tracker twins
+     - ``test_move_request_at_close``, ``test_rcfg`` (7),
+       ``test_rcfg_target`` (1)
+     - all pass, no assertion fired
+   * - 1, with ``a_sweep_no_request`` and the new tracker twins
+     - ``test_move_request_at_close``
+     - fails, ``a_sweep_start_no_queued`` fired at 159,882 ns, and the run
+       stopped there
    * - 1
      - ``test_move_request_at_close``
      - fails, ``a_sweep_start_no_offer`` fired at 159,880 ns (cycle 15,988),
@@ -2304,6 +2536,12 @@ cycle shows in the ingress status in the next cycle. The range status is set
 one cycle after the range changes. With a count of 1, a request taken in the
 first drain cycle is not yet in any status, and the sweep starts while it is
 at the arbiter. The count of 6 therefore has a margin of 4 cycles.
+``a_sweep_no_request`` checks every cycle of the sweep and settle steps, and
+counts a request also in stage A's admission and in the tracker's admission
+register, so a request that slipped between the statuses would show however
+late it surfaced. It did not fire with a count of 2 either, which agrees with
+the reading above. A count of 2 was not proved safe, since no proof covers
+ingress and the engine.
 
 Mutants
 -------

@@ -11,6 +11,13 @@ module rwz_quiesce_chk
     input logic rst_n
 );
 
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
+
   // disable iff samples the reset on the clock, which only the checker does
   /* verilator lint_off SYNCASYNCNET */
 
@@ -77,6 +84,22 @@ module rwz_quiesce_chk
     end
   end
 
+  // REQUESTS IN ADMISSION
+  // Stage A's offer and the tracker's admission register hold a request before its entry shows it.
+  core_vec_t [NUM_BANKS-1:0] admitted;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_admit
+    always_comb begin
+      admitted[b] = '0;
+      if (g_bank[b].u_bank.u_trk.pipe_trk_alloc_valid && !g_bank[b].u_bank.u_trk.pipe_trk_alloc.byp) begin
+        admitted[b][g_bank[b].u_bank.u_trk.pipe_trk_alloc.core] = 1'b1;
+      end
+      if (g_bank[b].u_bank.u_trk.admit_valid_q && !g_bank[b].u_bank.u_trk.admit_q.byp) begin
+        admitted[b][g_bank[b].u_bank.u_trk.admit_q.core] = 1'b1;
+      end
+    end
+  end
+
   // SNOOPS TO EACH CORE
   // A snoop is outstanding from its start in the engine until its answer is counted there.
   core_vec_t [NUM_BANKS-1:0] snooped;
@@ -139,19 +162,39 @@ module rwz_quiesce_chk
 
   // MOVE SWEEP START
   a_sweep_start_no_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> (queued & moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) sweep_start |-> (queued & moving) == '0);
   a_sweep_start_no_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> (offered & moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) sweep_start |-> (offered & moving) == '0);
   a_sweep_start_no_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       sweep_start |-> ((tracked[0] | tracked[1]) & moving) == '0);
+
+  // MOVE SWEEP AND SETTLE
+  // The status is trusted after a run of idle cycles, so a request that slipped between the
+  // statuses would show only later. Every cycle from the sweep start to the swap is checked.
+  logic sweeping_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping_q <= 1'b0;
+    end else if (sweep_start) begin
+      sweeping_q <= 1'b1;
+    end else if (swap || !u_rcfg.busy_q) begin
+      sweeping_q <= 1'b0;
+    end
+  end
+
+  a_sweep_no_request :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      sweep_start || sweeping_q
+      |-> ((queued | offered | admitted[0] | admitted[1] | tracked[0] | tracked[1]) & moving) == '0);
 
   // MOVE SWAP
   a_swap_no_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       swap |-> ((snooped[0] | snooped[1]) & moving) == '0);
   a_swap_no_snoop_offer :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> (snoop_offered & moving) == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) swap |-> (snoop_offered & moving) == '0);
 
   // DRAIN PROGRESS
   localparam int unsigned DRAIN_W = $clog2(DRAIN_BOUND + 2);
@@ -172,15 +215,15 @@ module rwz_quiesce_chk
   end
 
   a_closed_drained :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on)
       closed_cycles_q > DRAIN_W'(DRAIN_BOUND)
       |-> ((queued | offered | tracked[0] | tracked[1]) & closed) == '0);
 
   // WINDOW COPY
   a_copy_no_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) copy |-> range_entry == '0);
+  assert property (@(posedge clk) disable iff (!checks_on) copy |-> range_entry == '0);
   a_copy_no_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) copy |-> !range_burst);
+  assert property (@(posedge clk) disable iff (!checks_on) copy |-> !range_burst);
 
   /* verilator lint_on SYNCASYNCNET */
 
