@@ -224,11 +224,14 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 0.0
 
+    def shown(hit, total, width):
+        return f"{percent(hit, total):{width}.1f}" if total else f"{'none':>{width}}"
+
     table = ["unit        lines     hit   line %   branches    hit  branch %"]
     for unit in sorted(units):
         total, hit, branch_total, branch_hit = units[unit]
-        table.append(f"{unit:10} {total:6} {hit:7} {percent(hit, total):7.1f}  {branch_total:9} {branch_hit:6} "
-                     f"{percent(branch_hit, branch_total):8.1f}")
+        table.append(f"{unit:10} {total:6} {hit:7} {shown(hit, total, 7)}  {branch_total:9} {branch_hit:6} "
+                     f"{shown(branch_hit, branch_total, 8)}")
     line_total = sum(unit[0] for unit in units.values())
     line_hit = sum(unit[1] for unit in units.values())
     branch_total = sum(unit[2] for unit in units.values())
