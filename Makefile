@@ -49,9 +49,10 @@ ci-%: | $(BUILD)
 	  echo "$$rc $$seconds $$((user + system))" > $(CI_DIR)/$*.status; \
 	  echo "$$(date +%T) $* $$([ $$rc = 0 ] && echo passed || echo FAILED) in $$seconds s"
 
-# The second simulator and the mutants wait for the top-level build, so that its compile shares the
-# cores with the short parts only.
-ci-test-top ci-test-alt ci-mutants: $(filter ci-test-top-build,$(CI_RUN))
+# Only the top-level tests wait for the top-level build. The second simulator and the mutants compile
+# their own designs, so they start at once and fill the cores during the build's single-threaded
+# Verilator step.
+ci-test-top: $(filter ci-test-top-build,$(CI_RUN))
 ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 
 # LINT
@@ -91,8 +92,10 @@ test: test-unit test-top
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
 
+# The build compiles with jobs of its own rather than the jobserver's, because every top-level test waits
+# for it and it should not queue for slots behind the parts that run beside it.
 test-top-build: | $(BUILD)
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage --build-only
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --build-jobs $(JOBS) --coverage --build-only
 
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.

@@ -99,7 +99,7 @@ def coverage_on():
     return os.environ.get("RWZ_DV_COVERAGE", "0") == "1"
 
 
-def build(slots=None):
+def build(slots=None, jobs=None):
     """Verilates only when the sources or options changed since the last build."""
     import hashlib
     import cocotb_tools.config as cocotb_config
@@ -131,13 +131,18 @@ def build(slots=None):
     if stamp.exists() and stamp.read_text() == digest.hexdigest() and (target / TOP).exists():
         print(f"build is up to date in {target}")
         return
-    # under make -jN the compile takes its jobs from the same jobserver as the tests
-    jobs = [] if slots and slots.shared else ["-j", str(os.cpu_count() or 2)]
+    # under make -jN the compile takes its jobs from the same jobserver as the tests, unless jobs are given
+    env = None
+    if jobs:
+        make_jobs = ["-j", str(jobs)]
+        env = {name: value for name, value in os.environ.items() if name not in ("MAKEFLAGS", "MFLAGS")}
+    else:
+        make_jobs = [] if slots and slots.shared else ["-j", str(os.cpu_count() or 2)]
     log = target / "build.log"
     with open(log, "w") as handle:
-        for step in (command, ["make", *jobs, "-C", str(target), "-f", "Vtop.mk",
+        for step in (command, ["make", *make_jobs, "-C", str(target), "-f", "Vtop.mk",
                                "OPT_FAST=-O1", "OPT_SLOW=-O0", "VM_TRACE=0"]):
-            result = subprocess.run(step, stdout=handle, stderr=subprocess.STDOUT)
+            result = subprocess.run(step, stdout=handle, stderr=subprocess.STDOUT, env=env)
             if result.returncode:
                 raise SystemExit(f"build failed, see {log}")
     stamp.write_text(digest.hexdigest())
@@ -213,6 +218,8 @@ def main():
     parser.add_argument("--alt-cmd", help="script that compiles and runs one cocotb module on the second simulator")
     parser.add_argument("--no-build", action="store_true")
     parser.add_argument("--build-only", action="store_true")
+    parser.add_argument("--build-jobs", type=int,
+                        help="compile the build with this many jobs of its own instead of the jobserver's")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-point coverage and list each test's data file in coverage.list")
@@ -245,7 +252,7 @@ def main():
 
     slots = JobSlots(options.jobs)
     if not options.no_build and not alt_cmd:
-        build(slots)
+        build(slots, options.build_jobs)
     if options.build_only:
         return 0
 
