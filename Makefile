@@ -40,18 +40,22 @@ ci: | $(BUILD)
 
 # A part's recipe always succeeds, so that a failing part stops no other one. Its result is kept in
 # $(CI_DIR)/PART.status as the exit code, the seconds it took and the CPU seconds of all its processes.
+# The second simulator and the mutants run at a lower priority, so that the top-level build and tests,
+# which the coverage report waits for, take the cores first.
+CI_LOW_PRIORITY = test-alt mutants
+
 ci-%: SHELL := /bin/bash
 ci-%: | $(BUILD)
 	@echo "$$(date +%T) $* started"
 	@TIMEFORMAT='%0R %0U %0S'; \
-	  { time $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; rc=$$?; \
+	  { time $(if $(filter $*,$(CI_LOW_PRIORITY)),nice -n 5) $(MAKE) --no-print-directory $* \
+	    > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; rc=$$?; \
 	  read seconds user system < $(CI_DIR)/$*.time; \
 	  echo "$$rc $$seconds $$((user + system))" > $(CI_DIR)/$*.status; \
 	  echo "$$(date +%T) $* $$([ $$rc = 0 ] && echo passed || echo FAILED) in $$seconds s"
 
 # Only the top-level tests wait for the top-level build. The second simulator and the mutants compile
-# their own designs, so they start at once and fill the cores during the build's single-threaded
-# Verilator step.
+# their own designs, so they start at once and take the cores that the build leaves idle.
 ci-test-top: $(filter ci-test-top-build,$(CI_RUN))
 ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 
