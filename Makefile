@@ -1,5 +1,3 @@
-# Ruwenzori-SF build and test entry points. Tool commands live in tools/tools.mk.
-
 BUILD ?= build
 PYTHON ?= python3
 BUILDS := full layout formal
@@ -115,6 +113,7 @@ test-unit: | $(BUILD)
 	$(MAKE) --no-print-directory --output-sync=target $(if $(filter --jobserver%,$(MAKEFLAGS)),,-j$(UNIT_JOBS)) \
 	  $(UNIT_TESTS)
 
+# the L1 models, reference model and invariants against a small home node in Python
 unit-env:
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/env/tests
 
@@ -146,7 +145,7 @@ unit-ingress unit-rsp-router unit-snp-eng: unit-%:
 ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_model test_fairness test_relcomp \
   test_registers test_firmware test_review test_bypass_burst_types test_bypass_decerr \
   test_bypass_outstanding_order test_bypass_coherent_order test_bypass_window_change_in_flight \
-  test_bypass_memory_error test_random_seed_1
+  test_bypass_memory_error test_random_seed_1 test_arbiter test_spec_narrow_read_lanes
 
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \
@@ -180,6 +179,8 @@ formal-quiesce: | $(BUILD)
 	formal/run.sh $(abspath $(BUILD))/formal 1 trk:quiesce
 
 # SEED SWEEP, outside CI
+# With SEED_TESTS empty the sweep runs the random tests that seeds.py lists. SEED_LIMITS caps the seeds of
+# single long tests (TEST=N,...).
 SEEDS ?= 30
 SEED_TESTS ?=
 SEED_LIMITS ?=

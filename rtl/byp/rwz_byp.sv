@@ -8,35 +8,35 @@ module rwz_byp
     input logic swp_byp_init_done,
 
     // AXI4 SLAVE
-    input  logic [  BYP_ID_W-1:0] byp_awid,
-    input  logic [AXI_ADDR_W-1:0] byp_awaddr,
-    input  logic [           7:0] byp_awlen,
-    input  logic [           2:0] byp_awsize,
-    input  logic [           1:0] byp_awburst,
-    input  logic                  byp_awvalid,
-    output logic                  byp_awready,
-    input  logic [AXI_DATA_W-1:0] byp_wdata,
-    input  logic [AXI_STRB_W-1:0] byp_wstrb,
-    input  logic                  byp_wlast,
-    input  logic                  byp_wvalid,
-    output logic                  byp_wready,
-    output logic [  BYP_ID_W-1:0] byp_bid,
-    output logic [           1:0] byp_bresp,
-    output logic                  byp_bvalid,
-    input  logic                  byp_bready,
-    input  logic [  BYP_ID_W-1:0] byp_arid,
-    input  logic [AXI_ADDR_W-1:0] byp_araddr,
-    input  logic [           7:0] byp_arlen,
-    input  logic [           2:0] byp_arsize,
-    input  logic [           1:0] byp_arburst,
-    input  logic                  byp_arvalid,
-    output logic                  byp_arready,
-    output logic [  BYP_ID_W-1:0] byp_rid,
-    output logic [AXI_DATA_W-1:0] byp_rdata,
-    output logic [           1:0] byp_rresp,
-    output logic                  byp_rlast,
-    output logic                  byp_rvalid,
-    input  logic                  byp_rready,
+    input  logic [   BYP_ID_W-1:0] byp_awid,
+    input  logic [ AXI_ADDR_W-1:0] byp_awaddr,
+    input  logic [  AXI_LEN_W-1:0] byp_awlen,
+    input  logic [ AXI_SIZE_W-1:0] byp_awsize,
+    input  logic [AXI_BURST_W-1:0] byp_awburst,
+    input  logic                   byp_awvalid,
+    output logic                   byp_awready,
+    input  logic [ AXI_DATA_W-1:0] byp_wdata,
+    input  logic [ AXI_STRB_W-1:0] byp_wstrb,
+    input  logic                   byp_wlast,
+    input  logic                   byp_wvalid,
+    output logic                   byp_wready,
+    output logic [   BYP_ID_W-1:0] byp_bid,
+    output logic [ AXI_RESP_W-1:0] byp_bresp,
+    output logic                   byp_bvalid,
+    input  logic                   byp_bready,
+    input  logic [   BYP_ID_W-1:0] byp_arid,
+    input  logic [ AXI_ADDR_W-1:0] byp_araddr,
+    input  logic [  AXI_LEN_W-1:0] byp_arlen,
+    input  logic [ AXI_SIZE_W-1:0] byp_arsize,
+    input  logic [AXI_BURST_W-1:0] byp_arburst,
+    input  logic                   byp_arvalid,
+    output logic                   byp_arready,
+    output logic [   BYP_ID_W-1:0] byp_rid,
+    output logic [ AXI_DATA_W-1:0] byp_rdata,
+    output logic [ AXI_RESP_W-1:0] byp_rresp,
+    output logic                   byp_rlast,
+    output logic                   byp_rvalid,
+    input  logic                   byp_rready,
 
     // WINDOWS AND RECONFIGURATION
     input  win_t        [NUM_WINDOWS-1:0] dec_byp_win,
@@ -167,8 +167,6 @@ module rwz_byp
   logic [NUM_BANKS-1:0] rd_piece_ready;
   logic [NUM_WINDOWS-1:0] wr_win_busy;
   logic [NUM_WINDOWS-1:0] rd_win_busy;
-  logic wr_idle;
-  logic rd_idle;
 
   rwz_byp_wr u_wr (
       .clk                (clk),
@@ -196,8 +194,7 @@ module rwz_byp
       .mem_byp_wb_ready   (mem_byp_wb_ready),
       .mem_byp_b_valid    (mem_byp_b_valid),
       .mem_byp_b          (mem_byp_b),
-      .wr_win_busy        (wr_win_busy),
-      .wr_idle            (wr_idle)
+      .wr_win_busy        (wr_win_busy)
   );
 
   rwz_byp_rd u_rd (
@@ -217,8 +214,7 @@ module rwz_byp
       .rd_piece_ready (rd_piece_ready),
       .mem_byp_r_valid(mem_byp_r_valid),
       .mem_byp_r      (mem_byp_r),
-      .rd_win_busy    (rd_win_busy),
-      .rd_idle        (rd_idle)
+      .rd_win_busy    (rd_win_busy)
   );
 
   // PIECES TO THE BANK ARBITERS

@@ -75,35 +75,35 @@ module rwz_bank
     input  logic         [NUM_CORES-1:0] rtr_snp_snp_ready,
 
     // AXI4 MASTER
-    output logic [  MEM_ID_W-1:0] m_axi_awid,
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [           7:0] m_axi_awlen,
-    output logic [           2:0] m_axi_awsize,
-    output logic [           1:0] m_axi_awburst,
-    output logic                  m_axi_awvalid,
-    input  logic                  m_axi_awready,
-    output logic [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                  m_axi_wlast,
-    output logic                  m_axi_wvalid,
-    input  logic                  m_axi_wready,
-    input  logic [  MEM_ID_W-1:0] m_axi_bid,
-    input  logic [           1:0] m_axi_bresp,
-    input  logic                  m_axi_bvalid,
-    output logic                  m_axi_bready,
-    output logic [  MEM_ID_W-1:0] m_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [           7:0] m_axi_arlen,
-    output logic [           2:0] m_axi_arsize,
-    output logic [           1:0] m_axi_arburst,
-    output logic                  m_axi_arvalid,
-    input  logic                  m_axi_arready,
-    input  logic [  MEM_ID_W-1:0] m_axi_rid,
-    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic [           1:0] m_axi_rresp,
-    input  logic                  m_axi_rlast,
-    input  logic                  m_axi_rvalid,
-    output logic                  m_axi_rready,
+    output logic [   MEM_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    input  logic [   MEM_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    output logic [   MEM_ID_W-1:0] m_axi_arid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_arsize,
+    output logic [AXI_BURST_W-1:0] m_axi_arburst,
+    output logic                   m_axi_arvalid,
+    input  logic                   m_axi_arready,
+    input  logic [   MEM_ID_W-1:0] m_axi_rid,
+    input  logic [ AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [ AXI_RESP_W-1:0] m_axi_rresp,
+    input  logic                   m_axi_rlast,
+    input  logic                   m_axi_rvalid,
+    output logic                   m_axi_rready,
 
     // ERRORS
     output logic       [BANK_ERR_SOURCES-1:0] bank_err_valid,
@@ -159,8 +159,6 @@ module rwz_bank
   logic         mem_snp_wb_ready;
   logic         mem_trk_byp_wr_done_valid;
   trk_idx_t     mem_trk_byp_wr_done_entry;
-
-  logic         trk_idle;  // read by the tracker's unit testbench only
 
   rwz_sf_pipe #(
       .BANK(BANK)
@@ -261,8 +259,7 @@ module rwz_bank
       .rcfg_trk_range          (rcfg_trk_range),
       .trk_rcfg_range_busy     (trk_rcfg_range_busy),
       .trk_rcfg_req_cores      (trk_rcfg_req_cores),
-      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores),
-      .trk_idle                (trk_idle)
+      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores)
   );
 
   rwz_snp_eng #(
