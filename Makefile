@@ -38,18 +38,23 @@ ci: | $(BUILD)
 
 # A part's recipe always succeeds, so that a failing part stops no other one. Its result is kept in
 # $(CI_DIR)/PART.status as the exit code, the seconds it took and the CPU seconds of all its processes.
+# The second simulator and the mutants run at a lower priority, so that the top-level build and tests,
+# which the coverage report waits for, take the cores first.
+CI_LOW_PRIORITY = test-alt mutants
+
 ci-%: SHELL := /bin/bash
 ci-%: | $(BUILD)
 	@echo "$$(date +%T) $* started"
 	@TIMEFORMAT='%0R %0U %0S'; \
-	  { time $(MAKE) --no-print-directory $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; rc=$$?; \
+	  { time $(if $(filter $*,$(CI_LOW_PRIORITY)),nice -n 5) $(MAKE) --no-print-directory $* \
+	    > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; rc=$$?; \
 	  read seconds user system < $(CI_DIR)/$*.time; \
 	  echo "$$rc $$seconds $$((user + system))" > $(CI_DIR)/$*.status; \
 	  echo "$$(date +%T) $* $$([ $$rc = 0 ] && echo passed || echo FAILED) in $$seconds s"
 
-# The second simulator and the mutants wait for the top-level build, so that its compile shares the
-# cores with the short parts only.
-ci-test-top ci-test-alt ci-mutants: $(filter ci-test-top-build,$(CI_RUN))
+# Only the top-level tests wait for the top-level build. The second simulator and the mutants compile
+# their own designs, so they start at once and take the cores that the build leaves idle.
+ci-test-top: $(filter ci-test-top-build,$(CI_RUN))
 ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 
 # LINT
@@ -89,9 +94,10 @@ test: test-unit test-top
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
 
-# verilated top level for the CI parts that follow it
+# The build compiles with jobs of its own rather than the jobserver's, because every top-level test waits
+# for it and it should not queue for slots behind the parts that run beside it.
 test-top-build: | $(BUILD)
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage --build-only
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --build-jobs $(JOBS) --coverage --build-only
 
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.
