@@ -306,8 +306,9 @@ at the slow corner:
 - The pLRU array returns whole words and each lane picks its set with its own
   row bits in S2.
 
-With these, ``make synth`` gave the pipeline a worst setup slack of +97.6 ps
-in bank 0 and +129.4 ps in bank 1 (ideal clocks, before repair).
+With these, ``make synth`` gave the pipeline a worst setup slack of +43.5 ps
+in bank 0 and +39.6 ps in bank 1 (ideal clocks, before repair) on the
+released RTL.
 
 ECC injection
 ~~~~~~~~~~~~~

@@ -347,7 +347,8 @@ reconfiguration engine, sweep walker and second lane found the cases below.
        layout estimate, and the ``snp_mem_wb`` path went from 475 to 904 ps of
        slack. Ingress +455 ps, snoop engine +202 ps and router +548 ps before
        repair. Full-build figures are in the README (make synth).
-     - met, every unit with positive slack before repair in the latest
+     - met by the layout estimate (+274 ps) and in the routed banks. Before
+       repair the memory masters are 64.6 ps short in the latest
        ``make synth`` (README)
    * - C2
      - ``node_core_req_ready`` depended on the address bit of the offered
@@ -458,7 +459,8 @@ tests.
        queue slots, memory master arrival stage and snoop engine input
        register.
      - ``make synth``
-     - met, every unit with positive slack before repair in the latest
+     - met by the layout estimate (+274 ps) and in the routed banks. Before
+       repair the memory masters are 64.6 ps short in the latest
        ``make synth`` (README)
    * - N9
      - A clean, or a clean-invalidate by core or domain, leaves its line in

@@ -104,9 +104,57 @@ Results
 -------
 
 With the set-up above, both banks route with no DRC violation, meet setup and
-hold at WC and BC, and are proved equal to their RTL (see Hold margin below).
+hold at WC and BC, and are proved equal to their RTL. The release run below
+was made on the released RTL. The two runs after it were made on the RTL before
+the last read-through and the tracker's free-pick change, and show what the
+hold margin changed.
+
+Release run
+~~~~~~~~~~~
+
+``make -j2 pnr PNR_CORES=3`` with the 10 ps hold margin passed on both banks,
+side by side, in 32 minutes in all (synthesis 4, the flow 23 and the two
+equivalence proofs 5), while the machine also ran ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis
+     - 272,629, 38,253, 48,174.8 um2
+     - 272,208, 38,255, 48,197.3 um2
+   * - Layout estimate of synthesis
+     - met, +14 ps
+     - met, +0 ps
+   * - Routed cells (taps and fillers excluded), cell area, macro area
+     - 350,158, 43,681.1 um2, 10,954.9 um2
+     - 353,419, 44,074.8 um2, 10,954.9 um2
+   * - Die area, utilisation of the core
+     - 110,185.5 um2, 50.8%
+     - 110,235.3 um2, 51.2%
+   * - DRC violations after routing, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Routed setup slack, WC / BC
+     - +267.1 / +660.4 ps
+     - +199.3 / +611.6 ps
+   * - Routed hold slack, WC / BC
+     - +30.7 / +3.0 ps
+     - +41.7 / +4.7 ps
+   * - Routed netlist against its RTL
+     - equivalent
+     - equivalent
+
+``make netlist-test`` and ``make netlist-reset`` passed on the released RTL
+too, with control outputs known from cycle 1 to 615.
+
+First run on the earlier RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The figures below come from the first ``make -j2 pnr PNR_CORES=3`` on the
-current RTL, both banks side by side on a loaded machine, which repaired hold
+earlier RTL, both banks side by side on a loaded machine, which repaired hold
 with no margin. Its one miss was bank 0's hold slack at BC, so ``make pnr``
 failed on bank 0 and passed on bank 1.
 
@@ -374,7 +422,7 @@ tracker's entry state (``rtl/trk/rwz_trk.sv``) also held x in the reference,
 as the hold value of an ``if`` chain with no final ``else``, which the
 register's enable masks.
 
-Within ``make pnr`` on the current RTL, both routed banks were proved
+Within ``make pnr`` on the earlier RTL and again on the released RTL, both routed banks were proved
 equivalent in under 13 minutes each (see Results). The runs below used the job
 of ``make pnr`` by hand, with two threads, on the RTL of the third attempt. The earlier check, which let an x of the reference
 take any value, ran with one thread and ended undecided after 1,800 s (39,041
@@ -430,8 +478,9 @@ layout build's init walk takes 128 cycles instead of 512
      - pass, outputs known from cycle 1 to 615
      - 58 s
 
-Both ran on the current RTL, beside the layout runs. On the RTL before the last
-timing changes they had also passed. The reset check was also run once, on that
+Both ran on the released RTL, and before that on the RTL of the two earlier
+layout runs and on the RTL before the last timing changes, and passed each
+time. The reset check was also run once, on that
 earlier RTL, on a copy of its testbench that never asserts reset, where it
 failed on every control output from the first cycle, so the netlist does start
 from X.

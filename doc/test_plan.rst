@@ -671,8 +671,8 @@ Sign-off runs
      - make synth
    * - Each bank is placed and routed at 256 sets, and its routed netlist is
        proved equal to its RTL
-     - the layout flow, its report check and the equivalence proof. It does
-       not pass, because detailed routing did not close.
+     - the layout flow, its report check and the equivalence proof, which
+       pass on both banks (README)
      - make pnr
    * - The synthesized netlist passes one top-level test and leaves reset with
        every control output known

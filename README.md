@@ -110,25 +110,30 @@ virtual environment and calls it.
 `make ci` runs its parts side by side under one make jobserver of `JOBS` slots (all cores by
 default). The test and mutant runners take a slot for each test or mutant and start the longest
 first, by the run times in `dv/tests/durations.tsv` and `dv/mutants/durations.tsv`
-(`--save-durations` rewrites them). The second simulator and the mutants start once the top-level
-coverage build is done, and the coverage report once the unit and top-level tests are. Each part logs
-to `$(BUILD)/ci/PART.log`, and the output gives the time each part starts and ends, then a table of
-each part's result, seconds and CPU seconds, and the last lines of any failed part's log. A failing
-part stops no other part, and `make ci` fails if any part fails.
+(`--save-durations` rewrites them), and a test with no recorded time starts first. Only the top-level
+tests wait for the top-level coverage build, which compiles with `JOBS` jobs of its own. The second
+simulator and the mutants start at once at a lower priority (nice 5), and the coverage report waits
+for the unit and top-level tests. Each part logs to `$(BUILD)/ci/PART.log`, and the output gives the
+time each part starts and ends, then a table of each part's result, seconds and CPU seconds, and the
+last lines of any failed part's log. A failing part stops no other part, and `make ci` fails if any
+part fails. Tests marked as long (`test_epoch_wrap`) run only when named or with `run.py --long`.
 
-We have timed this `make ci` once, in a clean-clone `.ci/run` at nice 10 on the 8-core development
-machine while other work kept its load average between 35 and 45. Its wall times are therefore many
-times those of an idle machine. The CPU seconds add up every process of a part and depend much less on
-the load. The run was stopped before the parts that wait for the top-level build had finished.
+We timed `make ci` in the clean-clone `.ci/run` of this revision, with an empty HOME, on the 8-core
+development machine while a layout run of both banks and two syntheses kept its load average near 20.
+It passed in 1,663 s (27.7 minutes). The CPU seconds add up every process of a part and depend less
+on the load. We have not timed an idle machine.
 
 | part of `make ci` | wall time, s | CPU time, s |
 |---|---|---|
-| `test-top-build` (Verilator coverage build of the top level) | 3,083 | 760 |
-| `lint` | 1,208 | 137 |
-| `elab` | 104 | 5 |
-| `test-unit` | 2,218 | 951 |
-| `formal` | 2,712 | 192 |
-| `test-top`, `test-alt`, `mutants`, `coverage-report` | not finished | not finished |
+| `test-top-build` (Verilator coverage build of the top level) | 536 | 596 |
+| `lint` | 154 | 130 |
+| `elab` | 14 | 4 |
+| `test-unit` | 480 | 813 |
+| `formal` | 513 | 208 |
+| `test-top` | 1,120 | 3,003 |
+| `test-alt` | 1,561 | 1,761 |
+| `mutants` | 591 | 1,490 |
+| `coverage-report` | 5 | 5 |
 
 ## Measured results
 
@@ -138,54 +143,46 @@ requirements'.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
-| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.475 (bank 0), 0.473 (bank 1) | `make test` (`test_throughput`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,262 cycles (drain 6, sweep 4,232, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 97.0% (1.039 against 1.071 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,136 revisits | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.202 and 0.202 lines per cycle (0.133 and 0.130 without the MOVE) | `make test` (`test_rcfg_move_target`) |
-| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,306 cycles, drain 148 | `make test` (`test_dr10_move_drain`) |
-| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.390, 0.348 | `make test` (`test_dr9_throughput_with_snoops`) |
+| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.475 (bank 0), 0.471 (bank 1) | `make test` (`test_throughput`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,244 cycles (drain 6, sweep 4,214, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 98.7% (1.054 against 1.068 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,150 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.202 and 0.196 lines per cycle (0.135 and 0.127 without the MOVE) | `make test` (`test_rcfg_move_target`) |
+| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,294 cycles, drain 152 | `make test` (`test_dr10_move_drain`) |
+| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.390, 0.369 | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.8 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 100 passed, no known issues | `make test` |
-| directed tests on the second simulator with assertions | all pass | 64 passed (modules `test_table`, `test_crossing`, `test_sets`, `test_errors`, `test_reset`, `test_model`, `test_fairness`, `test_relcomp`, `test_registers`, `test_firmware`, `test_review`, and six directed tests of `test_bypass`) | `make test-alt` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,402 of 1,402 (100.0%), branches 1,181 of 1,183 (99.8%); per unit in `$(BUILD)/coverage` | `make coverage` |
-| cover points of the test plan | every one hit | 59 of 59 hit | `make coverage` |
-| proofs on the formal build | all pass | S3 ownership proved (k-induction), snoop engine send, count and done once proved (abc pdr), tracker ordering, bypass order, one ACTIVE entry per line and one response per admission with no counterexample to depth 14 | `make formal` |
-| quiesce progress of a closed core within 160 cycles (formal build) | proved | not decided, time-out at 300 s | `make formal-quiesce` |
+| MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles (beside traffic: see the known issues) | `make test` (`test_maint_scope_at_ports`) |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 142 passed, and the two known issues below failed as listed | `make test` |
+| top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,444 of 1,444 (100.0%), branches 1,199 of 1,199 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
+| cover points of the test plan | every one hit | 87 of 87 hit | `make coverage` |
+| proofs on the formal build | all pass | all pass: S3 ownership (k-induction), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
+| quiesce progress of a closed core within a stated bound | proved | proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
-| the two waived mutants | shown equivalent | `trk-04` by the equivalence check, `rcfg-03` by a SymbiYosys miter | `make mutants-equiv` |
+| the two waived mutants | shown equivalent | `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
-| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 694,892 cells, 162,174 um2; met by the layout estimate (+311 ps), netlist timing before repair short in two units (below) | `make synth` |
+| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error (250, 30 and 172 s on a loaded machine, against a 300 s limit) | `make model` |
+| synthesis of the full build, slow corner | 2.78 ns | 694,039 cells (114,597 registers), 162,278 um2; met by the layout estimate (+274 ps); before repair the memory masters are 64.6 ps short (below) | `make synth` |
+| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | both banks pass: every net routed, no DRC violation, worst routed setup slack +199.3 ps (WC) and hold slack +3.0 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
-wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 311 ps to
-spare (694,892 cells, 162,174 um2).
+wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 274 ps to
+spare, and its latest path runs in the writeback buffer, from `slot_issued_q` to `aw_line_q`.
 
 | unit | cells (bank 0 / bank 1) | worst slack, ps |
 |---|---|---|
-| pipeline `u_sf_pipe` | 50,516 / 51,375 | +97.6 / +129.4 |
-| tracker `u_trk` | 84,146 / 84,146 | +187.4 / +187.4 |
-| memory master `u_mem_master` | 51,281 / 51,216 | +70.2 / +70.2 |
-| snoop engine `u_snp_eng` (later run) | 65,266 / 65,017 | +564.6 / +584.3 |
-| ingress `u_ingress` (later run) | 98,704 | +74.3 |
-| response router `u_rsp_router` | 21,851 | +789.6 |
-| bypass unit `u_byp` | 28,880 | +265.2 |
-| register block `u_regs` | 5,388 | +320.2 |
-| reconfiguration engine `u_rcfg` | 1,921 | +216.9 |
-| sweep walker `u_sweep` | 1,048 | +183.1 |
-| decode `u_decode` | 3,141 | +1,640.1 |
-
-The ingress and snoop engine rows come from a later `make synth` run, after the changes that closed
-their paths (695,217 cells, layout estimate +331 ps). In that run ingress no longer has stage A's
-take reach REQ ready or the queue occupancy: each queue registers its pop and applies it a cycle later,
-and the arbiter's pointer is chosen the same way. The snoop engine picks its done entry in groups of
-eight. With no change of their own, the other units gave in that run: pipeline +50.3 / +72.5 ps,
-tracker +234.6 / +274.5 ps, memory master +25.0 / +25.0 ps, router +800.4 ps, bypass unit +224.6 ps,
-register block +454.0 ps, reconfiguration engine +54.1 ps, sweep walker +234.3 ps and decode
-+1,745.3 ps. Its latest path by the layout estimate lies in the memory master's writeback buffer, from
-`slot_issued_q` to `aw_line_q`. In the table's run it lay inside the tracker, from an entry's state to
-the sweep BI start register.
+| pipeline `u_sf_pipe` | 50,539 / 50,224 | +43.5 / +39.6 |
+| tracker `u_trk` | 84,345 / 84,345 | +116.0 / +102.6 |
+| memory master `u_mem_master` | 51,288 / 51,266 | -64.6 / -64.6 (19 late ends each) |
+| snoop engine `u_snp_eng` | 65,035 / 65,183 | +536.7 / +536.7 |
+| ingress `u_ingress` | 97,740 | +87.2 |
+| response router `u_rsp_router` | 21,868 | +855.7 |
+| bypass unit `u_byp` | 28,862 | +129.8 |
+| register block `u_regs` | 5,415 | +468.6 |
+| reconfiguration engine `u_rcfg` | 1,892 | +163.2 |
+| sweep walker `u_sweep` | 1,071 | +46.1 |
+| decode `u_decode` | 3,125 | +1,787.3 |
+| outputs | | +1,095.6 |
 
 ## Physical design
 
@@ -193,82 +190,96 @@ the sweep BI start register.
 master) at 256 sets per bank, the layout build, from one config file (`flow/config.mk`) and one SDC
 (`syn/rwz_bank.sdc`) under the stock OpenROAD-flow-scripts on ASAP7, with the router taking
 OpenROAD's place. The shared units (ingress, decode, response router, registers, reconfiguration
-engine, sweep walker and bypass) are not laid out; `make synth` times them at full size. Detailed
-routing did not close in two attempts, so there are no routed figures yet. The flow set-up, the figures
-reached up to global routing and the netlist simulations are in `doc/physical_design.rst`.
+engine, sweep walker and bypass) are not laid out; `make synth` times them at full size. The flow
+set-up, the earlier attempts and the equivalence runs are in `doc/physical_design.rst`.
 
-| figure, second attempt (RTL before the last timing changes) | bank 0 | bank 1 | make target |
+Figures of `make -j2 pnr PNR_CORES=3` on this revision, both banks side by side (32 minutes in all,
+synthesis and the equivalence proofs included), and of `make netlist-sim`. Routed figures come from
+the flow's final reports through `flow/check_reports.py`.
+
+| figure | bank 0 | bank 1 | make target |
 |---|---|---|---|
-| cells, registers, macros after the bank's synthesis | 270,467, 37,988, 39 | 273,457, 37,995, 39 | `make pnr` |
-| design area after clock tree synthesis, utilisation | 54,409 um2, 51% | 54,224 um2, 51% | `make pnr` |
-| setup / hold slack after global routing and repair, worst corner | +228.0 / +6.4 ps | +223.9 / +8.2 ps | `make pnr` |
-| detailed routing, violations left | about 1,800, still routing | 3,053, stopped with unrouted nets | `make pnr` |
+| cells, registers, area of the bank's synthesis | 272,629, 38,253, 48,174.8 um2 | 272,208, 38,255, 48,197.3 um2 | `make pnr` |
+| routed cells, macros, core utilisation | 350,158, 39, 50.8% | 353,419, 39, 51.2% | `make pnr` |
+| die area | 110,185.5 um2 | 110,235.3 um2 | `make pnr` |
+| DRC violations after routing, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
+| routed setup slack, WC / BC | +267.1 / +660.4 ps | +199.3 / +611.6 ps | `make pnr` |
+| routed hold slack, WC / BC | +30.7 / +3.0 ps | +41.7 / +4.7 ps | `make pnr` |
+| routed netlist against its RTL | equivalent | equivalent | `make pnr` |
 | directed test on the layout build's synthesized top | pass | | `make netlist-test` |
-| control outputs known from X after reset | pass | | `make netlist-reset` |
+| control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
 
 ## Known issues
 
-Each line is a missed target, a failing test, a feature not yet built, a check not run or a known
-weakness, with its reason.
+Each line is a missed target, a failing test, a check not run or a known weakness, with its reason.
+Every feature of the requirements is built, and no known issue is a data corruption or a hang.
 
-- Timing: `make synth` meets 2.78 ns by its layout estimate (+331 ps in the latest run), and before
-  repair every unit now has positive slack. Ingress (+74.3 ps) and the snoop engine (+564.6 ps) were
-  closed in the RTL. Results move by up to about 250 ps between runs after small RTL changes, so
-  several margins are thin: in the latest run the memory master had +25.0 ps, the pipeline +50.3 ps
-  and the reconfiguration engine +54.1 ps, none of them changed in that step.
-- Layout, two attempts: `make pnr` fails. Both banks passed global routing with no setup or hold
-  violation at either corner, but detailed routing left 3,053 violations and unrouted nets in bank 1,
-  mostly on M4 where the tag-array macros' pins meet the power straps, and bank 0 had about 1,800 left
-  when the run was read. The report check and the equivalence proof of the routed netlists were not
-  reached. The layout and the netlist simulations ran on the RTL before the last timing changes of the
-  pipeline, tracker, memory master and snoop engine.
-- The equivalence check of a bank (about 270,000 cells) ended undecided within its 1,800 s budget when
-  tried on a synthesized netlist with one thread. Its job lets an x of the RTL take any value, because
-  the RTL reads past the end of some index ranges and assigns x in places. By reading, ingress, decode
-  and the snoop engine hold no such place now: their only one, a `unique case` in the release
-  staging, became a plain case with a default. The tracker no longer produces x either, but the
-  equivalence reference of the bank still has one index that can go out of range, in the memory
-  master, so the job keeps that setting.
-- Layout set-up: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
-  the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
-  repair adds about 36,000 buffers per bank (5.5% of the area), because the minimum port delay is
-  20 ps. `pipe_ing_rel_ready` leaves the bank through about 1.5 ns of logic from the tracker's entry
-  state and meets the output budget only once the clock latencies on both sides are counted.
-- Formal: the quiesce-progress proof (`make formal-quiesce`, outside CI) timed out at 300 s and fails.
-  Drain progress is checked in simulation only, by the quiesce checker's `a_closed_drained` (1,000
-  cycles). The tracker's ordering, exclusivity and once-only properties are proved only to depth 14
-  (`make formal`, `trk:safety_bmc`), which covers the first few requests after reset. No proof covers
-  S2 forwarding, the second lane, the S4 write or the writeback buffer's memory order.
+- Sweep rate under traffic: the walker keeps to one set every two cycles per bank on an idle node
+  (a MAINT sweep of both banks in 2,064 cycles, `test_maint_scope_at_ports`) and beside random traffic
+  on most seeds (2,077 to 2,105 cycles on seeds 1 to 4 and 6), but took 2,161 cycles on seed 5
+  (`test_sweep_rate_random_traffic_seed5`, failing). With the traffic held on one sub-array of each
+  bank it took 5,096 cycles (`test_sweep_rate_one_subarray`, failing), because the busy sub-array gets
+  only the pass that the walker is owed in every 8 cycles. Both tests allow 2,112 cycles. The MOVE
+  target is met with this walker (above).
+- The seed sweep (`make seeds`) ran seeds 1 to 30 of every random top-level test over two sweeps, and
+  a third sweep ran seeds 31 to 52 or 53, on the RTL before the last read-through and timing change
+  (the test plan lists the runs). Since the MAINT fix every failure was a start state that fired the
+  quiesce checker or the snoop engine's property checker at time 0, before the first reset (seeds 10,
+  15, 24, 27, 37, 47 and 49). Those checkers are now armed at the first reset, and the fixed-seed cases
+  of seeds 24, 27 and 37 pass. The other four seeds and the sweep were not rerun on this revision.
+- Formal: the tracker's unbounded proofs run on cut-down configuration packages (8 entries for
+  ordering, exclusivity and once-only, 6 entries and 13-bit addresses for quiesce). On the formal
+  build's 16 entries the same properties are bounded to depth 14 (`trk:safety_bmc`). The quiesce proof
+  covers the closed core's tracker entries, not its requests still queued in ingress (checked in
+  simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
+  sweep BIs, the second lane and units slower than two cycles. `make formal-quiesce` takes about 18
+  minutes and runs outside CI. No proof covers S2 forwarding, the S4 write or the writeback buffer's
+  memory order.
+- Timing before repair, two attempts: `make synth` meets 2.78 ns by its layout estimate (+274 ps), and
+  the routed banks meet it at both corners, but before repair (ideal clocks, wires by fan-out) the
+  writeback buffer's path from `slot_issued_q` to `aw_line_q` is 64.6 ps short in both memory masters.
+  The best figure was the revision before the last tracker change, where only the tracker's free pick
+  was short, by 3.1 ps. Taking the freed line register's enable from the pick's valid gave the tracker
+  +116.0 / +102.6 ps, and the same run moved the unchanged memory masters from +63.6 to -64.6 ps.
+  Results of `make synth` move by up to about 300 ps in units that no change touched, so the margins of
+  the pipeline (+39.6 ps) and the sweep walker (+46.1 ps) are thin too.
+- Layout: `make pnr` passes on both banks with the flow's 10 ps hold repair margin. Without it, an
+  earlier run missed hold at BC in bank 0 by 1.2 ps (input `byp_mem_wb[323]`), and with it routed hold
+  at BC is still only +3.0 and +4.7 ps, because extraction after detailed routing takes back part of
+  the margin. At 256 sets the pLRU arrays are flops, so
+  the pLRU macros of the full build are not in the layout. The platform has one library for the
+  register file macro, read for both WC and BC. Hold repair adds about 40,000 buffers per bank,
+  because the minimum port delay is 20 ps. `pipe_ing_rel_ready` leaves the bank through about 1.5 ns
+  of logic from the tracker's entry state and meets the output budget only once the clock latencies on
+  both sides are counted.
 - The quiesce checks did not catch the reconfiguration engine's idle count cut to two on a copy (a
   deliberate test bug); a cut to one was caught by `test_move_request_at_close`. By reading, no status
   path between ingress, tracker and engine has a two-cycle gap, so two may be enough, and the shipped
   six leaves four cycles of margin. This was not proved.
-- Coverage: two branches stay uncovered and are not excluded (the sweep-pass wait counter holding at
-  its maximum in `rwz_sf_stage_a.sv`, and a sweep BI picked with empty targets in
-  `rwz_trk_sweep_bi.sv`). Verilator gives continuous assignments no line point, so the line figure
-  counts procedural code only. The crossing cover points count Evicts as well as WriteBacks. Several
-  cover points of the test plan are not written yet (listed there). Exclusions are line ranges, so one
-  that moves onto another line goes unnoticed.
-- `make ci` took 39 minutes in a clean-clone `.ci/run` on the 8-core development machine while its
-  parts ran one after another. By the file times of that run, the mutants took 16 minutes (seven
-  Verilator builds of the top level among them), the top-level tests 8.4 (3.1 of them the coverage
-  build), the second simulator 5.3, the unit tests 4.7, lint 2.3 and the proofs 2.0. The parts now run
-  side by side and the top-level mutants run on the second simulator first, but this `make ci` has not
-  been timed on an unloaded machine, so the half hour it aims at is not shown yet.
+- Coverage: Verilator gives continuous assignments no line point, so the line figure counts procedural
+  code only. Besides the checkers and the macro model, the exclusions are three functions that run only
+  at elaboration, two default arms that only keep a case full, and two unreachable branch arms, each
+  with an assertion that it is never taken.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
-  `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
-  tests, and the bypass module's random and bandwidth tests run on Verilator only, for run time (the
-  test plan gives the figures).
+  `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point, close, audit
+  and specification tests, and the bypass module's random and bandwidth tests run on Verilator only,
+  for run time (the test plan gives the figures).
+- The epoch wrap is checked only by long tests outside `make test`: `test_epoch_wrap` (655,920 cycles,
+  339 to 660 s), run by name or with `dv/tests/run.py --long`, and the reconfiguration unit
+  testbench's `--long` option.
 - The strict MOVE test checks the domain violation counter between the model's two counts. Up to 29
   requests per run can't be decided at the ports, because a BI ahead of the lookup looks like the
   request's own snoop.
 - The DataE for a ReadShared seen once in `test_rcfg_reset_mid_move` during an earlier integration did
-  not recur in the 16 seeds of the sweep that reached it, and its cause is unknown.
-- The seed sweep (`make seeds`) ran 8 to 20 seeds per random test, not 30 (the test plan lists them).
-  Its two start-state failures (seeds 4 and 7) came from the testbench driving reset after the first
-  clock edge and now pass as fixed-seed cases.
+  not recur in the 24 seeds of the sweeps that reached it, and its cause is unknown.
 - In the non-strict MOVE tests the moving core's lines of its own domain pool are all checked after the
   swap. Its lines of the shared pool are checked only until they lose coherence.
+- The error latencies of the specification are checked on an idle node only (`test_spec_error_latency`).
+  The waits behind queued events, and tag errors found by a release lookup or a sweep pass, are not
+  timed by a test.
+- The fewest-sharers bias of replacement is checked by the pipeline's unit testbench only. At the top
+  level `test_dr11_replacement_bias` checks that the line just filled is not the next victim, since the
+  specification leaves the victim choice free.
 - REQ ready is conservative: a full queue of one bank holds the core's requests to both banks, and a
   full queue lets REQ ready rise only two cycles after its head is granted.
 - The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
@@ -277,25 +288,22 @@ weakness, with its reason.
   WAITING a cycle later.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit. In `test_rcfg_move_target` 2,136 of the 4,184 passes are revisits.
-  A second kept entry, tried on a working copy and not kept, removed the waits for a kept entry but
-  left the MOVE at 4,299 cycles, so the sweep is bound by its 8 sweep BIs and how long each lives (the
-  architecture notes give the run). The settle step waits for whole snoop target vectors, and the
-  tracker's range status stays busy for 65 cycles after each range change.
+  ready comes back as a revisit, about half of the passes in `test_rcfg_move_target`. A second kept
+  entry, tried on a working copy and not kept, left the MOVE at 4,299 cycles, so the sweep is bound by
+  its 8 sweep BIs and how long each lives (the architecture notes give the run). The settle step waits
+  for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles after each
+  range change.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
-  the notes break down by step: the sweep takes nearly all of it, about half of its passes revisits.
+  the notes break down by step: the sweep takes nearly all of it.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
   R side move one beat per cycle, each burst costs a one-cycle bubble, and write data leaves through
   one RAM port for both banks. Beside saturating core traffic the bypass gets about a tenth of its
-  bandwidth alone, as the 17-way round robin gives it. The lanes outside a read beat's size are not
-  checked by any test.
+  bandwidth alone, as the 17-way round robin gives it.
 - An injected flip is overwritten when a same-set op rewrites that way within three cycles. A lookup
   with several erring ways cannot be produced through the injection registers, so counting per way is
   checked by the pipeline's unit testbench only.
-- Checks that are thin: the ingress tracker credit has no test of its own, the arbiter's bound of one
-  grant in 17 for each core is not checked, the header check does not compare field positions, and the
-  epoch wrap of the reconfiguration unit testbench runs only with its `--long` option, not in
-  `make test`.
 - The message model never depends on the bypass hazard order, so a fault there is not caught by it.
-  Both Murphi models are cut down to stay under five minutes; their notes say what each leaves out.
+  The pipeline model lets a victim BI and a sweep BI of one line both be active, so the rule that one
+  entry of a line snoops at a time is checked by directed tests only. Both Murphi models are cut down
+  to stay under five minutes; their notes say what each leaves out.
 - RAM use: the line-data buffer's 8 macros per bank are half filled, the bypass RAMs about a quarter.
