@@ -161,7 +161,7 @@ requirements'.
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
 | the two waived mutants | shown equivalent | `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
-| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error (250, 30 and 172 s on a loaded machine, against a 300 s limit) | `make model` |
+| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
 | synthesis of the full build, slow corner | 2.78 ns | 694,039 cells (114,597 registers), 162,278 um2; met by the layout estimate (+274 ps); before repair the memory masters are 64.6 ps short (below) | `make synth` |
 | layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | both banks pass: every net routed, no DRC violation, worst routed setup slack +199.3 ps (WC) and hold slack +3.0 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
 
@@ -233,7 +233,7 @@ Every feature of the requirements is built, and no known issue is a data corrupt
   covers the closed core's tracker entries, not its requests still queued in ingress (checked in
   simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
   sweep BIs, the second lane and units slower than two cycles. `make formal-quiesce` takes about 18
-  minutes and runs outside CI. No proof covers S2 forwarding, the S4 write or the writeback buffer's
+  minutes (13.6 in its run on this revision) and runs outside CI. No proof covers S2 forwarding, the S4 write or the writeback buffer's
   memory order.
 - Timing before repair, two attempts: `make synth` meets 2.78 ns by its layout estimate (+274 ps), and
   the routed banks meet it at both corners, but before repair (ideal clocks, wires by fan-out) the
@@ -246,10 +246,9 @@ Every feature of the requirements is built, and no known issue is a data corrupt
 - Layout: `make pnr` passes on both banks with the flow's 10 ps hold repair margin. Without it, an
   earlier run missed hold at BC in bank 0 by 1.2 ps (input `byp_mem_wb[323]`), and with it routed hold
   at BC is still only +3.0 and +4.7 ps, because extraction after detailed routing takes back part of
-  the margin. At 256 sets the pLRU arrays are flops, so
-  the pLRU macros of the full build are not in the layout. The platform has one library for the
-  register file macro, read for both WC and BC. Hold repair adds about 40,000 buffers per bank,
-  because the minimum port delay is 20 ps. `pipe_ing_rel_ready` leaves the bank through about 1.5 ns
+  the margin. At 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
+  the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
+  repair adds about 40,000 buffers per bank, because the minimum port delay is 20 ps. `pipe_ing_rel_ready` leaves the bank through about 1.5 ns
   of logic from the tracker's entry state and meets the output budget only once the clock latencies on
   both sides are counted.
 - The quiesce checks did not catch the reconfiguration engine's idle count cut to two on a copy (a
@@ -261,9 +260,10 @@ Every feature of the requirements is built, and no known issue is a data corrupt
   at elaboration, two default arms that only keep a case full, and two unreachable branch arms, each
   with an assertion that it is never taken.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
-  `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point, close, audit
-  and specification tests, and the bypass module's random and bandwidth tests run on Verilator only,
-  for run time (the test plan gives the figures).
+  `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
+  tests, the specification tests but `test_spec_narrow_read_lanes`, the MAINT scope, MOVE swap,
+  release path and codeword tests, and the bypass module's random and bandwidth tests run on Verilator
+  only, for run time (the test plan gives the figures).
 - The epoch wrap is checked only by long tests outside `make test`: `test_epoch_wrap` (655,920 cycles,
   339 to 660 s), run by name or with `dv/tests/run.py --long`, and the reconfiguration unit
   testbench's `--long` option.
