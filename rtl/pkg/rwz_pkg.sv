@@ -101,6 +101,39 @@ package rwz_pkg;
 
   typedef logic [WB_SLOT_W-1:0] wb_slot_t;
 
+  // LLC SLICE
+  // The slice has the filter's sets and sub-arrays. A data sub-array holds one line of every way of its
+  // rows, addressed {row, way}, with eight 64-bit words under SECDED each.
+  localparam int unsigned LLC_WAYS = 8;
+  localparam int unsigned LLC_WAY_W = 3;
+  localparam int unsigned LLC_PLRU_W = LLC_WAYS - 1;
+  localparam int unsigned LLC_ENTRY_W = 2 + TAG_W;
+  localparam int unsigned LLC_TAG_HAMMING_W = 6;
+  localparam int unsigned LLC_TAG_ECC_W = LLC_TAG_HAMMING_W + 1;
+  localparam int unsigned LLC_TAG_CODEWORD_W = LLC_ENTRY_W + LLC_TAG_ECC_W;
+  localparam int unsigned LLC_LINES_PER_SUBARRAY = ROWS_PER_SUBARRAY * LLC_WAYS;
+  localparam int unsigned LLC_LINE_IDX_W = ROW_W + LLC_WAY_W;
+  localparam int unsigned LLC_WORD_W = 64;
+  localparam int unsigned LLC_WORDS = LINE_W / LLC_WORD_W;
+  localparam int unsigned LLC_WORD_HAMMING_W = 7;
+  localparam int unsigned LLC_WORD_ECC_W = LLC_WORD_HAMMING_W + 1;
+  localparam int unsigned LLC_CHECK_W = LLC_WORDS * LLC_WORD_ECC_W;
+  localparam int unsigned LLC_CODEWORD_W = LINE_W + LLC_CHECK_W;
+
+  typedef logic [LLC_WAY_W-1:0] llc_way_idx_t;
+  typedef logic [LLC_WAYS-1:0] llc_way_vec_t;
+  typedef logic [LLC_PLRU_W-1:0] llc_plru_t;
+  typedef logic [LLC_LINE_IDX_W-1:0] llc_line_idx_t;
+  typedef logic [LLC_CHECK_W-1:0] llc_check_t;
+
+  typedef struct packed {
+    logic valid;
+    logic dirty;
+    tag_t tag;
+  } llc_entry_t;
+
+  typedef logic [LLC_TAG_CODEWORD_W-1:0] llc_tag_codeword_t;
+
   // CORE CHANNELS
   localparam int unsigned REQ_ID_W = 4;  // sixteen requests outstanding per core
   localparam int unsigned REL_ID_W = 2;  // four releases outstanding per core
