@@ -1913,3 +1913,663 @@ These rules are visible at the ports, so the tests can check them.
 - An unloaded ReadShared or ReadUnique miss with no snoop raises ARVALID no
   later than 5 cycles after the REQ transfer. Any memory read issued at a
   lookup has the same timing on an idle node.
+
+Last-level cache slice
+----------------------
+
+The last-level cache slice is specified here ahead of its RTL, and the node as
+built does not yet contain it, so memory is still written through as the rest
+of this specification says.
+
+Each bank has one slice of a shared, memory-side last-level cache (LLC)
+between its tracker and its memory port. The slice caches memory, not the
+cores. It keeps no presence and takes no part in snooping, and the filter
+does not see it, so the outcome table, the snoops and the invariants stay as
+specified above. Every memory access of the bank passes through it, coherent
+or bypass. The slice is write-back and allocates on a read miss of a core
+request and on a WriteBack. Snoop data and bypass pieces never allocate.
+
+The slice has the filter's sets, indexed by the same address bits, with 8 ways
+per set and 64-byte lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Sets per bank
+     - Ways
+     - Size per bank
+     - Tag codeword
+   * - full
+     - 1,024
+     - 8
+     - 512 KiB
+     - 32 bits
+   * - layout
+     - 256
+     - 8
+     - 128 KiB
+     - 34 bits
+   * - formal
+     - 4
+     - 8
+     - 2 KiB
+     - 40 bits
+
+A line is held in the slice when one way of its set is valid with its tag. A
+held line is clean or dirty. The slice changes state only as listed here:
+
+- A line enters the slice when a request's read misses and is allocated a way
+  (clean, filled with the R data), or when a WriteBack misses and is allocated
+  a way (dirty).
+- A held line becomes dirty on a WriteBack, on a bypass write, on the lookup
+  of a request that snoops an owner and on the lookup that creates a BI of it.
+  The last two mark it dirty whatever the snooped cores answer.
+- A dirty line becomes clean when an LLC clean writes it to memory.
+- A line leaves the slice as the victim of an allocation in its set, by an
+  LLC clean-invalidate, by an uncorrected tag error and by reset. A dirty line
+  that leaves as a victim or by a clean-invalidate is written to memory, and
+  one that leaves by an error or a reset is lost.
+
+Codewords
+~~~~~~~~~
+
+Each way's tag entry is one SECDED codeword built as the filter codeword is,
+with the fields below and six Hamming bits in every build. Its syndrome is 7
+bits, as the filter's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - full
+     - layout
+     - formal
+   * - tag
+     - 22:0
+     - 24:0
+     - 30:0
+   * - dirty
+     - 23
+     - 25
+     - 31
+   * - valid
+     - 24
+     - 26
+     - 32
+   * - Hamming check bits
+     - 30:25
+     - 32:27
+     - 38:33
+   * - overall parity
+     - 31
+     - 33
+     - 39
+
+A line is stored as eight 64-bit words, word i holding bytes 8i to 8i + 7
+(PA[5:3] = i), so beat 0 holds words 0 to 3. Each word is a (72,64) SECDED
+codeword with the data in bits 63:0, seven Hamming bits in 70:64 and the
+overall parity in bit 71, built by the same rule. Its syndrome is 8 bits, bit 7
+for the overall parity and bits 6:0 for the Hamming bits.
+
+Outcomes in the slice
+~~~~~~~~~~~~~~~~~~~~~
+
+Every op looks the slice up at its lookup, in pipeline order, beside the
+filter. "Hit" means that the op's line is held at that lookup. The table gives
+what the cores, the bypass port and the memory port see. Responses, snoops and
+filter changes follow the outcome table above in every row, and RelComp goes
+out as before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Op
+     - LLC hit
+     - LLC miss
+   * - ReadShared, ReadUnique or CleanUnique with data, no owner to snoop
+       (filter miss, not owned, or owner skipped)
+     - No AR. The response carries the held line.
+     - AR at the lookup, as before, and the response carries the R data. The
+       line is allocated and filled with that data unless no way can be
+       allocated (see `LLC allocation`_). No AW.
+   * - Request that snoops an owner
+     - The owner's data goes to the requester as before. Dirty data is kept
+       in the slice and no AW is made. When the owner gives no data, there is
+       no AR and the response carries the held line.
+     - Dirty data is written to memory (AW and W) and an answer without data
+       is followed by an AR, as before. Nothing is allocated.
+   * - CleanUnique granted CompE
+     - Nothing
+     - Nothing
+   * - WriteBack
+     - The data is kept in the slice. No AW.
+     - The line is allocated and its data kept, with no AW. When a request,
+       bypass piece or BI of the line is active at the release's lookup, or
+       no way can be allocated, the data is written to memory (AW and W) as
+       before.
+   * - Evict
+     - Nothing
+     - Nothing
+   * - BI, of a victim or of a sweep
+     - Dirty data is kept in the slice. No AW.
+     - Dirty data is written to memory as before.
+   * - Bypass read piece
+     - No AR. The R beats carry the held line.
+     - AR, and the R beats carry the R data. Nothing is allocated.
+   * - Bypass write piece, partial (not all 64 bytes strobed)
+     - The strobed bytes are merged into the held line. No AW. The piece's B
+       is sent once its data is in the slice.
+     - AW and W with the piece's strobes, as before. Nothing is allocated.
+   * - Bypass write piece, full (all 64 bytes strobed)
+     - The held line is replaced. No AW. The piece's B is sent once its data
+       is in the slice.
+     - AW and W with all strobes set, as before. Nothing is allocated.
+   * - LLC maintenance pass, line in range
+     - A clean writes a dirty line to memory (AW and W) and keeps it, clean.
+       A clean-invalidate writes a dirty line and removes it, and removes a
+       clean line with no AW.
+     - Nothing
+
+Apart from data errors, whether an op hits changes neither the response nor
+the data at any port, only which AR and AW transfers appear. The data of a
+hit is the data of the last write to the line that was looked up before it,
+from a WriteBack, a dirty snoop answer, a bypass write or a fill. A miss of a
+line that was evicted dirty reads memory only after the B of the victim's
+write, so it returns the same data.
+
+Memory writes therefore no longer match WriteBacks and dirty answers one to
+one. A WriteBack can reach memory never, once, or inside a later victim
+write, and a line that was never changed can be written back with its own
+data. The testbench checks the data of each write and the memory contents
+under `Memory contents`_, not the number of writes. A test that compares
+memory at its end first runs an LLC clean over the lines that it used. Lines
+that lost coherence through a logged violation are outside these rules, as
+under `Outcome table`_.
+
+LLC allocation
+~~~~~~~~~~~~~~
+
+A request read that misses, and a WriteBack that misses with no active entry
+of its line, allocate a way. The way is an invalid one when the set has any,
+and otherwise the pLRU choice among the ways that are not pinned. Which valid
+way is chosen is free. No way is allocated when:
+
+- every way of the set is pinned,
+- RWZ_LLC_CTRL.ALLOC_DIS is set,
+- the victim is dirty and the writeback buffer has no free slot.
+
+The request then reads memory and its data goes only to the requester, and
+the WriteBack goes to memory. A dirty victim is written to memory, one AW and
+W of the victim's line with all strobes set, after the allocating lookup. A
+clean victim leaves with no write.
+
+Allocation disabled stops new allocations only. Held lines still hit, take
+writes and stay dirty until an LLC clean writes them or a clean-invalidate
+removes them.
+
+A way is pinned while an op that depends on it is in flight, and a pinned way
+is never a victim and never changed by a maintenance pass. At the ports this
+means that a held line is not evicted while:
+
+- the request whose miss allocated it has not completed (its fill is pending),
+- a request that snooped an owner of it is active,
+- a BI of it is active,
+- a bypass write piece that hit it has not completed.
+
+A release of the line itself still writes a pinned way. Because the victim
+choice is free, a line held before another allocation in its set may or may
+not be held after it. A line is certain to be held while no allocation,
+clean-invalidate or tag error has touched its set since it entered the slice.
+The way last hit or allocated by a request, WriteBack or bypass piece is never
+chosen as a victim while another way can be.
+
+Where requests meet in the slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice applies the ops of one line in the order of their lookups, and the
+hazard CAM already orders every request and bypass piece of a line. The
+memory port keeps its rule that accesses to one line leave in the order they
+reach the memory master and wait for the B of an earlier write of the line. A
+dirty victim takes its place in that order at the lookup that chooses it, and
+a WriteBack at its release's lookup, not when its data arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 55 15
+
+   * - Meeting
+     - Outcome
+     - Order
+   * - A miss fills line X into a set while another miss of the set evicts
+       a line
+     - The way being filled is pinned, so the second miss never takes it. A
+       request for X waits for the filling request and then hits, getting
+       the filled data. The AR of X and the AW of the other victim are for
+       different lines and their order is free.
+     - fixed, AR and AW order free
+   * - A miss evicts dirty line Z, then an access of Z
+     - Z's write leaves after the allocating lookup. An access of Z looked up
+       after it misses, and its AR or AW waits for the B of Z's write, so it
+       reads the evicted data. An access looked up before it hits and is
+       served first, and a hit read returns the line even when the way is
+       evicted right behind it.
+     - fixed by lookup order
+   * - WriteBack of the owner crossing a request's snoop, LLC hit
+     - The request pinned the way and marked it dirty. In every order of the
+       table under `A release crossing a snoop`_, the WriteBack's data is
+       written into the way, the requester's read after an answer without
+       data comes after that write, and the requester gets the WriteBack's
+       data. No AR and no AW appear.
+     - fixed
+   * - WriteBack of the owner crossing a request's snoop, LLC miss
+     - The request allocated nothing. The release finds the request active,
+       so the WriteBack is written to memory once, and the request's AR
+       comes after the B of that write. The requester gets the WriteBack's
+       data, and the line is not allocated.
+     - fixed
+   * - WriteBack of the owner looked up before the request
+     - The WriteBack is kept in the slice (hit or allocated), the request
+       does not snoop the owner and hits, getting the WriteBack's data.
+     - fixed
+   * - Bypass partial write of line X and an eviction of X
+     - Looked up first, the piece pins X's way until it completes, so a later
+       eviction writes the merged line. Evicted first, X's old line is
+       written, the piece misses and its strobed write follows the B of that
+       write. Either way the line ends as the old line with the piece's
+       bytes.
+     - lookup order free, data fixed
+   * - Z dirty in the slice, core A holds a newer Z in M. A's WriteBack data
+       waits in the node while a miss evicts Z, and B's ReadShared of Z then
+       snoops A
+     - The victim write of Z joins Z's order at the evicting lookup and A's
+       WriteBack only at its release's lookup, behind it. Until that lookup
+       the filter lists A, so B snoops A and waits for the release. B misses
+       the slice, so A's WriteBack goes to memory after the old Z, and B's
+       AR follows both. Memory ends with A's data, which B receives. When A's
+       release is looked up before the eviction, A's data is kept in the
+       slice and the victim write carries it.
+     - order free, data fixed
+   * - LLC maintenance pass and a pinned way in range
+     - The pass leaves the way alone and revisits the set until the pin
+       ends (see `LLC maintenance`_).
+     - fixed
+   * - Bypass access and a WriteBack of one line
+     - A WriteBack counts as reaching the node for the bypass order at its
+       release's lookup, not when its data is taken. A bypass access looked
+       up before the release is ordered ahead of it, and the final value
+       stays free as under `Bypass port`_.
+     - free
+
+Memory contents
+~~~~~~~~~~~~~~~
+
+With the slice, memory is certain to hold the last data written to a line
+only after an LLC clean or clean-invalidate (MAINT with TARGET = LLC) over a
+range that holds the line has set CMD_DONE. Until then memory may hold any
+value that the line had earlier, because a dirty line can stay in the slice
+indefinitely.
+
+Data reaches the node for this rule at a WriteBack's RelComp, at the last
+transfer of a dirty snoop answer and at a bypass write's B. At the CMD_DONE
+of an LLC MAINT over a range, memory holds for each line of the range the
+last data that reached the node for it before the command write, provided
+that no WriteBack, dirty answer or bypass write of the line reached the node
+from the command write on. A line written after the command write may hold
+either value. A line that a core holds in M is not in the node, so firmware that
+needs memory up to date runs a filter clean of the range first and an LLC
+clean after it.
+
+A filter MAINT, a WINDOW and a MOVE work on the filter alone. Their BIs keep
+dirty data in the slice whenever the line is held there, as the outcome table
+above says, so they leave memory stale for those lines and leave the slice's
+contents otherwise unchanged. The bypass port reads through the slice, so a
+window goes live without an LLC clean. Only agents that reach memory without
+the node need one.
+
+LLC maintenance
+~~~~~~~~~~~~~~~
+
+MAINT takes a target in RWZ_RCFG_CMD.TARGET: 0 for the filter, which runs as
+under `Maintenance`_, and 1 for the slice. An LLC MAINT takes its range from
+RWZ_MAINT_BASE and RWZ_MAINT_LIMIT and only a range scope. One with SCOPE not
+0 is refused and logged as a refused command (class 7). It runs in the
+background with no holds, snoops no core and leaves the filter alone.
+
+- Clean writes each dirty line of the range to memory and keeps it, clean.
+- Clean-invalidate writes each dirty line of the range to memory and removes
+  it, and removes each clean line of the range with no write.
+
+The sweep walker passes every set of both banks at least once, at most one
+set per two cycles per bank, so an LLC MAINT also takes at least 2,048 cycles
+in the full build. A pass writes at most one dirty line. It revisits the set
+when more lines of the range remain to be written, when the writeback buffer
+has no free slot, and when it finds a pinned way in the range that it must
+handle: dirty for clean, dirty or clean for clean-invalidate. Every pin ends
+when the op behind it completes, so the revisits are bounded (DR23).
+
+CMD_DONE of an LLC MAINT is set once every set has been passed with nothing
+left and every write of the sweep has its B, together with every write of a
+range line that was already on its way to memory when the walk ended. The
+memory rule of `Memory contents`_ then holds. No AW of the sweep leaves after
+CMD_DONE.
+
+A line of the range held at the command write, and not written from then on,
+is handled. A line allocated after the command write may or may not be,
+depending on whether its set was already passed.
+
+LLC errors
+~~~~~~~~~~
+
+Every lookup whose result stands (it does not park) checks all 8 tag
+codewords of its set: requests, bypass pieces, releases and sweep passes.
+Every read of a line from the data arrays checks its 8 words: hit reads for a
+request or bypass read, merges, victim reads and maintenance reads. The slice
+logs four error classes, 8 to 11.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 18 47 30
+
+   * - Class
+     - Name
+     - Action
+     - Captured fields
+   * - 8
+     - LLC tag corrected
+     - Corrected and scrubbed by the lookup's write
+     - bank, way, syndrome, line with the corrected tag
+   * - 9
+     - LLC tag uncorrected
+     - Way dropped (treated as invalid and written invalid). A dirty line's
+       data is lost and memory keeps its older value. The line misses from
+       then on.
+     - bank, way, syndrome, set and bank bits of the line (tag bits
+       undefined)
+   * - 10
+     - LLC data corrected
+     - The corrected line is used. A line that stays in the slice is
+       scrubbed by a write of the corrected line, unless a later write of
+       that way replaces it first. A victim read and a clean-invalidate read
+       never scrub.
+     - bank, way, word, syndrome, line
+   * - 11
+     - LLC data uncorrected
+     - The requester gets the line with ``err`` set on both transfers, as
+       for a memory read error, and a bypass read gets SLVERR on every beat
+       of the piece. The line stays as it is, so each later read flags it
+       again, until a full write replaces it or it leaves.
+     - bank, way, word, syndrome, line
+
+A lookup that reads several bad tag ways counts each of them, and its report
+of a class carries the fields of the lowest bad way. A data read counts at
+most one error of each of classes 10 and 11 whatever the number of bad words,
+with the fields of the lowest bad word of each class.
+
+These cases follow from the rules above:
+
+- A fill from an R that is not OKAY (DR22) gives the requester ``err`` and
+  logs a memory read error (class 4) as before. The line is allocated with
+  check bits that are uncorrectable in every word, so every later read of the
+  line from the slice, for any core or the bypass port, flags the error and
+  counts class 11. As a clean
+  victim it leaves with no write.
+- A dirty victim, or a line that an LLC clean writes, with a corrected error
+  is written to memory corrected and counts class 10.
+- A dirty victim, or a line that an LLC clean writes, with an uncorrectable
+  word is still written to memory as one full line with all strobes set and
+  an OKAY outcome expected. Correct and corrected words carry their data and
+  the uncorrectable words are undefined. Class 11 is counted and captured
+  with the victim's line, way, lowest bad word and syndrome, and raises the
+  interrupt. We write the line rather than drop it because the AXI port
+  carries no poison, so either choice loses the bad words, and a full write
+  keeps every other word up to date.
+- A bypass partial write that merges into a line with an uncorrectable word
+  counts class 11 and answers SLVERR on its B. Words that the piece strobes
+  in full take the new data with good check bits, and the others keep their
+  uncorrectable check bits.
+- A memory write error on a victim or clean write is logged as class 5 with
+  the line, as before.
+
+The LLC classes are counted in RWZ_CNT[8] to RWZ_CNT[11] and raise their
+interrupt bits. They are captured in RWZ_LLC_ERR_INFO, RWZ_LLC_ERR_ADDR_LO and
+RWZ_LLC_ERR_ADDR_HI, which work as RWZ_ERR_INFO and its address registers but
+only for classes 8 to 11, so an LLC event never hides a filter or port error
+in RWZ_ERR_INFO. When several LLC events arrive in one cycle, the capture
+takes class 9, then 11, then 8, then 10, and bank 0 ahead of bank 1. The
+firmware driver's status call also reads these three registers, after the
+others.
+
+A tag error found by a lookup shows in the registers from the second cycle
+after the lookup, as a filter tag error does. A data error shows no later than
+the second cycle after the first port transfer that carries the line read or
+follows from it: the first RSP transfer or bypass R beat of the data, the
+first W beat of a victim or clean write, or the B of a merged bypass write.
+A scrub is not visible at the ports.
+
+ECC injection reaches the slice through its own registers. With
+RWZ_LLC_INJ_CTRL.ARRAY = 0 the mask flips bits of the tag codeword that the
+next allocation of the chosen bank writes, by a request or a WriteBack. As in
+the filter, a same-set op within three pipeline cycles that rewrites that way
+writes the codeword without the flip, and both outcomes are allowed. With
+ARRAY = 1 the mask flips bits of word WORD in the next line that the chosen
+bank writes into its data arrays, other than a scrub. One flipped bit gives a
+corrected error and two an uncorrected one when the codeword is next read.
+ARM clears itself when the flip is applied.
+
+LLC registers
+~~~~~~~~~~~~~
+
+The slice needs the registers below, at proposed offsets in free space of the
+map. The register map, the register header and their checks change together
+with the register block in the step that builds the slice, so these
+registers are not yet listed under `Register map`_.
+
+.. list-table:: Proposed LLC registers
+   :header-rows: 1
+   :widths: 12 26 14 14 34
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x080
+     - RWZ_LLC_CTRL
+     - RW
+     - 0x00000000
+     - Slice control
+   * - 0x084
+     - RWZ_LLC_ERR_INFO
+     - W1C, bit 0
+     - 0x00000000
+     - First captured LLC error
+   * - 0x088
+     - RWZ_LLC_ERR_ADDR_LO
+     - RO
+     - 0x00000000
+     - PA[31:0] of the captured LLC error
+   * - 0x08C
+     - RWZ_LLC_ERR_ADDR_HI
+     - RO
+     - 0x00000000
+     - PA[39:32] of the captured LLC error in bits 7:0
+   * - 0x090 + 4(c - 8)
+     - RWZ_CNT[c], c = 8..11
+     - RW, write clears
+     - 0x00000000
+     - Errors of class c: RWZ_CNT_LLC_TAG_CORR, RWZ_CNT_LLC_TAG_UNCORR,
+       RWZ_CNT_LLC_DATA_CORR, RWZ_CNT_LLC_DATA_UNCORR
+   * - 0x0A0 + 4b
+     - RWZ_LLC_HIT[b], b = 0..1
+     - RW, write clears
+     - 0x00000000
+     - Hits of bank b
+   * - 0x0A8 + 4b
+     - RWZ_LLC_MISS[b]
+     - RW, write clears
+     - 0x00000000
+     - Misses of bank b
+   * - 0x0B0 + 4b
+     - RWZ_LLC_DIRTY_EVICT[b]
+     - RW, write clears
+     - 0x00000000
+     - Dirty victims of bank b
+   * - 0x0C0
+     - RWZ_LLC_INJ_CTRL
+     - RW
+     - 0x00000000
+     - LLC ECC injection control
+   * - 0x0C4
+     - RWZ_LLC_INJ_MASK_LO
+     - RW
+     - 0x00000000
+     - Codeword bits 31:0 to flip
+   * - 0x0C8
+     - RWZ_LLC_INJ_MASK_MID
+     - RW
+     - 0x00000000
+     - Codeword bits 63:32 to flip
+   * - 0x0CC
+     - RWZ_LLC_INJ_MASK_HI
+     - RW
+     - 0x00000000
+     - Codeword bits 71:64 to flip, in bits 7:0
+
+.. list-table:: Proposed LLC register fields
+   :header-rows: 1
+   :widths: 24 10 16 50
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - RWZ_LLC_CTRL
+     - 0
+     - ALLOC_DIS
+     - No new allocation in either bank
+   * - RWZ_LLC_ERR_INFO
+     - 0
+     - VALID
+     - An LLC error is captured. Write 1 to clear it, OVERFLOW and the
+       captured fields.
+   * - RWZ_LLC_ERR_INFO
+     - 1
+     - OVERFLOW
+     - An LLC error was counted that the capture does not hold
+   * - RWZ_LLC_ERR_INFO
+     - 7:4
+     - CLASS
+     - Error class, 8 to 11
+   * - RWZ_LLC_ERR_INFO
+     - 8
+     - BANK
+     - Bank that logged it
+   * - RWZ_LLC_ERR_INFO
+     - 14:12
+     - WAY
+     - LLC way
+   * - RWZ_LLC_ERR_INFO
+     - 18:16
+     - WORD
+     - Lowest bad word (classes 10 and 11)
+   * - RWZ_LLC_ERR_INFO
+     - 31:24
+     - SYNDROME
+     - Tag syndrome in bits 30:24 (classes 8 and 9), word syndrome
+       (classes 10 and 11)
+   * - RWZ_LLC_HIT, RWZ_LLC_MISS, RWZ_LLC_DIRTY_EVICT
+     - 31:0
+     - COUNT
+     - Saturates at all ones. Any write clears it.
+   * - RWZ_LLC_INJ_CTRL
+     - 0
+     - ARM
+     - Flip the mask bits in the next write of the chosen array and bank.
+       Clears itself when used.
+   * - RWZ_LLC_INJ_CTRL
+     - 1
+     - BANK
+     - Bank to inject into
+   * - RWZ_LLC_INJ_CTRL
+     - 2
+     - ARRAY
+     - 0 tag, 1 data
+   * - RWZ_LLC_INJ_CTRL
+     - 6:4
+     - WORD
+     - Data word to inject into (ARRAY = 1)
+
+The set of a captured error is given by the set index bits of its line
+address (PA[16:7] in the full build). Mask bits above the chosen codeword's
+width are ignored. Fields that a class does not use read zero.
+
+A hit or a miss is counted for each lookup that stands of a request that
+needs data, a WriteBack and a bypass piece. Evicts, CleanUnique granted CompE,
+BIs and sweep passes are not counted, so the hits and misses of a bank add up
+to those lookups. A dirty eviction is counted for each dirty victim of an
+allocation, which is one AW of the victim's line. Writes of an LLC MAINT are
+not counted. An event shows in its counter from the second cycle after the
+lookup, and a write to a counter in the cycle of an event clears it and then
+counts the event, as for RWZ_CNT.
+
+RWZ_LLC_CTRL.ALLOC_DIS applies to every request whose REQ transfer comes two or
+more cycles after the access cycle of the write, as RWZ_MODE does. An earlier
+request, and a release or bypass piece in flight at the write, may be looked
+up under either value.
+
+The slice also changes three registers of the map:
+
+- RWZ_RCFG_CMD gains TARGET in bit 11 (0 filter, 1 LLC), so its readback mask
+  becomes 0x000F0F73. TARGET is ignored unless OP is MAINT.
+- RWZ_IRQ_STATUS and RWZ_IRQ_ENABLE gain bits 9 to 12 for classes 8 to 11
+  (bit c + 1 for class c). The enables of the two uncorrected classes (bits
+  10 and 12) are set at reset, as that of the uncorrected tag error is, so
+  RWZ_IRQ_ENABLE resets to 0x00001502.
+- RWZ_BUILD gains LLC_WAYS in bits 31:24 (8, or 0 for a node without the
+  slice), so it reads 0x08400A10 in the full build, 0x08400810 in the
+  layout build and 0x08100204 in the formal build. The slice's sets are the
+  filter's (SET_BITS). RWZ_ID has no free bits and keeps its value.
+
+Performance targets
+~~~~~~~~~~~~~~~~~~~
+
+These are targets for the slice, to be measured by tests once it is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Target
+   * - Unloaded ReadShared or ReadUnique that hits the slice with no snoop,
+       REQ transfer to the first RSP transfer, RSP ready high
+     - 12 cycles or fewer
+   * - Random ReadShared and ReadUnique from 16 cores on a footprint that the
+       slice holds, DataE and DataS responses per cycle per bank served
+       without an AR
+     - 0.6 or more
+   * - Random ReadShared and ReadUnique from 16 cores against 80-cycle
+       memory on a footprint far larger than the slice, AR lines per cycle
+       per bank
+     - 0.45 or more, as without the slice
+   * - Unloaded read that misses the filter and the slice, REQ transfer to
+       ARVALID
+     - 5 cycles or fewer, as without the slice
+
+LLC reset
+~~~~~~~~~
+
+The slice is reset with the node and has no port of its own, so no port
+accepts a transfer while it is in reset, as under `Reset`_. Its contents are
+lost, dirty lines included, and memory keeps whatever older value each line
+had. A test that resets in mid-traffic therefore accepts for each line any
+value that it had before the reset.
+
+The init walk writes every LLC tag invalid in the same rows and cycles as the
+filter entries, so it takes no longer and the ports become ready at the edges
+given under `Reset`_. The data arrays are never read before they are written,
+because a way is read only while it is valid and every allocation writes its
+way before any read of it. A request accepted in the first cycle after the
+walk misses the slice and is served as on an idle node.
