@@ -558,6 +558,314 @@ a read piece skip the line-data buffer and go to the bypass unit on
 before it issues the piece. R errors and B errors are reported on two error
 ports (classes 4 and 5).
 
+Last-level cache slice
+----------------------
+
+The slice is planned and not yet built. This section gives its
+microarchitecture as far as the lookup, the tracker and the memory master see
+it. The data unit's queues and ports, the one-port RAM wrapper and the
+replacement unit are described in their own sections.
+
+Each bank gets one slice between its tracker and its memory master. Its tags
+live in the snoop-filter pipeline, beside the filter's, so every LLC decision
+is made at a lookup in pipeline order and needs no stage of its own. Its data
+lives in two one-port data sub-arrays behind a data unit, which runs the line
+reads and writes that the lookups decide. The writeback buffer carries lines
+both ways between the slice and memory.
+
+Lookup
+~~~~~~
+
+The LLC tag array has the filter's sets and sub-arrays, so one row address
+serves both. Each row holds the 8 tag codewords of a set (valid, dirty, tag,
+SECDED). The stages do the same work as for the filter state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - LLC work
+   * - S1
+     - LLC tag and pLRU read with the filter row. The CAM search also
+       returns the pinned LLC ways of the op's set.
+   * - S2
+     - SECDED check and correction of all 8 ways. Forwarding of LLC ways and
+       pLRU from the ops two and three ahead on the sub-array.
+   * - S3
+     - Merge of the op directly ahead, tag compare, pin correction, victim
+       choice, LLC outcome. A miss in both the filter and the slice still
+       loads the memory read here.
+   * - S4
+     - Write of changed and corrected ways and the LLC pLRU. Data ops pushed
+       to the sub-array's data queue.
+
+Requests, replays, bypass pieces, releases and sweep passes all read the LLC
+tags. A bypass piece still skips the filter part. A parked op writes nothing
+and pushes nothing, so, as for the filter, its write is never a forwarding
+source. A lookup that makes a BI (a miss with a filter victim, or a sweep
+pass) looks two lines up in the same S3: its own line and the victim's, which
+lies in the same set. The BI's way is pinned before the own line's victim is
+chosen, so the two never take one way.
+
+The LLC pLRU is a 7-bit tree per set. A request, bypass piece or WriteBack
+that hits or allocates makes its way most recent, from either lane. BIs,
+Evicts and sweep passes leave it alone. The filter's own pLRU stays written by
+the traffic lane only, and the write mask lets the second lane write the LLC
+bits of a set alone.
+
+S2 and S3 are the long stages, with +39.6 ps left in bank 1 before repair,
+and the LLC compare, pin correction and victim choice add to S3. We plan to
+compare the LLC tags in S2 on the corrected and forwarded ways, as the sharer
+counts are made there, so that S3 only corrects the hit and pin vectors for
+the op directly ahead. The 5-cycle AR path keeps its stages.
+
+S3 outcomes
+~~~~~~~~~~~
+
+"Later op" is the entry's one data op that waits for data or an answer, with
+its queue place held from S3 (DR20). Everything else is pushed at S4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Op
+     - LLC hit
+     - LLC miss
+   * - Request, no owner to snoop
+     - pLRU. Hit read to the entry's line-data slot. No memory read.
+     - Memory read from S3. The allocated way is written valid and clean and
+       pinned by the entry. Later op: fill from the fill buffer.
+   * - Request that snoops an owner
+     - Way marked dirty and pinned by the entry. Later op: dirty-data write
+       from its writeback slot, or after an answer without data a read to
+       the line-data slot.
+     - No change. Dirty data to memory, and a read after an answer without
+       data, as before.
+   * - WriteBack
+     - Marked dirty, pLRU. Write from the release's slot into the way.
+     - With no ACTIVE entry of the line and a way to allocate: way written
+       valid and dirty, then the write from the slot. Otherwise the slot
+       joins the line's memory order and goes to memory.
+   * - Evict
+     - Nothing
+     - Nothing
+   * - BI made in this S3 (victim or sweep)
+     - Victim's way marked dirty and pinned by the BI. Later op: dirty-data
+       write from its slot.
+     - Dirty data to memory, as before
+   * - Bypass read piece
+     - pLRU. Hit read to the bypass unit.
+     - Memory read from S3, as before. No allocation.
+   * - Bypass write piece
+     - Marked dirty, pLRU, pinned by the piece. Later op: merge (partial) or
+       write (full) from its slot once both beats are in.
+     - To memory, as before. No allocation.
+   * - LLC maintenance pass
+     - The lowest dirty unpinned way in range takes a slot here when one is
+       free, is read to it at S4 and is written clean (clean) or invalid
+       (clean-invalidate). Clean-invalidate also writes invalid every clean
+       unpinned way in range. Revisit when more remain or a pinned way in
+       range needs handling.
+     - Nothing
+
+An allocation whose victim is dirty takes a writeback slot in its S3 and
+pushes the victim read to that slot at S4, ahead of its own data op. Data ops
+of one way therefore run in the order of the lookups that decided them. A
+later op joins its queue only when its data or answer is in, and pinning
+keeps every other op off its way until then, apart from the release of the
+line itself.
+
+Allocation and pinning
+~~~~~~~~~~~~~~~~~~~~~~
+
+A miss of a request read or a WriteBack allocates an invalid way that is not
+pinned, or else the pLRU choice among the unpinned ways, with the tree
+restricted to them as the filter restricts its own to the fewest sharers. It
+allocates nothing when every way is pinned, when RWZ_LLC_CTRL.ALLOC_DIS is
+set, or when the victim is dirty and the memory master reports no free
+writeback slot in that cycle. The slot level reaches S3 as the BI-entry answer
+does.
+
+Pins are held in the tracker. A request that fills or snoops an owner, a BI
+whose line hit and a bypass write piece that hit keep an LLC way and a pin
+bit in their entry, and the set is that of the entry's line. The S1 search
+returns the 8-bit pinned vector of the op's set for each lane. S3 corrects it
+for pins set and freed since the search, from the same record that corrects
+the hazard answer, so a pin set by the op directly ahead is seen. A pin ends
+when its entry frees. An entry that fills frees only after its fill is
+written, and a bypass write piece only after its merge or write.
+
+A pinned way is never a victim and never changed by a maintenance pass. Only
+the release of its own line writes it, which is the WriteBack crossing of a
+request that hit. A way dropped for an uncorrected tag error stays pinned
+until its entry frees, so allocation never takes it meanwhile.
+
+Writeback buffer and memory write order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The writeback buffer holds WriteBack data from arrival, dirty snoop data,
+bypass write data, dirty victims and the writes of an LLC MAINT. S3 decides
+where each slot goes, into a way through the data unit or to memory. Victims
+and maintenance writes take their slot at S3, and the data follows from the
+data arrays.
+
+A slot joins its line's memory write order at the S3 that sends it to memory,
+not when its data arrives (DR21). For a victim or a maintenance write that is
+the S3 of the op that chose it, so the write-order check sees the line from
+the next cycle and a read of the line one op behind waits for its B. A
+WriteBack joins at its release's S3, behind any victim of the line chosen
+earlier. Until then the filter still lists the releaser, so a coherent read
+of the line snoops it and waits for the release. A bypass read does not, and
+the specification lets it pass. Dirty snoop data of an entry that missed, and
+bypass write data of a piece that missed, join when they enter the buffer,
+which is safe because their entry is ACTIVE on the line and no release of the
+line carries data meanwhile. The write-order check (DR12) compares a read or
+write against the joined slots only.
+
+The buffer has one RAM per beat (DR24), so a whole line moves between it and
+the data arrays in one cycle, and W still takes one beat per cycle.
+
+Maintenance
+~~~~~~~~~~~
+
+An LLC MAINT runs through the sweep walker with the range scope. Its passes
+take the second lane as filter passes do, read the set's LLC tags and handle
+at most one dirty line each, as in the S3 table. The walker's revisit queue
+takes a set back when dirty lines of the range remain, when no writeback slot
+was free, or when a pinned way in range needs handling (dirty for clean, any
+for clean-invalidate). A pinned dirty way is therefore never skipped (DR23).
+The revisits are bounded because every pin ends when its entry frees, and
+entries that pin depend only on memory, snoop answers, releases and the
+requester taking its response.
+
+CMD_DONE waits in SETTLE. When the walker reports done, the engine takes a
+snapshot of the writeback slots that have joined the memory order, which
+holds every write of the sweep, and clears each bit on its slot's B. CMD_DONE
+follows once the snapshot is empty. A victim of a range line chosen just
+before its set was passed is therefore in memory at CMD_DONE as well.
+
+Errors
+~~~~~~
+
+The LLC tags are checked in S2 like the filter's. A corrected way is written
+back in S4, and an uncorrectable one is left out of the hit check and written
+invalid. Each lane reports its LLC corrected and uncorrected ways as separate
+error sources with the count and the fields of the lowest bad way.
+
+The data unit checks all 8 words of every line that it reads. The rules for
+scrubs and errored fills close DR19 and DR22:
+
+- A hit read, a merge read or a clean read that corrects a word writes the
+  corrected line back as the next op of its queue, and skips it when a
+  younger queued op already writes that way.
+- A victim read and a clean-invalidate read never scrub, since the line
+  leaves.
+- A fill from an errored R writes the correct check bits with two Hamming
+  bits inverted in every word, which reads back as an uncorrected error.
+  The line stays clean, so it is dropped without a write when evicted.
+- A dirty victim or a clean write with an uncorrectable word is written to
+  memory in full with all strobes, corrected words corrected and bad words
+  as read.
+- A merge keeps the poisoned check bits in every bad word that the piece
+  does not strobe in full, and the piece's B carries SLVERR.
+
+The data unit reports corrected and uncorrected lines with the lowest bad
+word's index and syndrome. The register block logs the four LLC classes with
+their own capture, so the existing capture order of classes 0 to 7 is
+unchanged.
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array, per bank
+     - Full build
+     - Macros
+     - Layout build
+     - Macros
+   * - LLC tag, 2 sub-arrays
+     - 512 x 256 each (8 x 32)
+     - 32 fakeregfile_128x64
+     - 128 x 272 each (8 x 34)
+     - 10
+   * - pLRU of the filter and the slice, 4 sets a row, 2 sub-arrays
+     - 128 x 88 each
+     - 4 fakeregfile_128x64 (2 more)
+     - 32 x 88 each
+     - flops
+   * - LLC data, 2 sub-arrays, one-port
+     - 4,096 lines x 576 each
+     - 64 fakeram7_256x256 and 64 fakeram7_256x32
+     - 1,024 lines x 576 each
+     - 16 and 16
+   * - writeback buffer, one RAM per beat, data and strobes
+     - 64 x 288 each
+     - 10 fakeregfile_128x64 (5 more)
+     - 64 x 288 each
+     - 10 (5 more)
+
+A data sub-array is addressed by row and way and reads or writes one whole
+line a cycle. Its 512 data bits take two fakeram7_256x256 side by side and its
+64 check bits two fakeram7_256x32, 16 deep in the full build and 4 deep in the
+layout build. These macros are one-port with no write mask, so a partial write
+is a read, a merge and a full write, and the LLC tag array keeps the write
+mask of its register-file macros to write one way alone.
+
+With the slice a bank has 278 macros in the full build (167 more) and 86 in
+the layout build (47 more), so the full build has 569 and the layout build
+185. The 32 data macros of a layout bank are the largest change to its
+floorplan.
+
+LLC budgets
+~~~~~~~~~~~
+
+These are the plan's figures. Nothing of the slice has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Budget
+   * - Unloaded LLC hit, REQ transfer to the first RSP transfer within 12
+       cycles
+     - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4 (hit), S4 5 (hit read
+       pushed), macro read 6, check and correct 7, line-data slot write 8,
+       response offered 9, router accepts and reads the line 10, first RSP
+       transfer 11. The cycles after the slot write are those of the existing
+       response path, which no test has timed from the slot write, so the
+       hit-latency test will be the first measurement of the one cycle left.
+   * - LLC hits, 0.6 lines per cycle per bank or more
+     - A hit costs one lookup and one line read of its data sub-array. The
+       lookups are about 0.6 requests and 0.6 releases per cycle over both
+       lanes. The pipeline's unit testbench measured 0.791 requests and
+       0.439 releases per cycle under random traffic, only a little above
+       1.2 lookups in all, so this target has little margin. Each data
+       sub-array takes about 0.3 hit reads and 0.1 to 0.15 WriteBack writes
+       per cycle. The line-data buffer takes 0.6 whole lines per cycle from
+       hits through the write ports that R and snoop data use.
+   * - Memory port at 0.45 lines per cycle per bank with the slice on a
+       footprint far larger than it
+     - AR still carries at most 0.5. Each data sub-array takes about 0.23
+       fills, 0.1 dirty victims and 0.1 WriteBack writes per cycle, under
+       its one op per cycle with room for merges. R is held back only by a
+       full fill buffer. A filling entry lives a few cycles longer than
+       before, about 45 of the 60 general entries. Victim slots live from S3
+       to B, about 0.2 x 90, or 18 of the 64 slots.
+   * - Writeback buffer ports (DR24)
+     - Each beat RAM takes about 0.45 writes (WriteBack beats, victim lines,
+       dirty snoop data) and 0.4 reads (to the data arrays and to W) per
+       cycle at 0.45 lines per cycle, under its one read and one write.
+   * - AR within 5 cycles of acceptance
+     - Unchanged. A read that misses the filter and the slice loads AR from
+       S3 in cycle 4, with ARVALID in cycle 5. The LLC compare must fit the
+       S3 timing (see Lookup).
+
+
 Ingress and router
 ------------------
 
