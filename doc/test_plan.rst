@@ -2616,3 +2616,263 @@ rules below were fixed. Each counterexample became a directed test.
 
 ``test_model_release_crossing_no_error`` checks the answers, data and snoops
 of both orders, and that the protocol error counter stays at zero.
+
+Last-level cache slice
+----------------------
+
+The tests below are planned and not yet written, because the slice is not
+built. None has run. They are written from the interface specification's
+section on the slice and the review rows DR19 to DR24, and they join the
+suite with the RTL of the slice. Every top-level test of the slice ends with
+an LLC clean over the lines that it used, so that the end-of-test memory
+check still holds, and the model accepts a hit or a miss wherever the
+specification leaves the victim choice free. The last column names a
+subsection of the specification's slice section, or a review row.
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 48 20
+
+   * - Test (planned)
+     - Checks
+     - Requirement or review row
+   * - ``test_llc_read_no_owner_hit``
+     - ReadShared and ReadUnique of a held line, filter miss, not owned and
+       owner skipped: no AR, held data in the response, a hit counted
+     - Outcomes in the slice
+   * - ``test_llc_read_no_owner_miss``
+     - The same reads missing: AR, the line filled, and a second core's read
+       then hits with no AR
+     - Outcomes in the slice
+   * - ``test_llc_read_owner_hit``
+     - Owner answers with dirty data, clean data and no data on a held line:
+       no AR, no AW, the owner's or the held data, and a later LLC clean
+       writes the line
+     - Outcomes in the slice
+   * - ``test_llc_read_owner_miss``
+     - The same answers on a line not held: AW of dirty data, AR after an
+       answer without data, nothing allocated
+     - Outcomes in the slice
+   * - ``test_llc_clean_unique_comp_e``
+     - CleanUnique granted CompE leaves the slice and its counters alone
+     - Outcomes in the slice
+   * - ``test_llc_writeback_hit``, ``test_llc_writeback_miss``
+     - WriteBack of a held line and of one not held: no AW and the data in
+       later hits. A miss with an active request of the line, and one that
+       cannot allocate, writes memory once.
+     - Outcomes in the slice, LLC allocation
+   * - ``test_llc_evict``
+     - Evict of held and unheld lines changes nothing in the slice
+     - Outcomes in the slice
+   * - ``test_llc_victim_bi_hit``, ``test_llc_victim_bi_miss``
+     - A traffic BI whose line is held keeps its dirty answer with no AW, and
+       one whose line is not held writes it
+     - Outcomes in the slice
+   * - ``test_llc_sweep_bi_hit``, ``test_llc_sweep_bi_miss``
+     - A filter clean over held and unheld dirty lines: AW only for the
+       unheld ones, memory stale for the held ones until an LLC clean
+     - Outcomes in the slice, Memory contents
+   * - ``test_llc_bypass_read_hit``, ``test_llc_bypass_read_miss``
+     - Bypass reads of a held line with no AR, and of an unheld one with an
+       AR each time, nothing allocated
+     - Outcomes in the slice
+   * - ``test_llc_bypass_partial_write_hit``,
+       ``test_llc_bypass_partial_write_miss``
+     - Strobed bypass writes merged into a held line with no AW, and written
+       to memory with their strobes when not held, then read back
+     - Outcomes in the slice
+   * - ``test_llc_bypass_full_write_hit``,
+       ``test_llc_bypass_full_write_miss``
+     - Full-line bypass writes on held and unheld lines, then read back by a
+       core and by the bypass port
+     - Outcomes in the slice
+   * - ``test_llc_maint_pass_outcomes``
+     - LLC clean and clean-invalidate over a range with dirty, clean and
+       out-of-range lines: AW only for dirty lines in range, clean-invalidated
+       lines miss afterwards
+     - LLC maintenance
+   * - ``test_llc_dirty_victim_write``
+     - Allocations evicting dirty and clean victims: one AW of each dirty
+       victim after the allocating lookup, none for a clean one, the dirty
+       eviction counter
+     - LLC allocation
+   * - ``test_llc_fill_meets_eviction``
+     - Two misses into one set a few cycles apart with one invalid way and
+       a dirty victim: the way being filled is never taken, and an access of
+       the evicted line waits for the B of its write
+     - Where requests meet in the slice
+   * - ``test_llc_wb_crossing_snoop_hit``
+     - Owner's WriteBack crossing a request's snoop on a held line, in the
+       three orders: no AR, no AW, the WriteBack's data to the requester
+     - Where requests meet in the slice
+   * - ``test_llc_wb_crossing_snoop_miss``
+     - The same three orders on a line not held: one AW, the AR after its B,
+       the WriteBack's data to the requester, nothing allocated
+     - Where requests meet in the slice
+   * - ``test_llc_bypass_partial_write_meets_eviction``
+     - A strobed bypass write and an eviction of its line at several
+       offsets: the line ends as the old line with the piece's bytes
+     - Where requests meet in the slice
+   * - ``test_dr19_victim_error_under_writeback``
+     - An injected corrected error in a dirty victim while a WriteBack
+       allocates its way: memory gets the corrected victim, and later hits
+       return the WriteBack's data with no error
+     - DR19
+   * - ``test_dr19_scrub_skipped_by_write``
+     - A hit that corrects an error followed at once by a WriteBack of the
+       same way: later hits return the WriteBack's data
+     - DR19
+   * - ``test_dr20_owner_snoops_cross_writebacks``
+     - Sixteen ReadShared hitting held owned lines of even sets, each owner
+       answering RELEASE_PENDING before its WriteBack, with a cycle watchdog
+     - DR20
+   * - ``test_dr21_writeback_behind_victim``
+     - The review's sequence: A's WriteBack data waiting, a miss evicting
+       dirty Z, B's read of Z. Memory ends with A's data and B receives it.
+     - DR21
+   * - ``test_dr22_errored_fill_then_hit``
+     - SLVERR on the R of a fill, then a hit from another core: ``err`` set,
+       class 11 counted, and the line's eviction writes nothing
+     - DR22
+   * - ``test_dr23_llc_clean_with_pinned_dirty_way``
+     - An LLC clean over a range while a BI of a dirty range line is held at
+       its SNP port: the set is revisited and memory is current at CMD_DONE
+     - DR23
+   * - ``test_llc_set_all_pinned``
+     - Every way of a set pinned by fills with R held back: a further miss
+       allocates nothing and reads memory, and its line misses again later
+     - LLC allocation
+   * - ``test_llc_writeback_buffer_full``
+     - B held back until the writeback buffer is full of dirty victims:
+       misses allocate nothing while no slot is free, WriteBacks go to
+       memory, every write lands with the right data
+     - LLC allocation
+   * - ``test_llc_fill_buffer_full``
+     - Fills arriving faster than the data sub-array takes them: R ready
+       drops, and no R beat is lost
+     - Memory ports
+   * - ``test_llc_alloc_disabled``
+     - ALLOC_DIS set and cleared mid-traffic: no allocation from the second
+       cycle after the write, held lines still hit and stay dirty, and an
+       LLC clean then writes them
+     - LLC registers, LLC allocation
+   * - ``test_llc_maint_clean_random_traffic``,
+       ``test_llc_maint_clean_inv_random_traffic``
+     - LLC clean and clean-invalidate over a range beside random traffic:
+       memory after CMD_DONE matches the model for every line not written
+       after the command write
+     - Memory contents, LLC maintenance
+   * - ``test_llc_maint_scope_refused``
+     - An LLC MAINT with a core or domain scope is refused (class 7)
+     - LLC maintenance
+   * - ``test_llc_filter_clean_then_llc_clean``
+     - A filter clean leaves held dirty lines stale in memory, an LLC clean
+       makes them current, and DMA reads after a WINDOW see the slice's data
+     - Memory contents
+   * - ``test_llc_reset_mid_fill``, ``test_llc_reset_mid_victim``
+     - Reset with fills outstanding and with a victim write whose AW is taken
+       and W not, peers reset together, an access in the first cycle after
+       the init walk: served as on an idle node, no unknown value at a port
+     - LLC reset, requirements on reset
+   * - ``test_llc_ecc_tag_corrected``, ``test_llc_ecc_tag_uncorrected``
+     - Injected one- and two-bit flips in a tag codeword: count, capture
+       (bank, way, syndrome, line or set), interrupt, scrub or dropped line
+     - LLC errors
+   * - ``test_llc_ecc_data_corrected``, ``test_llc_ecc_data_uncorrected``
+     - Injected flips in one data word, read by a core and by the bypass
+       port: corrected data or ``err`` and SLVERR, count, capture with the
+       word, scrub
+     - LLC errors
+   * - ``test_llc_dirty_victim_data_error``
+     - Corrected and uncorrectable errors in a dirty victim: memory gets the
+       corrected line, or a full write with the bad word undefined and class
+       11 captured with the victim's line
+     - LLC errors
+   * - ``test_llc_merge_data_error``
+     - A strobed bypass write into a line with an uncorrectable word: SLVERR
+       on B, class 11, later reads still flag the unstrobed word
+     - LLC errors
+   * - ``test_llc_registers``
+     - Reset values and access of the LLC registers, RWZ_BUILD.LLC_WAYS, the
+       TARGET readback, the interrupt enables, and hit and miss counts that
+       add up to the model's counted lookups
+     - LLC registers
+   * - ``test_random_llc_fits``, ``test_random_llc_overflow``,
+       ``test_random_llc_far``
+     - Random traffic from every core and the bypass port on footprints
+       that fit the slice, exceed it slightly and far exceed it, memory
+       compared after a filter clean and an LLC clean
+     - Outcomes in the slice, DR21
+   * - ``test_random_llc_small_footprint_writebacks``
+     - A footprint of a few sets per bank with heavy WriteBack traffic, so
+       victims and WriteBacks of one line meet often
+     - DR21
+   * - ``test_llc_hit_latency``
+     - Unloaded hit, REQ transfer to first RSP transfer, at most 12 cycles
+     - Performance targets
+   * - ``test_llc_hit_throughput``
+     - Random ReadShared and ReadUnique on a footprint that the slice holds,
+       at least 0.6 responses per cycle per bank served without an AR
+     - Performance targets
+   * - ``test_llc_memory_port_throughput``
+     - The same traffic on a footprint far larger than the slice, at least
+       0.45 AR lines per cycle per bank
+     - Performance targets, DR24
+   * - ``test_read_miss_latency``, extended
+     - A read that misses the filter and the slice raises ARVALID within 5
+       cycles
+     - Performance targets
+
+Unit tests
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 48 20
+
+   * - Test (planned)
+     - Checks
+     - Requirement or review row
+   * - ``llc_same_set_back_to_back`` (pipeline unit)
+     - LLC ways and pLRU forwarded to ops one, two and three behind on a
+       set, from both lanes, and never from a parked op
+     - Lookup
+   * - ``llc_pin_correction`` (pipeline and tracker units)
+     - Pins set and freed between an op's search and its S3 are seen, so a
+       pinned way is never a victim
+     - Allocation and pinning
+   * - ``llc_bi_and_allocation_one_s3`` (pipeline unit)
+     - A miss that makes a BI pins the victim's way before choosing its own
+     - Allocation and pinning
+   * - ``llc_ecc_every_bit`` (pipeline and data units)
+     - Every bit of the tag codeword and of a data word, one and two at a
+       time, with its syndrome
+     - LLC errors
+   * - ``llc_way_order`` (data unit)
+     - Ops of one way run in lookup order, a later op joins only when its
+       data or answer is in, and a full queue never blocks a release's op
+     - DR20
+   * - ``llc_scrub_skip`` (data unit)
+     - A scrub is dropped when a younger queued op writes the way, and a
+       victim read never scrubs
+     - DR19
+   * - ``llc_poisoned_fill`` (data unit)
+     - A fill from an errored R reads back uncorrectable in every word
+     - DR22
+   * - ``llc_fill_buffer_backpressure`` (data unit and memory master)
+     - A full fill buffer holds R back, and R flows again as it drains
+     - Memory ports
+   * - ``llc_slot_joins_at_s3`` (memory master unit)
+     - A WriteBack slot joins its line's order at its release's S3, behind
+       a victim chosen earlier, and the LLC MAINT snapshot clears on the Bs
+     - DR21, DR23
+   * - ``ram_1p_rows_and_tiles`` (one-port RAM wrapper)
+     - Every row and way read after write, in the full and layout tilings
+     - RAMs
+   * - ``llc_plru_unpinned`` (replacement unit)
+     - Invalid unpinned way first, the tree restricted to unpinned ways, and
+       the way last hit or allocated never chosen while another can be
+     - LLC allocation
