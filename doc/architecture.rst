@@ -677,6 +677,13 @@ later op joins its queue only when its data or answer is in, and pinning
 keeps every other op off its way until then, apart from the release of the
 line itself.
 
+The pipeline never stalls, so stage A admits an op only when its sub-array's
+data queue has room for the ops that its S4 pushes. That room comes from a
+pool apart from the entries' own places, and the ops in it wait only on
+writeback data already arriving and on slots reserved at S3, never on
+requests or releases. Admission can therefore delay a release but never
+block it (DR20).
+
 Allocation and pinning
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -694,8 +701,10 @@ bit in their entry, and the set is that of the entry's line. The S1 search
 returns the 8-bit pinned vector of the op's set for each lane. S3 corrects it
 for pins set and freed since the search, from the same record that corrects
 the hazard answer, so a pin set by the op directly ahead is seen. A pin ends
-when its entry frees. An entry that fills frees only after its fill is
-written, and a bypass write piece only after its merge or write.
+when its entry frees. An entry frees only after its later op has joined the
+queue, so an op decided after the pin ends runs behind it. An entry that
+fills frees only after its fill is written, and a bypass write piece only
+after its merge or write.
 
 A pinned way is never a victim and never changed by a maintenance pass. Only
 the release of its own line writes it, which is the WriteBack crossing of a
@@ -757,9 +766,10 @@ error sources with the count and the fields of the lowest bad way.
 The data unit checks all 8 words of every line that it reads. The rules for
 scrubs and errored fills close DR19 and DR22:
 
-- A hit read, a merge read or a clean read that corrects a word writes the
-  corrected line back as the next op of its queue, and skips it when a
-  younger queued op already writes that way.
+- A hit read or a clean read that corrects a word writes the corrected line
+  back as the next op of its queue, and skips it when a younger queued op
+  already writes that way. A merge writes the corrected words with its own
+  write.
 - A victim read and a clean-invalidate read never scrub, since the line
   leaves.
 - A fill from an errored R writes the correct check bits with two Hamming
