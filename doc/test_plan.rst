@@ -2627,7 +2627,7 @@ suite with the RTL of the slice. Every top-level test of the slice ends with
 an LLC clean over the lines that it used, so that the end-of-test memory
 check still holds, and the model accepts a hit or a miss wherever the
 specification leaves the victim choice free. The last column names a
-subsection of the specification's slice section, or a review row.
+section of the specification or of the architecture notes, or a review row.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
