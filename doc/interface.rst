@@ -2247,7 +2247,7 @@ in the full build. A pass writes at most one dirty line. It revisits the set
 when more lines of the range remain to be written, when the writeback buffer
 has no free slot, and when it finds a pinned way in the range that it must
 handle: dirty for clean, dirty or clean for clean-invalidate. Every pin ends
-when the op behind it completes, so the revisits are bounded (DR23).
+when the op behind it completes, so the revisits are bounded.
 
 CMD_DONE of an LLC MAINT is set once every set has been passed with nothing
 left and every write of the sweep has its B, together with every write of a
@@ -2309,12 +2309,11 @@ with the fields of the lowest bad word of each class.
 
 These cases follow from the rules above:
 
-- A fill from an R that is not OKAY (DR22) gives the requester ``err`` and
-  logs a memory read error (class 4) as before. The line is allocated with
-  check bits that are uncorrectable in every word, so every later read of the
-  line from the slice, for any core or the bypass port, flags the error and
-  counts class 11. As a clean
-  victim it leaves with no write.
+- A fill from an R that is not OKAY gives the requester ``err`` and logs a
+  memory read error (class 4) as before. The line is allocated with check bits
+  that are uncorrectable in every word, so every later read of the line from
+  the slice, for any core or the bypass port, flags the error and counts class
+  11. As a clean victim it leaves with no write.
 - A dirty victim, or a line that an LLC clean writes, with a corrected error
   is written to memory corrected and counts class 10.
 - A dirty victim, or a line that an LLC clean writes, with an uncorrectable
