@@ -2312,8 +2312,8 @@ These cases follow from the rules above:
 - A fill from an R that is not OKAY gives the requester ``err`` and logs a
   memory read error (class 4) as before. The line is allocated with check bits
   that are uncorrectable in every word, so every later read of the line from
-  the slice, for any core or the bypass port, flags the error and counts class
-  11. As a clean victim it leaves with no write.
+  the slice, for any core or the bypass port, flags the error and counts as
+  class 11. As a clean victim it leaves with no write.
 - A dirty victim, or a line that an LLC clean writes, with a corrected error
   is written to memory corrected and counts class 10.
 - A dirty victim, or a line that an LLC clean writes, with an uncorrectable
