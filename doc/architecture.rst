@@ -706,9 +706,9 @@ queue, so an op decided after the pin ends runs behind it. An entry that
 fills frees only after its fill is written, and a bypass write piece only
 after its merge or write.
 
-A pinned way is never a victim and never changed by a maintenance pass. Only
-the release of its own line writes it, which is the WriteBack crossing of a
-request that hit. A way dropped for an uncorrected tag error stays pinned
+A pinned way is never a victim and never changed by a maintenance pass.
+Apart from the pinning entry's own later op, only the release of its line
+writes it, which is the WriteBack crossing of a request that hit. A way dropped for an uncorrected tag error stays pinned
 until its entry frees, so allocation never takes it meanwhile.
 
 Writeback buffer and memory write order
