@@ -7,6 +7,8 @@ lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
 lib/rwz_ram_1r1w.sv
 lib/rwz_shift_queue.sv
+lib/rwz_secded_enc.sv
+lib/rwz_secded_dec.sv
 ingress/rwz_decode.sv
 regs/rwz_regs_err_log.sv
 regs/rwz_regs.sv
@@ -16,8 +18,6 @@ ingress/rwz_ing_hold_arb.sv
 ingress/rwz_ing_rel_stage.sv
 ingress/rwz_ing_srsp_stage.sv
 ingress/rwz_ingress.sv
-sf/rwz_sf_secded_enc.sv
-sf/rwz_sf_secded_dec.sv
 sf/rwz_sf_sharer_count.sv
 sf/rwz_sf_replace.sv
 sf/rwz_sf_lookup.sv

@@ -129,8 +129,9 @@ module rwz_sf_lane
     logic gained;
     logic lost;
 
-    rwz_sf_secded_dec #(
-        .DATA_W(SF_ENTRY_W)
+    rwz_secded_dec #(
+        .DATA_W   (SF_ENTRY_W),
+        .HAMMING_W(SF_ECC_W - 1)
     ) u_dec (
         .codeword_in  (tag_rd_data[sub_s2][w]),
         .codeword_out (fixed_s2[w]),

@@ -526,8 +526,9 @@ module rwz_sf_pipe
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
       logic [SF_ECC_W-1:0] check;
 
-      rwz_sf_secded_enc #(
-          .DATA_W(SF_ENTRY_W)
+      rwz_secded_enc #(
+          .DATA_W   (SF_ENTRY_W),
+          .HAMMING_W(SF_ECC_W - 1)
       ) u_enc (
           .data (fwd_s4[sub].state.entry[w]),
           .check(check)

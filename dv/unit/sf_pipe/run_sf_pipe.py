@@ -15,8 +15,7 @@ ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
 
 UNIT_FILES = [
-    "sf/rwz_sf_pkg.sv", "sf/rwz_sf_secded_enc.sv", "sf/rwz_sf_secded_dec.sv",
-    "sf/rwz_sf_sharer_count.sv", "sf/rwz_sf_replace.sv", "sf/rwz_sf_lookup.sv",
+    "sf/rwz_sf_pkg.sv", "sf/rwz_sf_sharer_count.sv", "sf/rwz_sf_replace.sv", "sf/rwz_sf_lookup.sv",
     "sf/rwz_sf_second_lookup.sv", "sf/rwz_sf_err_capture.sv", "sf/rwz_sf_lane.sv",
     "sf/rwz_sf_stage_a.sv", "sf/rwz_sf_tag_array.sv", "sf/rwz_sf_plru_array.sv",
     "sf/rwz_sf_pipe.sv", "models/fakeregfile_128x64.sv", "chk/rwz_sf_pipe_chk.sv",

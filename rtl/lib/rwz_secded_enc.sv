@@ -1,7 +1,7 @@
-// SECDED check bits of one snoop-filter entry.
-module rwz_sf_secded_enc #(
+// SECDED check bits of one data word.
+module rwz_secded_enc #(
     parameter  int unsigned DATA_W    = 41,
-    localparam int unsigned HAMMING_W = 6,
+    parameter  int unsigned HAMMING_W = 6,
     localparam int unsigned CHECK_W   = HAMMING_W + 1
 ) (
     input  logic [ DATA_W-1:0] data,
@@ -22,6 +22,16 @@ module rwz_sf_secded_enc #(
     end
     return mask;
   endfunction
+
+  // PARAMETER CHECK
+  if (DATA_W > (1 << HAMMING_W) - HAMMING_W - 1) begin : g_too_few_check_bits
+    $error(
+        "rwz_secded_enc: %0d Hamming bits cover at most %0d data bits, not %0d",
+        HAMMING_W,
+        (1 << HAMMING_W) - HAMMING_W - 1,
+        DATA_W
+    );
+  end
 
   logic [HAMMING_W-1:0] hamming;
 

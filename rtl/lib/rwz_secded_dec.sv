@@ -1,7 +1,7 @@
-// SECDED check and single-bit correction of one snoop-filter codeword.
-module rwz_sf_secded_dec #(
+// SECDED check and single-bit correction of one codeword.
+module rwz_secded_dec #(
     parameter  int unsigned DATA_W     = 41,
-    localparam int unsigned HAMMING_W  = 6,
+    parameter  int unsigned HAMMING_W  = 6,
     localparam int unsigned CHECK_W    = HAMMING_W + 1,
     localparam int unsigned CODEWORD_W = DATA_W + CHECK_W
 ) (
@@ -38,8 +38,9 @@ module rwz_sf_secded_dec #(
   assign data           = codeword_in[DATA_W-1:0];
   assign hamming_stored = codeword_in[DATA_W+:HAMMING_W];
 
-  rwz_sf_secded_enc #(
-      .DATA_W(DATA_W)
+  rwz_secded_enc #(
+      .DATA_W   (DATA_W),
+      .HAMMING_W(HAMMING_W)
   ) u_enc (
       .data (data),
       .check(check_calc)
