@@ -6,6 +6,7 @@ lib/rwz_reset_sync.sv
 lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
 lib/rwz_ram_1r1w.sv
+lib/rwz_ram_1p.sv
 lib/rwz_shift_queue.sv
 lib/rwz_secded_enc.sv
 lib/rwz_secded_dec.sv

@@ -1,1 +1,3 @@
 models/fakeregfile_128x64.sv
+models/fakeram7_256x256.sv
+models/fakeram7_256x32.sv
