@@ -29,6 +29,7 @@ sf/rwz_sf_err_capture.sv
 sf/rwz_sf_lane.sv
 sf/rwz_sf_stage_a.sv
 sf/rwz_sf_pipe.sv
+llc/rwz_llc_tag_array.sv
 trk/rwz_trk_age.sv
 trk/rwz_trk_oldest.sv
 trk/rwz_trk_bi.sv
