@@ -7,7 +7,7 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-.PHONY: ci lint lint-verilator lint-slang test test-top test-top-build test-unit test-alt coverage \
+.PHONY: ci lint lint-verilator lint-slang lint-units test test-top test-top-build test-unit test-alt coverage \
   coverage-report formal formal-quiesce mutants mutants-equiv elab model tool-versions clean
 
 # CI
@@ -58,7 +58,12 @@ ci-test-top: $(filter ci-test-top-build,$(CI_RUN))
 ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 
 # LINT
-lint: lint-verilator lint-slang
+# Unit tops that are not yet under rwz_top are linted on their own, on every build. Parameters of a top
+# follow its name, joined by colons (rwz_ram_1p:DEPTH=16:WIDTH=40).
+LINT_UNITS ?= rwz_llc_tag_array rwz_llc_replace rwz_llc_plru_touch rwz_ram_1p rwz_ram_1p:DEPTH=4096:WIDTH=64 \
+  rwz_ram_1p:DEPTH=16:WIDTH=40
+
+lint: lint-verilator lint-slang lint-units
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
@@ -71,6 +76,18 @@ lint-verilator-%:
 lint-slang-%:
 	@echo "lint (slang) $*"
 	@slang --quiet -Werror --top rwz_top $(call LINT_LISTS,$*)
+
+lint-units: $(addprefix lint-units-,$(BUILDS))
+
+lint-units-%:
+	@for unit in $(LINT_UNITS); do \
+	  top=$${unit%%:*}; params=; \
+	  for param in $$(echo $$unit | tr ':' ' ' | cut -s -d' ' -f2-); do params="$$params -G$$param"; done; \
+	  echo "lint (Verilator, slang) $* $$unit"; \
+	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt rtl/lint/units.vlt $(call LINT_LISTS,$*) \
+	    --top-module $$top $$params || exit 1; \
+	  slang --quiet -Werror --top $$top $(call LINT_LISTS,$*) $$params || exit 1; \
+	done
 
 # ELAB
 elab:
