@@ -8,9 +8,10 @@ EQUIV_BIN ?= eqcheck
 
 # ELAB
 # Reads one build of the whole design and refuses latches, combinational loops, undriven and multiply
-# driven nets. The macro model is read as a trusted file so that the macros stay black boxes.
+# driven nets. The macro models are read as trusted files so that the macros stay black boxes.
 ELAB_CMD = $(SYNTH_BIN) lint --top rwz_top --rules chip --no-latches --check-all \
-  --ours rtl/models/fakeregfile_128x64.sv -F rtl/rwz_$(1).f
+  --ours rtl/models/fakeregfile_128x64.sv --ours rtl/models/fakeram7_256x256.sv \
+  --ours rtl/models/fakeram7_256x32.sv -F rtl/rwz_$(1).f
 
 # SECOND SIMULATOR
 # Runs one cocotb module against rwz_top with assertions on; the results file is read by the caller.
@@ -26,13 +27,14 @@ TOOL_VERSIONS_CMD = $(SYNTH_BIN) --version; $(ALT_SIM_BIN) --version 2>&1 | head
   $(PNR_BIN) -version 2>&1 | head -n 1; $(EQUIV_BIN) --version 2>&1 | head -n 1
 
 # SYNTHESIS
-# Slow-corner RVT cells as the platform lists them for its WC corner, then the register file macro. The
-# macro library comes last because the first library sets the time unit (ps for the cells, ns for it).
+# Slow-corner RVT cells as the platform lists them for its WC corner, then the register file and one-port
+# macros. The macro libraries come last because the first library sets the time unit (ps for the cells,
+# ns for them).
 SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  fakeregfile_128x64.lib)
+  fakeregfile_128x64.lib fakeram7_256x256.lib fakeram7_256x32.lib)
 SYNTH_DONT_USE = $(shell sed -n 's/^export DONT_USE_CELLS *+\{0,1\}= *//p' $(FLOW_HOME)/platforms/asap7/config.mk)
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT ?= medium
