@@ -119,7 +119,7 @@ test-top-build: | $(BUILD)
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.
 UNIT_TESTS := unit-trk unit-rsp-router unit-mem unit-sf-pipe unit-ingress unit-rcfg unit-byp unit-snp-eng \
-  unit-regs unit-env
+  unit-regs unit-llc unit-env
 UNIT_JOBS ?= 4
 UNIT_DIR = $(abspath $(BUILD))/unit
 
@@ -145,6 +145,9 @@ unit-mem:
 
 unit-regs:
 	cd dv/unit/regs && RWZ_BUILD_DIR=$(UNIT_DIR)/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-llc:
+	cd dv/unit/llc && RWZ_BUILD_DIR=$(UNIT_DIR)/llc $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 unit-byp:
 	cd dv/unit/byp && RWZ_BUILD_DIR=$(UNIT_DIR)/byp $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
