@@ -1220,3 +1220,143 @@ breakdown above are a symptom of that bound, not its cause. Fewer revisits need 
 holds more general entries out of the credits, so the 85% target must then be
 measured again.
 
+One-port RAM wrapper
+~~~~~~~~~~~~~~~~~~~~
+
+``rwz_ram_1p`` carries the LLC data arrays. It takes one access a cycle, a
+read or a write, and has no write mask, so a partial write is a read, a merge
+and a write by its caller. Arrays of more than 4,096 bits are tiled from
+one-port macros 256 words deep: fakeram7_256x256 when the width is a multiple
+of 256, else fakeram7_256x32 with the width padded to a multiple of 32. The
+upper address bits pick a row of macros, and only that row gets its chip
+enable. Smaller arrays are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``
+     - in
+     - Clock
+   * - ``en``
+     - in
+     - One access this cycle
+   * - ``wr``
+     - in
+     - The access is a write, else a read
+   * - ``addr[ADDR_W-1:0]``
+     - in
+     - Word address, ``ADDR_W`` = clog2(``DEPTH``)
+   * - ``wr_data[WIDTH-1:0]``
+     - in
+     - Word written
+   * - ``rd_data[WIDTH-1:0]``
+     - out
+     - Word of the last read, from the cycle after it until the next read
+
+The platform's Liberty files do not say what a macro's output does during a
+write, and our models show the written word. The wrapper therefore keeps the
+row of the last read and a copy of its word, taken in the cycle after the
+read, and drives ``rd_data`` from the macros in that cycle and from the copy
+after it. A write never disturbs ``rd_data``, at the cost of one flop per data
+bit. Flop arrays read into their own output register and hold it anyway.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array per data sub-array
+     - Full build
+     - Macros
+     - Layout build
+     - Macros
+   * - data words
+     - 4,096 x 512
+     - 2 x 16 fakeram7_256x256
+     - 1,024 x 512
+     - 2 x 4 fakeram7_256x256
+   * - check words
+     - 4,096 x 64
+     - 2 x 16 fakeram7_256x32
+     - 1,024 x 64
+     - 2 x 4 fakeram7_256x32
+
+Synthesis of the wrapper alone, with the platform's slow-corner cells and
+macro libraries at the 2.78 ns clock and 30% of the period on each port, gave
+32 fakeram7_256x256 and 517 flops for 4,096 x 512 (worst setup slack +926 ps),
+32 fakeram7_256x32 and 69 flops for 4,096 x 64 (+1,125 ps), and 680 flops and
+no macro for 16 x 40 (+1,297 ps). It is not yet placed or routed.
+
+LLC replacement
+~~~~~~~~~~~~~~~
+
+``rwz_llc_replace`` chooses the way of an allocating miss in S3, and
+``rwz_llc_plru_touch`` makes a way the most recent. Both are combinational.
+The 7-bit tree pLRU of a set uses the filter's encoding. Node n has children
+2n+1 (the lower ways) and 2n+2 (the upper ways), and a node bit of 1 marks the
+upper child as older. Node 0 splits ways 0-3 from 4-7, and nodes 3 to 6 each
+hold a pair of ways.
+
+A miss takes the lowest invalid way that is not pinned. With none, it walks
+the tree from the root, and each node picks its older child when that child
+holds a way that is not pinned, else the other child. When every way is
+pinned, nothing is allocated. An invalid way that is pinned is skipped too,
+because an uncorrectable tag error can drop a pinned way while its entry still
+owns it. The caller also refuses allocation when it is disabled by register,
+or when the victim is dirty and no writeback-buffer slot is free. It reads
+the victim's dirty bit from its own copy of the tag entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port of ``rwz_llc_replace``
+     - Direction
+     - Meaning
+   * - ``way_valid[7:0]``
+     - in
+     - Valid bit of each way, after correction and forwarding
+   * - ``way_pinned[7:0]``
+     - in
+     - Ways pinned by tracker entries, corrected for pins set and freed since
+       S1
+   * - ``plru[6:0]``
+     - in
+     - pLRU state of the set
+   * - ``alloc_ok``
+     - out
+     - Some way is not pinned
+   * - ``alloc_way[2:0]``
+     - out
+     - Way to allocate, valid with ``alloc_ok``
+   * - ``alloc_hot[7:0]``
+     - out
+     - The same way one-hot, zero without ``alloc_ok``
+   * - ``victim_valid``
+     - out
+     - The way holds a line, which is evicted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port of ``rwz_llc_plru_touch``
+     - Direction
+     - Meaning
+   * - ``plru[6:0]``
+     - in
+     - pLRU state of the set
+   * - ``way[2:0]``
+     - in
+     - Way that hit or was allocated
+   * - ``plru_next[6:0]``
+     - out
+     - State in which each node on the way's path marks the other child as
+       older
+
+The tag array of a sub-array (``rwz_llc_tag_array``) keeps the pLRU in an
+array of its own, one set a row. At 512 x 7 bits (3,584) it stays under the
+wrapper's 4,096-bit threshold, so it is built from flops rather than sharing
+the filter's pLRU macros.
