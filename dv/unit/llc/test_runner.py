@@ -11,6 +11,8 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
 
+CHECKERS = [RTL / "chk" / "rwz_ram_1p_chk.sv", RTL / "chk" / "rwz_ram_1p_bind.sv"]
+
 
 def read_filelist(path):
     base = Path(path).parent
@@ -19,10 +21,10 @@ def read_filelist(path):
 
 
 def sources():
-    """The full build's package, library and LLC files, the macro models and the unit top."""
+    """The full build's package, library and LLC files, the macro models, the checkers and the unit top."""
     files = read_filelist(RTL / "rwz_full.f") + read_filelist(RTL / "rwz_sim.f")
     files = [f for f in files if f.parent.name in ("pkg", "lib", "llc", "models")]
-    return files + [HERE / "rwz_llc_unit_top.sv"]
+    return files + CHECKERS + [HERE / "rwz_llc_unit_top.sv"]
 
 
 def test_llc():
