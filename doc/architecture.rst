@@ -1358,5 +1358,8 @@ the victim's dirty bit from its own copy of the tag entry.
 
 The tag array of a sub-array (``rwz_llc_tag_array``) keeps the pLRU in an
 array of its own, one set a row. At 512 x 7 bits (3,584) it stays under the
-wrapper's 4,096-bit threshold, so it is built from flops rather than sharing
-the filter's pLRU macros.
+wrapper's 4,096-bit threshold, so it is built from flops. Synthesis of the tag
+array alone in the full build gave 16 fakeregfile_128x64 for the tags and
+3,591 flops in 1,944 um2 for the pLRU, where one macro takes 275 um2. Four
+sets of LLC pLRU beside the four sets of filter pLRU in each word of the
+filter's pLRU array would cost one more macro per sub-array instead.
