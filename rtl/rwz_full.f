@@ -5,6 +5,7 @@ sf/rwz_sf_pkg.sv
 lib/rwz_reset_sync.sv
 lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
+lib/rwz_group_rr_arb.sv
 lib/rwz_ram_1r1w.sv
 lib/rwz_shift_queue.sv
 ingress/rwz_decode.sv

@@ -258,22 +258,11 @@ module rwz_snp_eng
   // The ready vector is registered so that the owner's release-seen lookup stays out of the pick,
   // which delays done by one cycle. Readiness never drops while an entry is active, so last cycle's
   // value still holds, and it is cleared for an entry that is picked, allocated or started.
-  localparam int unsigned DONE_GROUP_SIZE = 8;
-  localparam int unsigned DONE_GROUPS = TRK_ENTRIES / DONE_GROUP_SIZE;
-  localparam int unsigned DONE_GROUP_W = $clog2(DONE_GROUPS);
-  localparam int unsigned DONE_MEMBER_W = $clog2(DONE_GROUP_SIZE);
-
-  trk_vec_t                                          done_ready;
-  trk_vec_t                                          done_ready_q;
-  trk_vec_t                                          done_grant;
-  trk_idx_t                                          done_entry;
-  logic                                              done_any;
-  logic     [  DONE_GROUPS-1:0]                      done_group_any;
-  logic     [  DONE_GROUPS-1:0]                      done_group_grant;
-  logic     [ DONE_GROUP_W-1:0]                      done_group_idx;
-  logic     [  DONE_GROUPS-1:0][DONE_GROUP_SIZE-1:0] done_member_grant;
-  logic     [  DONE_GROUPS-1:0][  DONE_MEMBER_W-1:0] done_member_idx;
-  logic     [DONE_MEMBER_W-1:0]                      done_member;
+  trk_vec_t done_ready;
+  trk_vec_t done_ready_q;
+  trk_vec_t done_grant;
+  trk_idx_t done_entry;
+  logic     done_any;
 
   always_comb begin
     for (int e = 0; e < TRK_ENTRIES; e++) begin
@@ -291,49 +280,19 @@ module rwz_snp_eng
   end
 
   // Round robin over groups of eight entries, then within the chosen group, as for the snoop sends.
-  // Each group's pointer moves only when that group wins.
-  for (genvar g = 0; g < DONE_GROUPS; g++) begin : g_done_group
-    assign done_group_any[g] = |done_ready_q[g*DONE_GROUP_SIZE+:DONE_GROUP_SIZE];
-
-    // grant of a ready group
-    /* verilator lint_off PINCONNECTEMPTY */
-    rwz_rr_arb #(
-        .N(DONE_GROUP_SIZE)
-    ) u_member_pick (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (done_ready_q[g*DONE_GROUP_SIZE+:DONE_GROUP_SIZE]),
-        .advance    (done_group_grant[g]),
-        .grant      (done_member_grant[g]),
-        .grant_idx  (done_member_idx[g]),
-        .grant_valid()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign done_grant[g*DONE_GROUP_SIZE+:DONE_GROUP_SIZE] =
-        done_member_grant[g] & {DONE_GROUP_SIZE{done_group_grant[g]}};
-  end
-
-  rwz_rr_arb #(
-      .N(DONE_GROUPS)
+  // A pick is always taken.
+  rwz_group_rr_arb #(
+      .N         (TRK_ENTRIES),
+      .GROUP_SIZE(8)
   ) u_done_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (done_group_any),
+      .req        (done_ready_q),
       .advance    (1'b1),
-      .grant      (done_group_grant),
-      .grant_idx  (done_group_idx),
+      .grant      (done_grant),
+      .grant_idx  (done_entry),
       .grant_valid(done_any)
   );
-
-  always_comb begin
-    done_member = '0;
-    for (int g = 0; g < DONE_GROUPS; g++) begin
-      done_member = done_member | (done_member_idx[g] & {DONE_MEMBER_W{done_group_grant[g]}});
-    end
-  end
-
-  assign done_entry = {done_group_idx, done_member};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -20,72 +20,30 @@ module rwz_snp_send
     input  logic      snp_ready
 );
 
-  localparam int unsigned GROUP_SIZE = 8;
-  localparam int unsigned GROUPS = TRK_ENTRIES / GROUP_SIZE;
-  localparam int unsigned GROUP_W = $clog2(GROUPS);
-  localparam int unsigned MEMBER_W = $clog2(GROUP_SIZE);
-
-  trk_vec_t                                   pick_grant;
-  trk_idx_t                                   pick_entry;
-  logic                                       pick_valid;
-  logic                                       load;
-  line_addr_t                                 pick_line;
-  snp_opcode_e                                pick_opcode;
-  logic                                       offer_valid_q;
-  core_snp_t                                  offer_q;
-
-  // GROUPED PICK
-  logic        [  GROUPS-1:0]                 group_any;
-  logic        [  GROUPS-1:0]                 group_grant;
-  logic        [ GROUP_W-1:0]                 group_idx;
-  logic        [  GROUPS-1:0][GROUP_SIZE-1:0] member_grant;
-  logic        [  GROUPS-1:0][  MEMBER_W-1:0] member_idx;
-  logic        [MEMBER_W-1:0]                 pick_member;
+  trk_vec_t    pick_grant;
+  trk_idx_t    pick_entry;
+  logic        pick_valid;
+  logic        load;
+  line_addr_t  pick_line;
+  snp_opcode_e pick_opcode;
+  logic        offer_valid_q;
+  core_snp_t   offer_q;
 
   // NEXT ENTRY
   // Round robin over groups of eight entries, then within the chosen group, so no priority chain is
-  // wider than eight. Each group's pointer moves only when that group wins.
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    assign group_any[g] = |send_pending[g*GROUP_SIZE+:GROUP_SIZE];
-
-    // grant of a requesting group
-    /* verilator lint_off PINCONNECTEMPTY */
-    rwz_rr_arb #(
-        .N(GROUP_SIZE)
-    ) u_member_pick (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .req        (send_pending[g*GROUP_SIZE+:GROUP_SIZE]),
-        .advance    (load && group_grant[g]),
-        .grant      (member_grant[g]),
-        .grant_idx  (member_idx[g]),
-        .grant_valid()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    assign pick_grant[g*GROUP_SIZE+:GROUP_SIZE] = member_grant[g] & {GROUP_SIZE{group_grant[g]}};
-  end
-
-  rwz_rr_arb #(
-      .N(GROUPS)
-  ) u_group_pick (
+  // wider than eight.
+  rwz_group_rr_arb #(
+      .N         (TRK_ENTRIES),
+      .GROUP_SIZE(8)
+  ) u_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (group_any),
+      .req        (send_pending),
       .advance    (load),
-      .grant      (group_grant),
-      .grant_idx  (group_idx),
+      .grant      (pick_grant),
+      .grant_idx  (pick_entry),
       .grant_valid(pick_valid)
   );
-
-  always_comb begin
-    pick_member = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      pick_member = pick_member | (member_idx[g] & {MEMBER_W{group_grant[g]}});
-    end
-  end
-
-  assign pick_entry = {group_idx, pick_member};
 
   // The send bit clears when the entry enters the offer register, so the pending vector never
   // holds the entry on offer and a new pick can load in the cycle the old offer is taken.

@@ -19,7 +19,7 @@ UNITS = {
                      "ingress/rwz_ing_hold_arb.sv", "ingress/rwz_ing_rel_stage.sv",
                      "ingress/rwz_ing_srsp_stage.sv", "ingress/rwz_ingress.sv", "chk/rwz_ingress_chk.sv",
                      "chk/rwz_ingress_bind.sv"], "test_ingress"),
-    "rwz_snp_eng": (["snp/rwz_snp_send.sv", "snp/rwz_snp_eng.sv",
+    "rwz_snp_eng": (["lib/rwz_group_rr_arb.sv", "snp/rwz_snp_send.sv", "snp/rwz_snp_eng.sv",
                      "chk/rwz_snp_eng_chk.sv", "chk/rwz_snp_eng_bind.sv"], "test_snp_eng"),
 }
 
