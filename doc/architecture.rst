@@ -541,6 +541,14 @@ taken on beat 0, a full line leaves as one AW and two W beats with AWID = slot,
 and the slot frees on B. WriteBack and snoop data carry all strobes set, and
 bypass beats carry theirs to the AXI write as they are.
 
+The slot for the next AW is picked one cycle ahead, round robin over groups of
+eight slots and then within the group, and held in a register until AW is
+free. The pick therefore reaches only that register and not the AW address
+mux, at the cost of one cycle between a slot becoming ready and its AW. A
+picked slot stays ready, since only its own AW clears that, and it is left out
+of the next pick. Writes of different lines may leave in any order, because a
+write of a line still waits for the B of the line's earlier write.
+
 A read or write of a line waits for the B of any earlier write of that line
 still in the buffer, so one line's accesses leave in arrival order and
 different IDs need no ordering at the memory. A read is checked where it

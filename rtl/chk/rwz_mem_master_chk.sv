@@ -68,6 +68,7 @@ module rwz_mem_master_chk
     input logic rd_idle,
     input logic r_idle,
     input logic wb_idle,
+    input logic wb_next_ready,  // slot picked for the next AW is ready
     input logic rd_err_valid_q
 );
 
@@ -137,6 +138,10 @@ module rwz_mem_master_chk
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
   ));
+
+  // AW PICK
+  aw_pick_ready :
+  assert property (@(posedge clk) disable iff (!checks_on) wb_next_ready);
 
   // BURST SHAPE
   ar_shape :

@@ -157,8 +157,14 @@ module rwz_mem_wb_buf
 
   // AW ISSUE
   slot_vec_t issue_ready;
-  logic [WB_SLOT_W-1:0] issue_idx;
-  logic issue_any;
+  slot_vec_t pick_req;
+  slot_vec_t pick_grant;
+  wb_slot_t pick_idx;
+  logic pick_any;
+  logic pick_load;
+  logic next_valid_q;  // slot picked for the next AW
+  slot_vec_t next_grant_q;
+  wb_slot_t next_slot_q;
   logic aw_free;
   logic issue;
   logic aw_valid_q;
@@ -435,7 +441,7 @@ module rwz_mem_wb_buf
         slot_full_q[open_slot_q] <= 1'b1;
       end
       if (issue) begin
-        slot_issued_q[issue_idx] <= 1'b1;
+        slot_issued_q[next_slot_q] <= 1'b1;
       end
     end
   end
@@ -450,24 +456,39 @@ module rwz_mem_wb_buf
   end
 
   // AW ISSUE
+  // The next slot is picked a cycle ahead and held in a register, so the round-robin pick reaches only
+  // that register and not the AW line mux. A picked slot stays ready until it issues, because nothing
+  // else clears a ready bit, and the slot on hold is left out of the next pick.
   assign issue_ready = slot_full_q & ~slot_issued_q & ~slot_dep_valid_q & ~slot_rd_dep_valid_q;
+  assign pick_req = issue_ready & ~next_grant_q;
   assign aw_free = !aw_valid_q || m_axi_awready;
-  assign issue = issue_any && aw_free && wq_push_ready;
+  assign issue = next_valid_q && aw_free && wq_push_ready;
+  assign pick_load = !next_valid_q || issue;
 
-  // grant index only
-  /* verilator lint_off PINCONNECTEMPTY */
-  rwz_rr_arb #(
-      .N(WB_SLOTS)
+  rwz_group_rr_arb #(
+      .N         (WB_SLOTS),
+      .GROUP_SIZE(8)
   ) u_issue_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .req        (issue_ready),
-      .advance    (issue),
-      .grant      (),
-      .grant_idx  (issue_idx),
-      .grant_valid(issue_any)
+      .req        (pick_req),
+      .advance    (pick_load),
+      .grant      (pick_grant),
+      .grant_idx  (pick_idx),
+      .grant_valid(pick_any)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q <= 1'b0;
+      next_grant_q <= '0;
+      next_slot_q  <= '0;
+    end else if (pick_load) begin
+      next_valid_q <= pick_any;
+      next_grant_q <= pick_grant;
+      next_slot_q  <= pick_idx;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,8 +500,8 @@ module rwz_mem_wb_buf
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      aw_slot_q <= issue_idx;
-      aw_line_q <= slot_line_q[issue_idx];
+      aw_slot_q <= next_slot_q;
+      aw_line_q <= slot_line_q[next_slot_q];
     end
   end
 
@@ -502,7 +523,7 @@ module rwz_mem_wb_buf
       .rst_n     (rst_n),
       .push_valid(issue),
       .push_ready(wq_push_ready),
-      .push_data (issue_idx),
+      .push_data (next_slot_q),
       .pop_valid (wq_pop_valid),
       .pop_ready (w_rd_go && w_rd_beat_q),
       .pop_data  (wq_head),
