@@ -417,7 +417,8 @@ module rwz_trk_chk
   replay_only_parked :
   assert property (@(posedge clk) disable iff (checks_off)
     trk_pipe_replay_valid |-> parked_entries[trk_pipe_replay.entry]
-        && ready_q[trk_pipe_replay.entry]);
+        && ready_q[trk_pipe_replay.entry]
+        && (trk_pipe_replay.line == entry_line[trk_pipe_replay.entry]));
 
   bi_wait_only_lookups :
   assert property (@(posedge clk) disable iff (checks_off)

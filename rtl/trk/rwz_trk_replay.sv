@@ -40,10 +40,12 @@ module rwz_trk_replay
   gen_vec_t oldest_bi_waiter;
   gen_vec_t wake_bi_entry;
   gen_vec_t candidates;
-  gen_vec_t oldest;
-  gen_vec_t offer;
-  logic hold_q;
-  gen_vec_t hold_entry_q;
+  gen_vec_t next_offer;
+  trk_replay_t next_replay;
+  logic offer_load;
+  logic offer_valid_q;
+  gen_vec_t offer_q;
+  trk_replay_t replay_q;
   gen_vec_t taken_q;
 
   // LINE WAKES
@@ -79,52 +81,64 @@ module rwz_trk_replay
   assign wake = wake_line | wake_bi_line | wake_bi_entry;
 
   // OFFER
+  // The offer to stage A is registered, because stage A's lane choice, and through it the release
+  // ready, depends on it. The next offer leaves out the entry offered now, which is still a candidate
+  // in the cycle that stage A takes it.
   assign candidates = parked & ready;
 
   rwz_trk_oldest #(
       .ENTRIES(GENERAL)
   ) u_oldest (
-      .candidates(candidates),
+      .candidates(candidates & ~offer_q),
       .older     (older),
-      .oldest    (oldest)
+      .oldest    (next_offer)
   );
-
-  assign offer = hold_q ? hold_entry_q : oldest;
-  assign replay_valid = hold_q || (candidates != '0);
 
   // The offer is one-hot, so the fields are gathered by AND-OR rather than by index.
   always_comb begin
     logic [$bits(req_opcode_e)-1:0] opcode_bits;
-    replay = '0;
+    next_replay = '0;
     opcode_bits = '0;
     for (int i = 0; i < GENERAL; i++) begin
-      replay.entry |= TRK_W'(i) & {TRK_W{offer[i]}};
-      replay.byp |= byp[i] && offer[i];
-      replay.byp_write |= byp_write[i] && offer[i];
-      replay.piece |= piece[i] & {BYP_PIECE_W{offer[i]}};
-      replay.core |= core[i] & {CORE_W{offer[i]}};
-      opcode_bits |= opcode[i] & {$bits(req_opcode_e) {offer[i]}};
-      replay.id |= id[i] & {REQ_ID_W{offer[i]}};
-      replay.line |= entry_line[i] & {LINE_ADDR_W{offer[i]}};
+      next_replay.entry |= TRK_W'(i) & {TRK_W{next_offer[i]}};
+      next_replay.byp |= byp[i] && next_offer[i];
+      next_replay.byp_write |= byp_write[i] && next_offer[i];
+      next_replay.piece |= piece[i] & {BYP_PIECE_W{next_offer[i]}};
+      next_replay.core |= core[i] & {CORE_W{next_offer[i]}};
+      opcode_bits |= opcode[i] & {$bits(req_opcode_e) {next_offer[i]}};
+      next_replay.id |= id[i] & {REQ_ID_W{next_offer[i]}};
+      next_replay.line |= entry_line[i] & {LINE_ADDR_W{next_offer[i]}};
     end
-    replay.opcode = req_opcode_e'(opcode_bits);
+    next_replay.opcode = req_opcode_e'(opcode_bits);
   end
 
   // HANDSHAKE
-  // Stage A's ready arrives late, so it only sets the hold and the taken entry here. The taken
-  // entry leaves PARKED a cycle later, and the tracker counts it as waiting meanwhile.
+  // An offer stays until stage A takes it. The taken entry leaves PARKED a cycle later, and the
+  // tracker counts it as waiting meanwhile.
+  assign offer_load = !offer_valid_q || replay_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_q <= 1'b0;
-      hold_entry_q <= '0;
-      taken_q <= '0;
-    end else begin
-      hold_q <= replay_valid && !replay_ready;
-      hold_entry_q <= offer;
-      taken_q <= (replay_valid && replay_ready) ? offer : '0;
+      offer_valid_q <= 1'b0;
+      offer_q <= '0;
+      replay_q <= '0;
+    end else if (offer_load) begin
+      offer_valid_q <= (next_offer != '0);
+      offer_q <= next_offer;
+      replay_q <= next_replay;
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= (offer_valid_q && replay_ready) ? offer_q : '0;
+    end
+  end
+
+  assign replay_valid = offer_valid_q;
+  assign replay = replay_q;
   assign replay_onehot = taken_q;
 
 endmodule
