@@ -306,7 +306,39 @@ module rwz_trk
 
   assign open_entries = free_entries & ~alloc_onehot;
   assign trk_pipe_alloc_entry = encode(lowest(open_entries));
-  assign trk_pipe_credit = kept_want ? two_or_more(open_entries) : (open_entries != '0);
+
+  // CREDIT
+  // Both counts are registered, because stage A's lane choice, and through it the release ready,
+  // depends on the credit. They are taken from next cycle's free entries, with and without the
+  // entry that stage A admits now, and the late admission valid picks between them.
+  gen_vec_t free_next;
+  gen_vec_t open_next;  // free next cycle and not admitted now
+  logic credit_one_q;  // an open entry
+  logic credit_two_q;  // two open entries
+
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      free_next[i] = (state_d[i] == ENTRY_FREE);
+    end
+  end
+
+  assign open_next = free_next & ~decode(1'b1, pipe_trk_alloc.entry);
+
+  // every entry is free after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_one_q <= 1'b1;
+      credit_two_q <= 1'b1;
+    end else if (pipe_trk_alloc_valid) begin
+      credit_one_q <= (open_next != '0);
+      credit_two_q <= two_or_more(open_next);
+    end else begin
+      credit_one_q <= (free_next != '0);
+      credit_two_q <= two_or_more(free_next);
+    end
+  end
+
+  assign trk_pipe_credit = kept_want ? credit_two_q : credit_one_q;
 
   // FREE PICK AND THE ENTRY KEPT FOR SWEEP BIS
   assign free_events = decode(
