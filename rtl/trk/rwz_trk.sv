@@ -309,20 +309,18 @@ module rwz_trk
 
   // CREDIT
   // Both counts are registered, because stage A's lane choice, and through it the release ready,
-  // depends on the credit. They are taken from next cycle's free entries, with and without the
-  // entry that stage A admits now, and the late admission valid picks between them.
-  gen_vec_t free_next;
-  gen_vec_t open_next;  // free next cycle and not admitted now
+  // depends on the credit. They count next cycle's free entries, with and without the entry that
+  // stage A admits now, and the late admission valid picks between them. The entry freed this cycle
+  // comes from a long pick, so it is added as a count of one: frees go one per cycle, and a freed
+  // entry is never among the free ones.
+  gen_vec_t stay_free;  // free now and next cycle, or kept and released
+  gen_vec_t stay_open;  // the same, without the entry admitted now
   logic credit_one_q;  // an open entry
   logic credit_two_q;  // two open entries
 
-  always_comb begin
-    for (int i = 0; i < GENERAL; i++) begin
-      free_next[i] = (state_d[i] == ENTRY_FREE);
-    end
-  end
-
-  assign open_next = free_next & ~decode(1'b1, pipe_trk_alloc.entry);
+  assign stay_free = (free_entries & ~alloc_onehot & ~kept_pick)
+                   | (kept_entries & {GENERAL{kept_release}});
+  assign stay_open = stay_free & ~decode(1'b1, pipe_trk_alloc.entry);
 
   // every entry is free after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -330,11 +328,11 @@ module rwz_trk
       credit_one_q <= 1'b1;
       credit_two_q <= 1'b1;
     end else if (pipe_trk_alloc_valid) begin
-      credit_one_q <= (open_next != '0);
-      credit_two_q <= two_or_more(open_next);
+      credit_one_q <= (stay_open != '0) || free_valid;
+      credit_two_q <= two_or_more(stay_open) || ((stay_open != '0) && free_valid);
     end else begin
-      credit_one_q <= (free_next != '0);
-      credit_two_q <= two_or_more(free_next);
+      credit_one_q <= (stay_free != '0) || free_valid;
+      credit_two_q <= two_or_more(stay_free) || ((stay_free != '0) && free_valid);
     end
   end
 
