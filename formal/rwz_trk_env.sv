@@ -457,6 +457,43 @@ module rwz_trk_env
     end
   end
 
+  // REPLAY OFFER
+  // The registered offer names one parked entry queued for replay and carries that entry's fields.
+  logic offer_wrong;
+
+  always_comb begin
+    offer_wrong = (u_trk.u_replay.offer_valid_q != (u_trk.u_replay.offer_q != '0))
+               || ((u_trk.u_replay.offer_q & (u_trk.u_replay.offer_q - 1'b1)) != '0)
+               || ((u_trk.u_replay.offer_q & ~(u_trk.parked_entries & u_trk.ready_q)) != '0);
+    for (int e = 0; e < GENERAL; e++) begin
+      if (u_trk.u_replay.offer_q[e]) begin
+        offer_wrong |= (trk_pipe_replay.entry != TRK_W'(e))
+                    || (trk_pipe_replay.line != u_trk.entry_line[e])
+                    || (trk_pipe_replay.core != u_trk.core_q[e])
+                    || (trk_pipe_replay.opcode != u_trk.opcode_q[e])
+                    || (trk_pipe_replay.id != u_trk.id_q[e])
+                    || (trk_pipe_replay.byp != u_trk.byp_q[e])
+                    || (trk_pipe_replay.byp_write != u_trk.byp_write_q[e])
+                    || (trk_pipe_replay.piece != u_trk.piece_q[e]);
+      end
+    end
+  end
+
+  p_replay_offer :
+  assert property (@(posedge clk) !rst_n || !offer_wrong);
+
+  // CREDIT
+  // The registered counts match the entries open in this cycle.
+  logic credit_wrong;
+
+  always_comb begin
+    credit_wrong = (u_trk.credit_one_q != (u_trk.open_entries != '0))
+                || (u_trk.credit_two_q != ((u_trk.open_entries & (u_trk.open_entries - 1'b1)) != '0));
+  end
+
+  p_credit_counts :
+  assert property (@(posedge clk) !rst_n || !credit_wrong);
+
   p_pipe_entries :
   assert property (@(posedge clk) !rst_n || !pipe_wrong);
   p_search_follows :
@@ -667,7 +704,7 @@ module rwz_trk_env
       || ((u_trk.bi_wait_q & ~(u_trk.waiting_entries | u_trk.parked_entries)) == '0));
   p_replay_ready :
   assert property (@(posedge clk) !CLOSE || !rst_n
-      || (!u_trk.u_replay.hold_q && ((u_trk.ready_q & ~(u_trk.parked_entries | u_trk.replay_onehot)) == '0)));
+      || ((u_trk.ready_q & ~(u_trk.parked_entries | u_trk.replay_onehot)) == '0));
   p_woken :
   assert property (@(posedge clk) !CLOSE || !rst_n || (unwoken == '0));
   p_request_moves :
