@@ -260,6 +260,27 @@ module rwz_trk
     end
   end
 
+  // KEPT FLAG
+  // Whether an entry is KEPT is also held in a flop of its own, because the sweep birth and the
+  // credit's want of a kept entry depend on it, and the credit leaves the bank through stage A.
+  logic kept_any_q;
+  logic kept_any_d;
+
+  always_comb begin
+    kept_any_d = 1'b0;
+    for (int i = 0; i < GENERAL; i++) begin
+      kept_any_d |= (state_d[i] == ENTRY_KEPT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_any_q <= 1'b0;
+    end else begin
+      kept_any_q <= kept_any_d;
+    end
+  end
+
   assign active_entries = {bi_active, request_active | sweep_bi_entries};
   assign notify_entries = {bi_active, (request_active & ~byp_q) | sweep_bi_entries};
   assign freed_entries = {bi_free_valid ? bi_decode(bi_free_entry) : bi_vec_t'('0), free_onehot};
@@ -277,7 +298,7 @@ module rwz_trk
   assign birth_valid = request_activate && update.bi_valid;
   // a birth with no kept entry is a pipeline fault, flagged by the checker, and writes nothing
   assign sweep_birth = pipe_trk_update2_valid_s4 && (update2.kind == OP_SWP) && update2.bi_valid
-                    && (kept_entries != '0);
+                    && kept_any_q;
   assign release_s4[0] = pipe_trk_update_valid_s4 && (update.kind == OP_REL);
   assign release_s4[1] = pipe_trk_update2_valid_s4 && (update2.kind == OP_REL);
 
@@ -353,6 +374,7 @@ module rwz_trk
       .free_valid      (free_valid),
       .open_entries    (open_entries),
       .kept_entries    (kept_entries),
+      .kept_any        (kept_any_q),
       .sweep_bi_entries(sweep_bi_entries),
       .sweep_active    (swp_trk_sweep_active),
       .sweep_birth     (sweep_birth),

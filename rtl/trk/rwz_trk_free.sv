@@ -13,6 +13,7 @@ module rwz_trk_free
     // ENTRIES
     input logic [TRK_GENERAL-1:0] open_entries,  // free and not being admitted
     input logic [TRK_GENERAL-1:0] kept_entries,
+    input logic kept_any,  // an entry is KEPT, from a flop
     input logic [TRK_GENERAL-1:0] sweep_bi_entries,
 
     // SWEEP BIS
@@ -41,7 +42,6 @@ module rwz_trk_free
   logic [SWEEP_COUNT_W-1:0] sweep_count_q;
   logic [SWEEP_COUNT_W-1:0] sweep_count_d;
   logic sweep_free;
-  logic kept_any;
   logic kept_clean_q;
 
   function automatic gen_vec_t highest(input gen_vec_t bits);
@@ -87,7 +87,6 @@ module rwz_trk_free
   // active flag only once every pass, revisits included, has left S4, so no sweep BI is born after
   // the kept entry returns. The pick looks at registered state only, which keeps it off the path of
   // the free pick.
-  assign kept_any = kept_entries != '0;
   assign kept_want = sweep_active && !(kept_any && !sweep_birth)
                   && ((sweep_count_q + SWEEP_COUNT_W'(sweep_birth)) < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
   assign kept_pick = kept_want ? highest(open_entries) : '0;
