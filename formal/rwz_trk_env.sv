@@ -483,11 +483,12 @@ module rwz_trk_env
   assert property (@(posedge clk) !rst_n || !offer_wrong);
 
   // CREDIT
-  // The registered counts match the entries open in this cycle.
+  // The registered counts match the entries open in this cycle, and the kept flag the KEPT state.
   logic credit_wrong;
 
   always_comb begin
-    credit_wrong = (u_trk.credit_one_q != (u_trk.open_entries != '0))
+    credit_wrong = (u_trk.kept_any_q != (u_trk.kept_entries != '0))
+                || (u_trk.credit_one_q != (u_trk.open_entries != '0))
                 || (u_trk.credit_two_q != ((u_trk.open_entries & (u_trk.open_entries - 1'b1)) != '0));
   end
 
