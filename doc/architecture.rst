@@ -327,6 +327,16 @@ back-invalidations of traffic evictions, and the others are general. The
 credit to stage A is "a general entry is free", and the offered entry is a
 registered choice that changes after each allocation.
 
+The credit comes from registers too, because stage A's lane choice depends on
+it and the release ready leaves the bank from that choice. Each cycle the
+tracker finds whether one and whether two general entries will be open in the
+next cycle, once with and once without the entry that stage A admits in this
+cycle, and stage A's late admission valid picks which pair is loaded. The
+entry freed in the cycle comes from the free pick late in the cycle, so it is
+added as a count of one, which is exact because one entry frees per cycle.
+The registered credit is therefore the same as one taken from the open
+entries in its own cycle, and no credit is lost after a free.
+
 Stage A's admission is registered at the tracker's input and written into the
 entry (state, line, age, requester fields) in the next cycle. This keeps the
 queue heads, the bank arbiter and stage A's lane choice off the 64 entries'
@@ -385,6 +395,14 @@ take and write WAITING into the entry in the next cycle. In that cycle the
 entry is already counted as WAITING by the CAM, the status and the wake and
 offer picks, which therefore see the same states as with a direct write.
 
+The replay offer is a register as well, with the entry's fields. The oldest
+ready PARKED entry is picked in one cycle and offered to stage A from the
+next, and an offer stays until stage A takes it. In the cycle of a take the
+pick leaves out the entry being taken, so replays can still go one per cycle.
+A replay therefore reaches stage A one cycle after its entry becomes ready,
+which is a cycle later than with a direct offer. The wake and BI rules below
+are unchanged.
+
 BI entries
 ~~~~~~~~~~
 
@@ -432,7 +450,10 @@ entry goes to the sweep ahead of new requests. With a free entry, the KEPT
 entry is picked and cleared in the snoop engine within two cycles, before the
 first pass reaches S3, so the first pass of a sweep can get a BI. The KEPT
 entry returns to the credits in the first cycle the flag is low, which is the
-cycle the walker reports the sweep done.
+cycle the walker reports the sweep done. Whether an entry is KEPT is also held
+in a flop of its own, loaded from the next states, so that the sweep birth and
+the want of a kept entry, which the credit depends on, do not search the
+entry states.
 
 Bypass pieces
 ~~~~~~~~~~~~~
@@ -788,7 +809,7 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
    * - ``trk_pipe_replay``
      - trk, pipe
      - valid/ready
-     - One ready PARKED entry
+     - One ready PARKED entry, from a register
    * - ``pipe_trk_search_s1``
      - pipe, trk
      - always taken
