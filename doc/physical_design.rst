@@ -150,6 +150,97 @@ equivalence proofs 5), while the machine also ran ``make ci``.
 ``make netlist-test`` and ``make netlist-reset`` passed on the released RTL
 too, with control outputs known from cycle 1 to 615.
 
+Logic depth at the outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every output of the bank feeds a register of a shared unit, so we keep the
+logic behind each one within a third of the period (927 ps). The pipeline's
+readies used to start at a tracker entry's state and pass through the pick of
+the oldest ready replay, the gather of its line and stage A's lane choice. The
+tracker now offers the replay from a register, loads its credit from counts of
+the next cycle's free entries, and holds whether an entry is KEPT in a flop of
+its own. The readies then start at a pipeline register, the sweep birth in
+the second lane's S4, and pass the kept-entry want, the credit and the lane
+choice.
+
+We measured the depth with the bank synthesis of ``make pnr``
+(``BANK_SYNTH_CMD`` in ``tools/tools.mk``, bank 0 of the layout build), with
+the synthesis tool's report of the worst path from registers and from inputs
+to every output added after the synthesis script. The depth is the arrival at
+the port by ideal clocks, from the launching clock edge for a path from a
+register and from the end of the 834 ps input delay for a path from an input.
+Levels count the cells between the launching register or port and the output.
+The table lists every output over 927 ps in either run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Start of the worst path
+     - Before, ps (levels)
+     - After, ps (levels)
+   * - ``pipe_ing_rel_ready``
+     - register
+     - 1,523.4 (24)
+     - 1,421.4 (11)
+   * - ``pipe_ing_req_ready``
+     - register
+     - 1,523.6 (23)
+     - 1,385.1 (10)
+   * - ``pipe_swp_pass_ready[1]``
+     - register
+     - 1,492.9 (23)
+     - 1,276.5 (11)
+   * - ``pipe_swp_pass_ready[0]``
+     - register
+     - 1,416.6 (20)
+     - 1,321.3 (12)
+   * - ``snp_ing_srsp_ready``
+     - input ``ing_snp_srsp``
+     - 967.6 (14)
+     - 973.8 (14)
+
+After the change most of the time on the readies' paths is in nets of high
+fan-out, which synthesis leaves weak because the ports still have 475 ps or
+more of slack. To see what the logic can reach, we ran both designs once more
+with the maximum output delay raised to leave exactly 927 ps, and with paths
+from inputs to outputs left out of timing. These constraints served the
+measurement only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output, 927 ps budget
+     - Before, ps (levels)
+     - After, ps (levels)
+   * - ``pipe_ing_rel_ready``
+     - 967.2 (20)
+     - 598.7 (10)
+   * - ``pipe_ing_req_ready``
+     - 906.5 (19)
+     - 558.4 (9)
+   * - ``pipe_swp_pass_ready``, worse bit
+     - 937.9 (21)
+     - 622.2 (11)
+   * - ``snp_ing_srsp_ready``, from a register
+     - 569.4 (13)
+     - 613.8 (12)
+   * - Layout estimate of synthesis
+     - missed by 225 ps
+     - met, +3 ps
+
+Before the change the release ready could not be brought within the budget.
+After it every output meets it by 304 ps or more. With the project's own
+constraints the layout estimate of the bank came out met by 14 ps before and
+by 1 ps after, and its worst path was the snoop answer's ready from its input
+in both runs.
+
+``snp_ing_srsp_ready`` is deep for another reason. Its worst path runs from
+the payload of a snoop answer (``ing_snp_srsp``) through the snoop engine to
+its ready, and so does not start at a register of the bank. It meets the port
+budget (1,801.6 ps against 1,896 ps before, 1,807.8 ps after), and it is left
+as it is.
+
 First run on the earlier RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
