@@ -20,6 +20,7 @@ module rwz_sf_stage_a
     output logic                        pipe_trk_replay_ready,
     input  logic        [SUBARRAYS-1:0] swp_pipe_pass_valid,
     input  row_idx_t    [SUBARRAYS-1:0] swp_pipe_pass_row,
+    input  logic        [SUBARRAYS-1:0] swp_pipe_pass_force,
     output logic        [SUBARRAYS-1:0] pipe_swp_pass_ready,
 
     // ADMISSION
@@ -55,6 +56,7 @@ module rwz_sf_stage_a
   logic req_offer;
   logic traffic_offer;
   logic [SUBARRAYS-1:0] pass_offer;
+  logic [SUBARRAYS-1:0] pass_urgent;
   logic rel_sub;
   logic traffic_sub;
   logic any_pass;
@@ -64,7 +66,9 @@ module rwz_sf_stage_a
   logic pass_gap_q;
   logic pass_turn_q;
   logic rel_yield;
+  logic wait_force;
   logic pass_force;
+  logic force_sub;
 
   pick_e traffic_pick;
   pick_e second_pick;
@@ -86,8 +90,23 @@ module rwz_sf_stage_a
   assign rel_yield = (rel_run_q == REL_RUN_MAX) && traffic_offer;
 
   // a pass that has waited too long takes the traffic lane's sub-array
-  assign pass_force = (pass_wait_q >= PASS_WAIT_MAX) && traffic_offer &&
+  assign wait_force = (pass_wait_q >= PASS_WAIT_MAX) && traffic_offer &&
                       pass_offer[traffic_sub] && !pass_offer[!traffic_sub];
+
+  // A cursor at its lag limit takes its own sub-array whatever the traffic lane wants. With both
+  // at the limit they alternate, so neither waits more than one pass cycle.
+  assign pass_urgent = pass_offer & swp_pipe_pass_force;
+  assign pass_force = (|pass_urgent) || wait_force;
+
+  always_comb begin
+    if (&pass_urgent) begin
+      force_sub = pass_turn_q;
+    end else if (|pass_urgent) begin
+      force_sub = pass_urgent[1];
+    end else begin
+      force_sub = traffic_sub;
+    end
+  end
 
   // LANE CHOICE
   // Sub-arrays are single-ported, so the two lanes always work on different ones. A release goes to
@@ -97,9 +116,16 @@ module rwz_sf_stage_a
     second_pick  = PICK_NONE;
     pass_sub     = 1'b0;
     if (pass_force) begin
+      // the traffic op on the forced sub-array waits a cycle, and a release of the other may go
       second_pick = PICK_OTHER;
-      pass_sub    = traffic_sub;
-      if (rel_offer && (rel_sub != traffic_sub) && !rel_yield) begin
+      pass_sub    = force_sub;
+      if (traffic_offer && (traffic_sub != force_sub)) begin
+        if (rel_offer && (rel_sub == traffic_sub) && !rel_yield) begin
+          traffic_pick = PICK_REL;
+        end else begin
+          traffic_pick = PICK_OTHER;
+        end
+      end else if (rel_offer && (rel_sub != force_sub) && !rel_yield) begin
         traffic_pick = PICK_REL;
       end
     end else if (traffic_offer) begin

@@ -13,6 +13,7 @@ module rwz_sweep
     // PASSES
     output logic           [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_valid,
     output row_idx_t       [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_row,
+    output logic           [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_force,
     input  logic           [NUM_BANKS-1:0][SUBARRAYS-1:0] pipe_swp_pass_ready,
     output swp_scope_t                                    swp_pipe_scope,
     input  logic           [NUM_BANKS-1:0]                pipe_swp_done_valid_s4,
@@ -26,6 +27,7 @@ module rwz_sweep
 );
 
   localparam int unsigned REVISIT_DEPTH = 4;  // per cursor, above the two or three passes in flight
+  localparam int unsigned LAG_LIMIT = 3;  // passes a cursor may fall behind one in four cycles
 
   logic                                      walk_q;
   logic                                      done_q;
@@ -43,6 +45,8 @@ module rwz_sweep
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] offer_taken;
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] pass_done_valid;
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] cursor_idle;
+  logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] cursor_done;
+  logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] offer_urgent;
 
   assign last_row = (row_q == row_idx_t'(ROWS_PER_SUBARRAY - 1));
 
@@ -108,7 +112,8 @@ module rwz_sweep
           (pipe_swp_done_s4[bank].set[0] == sub[0]);
 
       rwz_sweep_cursor #(
-          .QUEUE_DEPTH(REVISIT_DEPTH)
+          .QUEUE_DEPTH(REVISIT_DEPTH),
+          .LAG_LIMIT  (LAG_LIMIT)
       ) u_cursor (
           .clk              (clk),
           .rst_n            (rst_n),
@@ -119,12 +124,17 @@ module rwz_sweep
           .pass_done_valid  (pass_done_valid[bank][sub]),
           .pass_done_revisit(pipe_swp_done_s4[bank].revisit),
           .pass_done_row    (pipe_swp_done_s4[bank].set[SET_W-1:1]),
+          .partner_done     (cursor_done[bank][SUBARRAYS-1-sub]),
+          .offer_urgent     (offer_urgent[bank][sub]),
+          .cursor_done      (cursor_done[bank][sub]),
           .cursor_idle      (cursor_idle[bank][sub])
       );
 
       // Both sub-arrays are offered so that stage A can take the one its traffic lane leaves idle.
       assign swp_pipe_pass_valid[bank][sub] = sweeping_q && !gap_q[bank] && offer_valid[bank][sub];
       assign swp_pipe_pass_row[bank][sub] = offer_row[bank][sub];
+      assign swp_pipe_pass_force[bank][sub] = swp_pipe_pass_valid[bank][sub] &&
+          offer_urgent[bank][sub];
       assign offer_taken[bank][sub] = swp_pipe_pass_valid[bank][sub] &&
           pipe_swp_pass_ready[bank][sub];
     end

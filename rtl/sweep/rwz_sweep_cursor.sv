@@ -2,7 +2,8 @@
 module rwz_sweep_cursor
   import rwz_pkg::*;
 #(
-    parameter int unsigned QUEUE_DEPTH = 4
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned LAG_LIMIT   = 3
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -13,11 +14,18 @@ module rwz_sweep_cursor
     input  logic     pass_done_valid,    // pass left S4
     input  logic     pass_done_revisit,
     input  row_idx_t pass_done_row,
+    input  logic     partner_done,       // other cursor has no row or revisit left
+    output logic     offer_urgent,       // lag at its limit
+    output logic     cursor_done,        // no row or revisit left to offer
     output logic     cursor_idle         // all rows done, none pending
 );
 
   localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam row_idx_t LAST_ROW = row_idx_t'(ROWS_PER_SUBARRAY - 1);
+  localparam int unsigned PASS_COST = 4;  // owed cycles per pass with both cursors offering
+  localparam int unsigned LAG_W = $clog2(PASS_COST * (LAG_LIMIT + 2));
+  localparam logic [LAG_W-1:0] LAG_MAX = {LAG_W{1'b1}};
+  localparam logic [LAG_W-1:0] URGENT_LAG = LAG_W'(PASS_COST * LAG_LIMIT);
 
   row_idx_t               row_q;
   logic                   walking_q;  // rows left for the cursor
@@ -29,6 +37,12 @@ module rwz_sweep_cursor
   logic                   reserve_free;
   logic                   cursor_ready;
   logic                   use_retry;
+  logic     [  LAG_W-1:0] lag_q;  // owed cycles, four to a pass
+  logic     [  LAG_W-1:0] lag_paid;
+  logic     [  LAG_W-1:0] lag_step;
+  logic     [    LAG_W:0] lag_sum;
+  logic     [  LAG_W-1:0] lag_next;
+  logic                   urgent_q;
 
   // REVISIT QUEUE
   // Every pass in flight holds a queue slot for its possible revisit, so the push never finds the
@@ -59,7 +73,8 @@ module rwz_sweep_cursor
   assign offer_valid = cursor_ready || retry_valid;
   assign offer_row = use_retry ? retry_row : row_q;
   assign retry_pop = offer_taken && use_retry;
-  assign cursor_idle = !walking_q && (flight_q == '0) && !retry_valid;
+  assign cursor_done = !walking_q && !retry_valid;
+  assign cursor_idle = cursor_done && (flight_q == '0);
 
   // CURSOR
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,5 +103,30 @@ module rwz_sweep_cursor
       flight_q <= flight_q - 1'b1;
     end
   end
+
+  // LAG
+  // The lag grows only while the cursor offers, one cycle a cycle, or two when its partner has
+  // nothing left and so leaves it every pass. A pass pays four. A cursor ahead of its share banks
+  // nothing.
+  assign lag_paid = (offer_taken && (lag_q >= LAG_W'(PASS_COST))) ? lag_q - LAG_W'(PASS_COST) :
+                    offer_taken ? '0 : lag_q;
+  assign lag_step = !offer_valid ? '0 : partner_done ? LAG_W'(2) : LAG_W'(1);
+  assign lag_sum = {1'b0, lag_paid} + {1'b0, lag_step};
+  assign lag_next = lag_sum[LAG_W] ? LAG_MAX : lag_sum[LAG_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_q    <= '0;
+      urgent_q <= 1'b0;
+    end else if (sweep_start) begin
+      lag_q    <= '0;
+      urgent_q <= 1'b0;
+    end else if (offer_valid) begin
+      lag_q    <= lag_next;
+      urgent_q <= (lag_next >= URGENT_LAG);
+    end
+  end
+
+  assign offer_urgent = urgent_q;
 
 endmodule

@@ -144,6 +144,7 @@ module rwz_top
   logic                                           swp_init_done;
   logic         [  NUM_BANKS-1:0][ SUBARRAYS-1:0] swp_pipe_pass_valid;
   row_idx_t     [  NUM_BANKS-1:0][ SUBARRAYS-1:0] swp_pipe_pass_row;
+  logic         [  NUM_BANKS-1:0][ SUBARRAYS-1:0] swp_pipe_pass_force;
   logic         [  NUM_BANKS-1:0][ SUBARRAYS-1:0] pipe_swp_pass_ready;
   swp_scope_t                                     swp_pipe_scope;
   logic         [  NUM_BANKS-1:0]                 pipe_swp_done_valid_s4;
@@ -391,6 +392,7 @@ module rwz_top
       .swp_init_done         (swp_init_done),
       .swp_pipe_pass_valid   (swp_pipe_pass_valid),
       .swp_pipe_pass_row     (swp_pipe_pass_row),
+      .swp_pipe_pass_force   (swp_pipe_pass_force),
       .pipe_swp_pass_ready   (pipe_swp_pass_ready),
       .swp_pipe_scope        (swp_pipe_scope),
       .pipe_swp_done_valid_s4(pipe_swp_done_valid_s4),
@@ -519,6 +521,7 @@ module rwz_top
         .swp_pipe_init_row        (swp_pipe_init_row),
         .swp_pipe_pass_valid      (swp_pipe_pass_valid[bank]),
         .swp_pipe_pass_row        (swp_pipe_pass_row[bank]),
+        .swp_pipe_pass_force      (swp_pipe_pass_force[bank]),
         .pipe_swp_pass_ready      (pipe_swp_pass_ready[bank]),
         .swp_pipe_scope           (swp_pipe_scope),
         .pipe_swp_done_valid_s4   (pipe_swp_done_valid_s4[bank]),
