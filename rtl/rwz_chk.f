@@ -6,6 +6,7 @@ chk/rwz_sf_pipe_chk.sv
 chk/rwz_snp_eng_chk.sv
 chk/rwz_sweep_chk.sv
 chk/rwz_sweep_cursor_chk.sv
+chk/rwz_sweep_lag_chk.sv
 chk/rwz_rcfg_chk.sv
 chk/rwz_trk_chk.sv
 chk/rwz_regs_chk.sv

@@ -17,6 +17,7 @@ RTL = ROOT / "rtl"
 UNIT_FILES = [
     "sweep/rwz_sweep_cursor.sv", "sweep/rwz_sweep.sv", "rcfg/rwz_rcfg_domains.sv",
     "rcfg/rwz_rcfg.sv", "chk/rwz_sweep_chk.sv", "chk/rwz_sweep_cursor_chk.sv",
+    "chk/rwz_sweep_lag_chk.sv",
     "chk/rwz_sweep_bind.sv", "chk/rwz_rcfg_chk.sv", "chk/rwz_rcfg_bind.sv",
 ]
 
