@@ -156,6 +156,7 @@ class BankModel:
         self.clean = [False] * cfg.sets
         self.traffic_busy = 0.5  # chance that the traffic lane holds a sub-array
         self.starve = 0
+        self.turn = 0
         self.bi_life = (20, 60)
         self.bi_targets = 0
         self.max_flight = 0
@@ -177,12 +178,19 @@ class BankModel:
                 count += 1
         return count
 
-    def choose_ready(self, valid):
-        """valid: per sub-array. Returns the ready bits (at most one set)."""
+    def choose_ready(self, valid, forced):
+        """valid and forced: per sub-array. Returns the ready bits (at most one set)."""
         offered = [sub for sub in range(SUBARRAYS) if valid[sub]]
         if not offered:
             self.starve = 0
             return [0] * SUBARRAYS
+        # a pass at its cursor's lag limit goes first, and two such passes alternate
+        urgent = [sub for sub in offered if forced[sub]]
+        if urgent:
+            sub = urgent[0] if len(urgent) == 1 else self.turn
+            self.turn = 1 - sub
+            self.starve = 0
+            return [int(s == sub) for s in range(SUBARRAYS)]
         traffic = None
         if self.rng.random() < self.traffic_busy:
             traffic = self.rng.randrange(SUBARRAYS)
@@ -191,7 +199,9 @@ class BankModel:
             free = offered
         ready = [0] * SUBARRAYS
         if free:
-            ready[self.rng.choice(free)] = 1
+            sub = self.rng.choice(free)
+            ready[sub] = 1
+            self.turn = 1 - sub
             self.starve = 0
         else:
             self.starve += 1

@@ -121,7 +121,8 @@ class Bench:
             "rcfg_dec_swap_dmask", "rcfg_dec_win_copy_valid", "rcfg_dec_win_copy_idx",
             "rcfg_ing_req_close", "rcfg_ing_drain_prio", "rcfg_err_valid", "rcfg_err",
             "swp_pipe_init_valid", "swp_pipe_init_row", "swp_init_done", "swp_pipe_pass_valid",
-            "swp_pipe_pass_row", "swp_pipe_scope", "rcfg_swp_start", "rcfg_swp_scope",
+            "swp_pipe_pass_row", "swp_pipe_pass_force", "swp_pipe_scope", "rcfg_swp_start",
+            "rcfg_swp_scope",
             "swp_rcfg_done", "swp_trk_sweep_active"]}
         hold = self.ranges("rcfg_ing_hold")
         self.check(hold == self.ranges("rcfg_byp_hold") == self.ranges("rcfg_trk_range"),
@@ -151,7 +152,8 @@ class Bench:
         done_words = []
         for b, bank in enumerate(self.banks):
             offered = [(valid >> (b * SUBARRAYS + s)) & 1 for s in range(SUBARRAYS)]
-            ready = bank.choose_ready(offered)
+            forced = [(out["swp_pipe_pass_force"] >> (b * SUBARRAYS + s)) & 1 for s in range(SUBARRAYS)]
+            ready = bank.choose_ready(offered, forced)
             ready_bits += ready
             done = bank.done_due(self.cycle)
             done_valid.append(int(done is not None))

@@ -50,6 +50,9 @@ class Bench:
         self.release_since = 0
         self.passes = [None, None]
         self.pass_since = None
+        self.pass_urgent = [False, False]
+        self.urgent_lost = [0, 0]
+        self.pass_taken_last = False
         self.scope = dict(clean_only=0, by_range=0, base=0, limit=0, cores=0)
         self.masks = [(1 << self.cfg.cores) - 1] * self.cfg.cores
         self.strict = 0
@@ -87,7 +90,8 @@ class Bench:
                      "trk_pipe_swp_bi_avail_s3", "swp_pipe_init_valid", "ing_pipe_req",
                      "ing_pipe_rel", "trk_pipe_replay", "trk_pipe_alloc_entry",
                      "swp_pipe_init_row", "dec_pipe_strict", "swp_pipe_pass_valid",
-                     "swp_pipe_pass_row", "reg_pipe_inj_arm", "reg_pipe_inj_mask"):
+                     "swp_pipe_pass_row", "swp_pipe_pass_force", "reg_pipe_inj_arm",
+                     "reg_pipe_inj_mask"):
             getattr(dut, name).value = 0
         self.drive_masks()
         self.drive_scope()
@@ -136,7 +140,7 @@ class Bench:
 
     # ONE CYCLE
     async def tick(self, release=None, request=None, replay=None, passes=None, credit=True,
-                   hazard=None, bi_avail=None, swp_bi_avail=None):
+                   hazard=None, bi_avail=None, swp_bi_avail=None, urgent=()):
         dut, st = self.dut, self.st
 
         # ops in S3 now, in both lanes
@@ -177,9 +181,14 @@ class Bench:
         for sub, row in (passes or {}).items():
             if self.passes[sub] is None:
                 self.passes[sub] = row
+        for sub in urgent:
+            if self.passes[sub] is not None:
+                self.pass_urgent[sub] = True
         if self.pass_since is None and any(row is not None for row in self.passes):
             self.pass_since = self.cycle
         dut.swp_pipe_pass_valid.value = sum(1 << s for s in range(2) if self.passes[s] is not None)
+        dut.swp_pipe_pass_force.value = sum(1 << s for s in range(2)
+                                            if self.passes[s] is not None and self.pass_urgent[s])
         dut.swp_pipe_pass_row.value = sum((self.passes[s] or 0) << (s * self.cfg.row_w)
                                           for s in range(2))
 
@@ -210,6 +219,20 @@ class Bench:
         elif int(dut.pipe_trk_alloc_valid.value):
             self.fail("admission without a request transfer")
         ready = int(dut.pipe_swp_pass_ready.value)
+
+        # A pass at its cursor's lag limit is taken in the first cycle after the walker's gap,
+        # and of two such passes one is taken, so neither loses two pass cycles in a row.
+        urgent_mask = sum(1 << s for s in range(2)
+                          if self.passes[s] is not None and self.pass_urgent[s])
+        if urgent_mask and not self.pass_taken_last:
+            if not ready & urgent_mask:
+                self.fail(f"urgent passes {urgent_mask:#x} not taken, ready {ready:#x}")
+            for sub in range(2):
+                if urgent_mask >> sub & 1 and not ready >> sub & 1:
+                    self.urgent_lost[sub] += 1
+                    if self.urgent_lost[sub] > 1:
+                        self.fail(f"urgent pass on sub-array {sub} lost two pass cycles")
+        self.pass_taken_last = ready != 0
         for sub in range(2):
             if ready >> sub & 1:
                 if self.passes[sub] is None or second is not None:
@@ -218,6 +241,8 @@ class Bench:
                 row = self.passes[sub]
                 second = dict(kind=OP_SWP, core=0, line=self.cfg.line(0, (row << 1) | sub))
                 self.passes[sub] = None
+                self.pass_urgent[sub] = False
+                self.urgent_lost[sub] = 0
                 self.counts["pass"] += 1
                 self.pass_waits.append(self.cycle - self.pass_since)
                 self.pass_since = None
@@ -642,6 +667,48 @@ async def test_release_starvation_bound(dut):
     assert max(bench.rel_waits) <= REL_WAIT_MAX and max(bench.pass_waits) <= PASS_WAIT_MAX
     assert taken_requests > 2000 // 4, taken_requests
     assert bench.counts["rel"] > 2000 // 3, bench.counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_urgent_pass_on_held_subarray(dut):
+    """A request stream held on the even sub-array while the walker marks passes urgent: an urgent
+    pass takes its sub-array from the traffic lane, and a release of the other may use that lane."""
+    bench = Bench(dut, seed=15)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    bench.swp_bi_rate = 1.0
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 8)
+    even_sets = [s for s in sets if s % 2 == 0]
+    bench.set_scope(cores=1)
+    taken_requests = 0
+    released_beside = 0
+    for n in range(2000):
+        request = dict(core=bench.rng.randrange(cfg.cores), opcode=REQ_READ_SHARED, id=n % 16,
+                       line=cfg.line(bench.rng.randrange(12), bench.rng.choice(even_sets)))
+        release = bench.random_release(sets, list(range(12)))
+        passes = {sub: bench.rng.choice([s for s in sets if s % 2 == sub]) >> 1 for sub in range(2)
+                  if bench.rng.random() < 0.6}
+        # the even cursor alone at its limit, then both
+        urgent = (0,) if n < 1000 else (0, 1)
+        before = bench.counts["req"]
+        await bench.tick(request=request, release=release, passes=passes,
+                         urgent=[sub for sub in urgent if bench.rng.random() < 0.5])
+        taken_requests += bench.counts["req"] - before
+        lanes = dict(bench.accepted.get(bench.cycle - 1, []))
+        if (lanes.get(TRAFFIC, {}).get("kind") == OP_REL and subarray(lanes[TRAFFIC]["line"]) == 1
+                and lanes.get(SECOND, {}).get("kind") == OP_SWP
+                and subarray(lanes[SECOND]["line"]) == 0):
+            released_beside += 1
+    await bench.quiet_sweep()
+    await bench.drain()
+    bench.dut._log.info(f"requests {taken_requests} of 2000 cycles, {released_beside} releases "
+                        f"in the traffic lane beside a waiting request")
+    assert max(bench.rel_waits) <= REL_WAIT_MAX and max(bench.pass_waits) <= PASS_WAIT_MAX
+    assert taken_requests > 2000 // 4, taken_requests
+    assert released_beside > 0, bench.counts
     bench.finish()
 
 
