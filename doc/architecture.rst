@@ -182,13 +182,24 @@ by these rules:
 
 Sweep passes come from the walker on both sub-arrays of the bank. A pass takes
 the sub-array that the traffic lane leaves free, ahead of a release, and no
-pass is taken in the cycle after a pass. A pass that has waited 6 cycles takes
-its sub-array from the traffic lane, which then carries only a release on the
-other sub-array. The pipeline checker asserts that a release offered is taken
-within 3 cycles and a pass within 7, whatever the traffic. This bound (DR18)
-matters because entries waiting on a release's notification, and the BIs
-behind them, would otherwise hang while requests keep the traffic lane on one
-sub-array.
+pass is taken in the cycle after a pass. Two cases take the traffic lane's
+sub-array instead:
+
+- The walker marks a pass urgent (``swp_pipe_pass_force``) when its cursor has
+  reached the lag limit. An urgent pass is taken in the first cycle it is
+  offered. When both sub-arrays have one, the sub-array that did not get the
+  last pass goes first and the other follows at the next pass cycle.
+- A pass that has waited 6 cycles takes its sub-array when the other
+  sub-array has no pass.
+
+The request or replay for that sub-array then waits, and the traffic lane
+carries only a release on the other sub-array, still at most two in a row.
+The pipeline checker asserts that a release offered is taken within 3 cycles
+and a pass within 7, whatever the traffic. This bound (DR18) matters because
+entries waiting on a release's notification, and the BIs behind them, would
+otherwise hang while requests keep the traffic lane on one sub-array. An
+urgent pass delays a release of its sub-array by one cycle, and the cycle
+after a pass has none, so the bound is unchanged.
 
 The unit testbench measured 0.791 requests and 0.439 releases per cycle in one
 bank under random traffic (``test_lane_capacity``, ``make test``).
@@ -709,14 +720,29 @@ sub-array. Each cursor has a 4-row revisit queue, and every pass in flight
 holds a slot of it, so a revisit always finds room. A cursor offers new rows
 first and queued revisits when it is blocked or finished. The walker offers
 both sub-arrays of a bank to stage A, which takes the one its traffic lane
-leaves free, and stays silent on that bank for the cycle after a take. The
-sweep is done when every cursor has passed its last row with nothing queued or
-in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
+leaves free, and stays silent on that bank for the cycle after a take.
+
+Each cursor keeps its lag, the cycles it is owed at one pass in four cycles,
+as defined under Sweep rate in the interface specification. The count rises by
+one in each cycle the cursor offers, by two when the other cursor of the bank
+has no row or revisit left, and falls by four, not below zero, for each pass
+taken. It holds while the cursor offers nothing. Once it reaches 12 (a lag of
+3 passes) a registered flag marks the cursor's offer urgent, and stage A
+takes it at the next pass cycle. So while traffic keeps to one sub-array, its
+cursor gets one pass in four cycles and the other cursor the rest, and a
+bank's sweep of P passes issues its last pass within 2P + 12 cycles. The
+checker ``rwz_sweep_lag_chk`` keeps its own count of the lag and asserts that
+no cursor with sets left is owed 16 cycles, and that whenever an urgent pass
+is offered, one urgent pass is taken.
+
+The sweep is done when every cursor has passed its last row with nothing
+queued or in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
 the trackers keep their entry for sweep BIs on it.
 
 When the sweep BIs are all in use, revisit passes that cannot get a BI still
-take second-lane slots. They cost releases some slots, and the MOVE target
-run meets both MOVE targets with them.
+take pass slots, and a revisit counts toward its cursor's lag like a new row.
+They cost releases some second-lane slots, and traffic a slot in four on a
+sub-array at most.
 
 Register block
 --------------

@@ -1046,6 +1046,54 @@ at least once, at most one set per two cycles per bank, so a sweep takes at
 least 2,048 cycles in the full build (512 in the layout build, 8 in the formal
 build). MAINT does not change the epoch.
 
+Sweep rate
+^^^^^^^^^^
+
+The walker gives each bank one pass every two cycles, whatever the traffic.
+A bank has an even and an odd cursor, and each is owed one pass in every four
+cycles. A revisit counts as a pass. We count the lag of a cursor in cycles
+owed, four to a pass:
+
+- A cursor is owed one cycle for each cycle in which it has a pass to offer,
+  or two while the other cursor of its bank has no row or revisit left.
+- Each pass it gets pays four, down to zero. A cursor that is ahead of its
+  share banks nothing.
+- A cursor that has nothing to offer is owed nothing. This is the case while
+  every slot of its revisit reserve is held by a pass in flight, which
+  includes a cursor whose revisits wait for sweep BI entries.
+
+The lag limit is 3 passes (12 cycles owed). A cursor whose lag has reached
+the limit is marked urgent. Passes take the sub-array that the traffic lane
+leaves idle where they can, but an urgent pass takes its own sub-array in the
+next cycle that the bank may issue a pass. The request or replay for that
+sub-array then waits one cycle, and the traffic lane may carry a release of
+the other sub-array instead. When both cursors are urgent they alternate. No
+cursor with sets left is ever owed 16 cycles or more.
+
+The release bound still holds beside the sweep. A release is taken within 3
+cycles of being offered, and at most two releases in a row take the traffic
+lane while a request or replay waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Quantity
+     - Bound
+   * - Passes per bank
+     - at most one in two cycles
+   * - Lag of a cursor with sets left
+     - at most 3 passes (under 16 cycles owed)
+   * - Sweep of P passes in one bank, neither cursor short of revisit slots
+     - last pass issued within 2P + 12 cycles of the start
+   * - Full build, no revisits
+     - CMD_DONE within 2,112 cycles of the start
+   * - Slots of a sub-array lost to the sweep while both cursors of its bank
+       run
+     - at most one in four
+   * - Slots lost after the other cursor has finished
+     - at most one in two, for the passes that the last cursor still owes
+
 CMD_DONE of a MAINT is set once every set has been passed and every BI of the
 sweep has all its answers in, including a BI that waited for a request of its
 line. No snoop of the sweep is sent after CMD_DONE.
