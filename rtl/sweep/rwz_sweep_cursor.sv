@@ -105,9 +105,8 @@ module rwz_sweep_cursor
   end
 
   // LAG
-  // The lag grows only while the cursor offers, one cycle a cycle, or two when its partner has
-  // nothing left and so leaves it every pass. A pass pays four. A cursor ahead of its share banks
-  // nothing.
+  // The lag is counted only while the cursor offers, so a cursor whose revisit slots are all held by
+  // passes in flight never turns urgent. A cursor ahead of its share banks nothing.
   assign lag_paid = (offer_taken && (lag_q >= LAG_W'(PASS_COST))) ? lag_q - LAG_W'(PASS_COST) :
                     offer_taken ? '0 : lag_q;
   assign lag_step = !offer_valid ? '0 : partner_done ? LAG_W'(2) : LAG_W'(1);
