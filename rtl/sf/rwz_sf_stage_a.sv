@@ -116,17 +116,15 @@ module rwz_sf_stage_a
     second_pick  = PICK_NONE;
     pass_sub     = 1'b0;
     if (pass_force) begin
-      // the traffic op on the forced sub-array waits a cycle, and a release of the other may go
+      // The traffic op on the forced sub-array waits a cycle. The lane left free goes to a release
+      // of the other sub-array ahead of a traffic op there, as without the pass, so the release
+      // test does not wait for the traffic op's sub-array.
       second_pick = PICK_OTHER;
       pass_sub    = force_sub;
-      if (traffic_offer && (traffic_sub != force_sub)) begin
-        if (rel_offer && (rel_sub == traffic_sub) && !rel_yield) begin
-          traffic_pick = PICK_REL;
-        end else begin
-          traffic_pick = PICK_OTHER;
-        end
-      end else if (rel_offer && (rel_sub != force_sub) && !rel_yield) begin
+      if (rel_offer && (rel_sub != force_sub) && !rel_yield) begin
         traffic_pick = PICK_REL;
+      end else if (traffic_offer && (traffic_sub != force_sub)) begin
+        traffic_pick = PICK_OTHER;
       end
     end else if (traffic_offer) begin
       if (rel_offer && (rel_sub == traffic_sub) && !rel_yield) begin

@@ -40,8 +40,10 @@ module rwz_sweep_cursor
   logic     [  LAG_W-1:0] lag_q;  // owed cycles, four to a pass
   logic     [  LAG_W-1:0] lag_paid;
   logic     [  LAG_W-1:0] lag_step;
-  logic     [    LAG_W:0] lag_sum;
-  logic     [  LAG_W-1:0] lag_next;
+  logic     [    LAG_W:0] kept_sum;
+  logic     [    LAG_W:0] paid_sum;
+  logic     [  LAG_W-1:0] lag_kept_next;
+  logic     [  LAG_W-1:0] lag_paid_next;
   logic                   urgent_q;
 
   // REVISIT QUEUE
@@ -107,11 +109,14 @@ module rwz_sweep_cursor
   // LAG
   // The lag is counted only while the cursor offers, so a cursor whose revisit slots are all held by
   // passes in flight never turns urgent. A cursor ahead of its share banks nothing.
-  assign lag_paid = (offer_taken && (lag_q >= LAG_W'(PASS_COST))) ? lag_q - LAG_W'(PASS_COST) :
-                    offer_taken ? '0 : lag_q;
-  assign lag_step = !offer_valid ? '0 : partner_done ? LAG_W'(2) : LAG_W'(1);
-  assign lag_sum = {1'b0, lag_paid} + {1'b0, lag_step};
-  assign lag_next = lag_sum[LAG_W] ? LAG_MAX : lag_sum[LAG_W-1:0];
+  // Both outcomes are formed from the flops, and the take, which comes late through stage A, only
+  // selects between them.
+  assign lag_paid = (lag_q >= LAG_W'(PASS_COST)) ? lag_q - LAG_W'(PASS_COST) : '0;
+  assign lag_step = partner_done ? LAG_W'(2) : LAG_W'(1);
+  assign kept_sum = {1'b0, lag_q} + {1'b0, lag_step};
+  assign paid_sum = {1'b0, lag_paid} + {1'b0, lag_step};
+  assign lag_kept_next = kept_sum[LAG_W] ? LAG_MAX : kept_sum[LAG_W-1:0];
+  assign lag_paid_next = paid_sum[LAG_W] ? LAG_MAX : paid_sum[LAG_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,8 +126,8 @@ module rwz_sweep_cursor
       lag_q    <= '0;
       urgent_q <= 1'b0;
     end else if (offer_valid) begin
-      lag_q    <= lag_next;
-      urgent_q <= (lag_next >= URGENT_LAG);
+      lag_q    <= offer_taken ? lag_paid_next : lag_kept_next;
+      urgent_q <= offer_taken ? (lag_paid_next >= URGENT_LAG) : (lag_kept_next >= URGENT_LAG);
     end
   end
 
