@@ -134,6 +134,106 @@ package rwz_pkg;
 
   typedef logic [LLC_TAG_CODEWORD_W-1:0] llc_tag_codeword_t;
 
+  // LLC DATA UNIT
+  // A line in the data arrays is {check, data}, check bits of word i at [8i+7:8i] of the check half.
+  localparam int unsigned LLC_POOL_PLACES = 16;  // pool places of each sub-array's queue
+  localparam int unsigned LLC_POOL_OP_MAX = 2;  // data ops that one S4 can push
+  localparam int unsigned LLC_POOL_CNT_W = 2;
+  localparam int unsigned LLC_QUEUE_DEPTH = LLC_POOL_PLACES + TRK_ENTRIES;
+  localparam int unsigned LLC_FILL_SLOTS = 4;
+  localparam int unsigned LLC_FILL_SLOT_W = 2;
+  localparam int unsigned LLC_WB_RD_LATENCY = 1;  // cycles from an accepted read to its line
+  localparam int unsigned LLC_WORD_CNT_W = $clog2(LLC_WORDS + 1);
+  localparam int unsigned LINE_STRB_W = LINE_W / 8;
+
+  typedef logic [LLC_POOL_CNT_W-1:0] llc_pool_cnt_t;
+  typedef logic [LLC_FILL_SLOT_W-1:0] llc_fill_slot_t;
+  typedef logic [LLC_CODEWORD_W-1:0] llc_codeword_t;
+  typedef logic [LINE_STRB_W-1:0] line_strb_t;
+  typedef logic [LLC_WORDS-1:0] llc_word_vec_t;
+
+  typedef enum logic [2:0] {
+    LLC_OP_HIT_READ    = 3'd0,  // line to the entry's line-data slot
+    LLC_OP_VICTIM_READ = 3'd1,  // line to a writeback-buffer slot
+    LLC_OP_WRITE       = 3'd2,  // whole line from a writeback-buffer slot
+    LLC_OP_FILL        = 3'd3,  // whole line from the fill buffer
+    LLC_OP_MERGE       = 3'd4   // a slot's bytes by their strobes
+  } llc_op_e;
+
+  typedef enum logic [1:0] {
+    LLC_JOIN_CANCEL = 2'd0,  // no later op, the place is given back
+    LLC_JOIN_READ   = 2'd1,
+    LLC_JOIN_WRITE  = 2'd2
+  } llc_join_e;
+
+  // data op pushed by S4 into its sub-array's pool
+  typedef struct packed {
+    llc_op_e       kind;
+    llc_line_idx_t line;   // {row, way}
+    trk_idx_t      entry;  // hit read
+    wb_slot_t      slot;   // victim read, write, merge
+  } llc_data_op_t;
+
+  // an entry's place for its later op, taken in S3
+  typedef struct packed {
+    trk_idx_t     entry;
+    set_idx_t     set;
+    llc_way_idx_t way;
+    logic         fill;   // joins when its R data is in the fill buffer
+  } llc_data_hold_t;
+
+  // the tracker's later op of an entry once its data or answer is in
+  typedef struct packed {
+    trk_idx_t  entry;
+    llc_join_e kind;
+    wb_slot_t  slot;   // dirty data of a write
+  } llc_data_join_t;
+
+  typedef struct packed {
+    llc_data_op_t   op;
+    logic           pool;       // pool place, else the entry's own
+    llc_fill_slot_t fill_slot;
+    logic           fill_err;
+  } llc_queue_op_t;
+
+  // R beat as it passes into the line-data slot
+  typedef struct packed {
+    trk_idx_t entry;
+    logic     beat;
+    logic     err;
+    beat_t    data;
+  } llc_r_beat_t;
+
+  // whole line into a line-data slot or a writeback-buffer slot, beat 0 in the low half
+  typedef struct packed {
+    trk_idx_t                   entry;
+    logic                       err;
+    beat_t [BEATS_PER_LINE-1:0] data;
+  } llc_ldb_wr_t;
+
+  typedef struct packed {
+    wb_slot_t                   slot;
+    logic                       err;
+    beat_t [BEATS_PER_LINE-1:0] data;
+  } llc_wb_wr_t;
+
+  typedef struct packed {
+    llc_op_e       kind;
+    logic          pool;
+    trk_idx_t      entry;
+    wb_slot_t      slot;
+    llc_line_idx_t line;
+    logic          err;    // line read or left with an uncorrectable word
+  } llc_data_done_t;
+
+  typedef struct packed {
+    logic uncorrected;
+    logic [LLC_WORD_CNT_W-1:0] words;  // words in error
+    set_idx_t set;
+    llc_way_idx_t way;
+    logic [LLC_WORD_ECC_W-1:0] syndrome;  // of the lowest such word, parity above the Hamming bits
+  } llc_data_err_t;
+
   // CORE CHANNELS
   localparam int unsigned REQ_ID_W = 4;  // sixteen requests outstanding per core
   localparam int unsigned REL_ID_W = 2;  // four releases outstanding per core
