@@ -46,6 +46,13 @@ mem/rwz_mem_rd_queue.sv
 mem/rwz_mem_line_buf.sv
 mem/rwz_mem_wb_buf.sv
 mem/rwz_mem_master.sv
+llc/rwz_llc_line_enc.sv
+llc/rwz_llc_line_dec.sv
+llc/rwz_llc_data_queue.sv
+llc/rwz_llc_data_fill.sv
+llc/rwz_llc_data_arb.sv
+llc/rwz_llc_data_lane.sv
+llc/rwz_llc_data.sv
 rsp/rwz_rsp_relcomp_queue.sv
 rsp/rwz_rsp_core_port.sv
 rsp/rwz_rsp_router.sv

@@ -1,0 +1,460 @@
+// Queue, arrays and check of one LLC data sub-array.
+module rwz_llc_data_lane
+  import rwz_pkg::*;
+#(
+    parameter logic SUBARRAY = 1'b0,
+    parameter int unsigned PUSH_PORTS = LLC_POOL_OP_MAX + 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // POOL
+    input  llc_pool_cnt_t pipe_llc_pool_take_a,
+    input  llc_pool_cnt_t pipe_llc_pool_give_s4,
+    output logic          llc_pipe_pool_ready,
+
+    // QUEUE PUSHES
+    input logic          [PUSH_PORTS-1:0] push_valid,
+    input llc_queue_op_t [PUSH_PORTS-1:0] push,
+
+    // FILL BUFFER
+    output llc_fill_slot_t                      fill_rd_slot,
+    input  beat_t          [BEATS_PER_LINE-1:0] fill_rd_data,
+    output logic                                fill_free_valid,
+
+    // WRITEBACK BUFFER READ
+    output logic                            wb_rd_req,
+    output wb_slot_t                        wb_rd_slot,
+    input  logic                            wb_rd_grant,
+    input  beat_t      [BEATS_PER_LINE-1:0] wb_rd_data,   // LLC_WB_RD_LATENCY after the grant
+    input  line_strb_t                      wb_rd_strb,
+
+    // WRITEBACK BUFFER WRITE
+    output logic       wb_wr_valid,
+    output llc_wb_wr_t wb_wr,
+    input  logic       wb_wr_grant,
+
+    // LINE-DATA SLOT WRITE
+    output logic        ldb_wr_valid,
+    output llc_ldb_wr_t ldb_wr,
+    input  logic        ldb_wr_grant,
+
+    // ECC INJECTION
+    input  logic          inj_armed,
+    input  llc_codeword_t inj_mask,
+    output logic          inj_applied,
+
+    // COMPLETION AND ERRORS
+    output logic           rd_done_valid,
+    output llc_data_done_t rd_done,
+    output logic           wr_done_valid,
+    output llc_data_done_t wr_done,
+    output logic           err_valid,
+    output llc_data_err_t  err
+);
+
+  localparam int unsigned POOL_W = $clog2(LLC_POOL_PLACES + 1);
+  localparam int unsigned QUEUE_CNT_W = $clog2(LLC_QUEUE_DEPTH + 1);
+  localparam int unsigned PUSH_CNT_W = $clog2(PUSH_PORTS + 1);
+
+  typedef enum logic [1:0] {
+    WB_IDLE = 2'd0,
+    WB_WAIT = 2'd1,  // read accepted, line on the port next cycle
+    WB_HELD = 2'd2
+  } wb_phase_e;
+
+  typedef beat_t [BEATS_PER_LINE-1:0] line_t;
+
+  typedef struct packed {
+    llc_data_op_t op;
+    logic         pool;
+  } flight_op_t;
+
+  // POOL
+  logic [POOL_W-1:0] pool_reserved_q;
+  logic [POOL_W-1:0] pool_used_q;
+  logic [POOL_W-1:0] pool_reserved_next;
+  logic [POOL_W-1:0] pool_used_next;
+  logic [PUSH_CNT_W-1:0] pool_pushes;
+  logic pool_ready_q;
+
+  // QUEUE HEAD
+  logic head_valid;
+  llc_queue_op_t head;
+  llc_op_e head_kind;
+  logic head_is_read;
+  logic head_ready;
+  logic head_hazard;
+  logic issue;
+  logic issue_read;
+  logic issue_write;
+  logic [QUEUE_CNT_W-1:0] queue_count;
+  wb_phase_e wb_phase_q;
+  line_t wb_data_q;
+  line_strb_t wb_strb_q;
+
+  // ARRAYS
+  logic ram_en;
+  logic ram_wr;
+  llc_line_idx_t ram_addr;
+  line_t ram_wr_data;
+  llc_check_t ram_wr_check;
+  line_t ram_rd_data;
+  llc_check_t ram_rd_check;
+  line_t enc_data;
+  llc_word_vec_t enc_poison;
+  llc_check_t enc_check;
+
+  // D STAGE
+  logic d_valid_q;
+  flight_op_t d_op_q;
+  logic d_advance;
+  logic d_hold;
+  line_t dec_data;
+  llc_check_t dec_check;
+  llc_word_vec_t dec_corrected;
+  llc_word_vec_t dec_uncorrectable;
+  logic dec_any_uncorrectable;
+  logic [LLC_WORD_CNT_W-1:0] dec_error_words;
+  logic [LLC_WORD_ECC_W-1:0] dec_first_syndrome;
+  line_t merged_data;
+  llc_word_vec_t full_words;
+
+  // R STAGE
+  logic r_valid_q;
+  flight_op_t r_op_q;
+  line_t r_data_q;
+  llc_check_t r_check_q;
+  llc_word_vec_t r_poison_q;
+  logic r_err_q;
+  logic r_scrub_q;  // corrected and nothing uncorrectable
+  logic r_ram_pending_q;  // scrub or merge write still to go
+  logic r_out_pending_q;  // line still to hand over
+  logic r_skip;
+  logic r_ram_write;
+  logic r_out_done;
+  logic r_complete;
+
+  // COMPLETION
+  logic rd_done_valid_q;
+  llc_data_done_t rd_done_q;
+  logic wr_done_valid_q;
+  llc_data_done_t wr_done_q;
+  logic err_valid_q;
+  llc_data_err_t err_q;
+
+  function automatic logic is_read(input llc_op_e kind);
+    is_read = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_VICTIM_READ) || (kind == LLC_OP_MERGE);
+  endfunction
+
+  // a read in flight that may still write its line back
+  function automatic logic may_write_back(input llc_op_e kind);
+    may_write_back = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_MERGE);
+  endfunction
+
+  // POOL ACCOUNTING
+  // Stage A reserves places for what its op's S4 may push and S4 gives the reservation back as it pushes,
+  // so the places held by pushed ops and by ops between A and S4 never pass the pool.
+  always_comb begin
+    pool_pushes = '0;
+    for (int port = 0; port < PUSH_PORTS; port++) begin
+      pool_pushes = pool_pushes + PUSH_CNT_W'(push_valid[port] && push[port].pool);
+    end
+  end
+
+  assign pool_reserved_next = pool_reserved_q + POOL_W'(pipe_llc_pool_take_a)
+                              - POOL_W'(pipe_llc_pool_give_s4);
+  assign pool_used_next = pool_used_q + POOL_W'(pool_pushes) - POOL_W'(issue && head.pool);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_reserved_q <= '0;
+      pool_used_q     <= '0;
+      pool_ready_q    <= 1'b0;
+    end else begin
+      pool_reserved_q <= pool_reserved_next;
+      pool_used_q <= pool_used_next;
+      pool_ready_q    <= ({1'b0, pool_reserved_next} + {1'b0, pool_used_next})
+                         <= (POOL_W + 1)'(LLC_POOL_PLACES - LLC_POOL_OP_MAX);
+    end
+  end
+
+  assign llc_pipe_pool_ready = pool_ready_q;
+
+  // QUEUE
+  rwz_llc_data_queue #(
+      .DEPTH     (LLC_QUEUE_DEPTH),
+      .PUSH_PORTS(PUSH_PORTS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push      (push),
+      .head_valid(head_valid),
+      .head      (head),
+      .pop       (issue),
+      .count     (queue_count)
+  );
+
+  // unused outside the checker
+  logic unused_queue_count;
+  assign unused_queue_count = ^queue_count;
+
+  assign head_kind = head.op.kind;
+  assign head_is_read = is_read(head_kind);
+
+  // WRITEBACK-BUFFER LINE OF THE HEAD
+  // A write or merge reads its slot first. A merge in D still reads the held line, so the next read
+  // waits until it has left.
+  assign wb_rd_req = head_valid && ((head_kind == LLC_OP_WRITE) || (head_kind == LLC_OP_MERGE))
+                     && (wb_phase_q == WB_IDLE) && !(d_valid_q && (d_op_q.op.kind == LLC_OP_MERGE));
+  assign wb_rd_slot = head.op.slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wb_phase_q <= WB_IDLE;
+    end else begin
+      unique case (wb_phase_q)
+        WB_IDLE: begin
+          if (wb_rd_req && wb_rd_grant) begin
+            wb_phase_q <= WB_WAIT;
+          end
+        end
+        WB_WAIT: begin
+          wb_phase_q <= WB_HELD;
+        end
+        WB_HELD: begin
+          if (issue) begin
+            wb_phase_q <= WB_IDLE;
+          end
+        end
+        default: begin
+          wb_phase_q <= WB_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_phase_q == WB_WAIT) begin
+      wb_data_q <= wb_rd_data;
+      wb_strb_q <= wb_rd_strb;
+    end
+  end
+
+  // ISSUE
+  // The R stage owns the array in a cycle where it writes back. A head op waits while an op of its line
+  // that may still write back is in D or R, so a scrub or merge never lands over a younger write.
+  always_comb begin
+    unique case (head_kind)
+      LLC_OP_WRITE, LLC_OP_MERGE: head_ready = (wb_phase_q == WB_HELD);
+      default: head_ready = 1'b1;
+    endcase
+  end
+
+  assign head_hazard = (d_valid_q && may_write_back(
+      d_op_q.op.kind
+  ) && (d_op_q.op.line == head.op.line)) ||
+      (r_valid_q && r_ram_pending_q && (r_op_q.op.line == head.op.line));
+  assign d_hold = d_valid_q && !d_advance;
+  assign issue = head_valid && head_ready && !head_hazard && !r_ram_write && !(head_is_read && d_hold);
+  assign issue_read = issue && head_is_read;
+  assign issue_write = issue && !head_is_read;
+
+  // ARRAYS
+  assign enc_data = r_ram_write ? r_data_q : ((head_kind == LLC_OP_FILL) ? fill_rd_data : wb_data_q);
+  assign enc_poison = r_ram_write ? r_poison_q
+                                  : {LLC_WORDS{(head_kind == LLC_OP_FILL) && head.fill_err}};
+
+  rwz_llc_line_enc u_enc (
+      .data  (enc_data),
+      .poison(enc_poison),
+      .check (enc_check)
+  );
+
+  assign ram_en = r_ram_write || issue;
+  assign ram_wr = r_ram_write || issue_write;
+  assign ram_addr = r_ram_write ? r_op_q.op.line : head.op.line;
+  assign inj_applied = inj_armed && ram_en && ram_wr;
+
+  always_comb begin
+    ram_wr_data  = enc_data;
+    ram_wr_check = enc_check;
+    if (r_ram_write && (r_op_q.op.kind == LLC_OP_HIT_READ)) begin
+      ram_wr_check = r_check_q;
+    end
+    if (inj_applied) begin
+      ram_wr_data  = ram_wr_data ^ inj_mask[LINE_W-1:0];
+      ram_wr_check = ram_wr_check ^ inj_mask[LINE_W+:LLC_CHECK_W];
+    end
+  end
+
+  rwz_ram_1p #(
+      .DEPTH(LLC_LINES_PER_SUBARRAY),
+      .WIDTH(LINE_W)
+  ) u_data_ram (
+      .clk    (clk),
+      .en     (ram_en),
+      .wr     (ram_wr),
+      .addr   (ram_addr),
+      .wr_data(ram_wr_data),
+      .rd_data(ram_rd_data)
+  );
+
+  rwz_ram_1p #(
+      .DEPTH(LLC_LINES_PER_SUBARRAY),
+      .WIDTH(LLC_CHECK_W)
+  ) u_check_ram (
+      .clk    (clk),
+      .en     (ram_en),
+      .wr     (ram_wr),
+      .addr   (ram_addr),
+      .wr_data(ram_wr_check),
+      .rd_data(ram_rd_check)
+  );
+
+  assign fill_rd_slot = head.fill_slot;
+  assign fill_free_valid = issue_write && (head_kind == LLC_OP_FILL);
+
+  // D STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+    end else if (issue_read || d_advance) begin
+      d_valid_q <= issue_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_read) begin
+      d_op_q <= '{op: head.op, pool: head.pool};
+    end
+  end
+
+  rwz_llc_line_dec u_dec (
+      .data_in          (ram_rd_data),
+      .check_in         (ram_rd_check),
+      .data_out         (dec_data),
+      .check_out        (dec_check),
+      .corrected        (dec_corrected),
+      .uncorrectable    (dec_uncorrectable),
+      .any_uncorrectable(dec_any_uncorrectable),
+      .error_words      (dec_error_words),
+      .first_syndrome   (dec_first_syndrome)
+  );
+
+  // strobe merge
+  for (genvar byte_index = 0; byte_index < LINE_STRB_W; byte_index++) begin : g_merge
+    assign merged_data[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8] =
+        wb_strb_q[byte_index] ? wb_data_q[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8]
+                              : dec_data[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8];
+  end
+
+  for (genvar word = 0; word < LLC_WORDS; word++) begin : g_full_word
+    assign full_words[word] = &wb_strb_q[word*(LLC_WORD_W/8)+:(LLC_WORD_W/8)];
+  end
+
+  assign d_advance = d_valid_q && (!r_valid_q || r_complete);
+
+  // R STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q       <= 1'b0;
+      r_ram_pending_q <= 1'b0;
+      r_out_pending_q <= 1'b0;
+    end else begin
+      if (d_advance) begin
+        r_valid_q <= 1'b1;
+        r_ram_pending_q <= (d_op_q.op.kind == LLC_OP_MERGE)
+                           || ((d_op_q.op.kind == LLC_OP_HIT_READ) && (dec_corrected != '0)
+                               && !dec_any_uncorrectable);
+        r_out_pending_q <= (d_op_q.op.kind != LLC_OP_MERGE);
+      end else begin
+        if (r_complete) begin
+          r_valid_q <= 1'b0;
+        end
+        r_ram_pending_q <= 1'b0;
+        if (r_out_done) begin
+          r_out_pending_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (d_advance) begin
+      r_op_q <= d_op_q;
+      r_data_q <= (d_op_q.op.kind == LLC_OP_MERGE) ? merged_data : dec_data;
+      r_check_q <= dec_check;
+      r_poison_q <= (d_op_q.op.kind == LLC_OP_MERGE) ? (dec_uncorrectable & ~full_words) : '0;
+      r_err_q    <= (d_op_q.op.kind == LLC_OP_MERGE) ? ((dec_uncorrectable & ~full_words) != '0)
+                                                     : dec_any_uncorrectable;
+      r_scrub_q  <= (d_op_q.op.kind == LLC_OP_HIT_READ) && (dec_corrected != '0) && !dec_any_uncorrectable;
+    end
+  end
+
+  // The corrected line goes back before any younger op of its line reaches the array. It is skipped when
+  // the next queued op writes that line anyway.
+  assign r_skip = r_scrub_q && head_valid && !head_is_read && (head.op.line == r_op_q.op.line);
+  assign r_ram_write = r_valid_q && r_ram_pending_q && !r_skip;
+
+  assign ldb_wr_valid = r_valid_q && r_out_pending_q && (r_op_q.op.kind == LLC_OP_HIT_READ);
+  assign ldb_wr = '{entry: r_op_q.op.entry, err: r_err_q, data: r_data_q};
+  assign wb_wr_valid = r_valid_q && r_out_pending_q && (r_op_q.op.kind == LLC_OP_VICTIM_READ);
+  assign wb_wr = '{slot: r_op_q.op.slot, err: r_err_q, data: r_data_q};
+  assign r_out_done = !r_out_pending_q || (ldb_wr_valid && ldb_wr_grant) || (wb_wr_valid && wb_wr_grant);
+  assign r_complete = r_valid_q && r_out_done;
+
+  // COMPLETION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_done_valid_q <= 1'b0;
+      wr_done_valid_q <= 1'b0;
+      err_valid_q     <= 1'b0;
+    end else begin
+      rd_done_valid_q <= r_complete;
+      wr_done_valid_q <= issue_write;
+      err_valid_q     <= d_advance && ((dec_corrected != '0) || dec_any_uncorrectable);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_complete) begin
+      rd_done_q <= '{
+          kind: r_op_q.op.kind,
+          pool: r_op_q.pool,
+          entry: r_op_q.op.entry,
+          slot: r_op_q.op.slot,
+          line: r_op_q.op.line,
+          err: r_err_q
+      };
+    end
+    if (issue_write) begin
+      wr_done_q <= '{
+          kind: head_kind,
+          pool: head.pool,
+          entry: head.op.entry,
+          slot: head.op.slot,
+          line: head.op.line,
+          err: (head_kind == LLC_OP_FILL) && head.fill_err
+      };
+    end
+    if (d_advance) begin
+      err_q <= '{
+          uncorrected: dec_any_uncorrectable,
+          words: dec_error_words,
+          set: {d_op_q.op.line[LLC_LINE_IDX_W-1:LLC_WAY_W], SUBARRAY},
+          way: d_op_q.op.line[LLC_WAY_W-1:0],
+          syndrome: dec_first_syndrome
+      };
+    end
+  end
+
+  assign rd_done_valid = rd_done_valid_q;
+  assign rd_done = rd_done_q;
+  assign wr_done_valid = wr_done_valid_q;
+  assign wr_done = wr_done_q;
+  assign err_valid = err_valid_q;
+  assign err = err_q;
+
+endmodule
