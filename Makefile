@@ -8,9 +8,10 @@ include tools/tools.mk
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
 # Units not yet instantiated under rwz_top are linted alone, each from its build's package, library and
-# own folder. A unit is named as top:folder.
+# own folder, with its checker. A unit is named as top:folder.
 LINT_UNITS := rwz_llc_data:llc
-LINT_UNIT_FILES = $(addprefix rtl/,$(shell grep -E '^(pkg|lib|$(2))/' rtl/rwz_$(1).f) $(shell cat rtl/rwz_sim.f))
+LINT_UNIT_FILES = $(addprefix rtl/,$(shell grep -E '^(pkg|lib|$(2))/' rtl/rwz_$(1).f) $(shell cat rtl/rwz_sim.f) \
+  $(shell grep -E '^chk/$(3)_(chk|bind)\.sv' rtl/rwz_chk.f))
 
 .PHONY: ci lint lint-verilator lint-slang test test-top test-top-build test-unit test-alt coverage \
   coverage-report formal formal-quiesce mutants mutants-equiv elab model tool-versions clean
@@ -74,7 +75,7 @@ lint-verilator-%:
 	@verilator --lint-only -Wall --timing rtl/lint/waivers.vlt $(call LINT_LISTS,$*) --top-module rwz_top
 	@$(foreach unit,$(LINT_UNITS),echo "lint (Verilator) $* $(firstword $(subst :, ,$(unit)))" && \
 	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt \
-	    $(call LINT_UNIT_FILES,$*,$(lastword $(subst :, ,$(unit)))) \
+	    $(call LINT_UNIT_FILES,$*,$(lastword $(subst :, ,$(unit))),$(firstword $(subst :, ,$(unit)))) \
 	    --top-module $(firstword $(subst :, ,$(unit))) &&) true
 
 lint-slang-%:
@@ -82,7 +83,7 @@ lint-slang-%:
 	@slang --quiet -Werror --top rwz_top $(call LINT_LISTS,$*)
 	@$(foreach unit,$(LINT_UNITS),echo "lint (slang) $* $(firstword $(subst :, ,$(unit)))" && \
 	  slang --quiet -Werror --top $(firstword $(subst :, ,$(unit))) \
-	    $(call LINT_UNIT_FILES,$*,$(lastword $(subst :, ,$(unit)))) &&) true
+	    $(call LINT_UNIT_FILES,$*,$(lastword $(subst :, ,$(unit))),$(firstword $(subst :, ,$(unit)))) &&) true
 
 # ELAB
 elab:

@@ -16,6 +16,7 @@ chk/rwz_quiesce_chk.sv
 chk/rwz_trk_prop_chk.sv
 chk/rwz_snp_prop_chk.sv
 chk/rwz_sf_prop_chk.sv
+chk/rwz_llc_data_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -33,3 +34,4 @@ chk/rwz_quiesce_bind.sv
 chk/rwz_trk_prop_bind.sv
 chk/rwz_snp_prop_bind.sv
 chk/rwz_sf_prop_bind.sv
+chk/rwz_llc_data_bind.sv
