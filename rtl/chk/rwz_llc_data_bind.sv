@@ -44,7 +44,6 @@ bind rwz_llc_data rwz_llc_data_chk #(
     .r_ram_write({g_lane[1].u_lane.r_ram_write, g_lane[0].u_lane.r_ram_write}),
     .fill_busy(u_fill.busy_q),
     .fill_full(u_fill.full_q),
-    .fill_open_match(u_fill.open_match),
     .fill_freed(u_fill.freed),
     .fill_take(u_fill.take),
     .fill_done_valid(fill_done_valid),

@@ -52,7 +52,6 @@ module rwz_llc_data_chk
     // internal, fill buffer
     input logic     [LLC_FILL_SLOTS-1:0] fill_busy,
     input logic     [LLC_FILL_SLOTS-1:0] fill_full,
-    input logic     [LLC_FILL_SLOTS-1:0] fill_open_match,
     input logic     [LLC_FILL_SLOTS-1:0] fill_freed,
     input logic                          fill_take,
     input logic                          fill_done_valid,
@@ -224,20 +223,41 @@ module rwz_llc_data_chk
   ));
 
   // FILL BUFFER
-  fill_alloc_when_free :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      fill_take && !mem_llc_r.beat |-> fill_busy != '1);
-  fill_second_beat_has_slot :
-  assert property (@(posedge clk) disable iff (!checks_on) fill_take && mem_llc_r.beat |-> $onehot(
-      fill_open_match
-  ));
+  // A first beat is kept for its entry and a last beat takes a line slot, so R is held only at a last
+  // beat while every slot is taken.
+  trk_vec_t first_seen_q;
+  logic take_first;
+  logic take_last;
+
+  assign take_first = fill_take && !mem_llc_r.beat;
+  assign take_last  = fill_take && mem_llc_r.beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_seen_q <= '0;
+    end else begin
+      if (take_last) begin
+        first_seen_q[mem_llc_r.entry] <= 1'b0;
+      end
+      if (take_first) begin
+        first_seen_q[mem_llc_r.entry] <= 1'b1;
+      end
+    end
+  end
+
+  fill_first_beat_once :
+  assert property (@(posedge clk) disable iff (!checks_on) take_first |-> !first_seen_q[mem_llc_r.entry]);
+  fill_last_after_first :
+  assert property (@(posedge clk) disable iff (!checks_on) take_last |-> first_seen_q[mem_llc_r.entry]);
+  fill_slot_when_free :
+  assert property (@(posedge clk) disable iff (!checks_on) take_last |-> fill_busy != '1);
   fill_free_only_full :
   assert property (@(posedge clk) disable iff (!checks_on) (fill_freed & ~fill_full) == '0);
   fill_full_is_busy :
   assert property (@(posedge clk) disable iff (!checks_on) (fill_full & ~fill_busy) == '0);
-  r_ready_held_only_full :
+  r_held_only_full :
   assert property (@(posedge clk) disable iff (!checks_on)
-      mem_llc_r_valid && !llc_mem_r_ready |-> (fill_busy == '1) && !mem_llc_r.beat);
+      mem_llc_r_valid && !llc_mem_r_ready |-> (fill_busy == '1) && mem_llc_r.beat);
 
   /* verilator lint_on SYNCASYNCNET */
 

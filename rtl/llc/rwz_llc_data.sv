@@ -95,7 +95,8 @@ module rwz_llc_data
   llc_ldb_wr_t [SUBARRAYS-1:0] ldb_wr;
   logic [SUBARRAYS-1:0] ldb_wr_grant;
   logic [SUBARRAYS-1:0] inj_armed;
-  logic [SUBARRAYS-1:0] inj_applied;
+  logic [SUBARRAYS-1:0] ram_write;
+  logic inj_applied;
 
   // PORT CHOICE
   logic wb_rd_sel;
@@ -227,7 +228,7 @@ module rwz_llc_data
         .ldb_wr_grant         (ldb_wr_grant[sub]),
         .inj_armed            (inj_armed[sub]),
         .inj_mask             (inj_mask_q),
-        .inj_applied          (inj_applied[sub]),
+        .ram_write            (ram_write[sub]),
         .rd_done_valid        (llc_trk_rd_done_valid[sub]),
         .rd_done              (llc_trk_rd_done[sub]),
         .wr_done_valid        (llc_trk_wr_done_valid[sub]),
@@ -284,7 +285,7 @@ module rwz_llc_data
       inj_arm_prev_q <= reg_llc_inj_arm;
       if (reg_llc_inj_arm && !inj_arm_prev_q) begin
         inj_armed_q <= 1'b1;
-      end else if (inj_applied != '0) begin
+      end else if (inj_applied) begin
         inj_armed_q <= 1'b0;
       end
     end
@@ -297,7 +298,8 @@ module rwz_llc_data
   end
 
   assign inj_armed[0] = inj_armed_q;
-  assign inj_armed[1] = inj_armed_q && !inj_applied[0];
-  assign llc_reg_inj_done = inj_applied != '0;
+  assign inj_armed[1] = inj_armed_q && !ram_write[0];
+  assign inj_applied = (inj_armed & ram_write) != '0;
+  assign llc_reg_inj_done = inj_applied;
 
 endmodule

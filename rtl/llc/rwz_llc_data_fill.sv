@@ -26,27 +26,58 @@ module rwz_llc_data_fill
 
   typedef logic [LLC_FILL_SLOTS-1:0] fill_vec_t;
 
-  fill_vec_t busy_q;  // beat 0 in
+  fill_vec_t busy_q;  // last beat in
   fill_vec_t full_q;  // both beats in
   fill_vec_t err_q;
   trk_idx_t entry_q[LLC_FILL_SLOTS];
   beat_t [BEATS_PER_LINE-1:0] data_q[LLC_FILL_SLOTS];
+  trk_vec_t first_err_q;
 
   logic take;
+  logic take_first;
+  logic take_last;
   logic free_any;
   llc_fill_slot_t alloc_slot;
-  fill_vec_t open_match;
-  llc_fill_slot_t open_slot;
-  llc_fill_slot_t wr_slot;
   fill_vec_t freed;
+  beat_t first_beat;
+  logic join_valid_q;  // last beat taken last cycle, first beat on the RAM output
+  llc_fill_slot_t join_slot_q;
   logic done_valid_q;
   trk_idx_t done_entry_q;
   llc_fill_slot_t done_slot_q;
   logic done_err_q;
 
-  // SLOT CHOICE
-  // A first beat takes the lowest free slot and a second beat finds the slot of its entry, so R is held
-  // only at the first beat of a fill, and only while every slot is taken.
+  // FIRST BEATS
+  // R may interleave the beats of many IDs, so first beats are kept per entry and never held back. Only a
+  // last beat needs a line slot, and line slots drain through the queues whatever R does.
+  assign r_ready = !(fill_pending[r.entry] && r.beat && !free_any);
+  assign take = r_valid && r_ready && fill_pending[r.entry];
+  assign take_first = take && !r.beat;
+  assign take_last = take && r.beat;
+
+  rwz_ram_1r1w #(
+      .DEPTH(TRK_ENTRIES),
+      .WIDTH(BEAT_W)
+  ) u_first_ram (
+      .clk    (clk),
+      .rd_en  (take_last),
+      .rd_addr(r.entry),
+      .rd_data(first_beat),
+      .wr_en  (take_first),
+      .wr_addr(r.entry),
+      .wr_data(r.data),
+      .wr_mask('1)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_err_q <= '0;
+    end else if (take_first) begin
+      first_err_q[r.entry] <= r.err;
+    end
+  end
+
+  // LINE SLOTS
   always_comb begin
     free_any   = 1'b0;
     alloc_slot = '0;
@@ -59,21 +90,6 @@ module rwz_llc_data_fill
   end
 
   always_comb begin
-    open_slot = '0;
-    for (int slot = 0; slot < LLC_FILL_SLOTS; slot++) begin
-      open_match[slot] = busy_q[slot] && !full_q[slot] && (entry_q[slot] == r.entry);
-      if (open_match[slot]) begin
-        open_slot = LLC_FILL_SLOT_W'(slot);
-      end
-    end
-  end
-
-  assign r_ready = !(fill_pending[r.entry] && !r.beat && !free_any);
-  assign take = r_valid && r_ready && fill_pending[r.entry];
-  assign wr_slot = r.beat ? open_slot : alloc_slot;
-
-  // SLOT STATE
-  always_comb begin
     freed = '0;
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       if (free_valid[sub]) begin
@@ -84,24 +100,32 @@ module rwz_llc_data_fill
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q <= '0;
-      full_q <= '0;
-      err_q  <= '0;
+      busy_q       <= '0;
+      full_q       <= '0;
+      err_q        <= '0;
+      join_valid_q <= 1'b0;
     end else begin
       busy_q <= busy_q & ~freed;
       full_q <= full_q & ~freed;
-      if (take) begin
-        busy_q[wr_slot] <= 1'b1;
-        full_q[wr_slot] <= r.beat;
-        err_q[wr_slot]  <= r.err || (r.beat && err_q[wr_slot]);
+      if (take_last) begin
+        busy_q[alloc_slot] <= 1'b1;
+        err_q[alloc_slot]  <= r.err || first_err_q[r.entry];
       end
+      if (join_valid_q) begin
+        full_q[join_slot_q] <= 1'b1;
+      end
+      join_valid_q <= take_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      entry_q[wr_slot]        <= r.entry;
-      data_q[wr_slot][r.beat] <= r.data;
+    if (take_last) begin
+      entry_q[alloc_slot]   <= r.entry;
+      data_q[alloc_slot][1] <= r.data;
+      join_slot_q           <= alloc_slot;
+    end
+    if (join_valid_q) begin
+      data_q[join_slot_q][0] <= first_beat;
     end
   end
 
@@ -110,15 +134,15 @@ module rwz_llc_data_fill
     if (!rst_n) begin
       done_valid_q <= 1'b0;
     end else begin
-      done_valid_q <= take && r.beat;
+      done_valid_q <= join_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take && r.beat) begin
-      done_entry_q <= r.entry;
-      done_slot_q  <= open_slot;
-      done_err_q   <= r.err || err_q[open_slot];
+    if (join_valid_q) begin
+      done_entry_q <= entry_q[join_slot_q];
+      done_slot_q  <= join_slot_q;
+      done_err_q   <= err_q[join_slot_q];
     end
   end
 

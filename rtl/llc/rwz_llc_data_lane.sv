@@ -42,7 +42,7 @@ module rwz_llc_data_lane
     // ECC INJECTION
     input  logic          inj_armed,
     input  llc_codeword_t inj_mask,
-    output logic          inj_applied,
+    output logic          ram_write,
 
     // COMPLETION AND ERRORS
     output logic           rd_done_valid,
@@ -96,6 +96,7 @@ module rwz_llc_data_lane
   // ARRAYS
   logic ram_en;
   logic ram_wr;
+  logic inj_applied;
   llc_line_idx_t ram_addr;
   line_t ram_wr_data;
   llc_check_t ram_wr_check;
@@ -275,7 +276,8 @@ module rwz_llc_data_lane
   assign ram_en = r_ram_write || issue;
   assign ram_wr = r_ram_write || issue_write;
   assign ram_addr = r_ram_write ? r_op_q.op.line : head.op.line;
-  assign inj_applied = inj_armed && ram_en && ram_wr;
+  assign ram_write = ram_en && ram_wr;
+  assign inj_applied = inj_armed && ram_write;
 
   always_comb begin
     ram_wr_data  = enc_data;
