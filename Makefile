@@ -115,7 +115,7 @@ test-top-build: | $(BUILD)
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.
 UNIT_TESTS := unit-trk unit-rsp-router unit-mem unit-sf-pipe unit-ingress unit-rcfg unit-byp unit-snp-eng \
-  unit-regs unit-env
+  unit-regs unit-env unit-llc-data
 UNIT_JOBS ?= 4
 UNIT_DIR = $(abspath $(BUILD))/unit
 
@@ -138,6 +138,9 @@ unit-trk:
 
 unit-mem:
 	cd dv/unit/mem && RWZ_BUILD_DIR=$(UNIT_DIR)/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-llc-data:
+	cd dv/unit/llc_data && RWZ_BUILD_DIR=$(UNIT_DIR)/llc_data $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 unit-regs:
 	cd dv/unit/regs && RWZ_BUILD_DIR=$(UNIT_DIR)/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
