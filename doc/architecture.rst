@@ -1220,3 +1220,216 @@ breakdown above are a symptom of that bound, not its cause. Fewer revisits need 
 holds more general entries out of the credits, so the 85% target must then be
 measured again.
 
+
+LLC data unit
+-------------
+
+The data unit of a bank (``rwz_llc_data``) holds the LLC data arrays and runs
+every data op that the lookups of the LLC decide. Each sub-array has a lane of
+its own (``rwz_llc_data_lane``) with an in-order op queue, its two one-port
+arrays (512 data bits and 64 check bits a line, addressed {row, way}), a
+decode stage and a result stage. The fill buffer and the three shared ports
+(line-data slot write, writeback-buffer read and writeback-buffer write) serve
+both lanes. Each shared port keeps its choice of lane until the transfer is
+taken, and the other lane goes first next time.
+
+Queues and places
+~~~~~~~~~~~~~~~~~
+
+A lane's queue has ``LLC_POOL_PLACES + TRK_ENTRIES`` places (16 + 64 in the
+full build) and takes up to four pushes a cycle, in this order:
+
+* the ops that the lookup's S4 pushes, first port first (at most
+  ``LLC_POOL_OP_MAX``, two, for a WriteBack that evicts a dirty line: the
+  victim read, then the write),
+* the tracker's join of an entry's later op,
+* a fill whose line the fill buffer has just completed.
+
+The ops of one cycle always touch different ways, so this order is free. An
+entry's later op is placed in S3 (``pipe_llc_hold_s3``, up to three a cycle:
+the request, the BI of its filter victim and a sweep BI), which records its
+set and way. It joins when the tracker has its data or answer
+(``trk_llc_join``: read, write from a slot, or cancel when no op is needed) or
+when the fill buffer holds its whole line. Each entry has exactly one place,
+so the queue can never hold more than the pool plus one op per entry. An entry
+must not free before the done of its later op, and the checker refuses a new
+place for an entry whose op is still queued.
+
+Pool accounting
+~~~~~~~~~~~~~~~
+
+Stage A reserves on ``pipe_llc_pool_take_a`` the number of ops that its op's
+S4 may push (0 to 2), and S4 gives the same number back on
+``pipe_llc_pool_give_s4`` in the cycle in which it pushes. An op pushed by S4
+holds its place until it leaves the queue for the arrays. The lane registers
+``llc_pipe_pool_ready`` when reservations plus queued pool ops, after this
+cycle's changes, leave room for two more, so stage A can admit one op a cycle
+per sub-array and the pool can never overflow. Pool ops wait only for the
+line-data port, the writeback-buffer ports and writeback data that is already
+arriving, none of which waits on requests or releases. A release is therefore
+delayed by a full pool but never blocked.
+
+Ops
+~~~
+
+The head of the queue takes the array in a cycle where the result stage does
+not write back. Reads go on through the decode stage, which checks and
+corrects all eight words, and the result stage, which hands the line over.
+Writes need no further stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 34 48
+
+   * - Op
+     - Array access
+     - Before and after
+   * - hit read
+     - read
+     - Corrected line and error flag to the entry's line-data slot. A line
+       that corrected a word and has no uncorrectable word is written back
+       by the result stage in its first cycle.
+   * - victim read
+     - read
+     - Corrected line and error flag to a writeback-buffer slot. Never
+       written back, since the line leaves.
+   * - write
+     - write
+     - The slot is read at the head first, and the line is written two
+       cycles later from a register.
+   * - fill
+     - write
+     - From the fill buffer. A fill from an errored R writes check bits that
+       are uncorrectable in every word (two Hamming bits flipped, parity
+       kept).
+   * - merge
+     - read, then write
+     - The slot is read at the head first. The decode stage merges its bytes
+       by their strobes into the corrected line. A word that was
+       uncorrectable and is not wholly overwritten stays uncorrectable.
+
+Ops on one line reach the arrays in queue order. A head op waits while an op
+of its line that may still write back (a hit read or a merge) is in the decode
+or result stage, so a scrub or merge never lands over a younger write. The
+scrub is skipped when the head of the queue is a write or fill of the same
+line. An unloaded hit read pushed in S4 reads the array in the next cycle,
+leaves the decode stage a cycle later and offers the line-data write in the
+cycle after that.
+
+Fill buffer
+~~~~~~~~~~~
+
+R may interleave the beats of different IDs, so the first beat of a fill is
+kept per entry in a 1R1W array of ``TRK_ENTRIES`` beats and is never held
+back. The last beat takes one of ``LLC_FILL_SLOTS`` (4) line slots, and the
+first beat is read out beside it. ``llc_mem_r_ready`` is low only for a last
+beat of a fill while all four slots are taken. Line slots drain through the
+queues whatever R does, so a held R always moves again. A slot frees when its
+fill writes the arrays.
+
+Errors and injection
+~~~~~~~~~~~~~~~~~~~~
+
+Every read reports corrected or uncorrectable words on ``llc_err`` of its
+sub-array as it leaves the decode stage, with the number of words in error,
+the set, the way and the syndrome of the lowest uncorrectable word (else of
+the lowest corrected one). A rising ``reg_llc_inj_arm`` takes
+``reg_llc_inj_mask``, laid out as the array line {check, data}, and flips
+those bits in the next array write of either sub-array (the even one in a
+tie), including a scrub or merge write. ``llc_reg_inj_done`` marks that write.
+
+Ports
+~~~~~
+
+Arrays with one element per sub-array are indexed by the sub-array.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 14 40
+
+   * - Signals
+     - From, to
+     - Handshake
+     - Content
+   * - ``pipe_llc_pool_take_a``
+     - pipe, llc
+     - always taken
+     - Pool places reserved by stage A, per sub-array
+   * - ``llc_pipe_pool_ready``
+     - llc, pipe
+     - level
+     - Room for two more ops, per sub-array
+   * - ``pipe_llc_hold_s3``
+     - pipe, llc
+     - always taken
+     - Entry, set and way of an entry's place, and whether it fills
+   * - ``pipe_llc_pool_give_s4``, ``pipe_llc_push_s4``
+     - pipe, llc
+     - always taken
+     - Reservation given back and up to two ops (kind, {row, way}, entry,
+       slot), per sub-array
+   * - ``trk_llc_join``
+     - trk, llc
+     - always taken
+     - Entry, read, write from a slot, or cancel
+   * - ``llc_trk_rd_done``
+     - llc, trk
+     - always taken
+     - Hit read (line in the slot), victim read (line in the slot) or merge
+       done, with entry, slot, line and error flag, per sub-array
+   * - ``llc_trk_wr_done``
+     - llc, trk
+     - always taken
+     - Write or fill written, per sub-array. The entry of a fill may free
+       from the next cycle.
+   * - ``mem_llc_r``
+     - mem, llc
+     - valid/ready
+     - R beat on its way to the line-data slot (entry, beat, error, data).
+       The beat passes only with ready.
+   * - ``llc_mem_ldb``
+     - llc, mem
+     - valid/ready
+     - Whole line with error flag into an entry's line-data slot
+   * - ``llc_mem_wb_rd``
+     - llc, mem
+     - valid/ready
+     - Slot to read. Ready means the port is free and the slot holds its
+       whole line. Line and strobes follow ``LLC_WB_RD_LATENCY`` (1) cycle
+       later, and the slot is not read again.
+   * - ``llc_mem_wb_wr``
+     - llc, mem
+     - valid/ready
+     - Victim line with error flag into a slot reserved in S3
+   * - ``reg_llc_inj``
+     - regs, llc
+     - level
+     - ECC injection arm and mask, and the done pulse
+   * - ``llc_err``
+     - llc, regs
+     - always taken
+     - Corrected or uncorrected data error, per sub-array
+
+Verification
+~~~~~~~~~~~~
+
+``make unit-llc-data`` runs the unit testbench (``dv/unit/llc_data``) on the
+formal build's geometry, where 16 lines per sub-array make ops meet often on
+one line. The testbench stands in for the pipeline, the tracker, R and both
+buffers. Its model of the data arrays keeps what each way holds and applies
+every op in the lookup order of its line, with its own SECDED code, and it
+checks every line handed over, every done and every error event.
+
+* Random op streams on both sub-arrays for 6,000 cycles, with random ready on
+  all three ports, writeback data arriving up to 6 cycles late, errored fills
+  and interleaved R beats.
+* The pool filled to its limit behind held hit reads, and the fill buffer
+  filled until R is held.
+* Injected single-bit errors (corrected, reported, and gone on the next read)
+  and double-bit errors (flagged to the line-data slot, the done and the error
+  event).
+* DR19: a corrected error in a dirty victim read while a write of its way
+  follows, and a corrected hit read followed at once by a write of its way.
+* DR22: an errored fill followed by a hit that flags every word.
+* Owner answers: a read after a no-data answer, a dirty-data write and a
+  cancelled place.
