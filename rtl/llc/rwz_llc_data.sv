@@ -68,6 +68,8 @@ module rwz_llc_data
   } place_t;
 
   // ENTRY PLACES
+  logic join_valid_q;
+  llc_data_join_t join_q;
   trk_vec_t fill_pending_q;
   place_t place_q[TRK_ENTRIES];
   place_t join_place;
@@ -137,7 +139,23 @@ module rwz_llc_data
     end
   end
 
-  assign join_place = place_q[trk_llc_join.entry];
+  // The join is taken into a register before its place is read, to keep the tracker's timing apart from
+  // the queue's. A join comes at least a cycle after the S4 pushes it must follow, so it still follows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_valid_q <= 1'b0;
+    end else begin
+      join_valid_q <= trk_llc_join_valid && (trk_llc_join.kind != LLC_JOIN_CANCEL);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_llc_join_valid) begin
+      join_q <= trk_llc_join;
+    end
+  end
+
+  assign join_place = place_q[join_q.entry];
   assign fill_place = place_q[fill_done_entry];
 
   // FILL BUFFER
@@ -171,14 +189,13 @@ module rwz_llc_data
           };
     end
 
-    assign push_valid[sub][JOIN_PORT] = trk_llc_join_valid && (trk_llc_join.kind != LLC_JOIN_CANCEL)
-                                        && (join_place.set[0] == 1'(sub));
+    assign push_valid[sub][JOIN_PORT] = join_valid_q && (join_place.set[0] == 1'(sub));
     assign push[sub][JOIN_PORT] = '{
             op: '{
-                kind: (trk_llc_join.kind == LLC_JOIN_WRITE) ? LLC_OP_WRITE : LLC_OP_HIT_READ,
+                kind: (join_q.kind == LLC_JOIN_WRITE) ? LLC_OP_WRITE : LLC_OP_HIT_READ,
                 line: {join_place.set[SET_W-1:1], join_place.way},
-                entry: trk_llc_join.entry,
-                slot: trk_llc_join.slot
+                entry: join_q.entry,
+                slot: join_q.slot
             },
             pool: 1'b0,
             fill_slot: '0,

@@ -110,14 +110,13 @@ module rwz_llc_data_lane
   logic d_valid_q;
   flight_op_t d_op_q;
   logic d_advance;
-  logic d_hold;
+  logic d_free;
   line_t dec_data;
   llc_check_t dec_check;
   llc_word_vec_t dec_corrected;
   llc_word_vec_t dec_uncorrectable;
   logic dec_any_uncorrectable;
-  logic [LLC_WORD_CNT_W-1:0] dec_error_words;
-  logic [LLC_WORD_ECC_W-1:0] dec_first_syndrome;
+  logic [LLC_WORDS-1:0][LLC_WORD_ECC_W-1:0] dec_syndrome;
   line_t merged_data;
   llc_word_vec_t full_words;
 
@@ -131,6 +130,12 @@ module rwz_llc_data_lane
   logic r_scrub_q;  // corrected and nothing uncorrectable
   logic r_ram_pending_q;  // scrub or merge write still to go
   logic r_out_pending_q;  // line still to hand over
+  logic r_first_q;
+  llc_word_vec_t r_corrected_q;
+  llc_word_vec_t r_uncorrectable_q;
+  logic [LLC_WORDS-1:0][LLC_WORD_ECC_W-1:0] r_syndrome_q;
+  logic [LLC_WORD_CNT_W-1:0] r_error_words;
+  logic [LLC_WORD_ECC_W-1:0] r_first_syndrome;
   logic r_skip;
   logic r_ram_write;
   logic r_out_done;
@@ -257,8 +262,10 @@ module rwz_llc_data_lane
       d_op_q.op.kind
   ) && (d_op_q.op.line == head.op.line)) ||
       (r_valid_q && r_ram_pending_q && (r_op_q.op.line == head.op.line));
-  assign d_hold = d_valid_q && !d_advance;
-  assign issue = head_valid && head_ready && !head_hazard && !r_ram_write && !(head_is_read && d_hold);
+  // A read goes only when D is sure to move on, judged from flops so that the array address and enable
+  // never wait for a port's ready.
+  assign d_free = !d_valid_q || !r_valid_q || !r_out_pending_q;
+  assign issue = head_valid && head_ready && !head_hazard && !r_ram_write && !(head_is_read && !d_free);
   assign issue_read = issue && head_is_read;
   assign issue_write = issue && !head_is_read;
 
@@ -334,16 +341,16 @@ module rwz_llc_data_lane
   end
 
   rwz_llc_line_dec u_dec (
-      .data_in          (ram_rd_data),
-      .check_in         (ram_rd_check),
-      .data_out         (dec_data),
-      .check_out        (dec_check),
-      .corrected        (dec_corrected),
-      .uncorrectable    (dec_uncorrectable),
-      .any_uncorrectable(dec_any_uncorrectable),
-      .error_words      (dec_error_words),
-      .first_syndrome   (dec_first_syndrome)
+      .data_in      (ram_rd_data),
+      .check_in     (ram_rd_check),
+      .data_out     (dec_data),
+      .check_out    (dec_check),
+      .corrected    (dec_corrected),
+      .uncorrectable(dec_uncorrectable),
+      .syndrome     (dec_syndrome)
   );
+
+  assign dec_any_uncorrectable = dec_uncorrectable != '0;
 
   // strobe merge
   for (genvar byte_index = 0; byte_index < LINE_STRB_W; byte_index++) begin : g_merge
@@ -364,7 +371,9 @@ module rwz_llc_data_lane
       r_valid_q       <= 1'b0;
       r_ram_pending_q <= 1'b0;
       r_out_pending_q <= 1'b0;
+      r_first_q       <= 1'b0;
     end else begin
+      r_first_q <= d_advance;
       if (d_advance) begin
         r_valid_q <= 1'b1;
         r_ram_pending_q <= (d_op_q.op.kind == LLC_OP_MERGE)
@@ -392,6 +401,25 @@ module rwz_llc_data_lane
       r_err_q    <= (d_op_q.op.kind == LLC_OP_MERGE) ? ((dec_uncorrectable & ~full_words) != '0)
                                                      : dec_any_uncorrectable;
       r_scrub_q  <= (d_op_q.op.kind == LLC_OP_HIT_READ) && (dec_corrected != '0) && !dec_any_uncorrectable;
+      r_corrected_q <= dec_corrected;
+      r_uncorrectable_q <= dec_uncorrectable;
+      r_syndrome_q <= dec_syndrome;
+    end
+  end
+
+  // ERROR SUMMARY
+  // lowest uncorrectable word, else lowest corrected one
+  always_comb begin
+    r_error_words = '0;
+    r_first_syndrome = '0;
+    for (int word = LLC_WORDS - 1; word >= 0; word--) begin
+      r_error_words = r_error_words + LLC_WORD_CNT_W'(r_corrected_q[word] || r_uncorrectable_q[word]);
+      if (r_corrected_q[word] && (r_uncorrectable_q == '0)) begin
+        r_first_syndrome = r_syndrome_q[word];
+      end
+      if (r_uncorrectable_q[word]) begin
+        r_first_syndrome = r_syndrome_q[word];
+      end
     end
   end
 
@@ -416,7 +444,7 @@ module rwz_llc_data_lane
     end else begin
       rd_done_valid_q <= r_complete;
       wr_done_valid_q <= issue_write;
-      err_valid_q     <= d_advance && ((dec_corrected != '0) || dec_any_uncorrectable);
+      err_valid_q     <= r_first_q && ((r_corrected_q != '0) || (r_uncorrectable_q != '0));
     end
   end
 
@@ -441,13 +469,13 @@ module rwz_llc_data_lane
           err: (head_kind == LLC_OP_FILL) && head.fill_err
       };
     end
-    if (d_advance) begin
+    if (r_first_q) begin
       err_q <= '{
-          uncorrected: dec_any_uncorrectable,
-          words: dec_error_words,
-          set: {d_op_q.op.line[LLC_LINE_IDX_W-1:LLC_WAY_W], SUBARRAY},
-          way: d_op_q.op.line[LLC_WAY_W-1:0],
-          syndrome: dec_first_syndrome
+          uncorrected: r_uncorrectable_q != '0,
+          words: r_error_words,
+          set: {r_op_q.op.line[LLC_LINE_IDX_W-1:LLC_WAY_W], SUBARRAY},
+          way: r_op_q.op.line[LLC_WAY_W-1:0],
+          syndrome: r_first_syndrome
       };
     end
   end

@@ -4,7 +4,6 @@ module rwz_llc_data_queue
 #(
     parameter  int unsigned DEPTH      = LLC_QUEUE_DEPTH,
     parameter  int unsigned PUSH_PORTS = 4,
-    localparam int unsigned PTR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned CNT_W      = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -22,31 +21,63 @@ module rwz_llc_data_queue
     output logic [CNT_W-1:0] count
 );
 
+  // The head sits in a register of its own, so the array address leaves from flops. The others wait in
+  // a ring of DEPTH - 1 places.
+  localparam int unsigned RING = DEPTH - 1;
+  localparam int unsigned PTR_W = (RING > 1) ? $clog2(RING) : 1;
+  localparam int unsigned RING_CNT_W = $clog2(RING + 1);
   localparam int unsigned OFFSET_W = $clog2(PUSH_PORTS + 1);
 
-  llc_queue_op_t data_q[DEPTH];
+  llc_queue_op_t data_q[RING];
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
-  logic [CNT_W-1:0] count_q;
+  logic [RING_CNT_W-1:0] ring_count_q;
+  logic head_valid_q;
+  llc_queue_op_t head_q;
+
+  logic head_load;
+  logic ring_pop;
+  logic bypass;
+  logic any_push;
+  logic [$clog2(PUSH_PORTS)-1:0] first_port;
+  logic [PUSH_PORTS-1:0] to_ring;
   logic [PUSH_PORTS-1:0][PTR_W-1:0] push_ptr;
   logic [OFFSET_W-1:0] push_count;
   logic [PTR_W-1:0] wr_ptr_next;
 
-  // wraps a pointer advanced by at most DEPTH - 1
+  // wraps a pointer advanced by less than RING
   function automatic logic [PTR_W-1:0] wrap(input logic [PTR_W:0] sum);
-    if (sum >= (PTR_W + 1)'(DEPTH)) begin
-      wrap = PTR_W'(sum - (PTR_W + 1)'(DEPTH));
+    if (sum >= (PTR_W + 1)'(RING)) begin
+      wrap = PTR_W'(sum - (PTR_W + 1)'(RING));
     end else begin
       wrap = PTR_W'(sum);
     end
   endfunction
 
+  // HEAD CHOICE
+  // A free head takes the oldest op of the ring, or with the ring empty the first push of the cycle.
+  assign head_load = !head_valid_q || pop;
+  assign ring_pop = head_load && (ring_count_q != '0);
+  assign bypass = head_load && (ring_count_q == '0);
+
+  always_comb begin
+    any_push   = 1'b0;
+    first_port = '0;
+    for (int port = PUSH_PORTS - 1; port >= 0; port--) begin
+      if (push_valid[port]) begin
+        any_push   = 1'b1;
+        first_port = ($clog2(PUSH_PORTS))'(port);
+      end
+    end
+  end
+
   // PUSH POSITIONS
   always_comb begin
     push_count = '0;
     for (int port = 0; port < PUSH_PORTS; port++) begin
+      to_ring[port] = push_valid[port] && !(bypass && (first_port == ($clog2(PUSH_PORTS))'(port)));
       push_ptr[port] = wrap({1'b0, wr_ptr_q} + (PTR_W + 1)'(push_count));
-      push_count = push_count + OFFSET_W'(push_valid[port]);
+      push_count = push_count + OFFSET_W'(to_ring[port]);
     end
   end
 
@@ -55,20 +86,32 @@ module rwz_llc_data_queue
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
-      count_q  <= '0;
+      wr_ptr_q     <= '0;
+      rd_ptr_q     <= '0;
+      ring_count_q <= '0;
+      head_valid_q <= 1'b0;
     end else begin
       wr_ptr_q <= wr_ptr_next;
-      if (pop) begin
+      if (ring_pop) begin
         rd_ptr_q <= wrap({1'b0, rd_ptr_q} + (PTR_W + 1)'(1));
       end
-      count_q <= count_q + CNT_W'(push_count) - CNT_W'(pop);
+      ring_count_q <= ring_count_q + RING_CNT_W'(push_count) - RING_CNT_W'(ring_pop);
+      if (head_load) begin
+        head_valid_q <= ring_pop || any_push;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ring_pop) begin
+      head_q <= data_q[rd_ptr_q];
+    end else if (bypass && any_push) begin
+      head_q <= push[first_port];
     end
   end
 
   // STORAGE
-  for (genvar place = 0; place < DEPTH; place++) begin : g_place
+  for (genvar place = 0; place < RING; place++) begin : g_place
     logic          write;
     llc_queue_op_t write_data;
 
@@ -76,7 +119,7 @@ module rwz_llc_data_queue
       write = 1'b0;
       write_data = push[0];
       for (int port = 0; port < PUSH_PORTS; port++) begin
-        if (push_valid[port] && (push_ptr[port] == PTR_W'(place))) begin
+        if (to_ring[port] && (push_ptr[port] == PTR_W'(place))) begin
           write = 1'b1;
           write_data = push[port];
         end
@@ -90,8 +133,8 @@ module rwz_llc_data_queue
     end
   end
 
-  assign head_valid = (count_q != '0);
-  assign head = data_q[rd_ptr_q];
-  assign count = count_q;
+  assign head_valid = head_valid_q;
+  assign head = head_q;
+  assign count = CNT_W'(ring_count_q) + CNT_W'(head_valid_q);
 
 endmodule

@@ -8,14 +8,10 @@ module rwz_llc_line_dec
     output llc_check_t check_out,
     output llc_word_vec_t corrected,
     output llc_word_vec_t uncorrectable,
-    output logic any_uncorrectable,
-    output logic [LLC_WORD_CNT_W-1:0] error_words,
-    output logic [LLC_WORD_ECC_W-1:0]  first_syndrome  // lowest uncorrectable word, else lowest corrected
+    output logic [LLC_WORDS-1:0][LLC_WORD_ECC_W-1:0] syndrome  // parity above the Hamming bits
 );
 
   localparam int unsigned WORD_CODEWORD_W = LLC_WORD_W + LLC_WORD_ECC_W;
-
-  logic [LLC_WORDS-1:0][LLC_WORD_ECC_W-1:0] syndrome;
 
   for (genvar word = 0; word < LLC_WORDS; word++) begin : g_word
     logic [WORD_CODEWORD_W-1:0] codeword_in;
@@ -39,22 +35,5 @@ module rwz_llc_line_dec
     assign data_out[word*LLC_WORD_W+:LLC_WORD_W] = codeword_out[LLC_WORD_W-1:0];
     assign check_out[word*LLC_WORD_ECC_W+:LLC_WORD_ECC_W] = codeword_out[LLC_WORD_W+:LLC_WORD_ECC_W];
   end
-
-  // SUMMARY
-  always_comb begin
-    error_words = '0;
-    first_syndrome = '0;
-    for (int word = LLC_WORDS - 1; word >= 0; word--) begin
-      error_words = error_words + LLC_WORD_CNT_W'(corrected[word] || uncorrectable[word]);
-      if (corrected[word] && (uncorrectable == '0)) begin
-        first_syndrome = syndrome[word];
-      end
-      if (uncorrectable[word]) begin
-        first_syndrome = syndrome[word];
-      end
-    end
-  end
-
-  assign any_uncorrectable = |uncorrectable;
 
 endmodule

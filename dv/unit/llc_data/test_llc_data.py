@@ -392,15 +392,7 @@ class Env:
                                                       and o.slot == slot], err, data)
         if int(dut.llc_reg_inj_done.value):
             self.inject_done += 1
-        rd_valid = int(dut.llc_trk_rd_done_valid.value)
-        wr_valid = int(dut.llc_trk_wr_done_valid.value)
-        rd = int(dut.llc_trk_rd_done.value)
-        wr = int(dut.llc_trk_wr_done.value)
-        for sub in range(2):
-            if (wr_valid >> sub) & 1:
-                self.done(sub, (wr >> (DONE_W * sub)) & ((1 << DONE_W) - 1))
-            if (rd_valid >> sub) & 1:
-                self.done(sub, (rd >> (DONE_W * sub)) & ((1 << DONE_W) - 1))
+        # an op's error event is out no later than its done
         err_valid = int(dut.llc_err_valid.value)
         errs = int(dut.llc_err.value)
         for sub in range(2):
@@ -413,6 +405,15 @@ class Env:
                 self.seen_events[key].append({"uncorrected": unc, "words": words, "set": set_idx, "way": way,
                                               "syndrome": syndrome})
                 self.stats["corrected_events" if not unc else "uncorrected_events"] += 1
+        rd_valid = int(dut.llc_trk_rd_done_valid.value)
+        wr_valid = int(dut.llc_trk_wr_done_valid.value)
+        rd = int(dut.llc_trk_rd_done.value)
+        wr = int(dut.llc_trk_wr_done.value)
+        for sub in range(2):
+            if (wr_valid >> sub) & 1:
+                self.done(sub, (wr >> (DONE_W * sub)) & ((1 << DONE_W) - 1))
+            if (rd_valid >> sub) & 1:
+                self.done(sub, (rd >> (DONE_W * sub)) & ((1 << DONE_W) - 1))
 
     def check_line(self, where, candidates, err, data):
         if len(candidates) != 1:
