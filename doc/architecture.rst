@@ -1316,6 +1316,13 @@ line. An unloaded hit read pushed in S4 reads the array in the next cycle,
 leaves the decode stage a cycle later and offers the line-data write in the
 cycle after that.
 
+The head of the queue sits in a register, and a read takes the array only
+when the decode stage is empty or sure to move on in that cycle, judged from
+registers, so the array address and enable never wait on a port's ready.
+Back-to-back reads therefore run at two in three cycles per sub-array, above
+the budget of about 0.4 ops per cycle. A tracker join is registered before it
+is pushed, which keeps it behind the S4 pushes it must follow.
+
 Fill buffer
 ~~~~~~~~~~~
 
@@ -1331,7 +1338,8 @@ Errors and injection
 ~~~~~~~~~~~~~~~~~~~~
 
 Every read reports corrected or uncorrectable words on ``llc_err`` of its
-sub-array as it leaves the decode stage, with the number of words in error,
+sub-array in the cycle after it reaches the result stage, never after its
+done, with the number of words in error,
 the set, the way and the syndrome of the lowest uncorrectable word (else of
 the lowest corrected one). A rising ``reg_llc_inj_arm`` takes
 ``reg_llc_inj_mask``, laid out as the array line {check, data}, and flips
