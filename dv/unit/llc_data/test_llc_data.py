@@ -116,6 +116,7 @@ class Env:
         # measurements
         self.stats = collections.Counter()
         self.pending_wb_read = None
+        self.latencies = []  # cycles from S4 push to the line handed over
 
     # OP CHOICE
     def keys(self, sub):
@@ -297,6 +298,7 @@ class Env:
                 _, sub, count, ops = action
                 give[sub] += count
                 for port, op in enumerate(ops):
+                    op.push_cycle = now
                     push_valid |= 1 << (sub * POOL_OP_MAX + port)
                     push |= op.packed() << (OP_W * (sub * POOL_OP_MAX + port))
         hold_valid = 0
@@ -430,6 +432,8 @@ class Env:
                                      f"{expect['words'][w]:#x}")
                 break
         op.delivered = True
+        if hasattr(op, "push_cycle"):
+            self.latencies.append(self.cycle - op.push_cycle)
 
     def done(self, sub, value):
         kind, pool, entry, slot, line, err = unpack(value, 3, 1, TRK_W, SLOT_W, LINE_IDX_W, 1)
@@ -747,4 +751,30 @@ async def test_owner_answers(dut):
         env.lookup(sub, "owner", key, owner_join=trial % 3)
         env.lookup(sub, "hit", key)
     await env.wait_idle()
+    env.finish()
+
+
+@cocotb.test()
+async def test_hit_read_rate(dut):
+    """An unloaded hit read offers its line three cycles after S4 (array read, check, line-data write),
+    and hit reads back to back on both sub-arrays, sharing the one line-data port, pass 0.6 lines a cycle."""
+    env = await start(dut, 10)
+    await write_all(env)
+    env.ldb_ready_rate = 1.0
+    env.lookup(0, "hit", (0, 0, 0))
+    await env.wait_idle()
+    unloaded = env.latencies[-1]
+    reads = 60
+    for index in range(reads):
+        for sub in range(2):
+            env.lookup(sub, "hit", env.keys(sub)[index % len(env.keys(sub))])
+    start_cycle = env.cycle
+    await env.wait_idle()
+    # the idle wait adds four cycles at the end
+    rate = 2 * reads / (env.cycle - start_cycle - 4)
+    dut._log.info("METRIC llc_data_hit_read unloaded_cycles %d lines_per_cycle %.2f", unloaded, rate)
+    if unloaded > 3:
+        env.failures.append(f"unloaded hit read took {unloaded} cycles from S4 to the line-data write, budget 3")
+    if rate < 0.6:
+        env.failures.append(f"hit reads ran at {rate:.2f} lines a cycle, budget 0.6")
     env.finish()
