@@ -85,6 +85,8 @@ module rwz_llc_data_lane
   logic head_is_read;
   logic head_ready;
   logic head_hazard;
+  logic hazard_d;  // line in D may still be written back
+  logic hazard_r;
   logic issue;
   logic issue_read;
   logic issue_write;
@@ -258,10 +260,10 @@ module rwz_llc_data_lane
     endcase
   end
 
-  assign head_hazard = (d_valid_q && may_write_back(
-      d_op_q.op.kind
-  ) && (d_op_q.op.line == head.op.line)) ||
-      (r_valid_q && r_ram_pending_q && (r_op_q.op.line == head.op.line));
+  assign hazard_d = d_valid_q && may_write_back(d_op_q.op.kind) && (d_op_q.op.line == head.op.line);
+  assign hazard_r = r_valid_q && r_ram_pending_q && (r_op_q.op.line == head.op.line);
+  assign head_hazard = hazard_d || hazard_r;
+
   // A read goes only when D is sure to move on, judged from flops so that the array address and enable
   // never wait for a port's ready.
   assign d_free = !d_valid_q || !r_valid_q || !r_out_pending_q;
