@@ -1441,3 +1441,8 @@ checks every line handed over, every done and every error event.
 * DR22: an errored fill followed by a hit that flags every word.
 * Owner answers: a read after a no-data answer, a dirty-data write and a
   cancelled place.
+* DR20: with the pool full behind held hit reads, an entry place and join
+  for every free entry on the same sub-array.
+* The unloaded hit read (line-data write offered 3 cycles after S4) and hit
+  reads back to back on both sub-arrays (0.6 lines a cycle or more through
+  the one line-data port).

@@ -778,3 +778,32 @@ async def test_hit_read_rate(dut):
     if rate < 0.6:
         env.failures.append(f"hit reads ran at {rate:.2f} lines a cycle, budget 0.6")
     env.finish()
+
+
+@cocotb.test()
+async def test_entry_places_with_full_pool(dut):
+    """DR20: with the pool full behind held hit reads, every tracker entry still places its later op on the
+    same sub-array and joins, and all of it drains once the port moves."""
+    env = await start(dut, 11)
+    await write_all(env, 0)
+    env.ldb_hold = True
+    keys = env.keys(0)
+    env.lookup(0, "hit", keys[0])
+    env.lookup(0, "hit", keys[1])
+    # two ops each, so these fill the pool exactly
+    for index in range(POOL_PLACES // POOL_OP_MAX):
+        env.lookup(0, "victim_write", keys[2 + index % 4])
+    await ClockCycles(dut.clk, 40)
+    refused_before = env.stats["pool_full_even"]
+    for index in range(min(TRK_ENTRIES, len(keys)) - 2):
+        env.lookup(0, "owner", keys[2 + index], owner_join=(JOIN_WRITE, JOIN_READ)[index % 2])
+    await ClockCycles(dut.clk, 200)
+    refused = env.stats["pool_full_even"] - refused_before
+    joined = not env.joins and not env.directed[0]
+    env.ldb_hold = False
+    await env.wait_idle()
+    dut._log.info("METRIC llc_data_places_with_full_pool refused_cycles %d joins_done %s", refused, joined)
+    if refused < 200 or not joined:
+        env.failures.append(f"stage A refused for {refused} of 200 cycles and joins {'were' if joined else 'were not'} "
+                            "all taken, expected a full pool throughout and every join taken")
+    env.finish()
