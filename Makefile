@@ -7,13 +7,7 @@ include tools/tools.mk
 
 LINT_LISTS = -F rtl/rwz_$(1).f -F rtl/rwz_sim.f -F rtl/rwz_chk.f
 
-# Units not yet instantiated under rwz_top are linted alone, each from its build's package, library and
-# own folder, with its checker. A unit is named as top:folder.
-LINT_UNITS := rwz_llc_data:llc
-LINT_UNIT_FILES = $(addprefix rtl/,$(shell grep -E '^(pkg|lib|$(2))/' rtl/rwz_$(1).f) $(shell cat rtl/rwz_sim.f) \
-  $(shell grep -E '^chk/$(3)_(chk|bind)\.sv' rtl/rwz_chk.f))
-
-.PHONY: ci lint lint-verilator lint-slang test test-top test-top-build test-unit test-alt coverage \
+.PHONY: ci lint lint-verilator lint-slang lint-units test test-top test-top-build test-unit test-alt coverage \
   coverage-report formal formal-quiesce mutants mutants-equiv elab model tool-versions clean
 
 # CI
@@ -64,7 +58,12 @@ ci-test-top: $(filter ci-test-top-build,$(CI_RUN))
 ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 
 # LINT
-lint: lint-verilator lint-slang
+# Unit tops that are not yet under rwz_top are linted on their own, on every build. Parameters of a top
+# follow its name, joined by colons (rwz_ram_1p:DEPTH=16:WIDTH=40).
+LINT_UNITS ?= rwz_llc_tag_array rwz_llc_replace rwz_llc_plru_touch rwz_ram_1p rwz_ram_1p:DEPTH=4096:WIDTH=64 \
+  rwz_ram_1p:DEPTH=16:WIDTH=40 rwz_llc_data
+
+lint: lint-verilator lint-slang lint-units
 
 lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
 
@@ -73,17 +72,22 @@ lint-slang: $(addprefix lint-slang-,$(BUILDS))
 lint-verilator-%:
 	@echo "lint (Verilator) $*"
 	@verilator --lint-only -Wall --timing rtl/lint/waivers.vlt $(call LINT_LISTS,$*) --top-module rwz_top
-	@$(foreach unit,$(LINT_UNITS),echo "lint (Verilator) $* $(firstword $(subst :, ,$(unit)))" && \
-	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt \
-	    $(call LINT_UNIT_FILES,$*,$(lastword $(subst :, ,$(unit))),$(firstword $(subst :, ,$(unit)))) \
-	    --top-module $(firstword $(subst :, ,$(unit))) &&) true
 
 lint-slang-%:
 	@echo "lint (slang) $*"
 	@slang --quiet -Werror --top rwz_top $(call LINT_LISTS,$*)
-	@$(foreach unit,$(LINT_UNITS),echo "lint (slang) $* $(firstword $(subst :, ,$(unit)))" && \
-	  slang --quiet -Werror --top $(firstword $(subst :, ,$(unit))) \
-	    $(call LINT_UNIT_FILES,$*,$(lastword $(subst :, ,$(unit))),$(firstword $(subst :, ,$(unit)))) &&) true
+
+lint-units: $(addprefix lint-units-,$(BUILDS))
+
+lint-units-%:
+	@for unit in $(LINT_UNITS); do \
+	  top=$${unit%%:*}; params=; \
+	  for param in $$(echo $$unit | tr ':' ' ' | cut -s -d' ' -f2-); do params="$$params -G$$param"; done; \
+	  echo "lint (Verilator, slang) $* $$unit"; \
+	  verilator --lint-only -Wall --timing rtl/lint/waivers.vlt rtl/lint/units.vlt $(call LINT_LISTS,$*) \
+	    --top-module $$top $$params || exit 1; \
+	  slang --quiet -Werror --top $$top $(call LINT_LISTS,$*) $$params || exit 1; \
+	done
 
 # ELAB
 elab:
@@ -115,7 +119,7 @@ test-top-build: | $(BUILD)
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.
 UNIT_TESTS := unit-trk unit-rsp-router unit-mem unit-sf-pipe unit-ingress unit-rcfg unit-byp unit-snp-eng \
-  unit-regs unit-env unit-llc-data
+  unit-regs unit-llc unit-llc-data unit-env
 UNIT_JOBS ?= 4
 UNIT_DIR = $(abspath $(BUILD))/unit
 
@@ -144,6 +148,9 @@ unit-llc-data:
 
 unit-regs:
 	cd dv/unit/regs && RWZ_BUILD_DIR=$(UNIT_DIR)/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-llc:
+	cd dv/unit/llc && RWZ_BUILD_DIR=$(UNIT_DIR)/llc $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 unit-byp:
 	cd dv/unit/byp && RWZ_BUILD_DIR=$(UNIT_DIR)/byp $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
