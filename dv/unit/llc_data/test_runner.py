@@ -12,7 +12,8 @@ ROOT = Path(__file__).resolve().parents[3]
 RTL = ROOT / "rtl"
 CFG = os.environ.get("RWZ_CFG", "formal")
 
-CHECKERS = [RTL / "chk" / "rwz_llc_data_chk.sv", RTL / "chk" / "rwz_llc_data_bind.sv"]
+CHECKERS = [RTL / "chk" / name for name in ("rwz_llc_data_chk.sv", "rwz_llc_data_bind.sv", "rwz_ram_1p_chk.sv",
+                                            "rwz_ram_1p_bind.sv")]
 
 
 def read_filelist(path):
