@@ -61,7 +61,7 @@ ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 # Unit tops that are not yet under rwz_top are linted on their own, on every build. Parameters of a top
 # follow its name, joined by colons (rwz_ram_1p:DEPTH=16:WIDTH=40).
 LINT_UNITS ?= rwz_llc_tag_array rwz_llc_replace rwz_llc_plru_touch rwz_ram_1p rwz_ram_1p:DEPTH=4096:WIDTH=64 \
-  rwz_ram_1p:DEPTH=16:WIDTH=40
+  rwz_ram_1p:DEPTH=16:WIDTH=40 rwz_llc_data
 
 lint: lint-verilator lint-slang lint-units
 
@@ -119,7 +119,7 @@ test-top-build: | $(BUILD)
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.
 UNIT_TESTS := unit-trk unit-rsp-router unit-mem unit-sf-pipe unit-ingress unit-rcfg unit-byp unit-snp-eng \
-  unit-regs unit-llc unit-env
+  unit-regs unit-llc unit-llc-data unit-env
 UNIT_JOBS ?= 4
 UNIT_DIR = $(abspath $(BUILD))/unit
 
@@ -142,6 +142,9 @@ unit-trk:
 
 unit-mem:
 	cd dv/unit/mem && RWZ_BUILD_DIR=$(UNIT_DIR)/mem $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-llc-data:
+	cd dv/unit/llc_data && RWZ_BUILD_DIR=$(UNIT_DIR)/llc_data $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 unit-regs:
 	cd dv/unit/regs && RWZ_BUILD_DIR=$(UNIT_DIR)/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
