@@ -180,7 +180,7 @@ COVERAGE_DIR = $(abspath $(BUILD))/coverage
 UNIT_COVERAGE = $(addprefix $(UNIT_DIR)/,sf_pipe/layout/coverage.dat trk_formal/coverage.dat \
   mem/coverage.dat regs/coverage.dat byp/coverage.dat rcfg/layout/coverage.dat \
   ingress/rwz_ingress/coverage.dat ingress/rwz_rsp_router/coverage.dat ingress/rwz_snp_eng/coverage.dat \
-  llc/coverage.dat)
+  llc/coverage.dat llc_data/formal/coverage.dat)
 
 coverage: test
 	$(MAKE) --no-print-directory coverage-report
