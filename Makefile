@@ -61,7 +61,8 @@ ci-coverage-report: $(filter ci-test-unit ci-test-top,$(CI_RUN))
 # Unit tops that are not yet under rwz_top are linted on their own, on every build. Parameters of a top
 # follow its name, joined by colons (rwz_ram_1p:DEPTH=16:WIDTH=40).
 LINT_UNITS ?= rwz_llc_tag_array rwz_llc_replace rwz_llc_plru_touch rwz_ram_1p rwz_ram_1p:DEPTH=4096:WIDTH=64 \
-  rwz_ram_1p:DEPTH=16:WIDTH=40 rwz_llc_data
+  rwz_ram_1p:DEPTH=16:WIDTH=40 rwz_ram_1p:DEPTH=4096:WIDTH=64:READ_LATENCY=2 \
+  rwz_ram_1p:DEPTH=16:WIDTH=40:READ_LATENCY=2 rwz_llc_data
 
 lint: lint-verilator lint-slang lint-units
 

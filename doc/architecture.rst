@@ -1604,6 +1604,15 @@ of 256, else fakeram7_256x32 with the width padded to a multiple of 32. The
 upper address bits pick a row of macros, and only that row gets its chip
 enable. Smaller arrays are flops.
 
+``READ_LATENCY`` is 1 by default, and the inputs then go straight to the
+macros. With ``READ_LATENCY`` = 2 every access is registered first and reaches
+the array a cycle later, so read data comes two cycles after the read. Each
+macro row then has its own flops for chip enable, write enable and address,
+loaded only by accesses to that row, and one set of write data flops serves
+all rows. Accesses still take effect in the order given, so a read sees every
+earlier write. The wrapper has no reset, and these flops follow ``en``, which
+is low during reset, from the first clock edge of reset on.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 12 66
@@ -1628,14 +1637,15 @@ enable. Smaller arrays are flops.
      - Word written
    * - ``rd_data[WIDTH-1:0]``
      - out
-     - Word of the last read, from the cycle after it until the next read
+     - Word of the last read, from ``READ_LATENCY`` cycles after it until the
+       next read's word
 
 The platform's Liberty files do not say what a macro's output does during a
 write, and our models show the written word. The wrapper therefore keeps the
 row of the last read and a copy of its word, taken in the cycle after the
-read, and drives ``rd_data`` from the macros in that cycle and from the copy
-after it. A write never disturbs ``rd_data``, at the cost of one flop per data
-bit. Flop arrays read into their own output register and hold it anyway.
+macros read, and drives ``rd_data`` from the macros in that cycle and from the
+copy after it. A write never disturbs ``rd_data``, at the cost of one flop per
+data bit. Flop arrays read into their own output register and hold it anyway.
 
 .. list-table::
    :header-rows: 1

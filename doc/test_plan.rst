@@ -2870,7 +2870,8 @@ Unit tests
        a victim chosen earlier, and the LLC MAINT snapshot clears on the Bs
      - DR21, DR23
    * - ``ram_1p_rows_and_tiles`` (one-port RAM wrapper)
-     - Every row and way read after write, in the full and layout tilings
+     - Every row and way read after write, in the full and layout tilings,
+       with the inputs direct and registered
      - RAMs
    * - ``llc_plru_unpinned`` (replacement unit)
      - Invalid unpinned way first, the tree restricted to unpinned ways, and

@@ -64,6 +64,28 @@ module rwz_llc_unit_top
     input  llc_check_t                 check_wr_data,
     output llc_check_t                 check_rd_data,
 
+    // THE SAME RAMS WITH REGISTERED INPUTS
+    input  logic                          flop2_en,
+    input  logic                          flop2_wr,
+    input  logic [$clog2(FLOP_DEPTH)-1:0] flop2_addr,
+    input  logic [        FLOP_WIDTH-1:0] flop2_wr_data,
+    output logic [        FLOP_WIDTH-1:0] flop2_rd_data,
+    input  logic                          pad2_en,
+    input  logic                          pad2_wr,
+    input  logic [ $clog2(PAD_DEPTH)-1:0] pad2_addr,
+    input  logic [         PAD_WIDTH-1:0] pad2_wr_data,
+    output logic [         PAD_WIDTH-1:0] pad2_rd_data,
+    input  logic                          data2_en,
+    input  logic                          data2_wr,
+    input  llc_line_idx_t                 data2_addr,
+    input  logic [            LINE_W-1:0] data2_wr_data,
+    output logic [            LINE_W-1:0] data2_rd_data,
+    input  logic                          check2_en,
+    input  logic                          check2_wr,
+    input  llc_line_idx_t                 check2_addr,
+    input  llc_check_t                    check2_wr_data,
+    output llc_check_t                    check2_rd_data,
+
     // TAG ARRAY
     input  logic                             array_rd_en,
     input  row_idx_t                         array_rd_row,
@@ -193,6 +215,58 @@ module rwz_llc_unit_top
       .addr   (check_addr),
       .wr_data(check_wr_data),
       .rd_data(check_rd_data)
+  );
+
+  rwz_ram_1p #(
+      .DEPTH       (FLOP_DEPTH),
+      .WIDTH       (FLOP_WIDTH),
+      .READ_LATENCY(2)
+  ) u_flop2_ram (
+      .clk    (clk),
+      .en     (flop2_en),
+      .wr     (flop2_wr),
+      .addr   (flop2_addr),
+      .wr_data(flop2_wr_data),
+      .rd_data(flop2_rd_data)
+  );
+
+  rwz_ram_1p #(
+      .DEPTH       (PAD_DEPTH),
+      .WIDTH       (PAD_WIDTH),
+      .READ_LATENCY(2)
+  ) u_pad2_ram (
+      .clk    (clk),
+      .en     (pad2_en),
+      .wr     (pad2_wr),
+      .addr   (pad2_addr),
+      .wr_data(pad2_wr_data),
+      .rd_data(pad2_rd_data)
+  );
+
+  rwz_ram_1p #(
+      .DEPTH       (LLC_LINES_PER_SUBARRAY),
+      .WIDTH       (LINE_W),
+      .READ_LATENCY(2)
+  ) u_data2_ram (
+      .clk    (clk),
+      .en     (data2_en),
+      .wr     (data2_wr),
+      .addr   (data2_addr),
+      .wr_data(data2_wr_data),
+      .rd_data(data2_rd_data)
+  );
+
+  rwz_ram_1p #(
+      .DEPTH       (LLC_LINES_PER_SUBARRAY),
+      .WIDTH       (LLC_CHECK_W),
+      .READ_LATENCY(2)
+  ) u_check2_ram (
+      .clk    (clk),
+      .en     (check2_en),
+      .wr     (check2_wr),
+      .addr   (check2_addr),
+      .wr_data(check2_wr_data),
+      .rd_data(check2_rd_data)
   );
 
   // TAG ARRAY

@@ -21,9 +21,11 @@ LLC_CHECK_W = 64
 # codec name, data width, Hamming width
 CODECS = [("word", 64, 7), ("tag", LLC_ENTRY_W, LLC_TAG_HAMMING_W), ("filter", 41, 6)]
 
-# ram name, depth, width, and the words of one macro row
+# ram name, depth, width and read latency, and the words of one macro row
 MACRO_DEPTH = 256
-RAMS = {"flop": (16, 40), "pad": (300, 100), "data": (LLC_LINES, LINE_W), "check": (LLC_LINES, LLC_CHECK_W)}
+RAMS = {"flop": (16, 40, 1), "pad": (300, 100, 1), "data": (LLC_LINES, LINE_W, 1), "check": (LLC_LINES, LLC_CHECK_W, 1),
+        "flop2": (16, 40, 2), "pad2": (300, 100, 2), "data2": (LLC_LINES, LINE_W, 2),
+        "check2": (LLC_LINES, LLC_CHECK_W, 2)}
 
 
 def rng():
@@ -127,7 +129,7 @@ async def start_clock(dut):
 
 
 async def run_ram(dut, name, operations):
-    depth, width = RAMS[name]
+    depth, width, latency = RAMS[name]
     enable = getattr(dut, f"{name}_en")
     write = getattr(dut, f"{name}_wr")
     address = getattr(dut, f"{name}_addr")
@@ -139,11 +141,14 @@ async def run_ram(dut, name, operations):
     memory = {}
     hot = rand.sample(range(depth), 6) + [0, depth - 1]
     last_read = None
+    reads = []  # (op index, address, word)
     counts = {"write": 0, "read": 0, "idle": 0, "writes to the row of the last read": 0, "checked": 0}
 
-    # Directed: a read, then writes to the same word and row, which must leave rd_data alone.
+    # Directed: a read, then writes to the same word and row, which must leave rd_data alone, and reads
+    # back to back.
     directed = [("write", hot[0], 1), ("write", hot[1], 2), ("read", hot[0], None), ("write", hot[0], 3),
-                ("write", hot[1], 4), ("idle", None, None), ("read", hot[0], None), ("write", hot[0], 5)]
+                ("write", hot[1], 4), ("idle", None, None), ("read", hot[0], None), ("write", hot[0], 5),
+                ("read", hot[1], None), ("read", hot[0], None), ("write", hot[1], 6), ("read", hot[1], None)]
 
     def random_op():
         kind = rand.choices(["write", "read", "idle"], weights=[4, 4, 2])[0]
@@ -172,7 +177,10 @@ async def run_ram(dut, name, operations):
             if last_read is not None and addr // MACRO_DEPTH == last_read[0] // MACRO_DEPTH:
                 counts["writes to the row of the last read"] += 1
         elif kind == "read":
-            last_read = (addr, memory[addr])
+            reads.append((index, addr, memory[addr]))
+        # the word of the last read that is latency cycles old
+        while reads and reads[0][0] <= index - (latency - 1):
+            last_read = reads.pop(0)[1:]
         if last_read is not None:
             got = int(read_data.value)
             assert got == last_read[1], \
@@ -180,7 +188,7 @@ async def run_ram(dut, name, operations):
             counts["checked"] += 1
 
     enable.value = 0
-    dut._log.info(f"ram {name} ({depth} x {width}): " + ", ".join(f"{count} {what}" for what, count in counts.items()))
+    dut._log.info(f"ram {name} ({depth} x {width}, read latency {latency}): " + ", ".join(f"{count} {what}" for what, count in counts.items()))
 
 
 @cocotb.test()
@@ -205,6 +213,30 @@ async def test_ram_data_subarray(dut):
 async def test_ram_check_subarray(dut):
     """One-port wrapper at the size of a data sub-array's check words (256x32 macros)."""
     await run_ram(dut, "check", 3000)
+
+
+@cocotb.test()
+async def test_ram_flops_registered(dut):
+    """Flops behind registered inputs, read data two cycles after the read."""
+    await run_ram(dut, "flop2", 3000)
+
+
+@cocotb.test()
+async def test_ram_padded_macros_registered(dut):
+    """Padded 256x32 macros in two rows behind registered row inputs."""
+    await run_ram(dut, "pad2", 3000)
+
+
+@cocotb.test()
+async def test_ram_data_subarray_registered(dut):
+    """A data sub-array's data words behind registered row inputs, as the LLC data unit has them."""
+    await run_ram(dut, "data2", 3000)
+
+
+@cocotb.test()
+async def test_ram_check_subarray_registered(dut):
+    """A data sub-array's check words behind registered row inputs, as the LLC data unit has them."""
+    await run_ram(dut, "check2", 3000)
 
 
 # TAG ARRAY
