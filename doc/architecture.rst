@@ -884,11 +884,13 @@ These are the plan's figures. Nothing of the slice has been run.
    * - Unloaded LLC hit, REQ transfer to the first RSP transfer within 12
        cycles
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4 (hit), S4 5 (hit read
-       pushed), macro read 6, check and correct 7, line-data slot write 8,
-       response offered 9, router accepts and reads the line 10, first RSP
-       transfer 11. The cycles after the slot write are those of the existing
+       pushed), issue to the registered array inputs 6, macro read 7, check
+       and correct 8, line-data slot write 9, response offered 10, router
+       accepts and reads the line 11, first RSP transfer 12. The registered
+       array inputs take the one cycle that the plan left, so nothing is
+       left. The cycles after the slot write are those of the existing
        response path, which no test has timed from the slot write, so the
-       hit-latency test will be the first measurement of the one cycle left.
+       hit-latency test will be the first measurement.
    * - LLC hits, 0.6 lines per cycle per bank or more
      - A hit costs one lookup and one line read of its data sub-array. The
        lookups are about 0.6 requests and 0.6 releases per cycle over both
@@ -1611,7 +1613,9 @@ macro row then has its own flops for chip enable, write enable and address,
 loaded only by accesses to that row, and one set of write data flops serves
 all rows. Accesses still take effect in the order given, so a read sees every
 earlier write. The wrapper has no reset, and these flops follow ``en``, which
-is low during reset, from the first clock edge of reset on.
+is low during reset, from the first clock edge of reset on. The LLC data unit
+uses ``READ_LATENCY`` = 2 because one gate driving the address of all 32
+macros of a full-build array missed the clock by 303 ps before repair.
 
 .. list-table::
    :header-rows: 1
@@ -1753,8 +1757,8 @@ LLC data unit
 The data unit of a bank (``rwz_llc_data``) holds the LLC data arrays and runs
 every data op that the lookups of the LLC decide. Each sub-array has a lane of
 its own (``rwz_llc_data_lane``) with an in-order op queue, its two one-port
-arrays (512 data bits and 64 check bits a line, addressed {row, way}), a
-decode stage and a result stage. The fill buffer and the three shared ports
+arrays (512 data bits and 64 check bits a line, addressed {row, way}), an
+array stage, a decode stage and a result stage. The fill buffer and the three shared ports
 (line-data slot write, writeback-buffer read and writeback-buffer write) serve
 both lanes. Each shared port keeps its choice of lane until the transfer is
 taken, and the other lane goes first next time.
@@ -1798,10 +1802,12 @@ delayed by a full pool but never blocked.
 Ops
 ~~~
 
-The head of the queue takes the array in a cycle where the result stage does
-not write back. Reads go on through the decode stage, which checks and
-corrects all eight words, and the result stage, which hands the line over.
-Writes need no further stage.
+The head of the queue issues to the arrays in a cycle where the result stage
+does not write back. The arrays are built with ``READ_LATENCY`` = 2, so every
+access, a result-stage write included, reaches the macros a cycle after it
+issues. A read spends that cycle in the array stage (X), then goes through the
+decode stage, which checks and corrects all eight words, and the result stage,
+which hands the line over. Writes need no further stage.
 
 .. list-table::
    :header-rows: 1
@@ -1821,8 +1827,8 @@ Writes need no further stage.
        written back, since the line leaves.
    * - write
      - write
-     - The slot is read at the head first, and the line is written two
-       cycles later from a register.
+     - The slot is read at the head first, and the line issues two cycles
+       later from a register.
    * - fill
      - write
      - From the fill buffer. A fill from an errored R writes check bits that
@@ -1835,19 +1841,22 @@ Writes need no further stage.
        uncorrectable and is not wholly overwritten stays uncorrectable.
 
 Ops on one line reach the arrays in queue order. A head op waits while an op
-of its line that may still write back (a hit read or a merge) is in the decode
-or result stage, so a scrub or merge never lands over a younger write. The
-scrub is skipped when the head of the queue is a write or fill of the same
-line. An unloaded hit read pushed in S4 reads the array in the next cycle,
-leaves the decode stage a cycle later and offers the line-data write in the
-cycle after that.
+of its line that may still write back (a hit read or a merge) is in the array,
+decode or result stage, so a scrub or merge never lands over a younger write.
+The scrub is skipped when the head of the queue is a write or fill of the same
+line. An unloaded hit read pushed in S4 issues in the next cycle, is read by
+the macros a cycle later, is decoded in the cycle after that and offers the
+line-data write four cycles after S4.
 
-The head of the queue sits in a register, and a read takes the array only
-when the decode stage is empty or sure to move on in that cycle, judged from
-registers, so the array address and enable never wait on a port's ready.
-Back-to-back reads therefore run at two in three cycles per sub-array, above
-the budget of about 0.4 ops per cycle. A tracker join is registered before it
-is pushed, which keeps it behind the S4 pushes it must follow.
+The head of the queue sits in a register. A read issues only when the array
+stage holds no read and the decode stage is empty or sure to move on in that
+cycle, judged from registers, so the array inputs never wait on a port's
+ready. The decode stage is then free when the read leaves the array stage,
+before the macros' output changes again. Back-to-back reads therefore run at
+one in two cycles per sub-array, above the budget of about 0.4 ops per cycle,
+and writes can issue in the cycles between. A tracker join is registered
+before it is pushed, which keeps it behind the S4 pushes it must follow.
+
 
 Fill buffer
 ~~~~~~~~~~~
@@ -1969,6 +1978,6 @@ checks every line handed over, every done and every error event.
   cancelled place.
 * DR20: with the pool full behind held hit reads, an entry place and join
   for every free entry on the same sub-array.
-* The unloaded hit read (line-data write offered 3 cycles after S4) and hit
+* The unloaded hit read (line-data write offered 4 cycles after S4) and hit
   reads back to back on both sub-arrays (0.6 lines a cycle or more through
   the one line-data port).

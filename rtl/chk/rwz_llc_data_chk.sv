@@ -42,7 +42,10 @@ module rwz_llc_data_chk
     input logic          [SUBARRAYS-1:0][           7:0] queue_count,
     input logic          [SUBARRAYS-1:0]                 issue,
     input llc_queue_op_t [SUBARRAYS-1:0]                 head,
+    input logic          [SUBARRAYS-1:0]                 x_valid,
+    input llc_data_op_t  [SUBARRAYS-1:0]                 x_op,
     input logic          [SUBARRAYS-1:0]                 d_valid,
+    input logic          [SUBARRAYS-1:0]                 d_advance,
     input llc_data_op_t  [SUBARRAYS-1:0]                 d_op,
     input logic          [SUBARRAYS-1:0]                 r_valid,
     input llc_data_op_t  [SUBARRAYS-1:0]                 r_op,
@@ -120,8 +123,20 @@ module rwz_llc_data_chk
     assert property (@(posedge clk) disable iff (!checks_on)
         issue[sub] |-> (queue_count[sub] != '0));
 
+    // READ STAGES
+    // A read at the macros always finds D empty or moving on, since the macros' output is gone after the
+    // next read.
+    read_enters_free_d :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        x_valid[sub] |-> !d_valid[sub] || d_advance[sub]);
+
     // ORDER ON A LINE
-    // An op reaches the array only while no older op of its line in D or R may still write it back.
+    // An op reaches the array only while no older op of its line in X, D or R may still write it back.
+    issue_after_write_back_x :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        issue[sub] && x_valid[sub] && may_write_back(
+        x_op[sub].kind
+    ) |-> x_op[sub].line != head[sub].op.line);
     issue_after_write_back_d :
     assert property (@(posedge clk) disable iff (!checks_on)
         issue[sub] && d_valid[sub] && may_write_back(

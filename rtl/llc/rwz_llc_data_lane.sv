@@ -56,6 +56,7 @@ module rwz_llc_data_lane
   localparam int unsigned POOL_W = $clog2(LLC_POOL_PLACES + 1);
   localparam int unsigned QUEUE_CNT_W = $clog2(LLC_QUEUE_DEPTH + 1);
   localparam int unsigned PUSH_CNT_W = $clog2(PUSH_PORTS + 1);
+  localparam int unsigned RAM_READ_LATENCY = 2;
 
   typedef enum logic [1:0] {
     WB_IDLE = 2'd0,
@@ -107,6 +108,12 @@ module rwz_llc_data_lane
   line_t enc_data;
   llc_word_vec_t enc_poison;
   llc_check_t enc_check;
+
+  // X STAGE
+  logic x_valid_q;  // read at the macros
+  flight_op_t x_op_q;
+  logic hazard_x;
+  logic read_free;
 
   // D STAGE
   logic d_valid_q;
@@ -212,10 +219,11 @@ module rwz_llc_data_lane
   assign head_is_read = is_read(head_kind);
 
   // WRITEBACK-BUFFER LINE OF THE HEAD
-  // A write or merge reads its slot first. A merge in D still reads the held line, so the next read
+  // A write or merge reads its slot first. A merge in X or D still reads the held line, so the next read
   // waits until it has left.
   assign wb_rd_req = head_valid && ((head_kind == LLC_OP_WRITE) || (head_kind == LLC_OP_MERGE))
-                     && (wb_phase_q == WB_IDLE) && !(d_valid_q && (d_op_q.op.kind == LLC_OP_MERGE));
+                     && (wb_phase_q == WB_IDLE) && !(x_valid_q && (x_op_q.op.kind == LLC_OP_MERGE))
+                     && !(d_valid_q && (d_op_q.op.kind == LLC_OP_MERGE));
   assign wb_rd_slot = head.op.slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -252,7 +260,7 @@ module rwz_llc_data_lane
 
   // ISSUE
   // The R stage owns the array in a cycle where it writes back. A head op waits while an op of its line
-  // that may still write back is in D or R, so a scrub or merge never lands over a younger write.
+  // that may still write back is in X, D or R, so a scrub or merge never lands over a younger write.
   always_comb begin
     unique case (head_kind)
       LLC_OP_WRITE, LLC_OP_MERGE: head_ready = (wb_phase_q == WB_HELD);
@@ -260,14 +268,17 @@ module rwz_llc_data_lane
     endcase
   end
 
+  assign hazard_x = x_valid_q && may_write_back(x_op_q.op.kind) && (x_op_q.op.line == head.op.line);
   assign hazard_d = d_valid_q && may_write_back(d_op_q.op.kind) && (d_op_q.op.line == head.op.line);
   assign hazard_r = r_valid_q && r_ram_pending_q && (r_op_q.op.line == head.op.line);
-  assign head_hazard = hazard_d || hazard_r;
+  assign head_hazard = hazard_x || hazard_d || hazard_r;
 
-  // A read goes only when D is sure to move on, judged from flops so that the array address and enable
-  // never wait for a port's ready.
+  // The arrays take an access a cycle after it issues, and a read spends that cycle in X. A read goes
+  // only when X holds no read and D is sure to move on, judged from flops so that the array inputs never
+  // wait for a port's ready. D is then empty when the read leaves X.
   assign d_free = !d_valid_q || !r_valid_q || !r_out_pending_q;
-  assign issue = head_valid && head_ready && !head_hazard && !r_ram_write && !(head_is_read && !d_free);
+  assign read_free = !x_valid_q && d_free;
+  assign issue = head_valid && head_ready && !head_hazard && !r_ram_write && !(head_is_read && !read_free);
   assign issue_read = issue && head_is_read;
   assign issue_write = issue && !head_is_read;
 
@@ -301,8 +312,9 @@ module rwz_llc_data_lane
   end
 
   rwz_ram_1p #(
-      .DEPTH(LLC_LINES_PER_SUBARRAY),
-      .WIDTH(LINE_W)
+      .DEPTH       (LLC_LINES_PER_SUBARRAY),
+      .WIDTH       (LINE_W),
+      .READ_LATENCY(RAM_READ_LATENCY)
   ) u_data_ram (
       .clk    (clk),
       .en     (ram_en),
@@ -313,8 +325,9 @@ module rwz_llc_data_lane
   );
 
   rwz_ram_1p #(
-      .DEPTH(LLC_LINES_PER_SUBARRAY),
-      .WIDTH(LLC_CHECK_W)
+      .DEPTH       (LLC_LINES_PER_SUBARRAY),
+      .WIDTH       (LLC_CHECK_W),
+      .READ_LATENCY(RAM_READ_LATENCY)
   ) u_check_ram (
       .clk    (clk),
       .en     (ram_en),
@@ -327,18 +340,33 @@ module rwz_llc_data_lane
   assign fill_rd_slot = head.fill_slot;
   assign fill_free_valid = issue_write && (head_kind == LLC_OP_FILL);
 
-  // D STAGE
+  // X STAGE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d_valid_q <= 1'b0;
-    end else if (issue_read || d_advance) begin
-      d_valid_q <= issue_read;
+      x_valid_q <= 1'b0;
+    end else begin
+      x_valid_q <= issue_read;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue_read) begin
-      d_op_q <= '{op: head.op, pool: head.pool};
+      x_op_q <= '{op: head.op, pool: head.pool};
+    end
+  end
+
+  // D STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid_q <= 1'b0;
+    end else if (x_valid_q || d_advance) begin
+      d_valid_q <= x_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_valid_q) begin
+      d_op_q <= x_op_q;
     end
   end
 
