@@ -1857,6 +1857,10 @@ one in two cycles per sub-array, above the budget of about 0.4 ops per cycle,
 and writes can issue in the cycles between. A tracker join is registered
 before it is pushed, which keeps it behind the S4 pushes it must follow.
 
+Every push of a cycle is written into the ring behind the head, even when an
+empty queue's head takes the first of them at once, and the ring then skips
+that copy. The ring's write enables therefore depend only on the push valids
+and its own pointers, never on the issue.
 
 Fill buffer
 ~~~~~~~~~~~

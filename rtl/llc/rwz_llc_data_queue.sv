@@ -38,12 +38,10 @@ module rwz_llc_data_queue
   logic head_load;
   logic ring_pop;
   logic bypass;
-  logic any_push;
-  logic [$clog2(PUSH_PORTS)-1:0] first_port;
-  logic [PUSH_PORTS-1:0] to_ring;
-  logic [PUSH_PORTS-1:0][PTR_W-1:0] push_ptr;
   logic [OFFSET_W-1:0] push_count;
-  logic [PTR_W-1:0] wr_ptr_next;
+  llc_queue_op_t [PUSH_PORTS-1:0] ranked;  // the valid pushes in port order, lowest rank first
+  logic [PUSH_PORTS-1:0] ranked_valid;
+  logic [PUSH_PORTS-1:0][PTR_W-1:0] rank_ptr;
 
   // wraps a pointer advanced by less than RING
   function automatic logic [PTR_W-1:0] wrap(input logic [PTR_W:0] sum);
@@ -54,34 +52,34 @@ module rwz_llc_data_queue
     end
   endfunction
 
-  // HEAD CHOICE
-  // A free head takes the oldest op of the ring, or with the ring empty the first push of the cycle.
-  assign head_load = !head_valid_q || pop;
-  assign ring_pop = head_load && (ring_count_q != '0);
-  assign bypass = head_load && (ring_count_q == '0);
-
+  // PUSH ORDER
+  // The valid pushes are gathered from the last port to the first, so that the valid of port 0, the
+  // latest input, passes one multiplexer on its way to the ring.
   always_comb begin
-    any_push   = 1'b0;
-    first_port = '0;
+    ranked = '0;
+    ranked_valid = '0;
     for (int port = PUSH_PORTS - 1; port >= 0; port--) begin
       if (push_valid[port]) begin
-        any_push   = 1'b1;
-        first_port = ($clog2(PUSH_PORTS))'(port);
+        ranked = {ranked[PUSH_PORTS-2:0], push[port]};
+        ranked_valid = {ranked_valid[PUSH_PORTS-2:0], 1'b1};
       end
     end
   end
 
-  // PUSH POSITIONS
   always_comb begin
     push_count = '0;
     for (int port = 0; port < PUSH_PORTS; port++) begin
-      to_ring[port] = push_valid[port] && !(bypass && (first_port == ($clog2(PUSH_PORTS))'(port)));
-      push_ptr[port] = wrap({1'b0, wr_ptr_q} + (PTR_W + 1)'(push_count));
-      push_count = push_count + OFFSET_W'(to_ring[port]);
+      push_count = push_count + OFFSET_W'(push_valid[port]);
     end
   end
 
-  assign wr_ptr_next = wrap({1'b0, wr_ptr_q} + (PTR_W + 1)'(push_count));
+  // HEAD CHOICE
+  // A free head takes the oldest op of the ring, or with the ring empty the first push of the cycle.
+  // Every push is written to the ring all the same, and a push taken by the head is skipped there, so
+  // the ring's write enables never wait for the pop.
+  assign head_load = !head_valid_q || pop;
+  assign ring_pop = head_load && (ring_count_q != '0);
+  assign bypass = head_load && (ring_count_q == '0) && ranked_valid[0];
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -91,13 +89,13 @@ module rwz_llc_data_queue
       ring_count_q <= '0;
       head_valid_q <= 1'b0;
     end else begin
-      wr_ptr_q <= wr_ptr_next;
-      if (ring_pop) begin
+      wr_ptr_q <= wrap({1'b0, wr_ptr_q} + (PTR_W + 1)'(push_count));
+      if (ring_pop || bypass) begin
         rd_ptr_q <= wrap({1'b0, rd_ptr_q} + (PTR_W + 1)'(1));
       end
-      ring_count_q <= ring_count_q + RING_CNT_W'(push_count) - RING_CNT_W'(ring_pop);
+      ring_count_q <= ring_count_q + RING_CNT_W'(push_count) - RING_CNT_W'(ring_pop || bypass);
       if (head_load) begin
-        head_valid_q <= ring_pop || any_push;
+        head_valid_q <= ring_pop || bypass;
       end
     end
   end
@@ -105,23 +103,28 @@ module rwz_llc_data_queue
   always_ff @(posedge clk) begin
     if (ring_pop) begin
       head_q <= data_q[rd_ptr_q];
-    end else if (bypass && any_push) begin
-      head_q <= push[first_port];
+    end else if (bypass) begin
+      head_q <= ranked[0];
     end
   end
 
   // STORAGE
+  // The place of each rank comes from flops alone.
+  for (genvar rank = 0; rank < PUSH_PORTS; rank++) begin : g_rank_ptr
+    assign rank_ptr[rank] = wrap({1'b0, wr_ptr_q} + (PTR_W + 1)'(rank));
+  end
+
   for (genvar place = 0; place < RING; place++) begin : g_place
     logic          write;
     llc_queue_op_t write_data;
 
     always_comb begin
       write = 1'b0;
-      write_data = push[0];
-      for (int port = 0; port < PUSH_PORTS; port++) begin
-        if (to_ring[port] && (push_ptr[port] == PTR_W'(place))) begin
+      write_data = ranked[0];
+      for (int rank = 0; rank < PUSH_PORTS; rank++) begin
+        if ((rank_ptr[rank] == PTR_W'(place)) && ranked_valid[rank]) begin
           write = 1'b1;
-          write_data = push[port];
+          write_data = ranked[rank];
         end
       end
     end
