@@ -1614,8 +1614,7 @@ loaded only by accesses to that row, and one set of write data flops serves
 all rows. Accesses still take effect in the order given, so a read sees every
 earlier write. The wrapper has no reset, and these flops follow ``en``, which
 is low during reset, from the first clock edge of reset on. The LLC data unit
-uses ``READ_LATENCY`` = 2 because one gate driving the address of all 32
-macros of a full-build array missed the clock by 303 ps before repair.
+uses ``READ_LATENCY`` = 2, for the timing given with that unit.
 
 .. list-table::
    :header-rows: 1
@@ -1670,8 +1669,9 @@ data bit. Flop arrays read into their own output register and hold it anyway.
      - 1,024 x 64
      - 2 x 4 fakeram7_256x32
 
-Synthesis of the wrapper alone, with the platform's slow-corner cells and
-macro libraries at the 2.78 ns clock and 30% of the period on each port, gave
+Synthesis of the wrapper alone with ``READ_LATENCY`` = 1, with the
+platform's slow-corner cells and macro libraries at the 2.78 ns clock and 30%
+of the period on each port, gave
 32 fakeram7_256x256 and 517 flops for 4,096 x 512 (worst setup slack +926 ps),
 32 fakeram7_256x32 and 69 flops for 4,096 x 64 (+1,125 ps), and 680 flops and
 no macro for 16 x 40 (+1,297 ps). It is not yet placed or routed.
@@ -1884,6 +1884,20 @@ the lowest corrected one). A rising ``reg_llc_inj_arm`` takes
 ``reg_llc_inj_mask``, laid out as the array line {check, data}, and flips
 those bits in the next array write of either sub-array (the even one in a
 tie), including a scrub or merge write. ``llc_reg_inj_done`` marks that write.
+
+Timing
+~~~~~~
+
+The data unit was synthesized alone in the full build, with the slow-corner
+cells and macro libraries at the 2.78 ns clock and 30% of the period on each
+port. With the macros driven straight from the issue logic, the worst setup
+slack before repair was -303 ps in the even lane and -195 ps in the odd one,
+at the macro address pins, because one gate drove the address of all 64
+macros of a lane. The ring places behind the S4 push valids missed by 40 ps.
+With the registered array inputs and the ring placement above, the worst
+slack before repair is +229 ps and +275 ps, at the result-stage flags behind
+the decode of a read. The layout estimate of the same run leaves 61 ps on
+that path (17 ps before). The unit has not been placed or routed.
 
 Ports
 ~~~~~
