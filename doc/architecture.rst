@@ -884,11 +884,13 @@ These are the plan's figures. Nothing of the slice has been run.
    * - Unloaded LLC hit, REQ transfer to the first RSP transfer within 12
        cycles
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4 (hit), S4 5 (hit read
-       pushed), macro read 6, check and correct 7, line-data slot write 8,
-       response offered 9, router accepts and reads the line 10, first RSP
-       transfer 11. The cycles after the slot write are those of the existing
+       pushed), issue to the registered array inputs 6, macro read 7, check
+       and correct 8, line-data slot write 9, response offered 10, router
+       accepts and reads the line 11, first RSP transfer 12. The registered
+       array inputs take the one cycle that the plan left, so nothing is
+       left. The cycles after the slot write are those of the existing
        response path, which no test has timed from the slot write, so the
-       hit-latency test will be the first measurement of the one cycle left.
+       hit-latency test will be the first measurement.
    * - LLC hits, 0.6 lines per cycle per bank or more
      - A hit costs one lookup and one line read of its data sub-array. The
        lookups are about 0.6 requests and 0.6 releases per cycle over both
@@ -1604,6 +1606,16 @@ of 256, else fakeram7_256x32 with the width padded to a multiple of 32. The
 upper address bits pick a row of macros, and only that row gets its chip
 enable. Smaller arrays are flops.
 
+``READ_LATENCY`` is 1 by default, and the inputs then go straight to the
+macros. With ``READ_LATENCY`` = 2 every access is registered first and reaches
+the array a cycle later, so read data comes two cycles after the read. Each
+macro row then has its own flops for chip enable, write enable and address,
+loaded only by accesses to that row, and one set of write data flops serves
+all rows. Accesses still take effect in the order given, so a read sees every
+earlier write. The wrapper has no reset, and these flops follow ``en``, which
+is low during reset, from the first clock edge of reset on. The LLC data unit
+uses ``READ_LATENCY`` = 2, for the timing given with that unit.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 12 66
@@ -1628,14 +1640,15 @@ enable. Smaller arrays are flops.
      - Word written
    * - ``rd_data[WIDTH-1:0]``
      - out
-     - Word of the last read, from the cycle after it until the next read
+     - Word of the last read, from ``READ_LATENCY`` cycles after it until the
+       next read's word
 
 The platform's Liberty files do not say what a macro's output does during a
 write, and our models show the written word. The wrapper therefore keeps the
 row of the last read and a copy of its word, taken in the cycle after the
-read, and drives ``rd_data`` from the macros in that cycle and from the copy
-after it. A write never disturbs ``rd_data``, at the cost of one flop per data
-bit. Flop arrays read into their own output register and hold it anyway.
+macros read, and drives ``rd_data`` from the macros in that cycle and from the
+copy after it. A write never disturbs ``rd_data``, at the cost of one flop per
+data bit. Flop arrays read into their own output register and hold it anyway.
 
 .. list-table::
    :header-rows: 1
@@ -1656,8 +1669,9 @@ bit. Flop arrays read into their own output register and hold it anyway.
      - 1,024 x 64
      - 2 x 4 fakeram7_256x32
 
-Synthesis of the wrapper alone, with the platform's slow-corner cells and
-macro libraries at the 2.78 ns clock and 30% of the period on each port, gave
+Synthesis of the wrapper alone with ``READ_LATENCY`` = 1, with the
+platform's slow-corner cells and macro libraries at the 2.78 ns clock and 30%
+of the period on each port, gave
 32 fakeram7_256x256 and 517 flops for 4,096 x 512 (worst setup slack +926 ps),
 32 fakeram7_256x32 and 69 flops for 4,096 x 64 (+1,125 ps), and 680 flops and
 no macro for 16 x 40 (+1,297 ps). It is not yet placed or routed.
@@ -1743,8 +1757,8 @@ LLC data unit
 The data unit of a bank (``rwz_llc_data``) holds the LLC data arrays and runs
 every data op that the lookups of the LLC decide. Each sub-array has a lane of
 its own (``rwz_llc_data_lane``) with an in-order op queue, its two one-port
-arrays (512 data bits and 64 check bits a line, addressed {row, way}), a
-decode stage and a result stage. The fill buffer and the three shared ports
+arrays (512 data bits and 64 check bits a line, addressed {row, way}), an
+array stage, a decode stage and a result stage. The fill buffer and the three shared ports
 (line-data slot write, writeback-buffer read and writeback-buffer write) serve
 both lanes. Each shared port keeps its choice of lane until the transfer is
 taken, and the other lane goes first next time.
@@ -1788,10 +1802,12 @@ delayed by a full pool but never blocked.
 Ops
 ~~~
 
-The head of the queue takes the array in a cycle where the result stage does
-not write back. Reads go on through the decode stage, which checks and
-corrects all eight words, and the result stage, which hands the line over.
-Writes need no further stage.
+The head of the queue issues to the arrays in a cycle where the result stage
+does not write back. The arrays are built with ``READ_LATENCY`` = 2, so every
+access, a result-stage write included, reaches the macros a cycle after it
+issues. A read spends that cycle in the array stage (X), then goes through the
+decode stage, which checks and corrects all eight words, and the result stage,
+which hands the line over. Writes need no further stage.
 
 .. list-table::
    :header-rows: 1
@@ -1811,8 +1827,8 @@ Writes need no further stage.
        written back, since the line leaves.
    * - write
      - write
-     - The slot is read at the head first, and the line is written two
-       cycles later from a register.
+     - The slot is read at the head first, and the line issues two cycles
+       later from a register.
    * - fill
      - write
      - From the fill buffer. A fill from an errored R writes check bits that
@@ -1825,19 +1841,26 @@ Writes need no further stage.
        uncorrectable and is not wholly overwritten stays uncorrectable.
 
 Ops on one line reach the arrays in queue order. A head op waits while an op
-of its line that may still write back (a hit read or a merge) is in the decode
-or result stage, so a scrub or merge never lands over a younger write. The
-scrub is skipped when the head of the queue is a write or fill of the same
-line. An unloaded hit read pushed in S4 reads the array in the next cycle,
-leaves the decode stage a cycle later and offers the line-data write in the
-cycle after that.
+of its line that may still write back (a hit read or a merge) is in the array,
+decode or result stage, so a scrub or merge never lands over a younger write.
+The scrub is skipped when the head of the queue is a write or fill of the same
+line. An unloaded hit read pushed in S4 issues in the next cycle, is read by
+the macros a cycle later, is decoded in the cycle after that and offers the
+line-data write four cycles after S4.
 
-The head of the queue sits in a register, and a read takes the array only
-when the decode stage is empty or sure to move on in that cycle, judged from
-registers, so the array address and enable never wait on a port's ready.
-Back-to-back reads therefore run at two in three cycles per sub-array, above
-the budget of about 0.4 ops per cycle. A tracker join is registered before it
-is pushed, which keeps it behind the S4 pushes it must follow.
+The head of the queue sits in a register. A read issues only when the array
+stage holds no read and the decode stage is empty or sure to move on in that
+cycle, judged from registers, so the array inputs never wait on a port's
+ready. The decode stage is then free when the read leaves the array stage,
+before the macros' output changes again. Back-to-back reads therefore run at
+one in two cycles per sub-array, above the budget of about 0.4 ops per cycle,
+and writes can issue in the cycles between. A tracker join is registered
+before it is pushed, which keeps it behind the S4 pushes it must follow.
+
+Every push of a cycle is written into the ring behind the head, even when an
+empty queue's head takes the first of them at once, and the ring then skips
+that copy. The ring's write enables therefore depend only on the push valids
+and its own pointers, never on the issue.
 
 Fill buffer
 ~~~~~~~~~~~
@@ -1861,6 +1884,20 @@ the lowest corrected one). A rising ``reg_llc_inj_arm`` takes
 ``reg_llc_inj_mask``, laid out as the array line {check, data}, and flips
 those bits in the next array write of either sub-array (the even one in a
 tie), including a scrub or merge write. ``llc_reg_inj_done`` marks that write.
+
+Timing
+~~~~~~
+
+The data unit was synthesized alone in the full build, with the slow-corner
+cells and macro libraries at the 2.78 ns clock and 30% of the period on each
+port. With the macros driven straight from the issue logic, the worst setup
+slack before repair was -303 ps in the even lane and -195 ps in the odd one,
+at the macro address pins, because one gate drove the address of all 64
+macros of a lane. The ring places behind the S4 push valids missed by 40 ps.
+With the registered array inputs and the ring placement above, the worst
+slack before repair is +229 ps and +275 ps, at the result-stage flags behind
+the decode of a read. The layout estimate of the same run leaves 61 ps on
+that path (17 ps before). The unit has not been placed or routed.
 
 Ports
 ~~~~~
@@ -1959,6 +1996,6 @@ checks every line handed over, every done and every error event.
   cancelled place.
 * DR20: with the pool full behind held hit reads, an entry place and join
   for every free entry on the same sub-array.
-* The unloaded hit read (line-data write offered 3 cycles after S4) and hit
+* The unloaded hit read (line-data write offered 4 cycles after S4) and hit
   reads back to back on both sub-arrays (0.6 lines a cycle or more through
   the one line-data port).
