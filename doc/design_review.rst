@@ -242,6 +242,111 @@ the complete node.
        (``make formal-quiesce``) has every release in the traffic lane.
      - passes (make test, make test-alt)
 
+Review of the LLC slice and the sweep rate
+------------------------------------------
+
+One reviewer read the requirements and the plan with the LLC slice added and
+recomputed its budgets. The lookup slots, the data sub-arrays, the line-data
+buffer's write ports and the 12-cycle hit came out within budget, and DR19 to
+DR24 were found. DR25 comes from the measured sweep rate of the built node.
+The plan was fixed for each of them. The slice is not yet in ``rwz_bank``, so
+the top-level tests of DR19 to DR24 are planned in the test plan and have not
+been written. Where a unit testbench of the slice already covers a row, it is
+named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 31 28 20 8
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+     - Status
+   * - DR19
+     - high
+     - A WriteBack of X misses and evicts dirty Z from way W. The victim
+       read corrects a bit of Z and queues a scrub behind the write of X into
+       W, so the scrub puts Z's bytes over X and later hits on X return Z.
+     - A victim read never scrubs. A hit read that corrects writes the line
+       back as the next op of its queue, and skips it when a younger queued
+       op writes that way.
+     - planned: ``test_dr19_victim_error_under_writeback``,
+       ``test_dr19_scrub_skipped_by_write``; in the data unit's testbench
+       (``dv/unit/llc_data``) ``test_dr19_victim_error_then_writeback`` and
+       ``test_dr19_scrub_then_younger_write``
+     - unit tests pass (make test); top level not run
+   * - DR20
+     - high
+     - Sixteen ReadShared requests hit pinned ways of even sets and each
+       reserves a data-queue place for its later op, filling the even queue.
+       Their owners' WriteBacks are answered "release pending", and each
+       release needs a place at stage A that never frees, so the bank hangs.
+     - Each tracker entry has a queue place of its own for its one later op,
+       held from S3. Stage A counts only the ops that S4 pushes, from a pool
+       that never waits on requests or releases.
+     - planned: ``test_dr20_owner_snoops_cross_writebacks``; in the data
+       unit's testbench ``test_entry_places_with_full_pool`` (every entry's
+       join taken while stage A is refused for a full pool)
+     - unit test passes (make test); top level not run
+   * - DR21
+     - high
+     - Z is dirty in the LLC and core A holds a newer Z in M. A's WriteBack
+       data waits in a slot, then a miss evicts Z into a later slot ordered
+       behind it. B's read of Z misses the LLC, so memory gets A's data and
+       then the old Z, and B reads the old line.
+     - A slot joins its line's memory write order at the S3 that sends it to
+       memory, not when its data arrives. The filter lists the releaser until
+       then, so coherent reads snoop it and wait.
+     - planned: ``test_dr21_writeback_behind_victim``,
+       ``test_random_llc_small_footprint_writebacks``
+     - not run
+   * - DR22
+     - medium
+     - A fill from an R with SLVERR writes undefined data under good check
+       bits. After the requester evicts it, another core hits the way and
+       gets the bad line with no error flag.
+     - A fill from an errored R writes check bits that are uncorrectable in
+       every word, so every later hit flags the error.
+     - planned: ``test_dr22_errored_fill_then_hit``; in the data unit's
+       testbench ``test_dr22_errored_fill``
+     - unit test passes (make test); top level not run
+   * - DR23
+     - medium
+     - An LLC clean runs over a range while a BI of a line in it pins its
+       dirty way. The pass skips the pinned way, the BI frees, and the line
+       is still dirty after CMD_DONE.
+     - A pass that finds a pinned way in range revisits the set until the
+       pin ends.
+     - planned: ``test_dr23_llc_clean_with_pinned_dirty_way``
+     - not run
+   * - DR24
+     - medium
+     - With WriteBacks moving from the writeback buffer into the LLC and
+       dirty victims moving out through it, its one 256-bit write and read
+       port run at 0.86 to 0.9 beats per cycle at 0.45 lines per cycle.
+     - The writeback buffer gets one RAM per beat, so a whole line moves
+       between it and the data arrays in one cycle.
+     - planned: ``test_llc_memory_port_throughput``; the writeback buffer
+       still has one 256-bit RAM
+     - not built
+   * - DR25
+     - high
+     - Random traffic held on the even sub-array. The odd cursor finishes in
+       about 1,024 cycles and the even cursor then gets one pass in 8 cycles,
+       so a sweep of 1,024 sets per bank took 5,096 cycles against 2,048.
+     - Each cursor is owed one pass in every four cycles with a lag limit of
+       three passes, and a cursor at its limit takes its sub-array from the
+       traffic lane for one cycle.
+     - ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``,
+       ``test_sweep_rate_random_traffic`` and its seed 5 case, the loss
+       measurements ``test_sweep_loss_one_subarray`` and
+       ``test_sweep_loss_odd_subarray``, the seed sweep of ``make seeds``,
+       ``test_rcfg_move_target``, and the walker checker's
+       ``a_lag_within_limit``
+     - passes (make test)
+
 Cases of the second review
 --------------------------
 
