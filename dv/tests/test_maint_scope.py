@@ -155,15 +155,24 @@ async def test_maint_scope_at_ports(dut):
     await bench.finish()
 
 
-async def sweep_under_traffic(dut, name, set_step):
-    """Cycles of a MAINT clean of core 0, which holds nothing, while cores 1 to 15 run random ReadShared and
-    ReadUnique traffic on sets that are multiples of set_step."""
+def traffic_pool(set_step, first_set):
+    """Random lines of both banks on sets first_set, first_set + set_step and so on."""
     rng = random.Random(seed() + 500)
-    pool = list(dict.fromkeys(make_line(rng.randrange(2), set_step * rng.randrange(SETS_PER_BANK // set_step),
+    return list(dict.fromkeys(make_line(rng.randrange(2),
+                                        first_set + set_step * rng.randrange(SETS_PER_BANK // set_step),
                                         rng.randrange(1, 0x3000)) for _ in range(16384)))
-    config = L1Config(p_request=0.0, p_unique=0.5, p_clean_unique=0.0, p_release=0.0, p_access=0.05,
-                      lines=pool, capacity=128)
-    bench, firmware = await start_with_firmware(dut, lines=pool, config=config)
+
+
+def traffic_config(pool):
+    return L1Config(p_request=0.0, p_unique=0.5, p_clean_unique=0.0, p_release=0.0, p_access=0.05,
+                    lines=pool, capacity=128)
+
+
+async def sweep_under_traffic(dut, name, set_step, first_set=0):
+    """Cycles of a MAINT clean of core 0, which holds nothing, while cores 1 to 15 run random ReadShared and
+    ReadUnique traffic on sets first_set, first_set + set_step and so on."""
+    pool = traffic_pool(set_step, first_set)
+    bench, firmware = await start_with_firmware(dut, lines=pool, config=traffic_config(pool))
     await bench.cycles(INIT_WALK_CYCLES + 20)
     for l1 in bench.l1[1:]:
         l1.config.p_request = 1.0
@@ -199,6 +208,14 @@ async def test_sweep_rate_random_traffic(dut):
 async def test_sweep_rate_one_subarray(dut):
     """The walker keeps one set every two cycles per bank beside random traffic held on the even sub-array."""
     await sweep_under_traffic(dut, "even_subarray", 2)
+
+
+@cocotb.test()
+@top_test
+@watchdog(120000)
+async def test_sweep_rate_odd_subarray(dut):
+    """The walker keeps one set every two cycles per bank beside random traffic held on the odd sub-array."""
+    await sweep_under_traffic(dut, "odd_subarray", 2, 1)
 
 
 @cocotb.test()
