@@ -4,7 +4,8 @@ import cocotb
 
 from common import expect, seed, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
-from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, SNP_INVALID, SNP_NAMES, SNP_SHARED, SETS_PER_BANK, make_line
+from env.channels import (REQ_READ_SHARED, REQ_READ_UNIQUE, SNP_INVALID, SNP_NAMES, SNP_SHARED, SETS_PER_BANK,
+                          line_bank, line_set, make_line)
 from env.firmware import OP_MOVE, RWZ_STATUS, command_word
 from env.l1_model import L1Config
 from test_seed_cases import fixed_seed
@@ -225,3 +226,93 @@ async def test_sweep_rate_odd_subarray(dut):
 async def test_sweep_rate_random_traffic_seed5(dut):
     """Seed 5 of the random-traffic sweep, found by running seeds 1 to 6 of it."""
     await sweep_under_traffic(dut, "random_traffic_seed5", 1)
+
+
+# LOSS OF REQUESTS
+# While both cursors run, a sweep takes at most one traffic-lane slot in four on a sub-array. A clean of a core
+# that holds nothing passes each set once, so the held sub-array of a bank gives up at most 512 slots to a sweep
+# of at least 2,048 cycles. Every request and every release of the traffic needs a slot there, so the accepted
+# requests keep at least three quarters of their rate without the sweep, whatever else limits them. The margin
+# is for releases of lines filled before the command, which keep their slots for about one fill latency while
+# requests bear the whole loss, and for ingress queues that fill or empty at the ends of the window.
+LOSS_RATE_RATIO = 0.75
+LOSS_MARGIN = 0.05
+
+
+async def traffic_from_reset(bench):
+    """The same random traffic on cores 1 to 15 after every reset, warmed up."""
+    for l1 in bench.l1:
+        l1.random = random.Random(bench.seed * 7919 + l1.core)
+        l1.config.p_request = 0.0
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    for l1 in bench.l1[1:]:
+        l1.config.p_request = 1.0
+    await bench.cycles(WARM_UP_CYCLES)
+
+
+def accepted_per_bank(bench, begin, end, parity):
+    """Requests accepted from cycle begin up to end on sets of one parity, per bank."""
+    counts = [0, 0]
+    for cycle, kind, core, record in bench.events:
+        if kind == "req" and begin <= cycle < end and line_set(record.line) % 2 == parity:
+            counts[line_bank(record.line)] += 1
+    return counts
+
+
+async def sweep_loss(dut, name, parity):
+    """Accepted-request rate of cores 1 to 15, with their traffic held on one sub-array of each bank, during a
+    MAINT clean of core 0 and over the same cycles of the same traffic from reset with no sweep."""
+    pool = traffic_pool(2, parity)
+    bench, firmware = await start_with_firmware(dut, lines=pool, config=traffic_config(pool))
+
+    # traffic with the sweep
+    await traffic_from_reset(bench)
+    warm_up_end = bench.cycle
+    value = await firmware.stage_maint("clean", "core", 0)
+    rises = len(bench.irq_rises)
+    written = await firmware.issue(value)
+    await firmware.wait_command(value, timeout=20000)
+    expect(len(bench.irq_rises) > rises, f"{name}: the MAINT did not raise node_irq")
+    done = bench.irq_rises[rises]
+    duration = done - written
+    offset = written - bench.reset_release
+    swept = accepted_per_bank(bench, written, done, parity)
+    warm_up = accepted_per_bank(bench, warm_up_end - WARM_UP_CYCLES, warm_up_end, parity)
+    await bench.cycles(200)
+
+    # the same traffic from reset, no sweep
+    await bench.reset(8)
+    await traffic_from_reset(bench)
+    repeat = accepted_per_bank(bench, bench.cycle - WARM_UP_CYCLES, bench.cycle, parity)
+    begin = bench.reset_release + offset
+    await bench.cycles(begin + duration + 2 - bench.cycle)
+    base = accepted_per_bank(bench, begin, begin + duration, parity)
+
+    bench.metric(f"{name}_sweep_cycles", duration, " none")
+    floor = LOSS_RATE_RATIO - LOSS_MARGIN
+    ratios = []
+    for bank in (0, 1):
+        ratio = swept[bank] / base[bank] if base[bank] else 0.0
+        ratios.append(ratio)
+        bench.metric(f"{name}_requests_per_cycle_bank{bank}", f"{swept[bank] / duration:.3f}", " none")
+        bench.metric(f"{name}_baseline_requests_per_cycle_bank{bank}", f"{base[bank] / duration:.3f}", " none")
+        bench.metric(f"{name}_rate_ratio_bank{bank}", f"{ratio:.3f}", f">={floor:.2f}")
+    bench.log.info("%s: warm-up requests per bank %s with the sweep and %s without, over %d cycles", name, warm_up,
+                   repeat, WARM_UP_CYCLES)
+    await bench.finish(60000)
+    expect(warm_up == repeat, f"{name}: the two runs accepted {warm_up} and {repeat} requests per bank in their "
+                              "warm-up, so the traffic was not the same")
+    for bank in (0, 1):
+        expect(ratios[bank] >= floor,
+               f"{name}: bank {bank} accepted {swept[bank]} requests in the {duration} cycles of the sweep and "
+               f"{base[bank]} without it, a ratio of {ratios[bank]:.3f}. Losing at most one slot in four allows "
+               f"{LOSS_RATE_RATIO}, less a margin of {LOSS_MARGIN}")
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_sweep_loss_one_subarray(dut):
+    """With traffic held on the even sub-array, a sweep costs the accepted requests at most a quarter of their
+    rate."""
+    await sweep_loss(dut, "even_subarray_loss", 0)
