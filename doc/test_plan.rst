@@ -105,8 +105,8 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. Five tests are listed there, the start states of seeds
-24, 27 and 37 (see Seed sweep), and ``test_sweep_rate_one_subarray`` and
+does not fail on it. Three tests are listed there,
+``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray`` and
 ``test_sweep_rate_random_traffic_seed5``, whose sweeps miss one set every two
 cycles beside traffic.
 
@@ -278,8 +278,15 @@ Units
    * - A MAINT sweep takes one set every two cycles per bank, at least
        2,048 cycles, on an idle node and beside traffic
      - ``test_maint_scope_at_ports`` (idle), ``test_sweep_rate_random_traffic``,
-       ``test_sweep_rate_one_subarray`` (traffic held on the even sub-array)
-       and ``test_sweep_rate_random_traffic_seed5``, both known issues
+       ``test_sweep_rate_one_subarray`` and ``test_sweep_rate_odd_subarray``
+       (traffic held on the even and on the odd sub-array) and
+       ``test_sweep_rate_random_traffic_seed5``, and the seed sweep of the
+       three traffic patterns
+     - make test, make seeds
+   * - Traffic held on one sub-array loses at most one lookup slot in four
+       there while both cursors of a sweep run
+     - ``test_sweep_loss_one_subarray`` (accepted requests during a sweep
+       against the same traffic without it)
      - make test
    * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
        and the moving core's REQ ready stays low from the close until it
@@ -1370,6 +1377,13 @@ run has its own folder under ``$(BUILD)/dv/seeds``. ``SEED_LIMITS`` lowers the
 seed count of named tests (``test=N,...``), and ``SEED_TESTS`` picks the tests.
 The sweep prints pass or fail per test and seed, the first error of each
 failure, and a summary per test.
+
+The list includes the sweep-rate tests ``test_sweep_rate_random_traffic``,
+``test_sweep_rate_one_subarray`` and ``test_sweep_rate_odd_subarray``, whose
+traffic pool and core models are drawn from the seed. A sweep of them alone
+is ``make seeds SEEDS=10 JOBS=3 SEED_TESTS="test_sweep_rate_random_traffic
+test_sweep_rate_one_subarray test_sweep_rate_odd_subarray"``. Their results
+are under Sweep rate over seeds below.
 
 We ran the sweep on this revision with two or three runs side by side. The
 tests ran with their code from before the line pool and domain violation

@@ -19,6 +19,7 @@ RANDOM_TESTS = (
     "test_move_writeback_crossing_sweep_bi", "test_dr10_move_drain",
     "test_bypass_random_mixed", "test_bypass_reset_mid_traffic",
     "test_dr7_reset_mid_traffic",
+    "test_sweep_rate_random_traffic", "test_sweep_rate_one_subarray", "test_sweep_rate_odd_subarray",
 )
 
 FIRST_ERROR = re.compile(r"(AssertionError|Error|error|FAIL)")
