@@ -285,8 +285,8 @@ Units
      - make test, make seeds
    * - Traffic held on one sub-array loses at most one lookup slot in four
        there while both cursors of a sweep run
-     - ``test_sweep_loss_one_subarray`` (accepted requests during a sweep
-       against the same traffic without it)
+     - ``test_sweep_loss_one_subarray`` and ``test_sweep_loss_odd_subarray``
+       (accepted requests during a sweep against the same traffic without it)
      - make test
    * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
        and the moving core's REQ ready stays low from the close until it

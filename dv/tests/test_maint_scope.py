@@ -316,3 +316,12 @@ async def test_sweep_loss_one_subarray(dut):
     """With traffic held on the even sub-array, a sweep costs the accepted requests at most a quarter of their
     rate."""
     await sweep_loss(dut, "even_subarray_loss", 0)
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_sweep_loss_odd_subarray(dut):
+    """With traffic held on the odd sub-array, a sweep costs the accepted requests at most a quarter of their
+    rate."""
+    await sweep_loss(dut, "odd_subarray_loss", 1)
