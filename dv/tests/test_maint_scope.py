@@ -233,10 +233,12 @@ async def test_sweep_rate_random_traffic_seed5(dut):
 # that holds nothing passes each set once, so the held sub-array of a bank gives up at most 512 slots to a sweep
 # of at least 2,048 cycles. Every request and every release of the traffic needs a slot there, so the accepted
 # requests keep at least three quarters of their rate without the sweep, whatever else limits them. The margin
-# is for releases of lines filled before the command, which keep their slots for about one fill latency while
-# requests bear the whole loss, and for ingress queues that fill or empty at the ends of the window.
+# is for releases of lines filled before the first command, which keep their slots for about one fill latency
+# while requests bear the whole loss, and for the spread of the two runs once they part. Three sweeps in a row
+# keep that spread near one percent.
 LOSS_RATE_RATIO = 0.75
 LOSS_MARGIN = 0.05
+LOSS_SWEEPS = 3
 
 
 async def traffic_from_reset(bench):
@@ -250,46 +252,48 @@ async def traffic_from_reset(bench):
     await bench.cycles(WARM_UP_CYCLES)
 
 
-def accepted_per_bank(bench, begin, end, parity):
-    """Requests accepted from cycle begin up to end on sets of one parity, per bank."""
+def accepted_per_bank(bench, windows, parity):
+    """Requests accepted on sets of one parity, per bank, in the windows (first cycle, end cycle)."""
     counts = [0, 0]
     for cycle, kind, core, record in bench.events:
-        if kind == "req" and begin <= cycle < end and line_set(record.line) % 2 == parity:
+        if kind == "req" and line_set(record.line) % 2 == parity and any(a <= cycle < b for a, b in windows):
             counts[line_bank(record.line)] += 1
     return counts
 
 
 async def sweep_loss(dut, name, parity):
-    """Accepted-request rate of cores 1 to 15, with their traffic held on one sub-array of each bank, during a
-    MAINT clean of core 0 and over the same cycles of the same traffic from reset with no sweep."""
+    """Accepted-request rate of cores 1 to 15, with their traffic held on one sub-array of each bank, during
+    back-to-back MAINT cleans of core 0 and over the same cycles of the same traffic from reset with no sweep."""
     pool = traffic_pool(2, parity)
     bench, firmware = await start_with_firmware(dut, lines=pool, config=traffic_config(pool))
 
-    # traffic with the sweep
+    # traffic with the sweeps
     await traffic_from_reset(bench)
-    warm_up_end = bench.cycle
-    value = await firmware.stage_maint("clean", "core", 0)
-    rises = len(bench.irq_rises)
-    written = await firmware.issue(value)
-    await firmware.wait_command(value, timeout=20000)
-    expect(len(bench.irq_rises) > rises, f"{name}: the MAINT did not raise node_irq")
-    done = bench.irq_rises[rises]
-    duration = done - written
-    offset = written - bench.reset_release
-    swept = accepted_per_bank(bench, written, done, parity)
-    warm_up = accepted_per_bank(bench, warm_up_end - WARM_UP_CYCLES, warm_up_end, parity)
+    warm_up = accepted_per_bank(bench, [(bench.cycle - WARM_UP_CYCLES, bench.cycle)], parity)
+    windows = []
+    for _ in range(LOSS_SWEEPS):
+        value = await firmware.stage_maint("clean", "core", 0)
+        rises = len(bench.irq_rises)
+        written = await firmware.issue(value)
+        await firmware.wait_command(value, timeout=20000)
+        expect(len(bench.irq_rises) > rises, f"{name}: a MAINT did not raise node_irq")
+        windows.append((written - bench.reset_release, bench.irq_rises[rises] - bench.reset_release))
+    swept = accepted_per_bank(bench, [(bench.reset_release + a, bench.reset_release + b) for a, b in windows],
+                              parity)
     await bench.cycles(200)
 
     # the same traffic from reset, no sweep
     await bench.reset(8)
     await traffic_from_reset(bench)
-    repeat = accepted_per_bank(bench, bench.cycle - WARM_UP_CYCLES, bench.cycle, parity)
-    begin = bench.reset_release + offset
-    await bench.cycles(begin + duration + 2 - bench.cycle)
-    base = accepted_per_bank(bench, begin, begin + duration, parity)
+    repeat = accepted_per_bank(bench, [(bench.cycle - WARM_UP_CYCLES, bench.cycle)], parity)
+    await bench.cycles(bench.reset_release + windows[-1][1] + 2 - bench.cycle)
+    base = accepted_per_bank(bench, [(bench.reset_release + a, bench.reset_release + b) for a, b in windows],
+                             parity)
 
-    bench.metric(f"{name}_sweep_cycles", duration, " none")
+    duration = sum(b - a for a, b in windows)
     floor = LOSS_RATE_RATIO - LOSS_MARGIN
+    for number, (first, end) in enumerate(windows, 1):
+        bench.metric(f"{name}_sweep{number}_cycles", end - first, " none")
     ratios = []
     for bank in (0, 1):
         ratio = swept[bank] / base[bank] if base[bank] else 0.0
@@ -297,16 +301,16 @@ async def sweep_loss(dut, name, parity):
         bench.metric(f"{name}_requests_per_cycle_bank{bank}", f"{swept[bank] / duration:.3f}", " none")
         bench.metric(f"{name}_baseline_requests_per_cycle_bank{bank}", f"{base[bank] / duration:.3f}", " none")
         bench.metric(f"{name}_rate_ratio_bank{bank}", f"{ratio:.3f}", f">={floor:.2f}")
-    bench.log.info("%s: warm-up requests per bank %s with the sweep and %s without, over %d cycles", name, warm_up,
+    bench.log.info("%s: warm-up requests per bank %s with the sweeps and %s without, over %d cycles", name, warm_up,
                    repeat, WARM_UP_CYCLES)
     await bench.finish(60000)
     expect(warm_up == repeat, f"{name}: the two runs accepted {warm_up} and {repeat} requests per bank in their "
                               "warm-up, so the traffic was not the same")
     for bank in (0, 1):
         expect(ratios[bank] >= floor,
-               f"{name}: bank {bank} accepted {swept[bank]} requests in the {duration} cycles of the sweep and "
-               f"{base[bank]} without it, a ratio of {ratios[bank]:.3f}. Losing at most one slot in four allows "
-               f"{LOSS_RATE_RATIO}, less a margin of {LOSS_MARGIN}")
+               f"{name}: bank {bank} accepted {swept[bank]} requests in the {duration} cycles of {LOSS_SWEEPS} "
+               f"sweeps and {base[bank]} without them, a ratio of {ratios[bank]:.3f}. Losing at most one slot in "
+               f"four allows {LOSS_RATE_RATIO}, less a margin of {LOSS_MARGIN}")
 
 
 @cocotb.test()
