@@ -2081,6 +2081,11 @@ ReadUnique's snoop with a WriteBack and with an Evict, and by
 in which the core answers RELEASE_PENDING before the BI has seen its release,
 which ``test_cover_release_crossings`` reaches.
 
+The sweep-rate and sweep-loss tests have no cover point of their own. No
+cover point counts a cursor that reached its lag limit and took its sub-array
+from the traffic lane, so these tests show that case only through their
+sweep cycles and accepted-request rates.
+
 Cost
 ~~~~
 
