@@ -1123,15 +1123,32 @@ Directed tests
        took 2,064, and the empty domain 4.
      - passes (dv/tests/run.py)
    * - ``test_sweep_rate_random_traffic``, ``test_sweep_rate_one_subarray``,
+       ``test_sweep_rate_odd_subarray``,
        ``test_sweep_rate_random_traffic_seed5``
      - A clean of core 0, which holds nothing, while the other 15 cores run
-       random ReadShared and ReadUnique traffic, on any set in the first test
-       and on even sets only in the second. The sweep must end within 2,112
-       cycles. It took 2,089 and 5,096 cycles. With seeds 2 to 6 the first
-       took 2,077 to 2,161 cycles, and seed 5, over the limit, is kept as
+       random ReadShared and ReadUnique traffic, on any set in the first test,
+       on even sets only in the second and on odd sets only in the third. The
+       sweep must end within 2,112 cycles. It took 2,089, 5,096 and 5,096
+       cycles. With seeds 2 to 6 the first took 2,077 to 2,161 cycles, and
+       seed 5, over the limit, is kept as
        ``test_sweep_rate_random_traffic_seed5``.
-     - the first passes (dv/tests/run.py), the other two fail and are known
+     - the first passes (dv/tests/run.py), the other three fail and are known
        issues
+   * - ``test_sweep_loss_one_subarray``, ``test_sweep_loss_odd_subarray``
+     - The traffic of ``test_sweep_rate_one_subarray``, on even sets in the
+       first test and on odd sets in the second, warmed up for 3,000 cycles,
+       then three MAINT cleans of core 0 in a row. The same traffic then runs
+       again from reset with no command, and must repeat the first run's
+       accepted requests per bank over the warm-up. The requests accepted per
+       bank between each command write and its ``node_irq`` are summed and
+       compared with the second run's over the same cycles. A sweep takes at
+       most one traffic-lane slot in four on the held sub-array, and every
+       request and release needs one, so the ratio must be at least 0.75,
+       less 0.05 for releases of lines filled before the first command and
+       for the spread of the two runs. With the walker that gave the even
+       sweep 5,096 cycles the ratio was 0.904 in both banks, with 0.444 and
+       0.459 requests per cycle against 0.491 and 0.508.
+     - both pass (dv/tests/run.py)
    * - ``test_move_swap_at_ports``
      - A MOVE of a core holding eight lines, with RWZ_STATUS and
        RWZ_DMASK read back to back until CMD_DONE. Every read must show the
@@ -1382,8 +1399,8 @@ The list includes the sweep-rate tests ``test_sweep_rate_random_traffic``,
 ``test_sweep_rate_one_subarray`` and ``test_sweep_rate_odd_subarray``, whose
 traffic pool and core models are drawn from the seed. A sweep of them alone
 is ``make seeds SEEDS=10 JOBS=3 SEED_TESTS="test_sweep_rate_random_traffic
-test_sweep_rate_one_subarray test_sweep_rate_odd_subarray"``. Their results
-are under Sweep rate over seeds below.
+test_sweep_rate_one_subarray test_sweep_rate_odd_subarray"``, and their
+results follow those of the other sweeps below.
 
 We ran the sweep on this revision with two or three runs side by side. The
 tests ran with their code from before the line pool and domain violation
@@ -1580,6 +1597,29 @@ The sweep's cases run in ``make test`` from ``dv/tests/test_seed_cases.py``. A
 test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
 also starts the simulator from that seed's state unless it says
 ``start_state=False``.
+
+We ran the three sweep-rate tests on seeds 1 to 10, two runs side by side,
+with the walker that gives a cursor beside busy traffic one pass in eight
+cycles. Each figure is the cycles from the command write to ``node_irq``,
+against 2,112 allowed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Test
+     - Sweep cycles, seeds 1 to 10
+     - Failing seeds
+   * - ``test_sweep_rate_random_traffic``
+     - 2,089, 2,091, 2,099, 2,077, 2,161, 2,105, 2,072, 2,097, 2,120, 2,088
+     - 5, 9
+   * - ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``
+     - 5,096, 5,064, 5,136, 5,077, 5,085, 5,084, 5,082, 5,118, 5,081, 5,070
+     - all
+
+The even and odd tests draw the same sets but for the parity, and gave the
+same figure on every seed. The sweep-loss tests, run the same way on seeds 1
+to 10, passed on every seed with ratios of 0.893 to 0.932.
 
 Target measurements
 -------------------
