@@ -6,6 +6,7 @@ chk/rwz_sf_pipe_chk.sv
 chk/rwz_snp_eng_chk.sv
 chk/rwz_sweep_chk.sv
 chk/rwz_sweep_cursor_chk.sv
+chk/rwz_sweep_lag_chk.sv
 chk/rwz_rcfg_chk.sv
 chk/rwz_trk_chk.sv
 chk/rwz_regs_chk.sv
@@ -16,6 +17,7 @@ chk/rwz_quiesce_chk.sv
 chk/rwz_trk_prop_chk.sv
 chk/rwz_snp_prop_chk.sv
 chk/rwz_sf_prop_chk.sv
+chk/rwz_ram_1p_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -33,3 +35,4 @@ chk/rwz_quiesce_bind.sv
 chk/rwz_trk_prop_bind.sv
 chk/rwz_snp_prop_bind.sv
 chk/rwz_sf_prop_bind.sv
+chk/rwz_ram_1p_bind.sv

@@ -5,8 +5,12 @@ sf/rwz_sf_pkg.sv
 lib/rwz_reset_sync.sv
 lib/rwz_fifo.sv
 lib/rwz_rr_arb.sv
+lib/rwz_group_rr_arb.sv
 lib/rwz_ram_1r1w.sv
+lib/rwz_ram_1p.sv
 lib/rwz_shift_queue.sv
+lib/rwz_secded_enc.sv
+lib/rwz_secded_dec.sv
 ingress/rwz_decode.sv
 regs/rwz_regs_err_log.sv
 regs/rwz_regs.sv
@@ -16,8 +20,6 @@ ingress/rwz_ing_hold_arb.sv
 ingress/rwz_ing_rel_stage.sv
 ingress/rwz_ing_srsp_stage.sv
 ingress/rwz_ingress.sv
-sf/rwz_sf_secded_enc.sv
-sf/rwz_sf_secded_dec.sv
 sf/rwz_sf_sharer_count.sv
 sf/rwz_sf_replace.sv
 sf/rwz_sf_lookup.sv
@@ -28,6 +30,9 @@ sf/rwz_sf_err_capture.sv
 sf/rwz_sf_lane.sv
 sf/rwz_sf_stage_a.sv
 sf/rwz_sf_pipe.sv
+llc/rwz_llc_tag_array.sv
+llc/rwz_llc_replace.sv
+llc/rwz_llc_plru_touch.sv
 trk/rwz_trk_age.sv
 trk/rwz_trk_oldest.sv
 trk/rwz_trk_bi.sv

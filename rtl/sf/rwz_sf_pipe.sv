@@ -53,6 +53,7 @@ module rwz_sf_pipe
     input  row_idx_t                       swp_pipe_init_row,
     input  logic           [SUBARRAYS-1:0] swp_pipe_pass_valid,
     input  row_idx_t       [SUBARRAYS-1:0] swp_pipe_pass_row,
+    input  logic           [SUBARRAYS-1:0] swp_pipe_pass_force,
     output logic           [SUBARRAYS-1:0] pipe_swp_pass_ready,
     input  swp_scope_t                     swp_pipe_scope,
     output logic                           pipe_swp_done_valid_s4,
@@ -106,6 +107,7 @@ module rwz_sf_pipe
       .pipe_trk_replay_ready(pipe_trk_replay_ready),
       .swp_pipe_pass_valid  (swp_pipe_pass_valid),
       .swp_pipe_pass_row    (swp_pipe_pass_row),
+      .swp_pipe_pass_force  (swp_pipe_pass_force),
       .pipe_swp_pass_ready  (pipe_swp_pass_ready),
       .trk_pipe_credit      (trk_pipe_credit),
       .trk_pipe_alloc_entry (trk_pipe_alloc_entry),
@@ -526,8 +528,9 @@ module rwz_sf_pipe
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
       logic [SF_ECC_W-1:0] check;
 
-      rwz_sf_secded_enc #(
-          .DATA_W(SF_ENTRY_W)
+      rwz_secded_enc #(
+          .DATA_W   (SF_ENTRY_W),
+          .HAMMING_W(SF_ECC_W - 1)
       ) u_enc (
           .data (fwd_s4[sub].state.entry[w]),
           .check(check)

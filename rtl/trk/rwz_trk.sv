@@ -260,6 +260,27 @@ module rwz_trk
     end
   end
 
+  // KEPT FLAG
+  // Whether an entry is KEPT is also held in a flop of its own, because the sweep birth and the
+  // credit's want of a kept entry depend on it, and the credit leaves the bank through stage A.
+  logic kept_any_q;
+  logic kept_any_d;
+
+  always_comb begin
+    kept_any_d = 1'b0;
+    for (int i = 0; i < GENERAL; i++) begin
+      kept_any_d |= (state_d[i] == ENTRY_KEPT);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_any_q <= 1'b0;
+    end else begin
+      kept_any_q <= kept_any_d;
+    end
+  end
+
   assign active_entries = {bi_active, request_active | sweep_bi_entries};
   assign notify_entries = {bi_active, (request_active & ~byp_q) | sweep_bi_entries};
   assign freed_entries = {bi_free_valid ? bi_decode(bi_free_entry) : bi_vec_t'('0), free_onehot};
@@ -277,7 +298,7 @@ module rwz_trk
   assign birth_valid = request_activate && update.bi_valid;
   // a birth with no kept entry is a pipeline fault, flagged by the checker, and writes nothing
   assign sweep_birth = pipe_trk_update2_valid_s4 && (update2.kind == OP_SWP) && update2.bi_valid
-                    && (kept_entries != '0);
+                    && kept_any_q;
   assign release_s4[0] = pipe_trk_update_valid_s4 && (update.kind == OP_REL);
   assign release_s4[1] = pipe_trk_update2_valid_s4 && (update2.kind == OP_REL);
 
@@ -306,7 +327,37 @@ module rwz_trk
 
   assign open_entries = free_entries & ~alloc_onehot;
   assign trk_pipe_alloc_entry = encode(lowest(open_entries));
-  assign trk_pipe_credit = kept_want ? two_or_more(open_entries) : (open_entries != '0);
+
+  // CREDIT
+  // Both counts are registered, because stage A's lane choice, and through it the release ready,
+  // depends on the credit. They count next cycle's free entries, with and without the entry that
+  // stage A admits now, and the late admission valid picks between them. The entry freed this cycle
+  // comes from a long pick, so it is added as a count of one: frees go one per cycle, and a freed
+  // entry is never among the free ones.
+  gen_vec_t stay_free;  // free now and next cycle, or kept and released
+  gen_vec_t stay_open;  // the same, without the entry admitted now
+  logic credit_one_q;  // an open entry
+  logic credit_two_q;  // two open entries
+
+  assign stay_free = (free_entries & ~alloc_onehot & ~kept_pick)
+                   | (kept_entries & {GENERAL{kept_release}});
+  assign stay_open = stay_free & ~decode(1'b1, pipe_trk_alloc.entry);
+
+  // every entry is free after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_one_q <= 1'b1;
+      credit_two_q <= 1'b1;
+    end else if (pipe_trk_alloc_valid) begin
+      credit_one_q <= (stay_open != '0) || free_valid;
+      credit_two_q <= two_or_more(stay_open) || ((stay_open != '0) && free_valid);
+    end else begin
+      credit_one_q <= (stay_free != '0) || free_valid;
+      credit_two_q <= two_or_more(stay_free) || ((stay_free != '0) && free_valid);
+    end
+  end
+
+  assign trk_pipe_credit = kept_want ? credit_two_q : credit_one_q;
 
   // FREE PICK AND THE ENTRY KEPT FOR SWEEP BIS
   assign free_events = decode(
@@ -323,6 +374,7 @@ module rwz_trk
       .free_valid      (free_valid),
       .open_entries    (open_entries),
       .kept_entries    (kept_entries),
+      .kept_any        (kept_any_q),
       .sweep_bi_entries(sweep_bi_entries),
       .sweep_active    (swp_trk_sweep_active),
       .sweep_birth     (sweep_birth),
