@@ -105,10 +105,7 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. Three tests are listed there,
-``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray`` and
-``test_sweep_rate_random_traffic_seed5``, whose sweeps miss one set every two
-cycles beside traffic.
+does not fail on it. No test is listed there on this revision.
 
 Requirements and tests
 ----------------------
@@ -1128,12 +1125,14 @@ Directed tests
      - A clean of core 0, which holds nothing, while the other 15 cores run
        random ReadShared and ReadUnique traffic, on any set in the first test,
        on even sets only in the second and on odd sets only in the third. The
-       sweep must end within 2,112 cycles. It took 2,089, 5,096 and 5,096
-       cycles. With seeds 2 to 6 the first took 2,077 to 2,161 cycles, and
-       seed 5, over the limit, is kept as
+       sweep must end within 2,112 cycles, the specification's bound for a
+       sweep with no revisits. With the walker that owes each cursor one pass
+       in four cycles, each of the four took 2,064 cycles, seed 5 of the
+       first 2,066. The walker before it, which gave a cursor beside busy
+       traffic one pass in eight cycles, took 2,089, 5,096 and 5,096 cycles,
+       and 2,161 on seed 5, which is kept as
        ``test_sweep_rate_random_traffic_seed5``.
-     - the first passes (dv/tests/run.py), the other three fail and are known
-       issues
+     - all four pass (dv/tests/run.py)
    * - ``test_sweep_loss_one_subarray``, ``test_sweep_loss_odd_subarray``
      - The traffic of ``test_sweep_rate_one_subarray``, on even sets in the
        first test and on odd sets in the second, warmed up for 3,000 cycles,
@@ -1145,9 +1144,11 @@ Directed tests
        most one traffic-lane slot in four on the held sub-array, and every
        request and release needs one, so the ratio must be at least 0.75,
        less 0.05 for releases of lines filled before the first command and
-       for the spread of the two runs. With the walker that gave the even
-       sweep 5,096 cycles the ratio was 0.904 in both banks, with 0.444 and
-       0.459 requests per cycle against 0.491 and 0.508.
+       for the spread of the two runs. Each sweep took 2,064 cycles. Bank 0
+       accepted 0.376 requests per cycle against 0.493 without the sweeps, a
+       ratio of 0.762, and bank 1 0.382 against 0.506, a ratio of 0.756, with
+       the same figures for either parity. The walker before, whose sweeps
+       took about 5,100 cycles, kept a ratio of 0.904 in both banks.
      - both pass (dv/tests/run.py)
    * - ``test_move_swap_at_ports``
      - A MOVE of a core holding eight lines, with RWZ_STATUS and
@@ -1598,10 +1599,16 @@ test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
 also starts the simulator from that seed's state unless it says
 ``start_state=False``.
 
-We ran the three sweep-rate tests on seeds 1 to 10, two runs side by side,
-with the walker that gives a cursor beside busy traffic one pass in eight
-cycles. Each figure is the cycles from the command write to ``node_irq``,
-against 2,112 allowed:
+We ran the three sweep-rate tests on seeds 1 to 10 with the command above,
+two runs side by side, on this revision's walker, which owes each cursor one
+pass in four cycles. All 30 runs passed. ``test_sweep_rate_random_traffic``
+took 2,064 to 2,066 cycles from the command write to ``node_irq``, and the
+tests on one sub-array 2,064 on every seed, against 2,112 allowed. The
+sweep-loss tests, named in ``SEED_TESTS`` the same way, passed on seeds 1 to
+10, with ratios per bank of 0.720 to 0.787 against the floor of 0.70.
+
+The walker before it gave a cursor beside busy traffic one pass in eight
+cycles. On that walker the same sweep failed 22 of its 30 runs:
 
 .. list-table::
    :header-rows: 1
@@ -1617,9 +1624,10 @@ against 2,112 allowed:
      - 5,096, 5,064, 5,136, 5,077, 5,085, 5,084, 5,082, 5,118, 5,081, 5,070
      - all
 
-The even and odd tests draw the same sets but for the parity, and gave the
-same figure on every seed. The sweep-loss tests, run the same way on seeds 1
-to 10, passed on every seed with ratios of 0.893 to 0.932.
+The even and odd tests draw the same sets but for the parity, and on that
+walker they gave the same figure on every seed. The sweep-loss tests passed
+there on seeds 1 to 10 with ratios of 0.893 to 0.932, because each sweep took
+about 5,100 cycles.
 
 Target measurements
 -------------------
