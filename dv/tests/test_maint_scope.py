@@ -235,7 +235,7 @@ async def test_sweep_rate_random_traffic_seed5(dut):
 # requests keep at least three quarters of their rate without the sweep, whatever else limits them. The margin
 # is for releases of lines filled before the first command, which keep their slots for about one fill latency
 # while requests bear the whole loss, and for the spread of the two runs once they part. Three sweeps in a row
-# keep that spread near one percent.
+# keep that spread to about two percent.
 LOSS_RATE_RATIO = 0.75
 LOSS_MARGIN = 0.05
 LOSS_SWEEPS = 3
