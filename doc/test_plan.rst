@@ -1601,11 +1601,14 @@ also starts the simulator from that seed's state unless it says
 
 We ran the three sweep-rate tests on seeds 1 to 10 with the command above,
 two runs side by side, on this revision's walker, which owes each cursor one
-pass in four cycles. All 30 runs passed. ``test_sweep_rate_random_traffic``
-took 2,064 to 2,066 cycles from the command write to ``node_irq``, and the
-tests on one sub-array 2,064 on every seed, against 2,112 allowed. The
-sweep-loss tests, named in ``SEED_TESTS`` the same way, passed on seeds 1 to
-10, with ratios per bank of 0.720 to 0.787 against the floor of 0.70.
+pass in four cycles, and then on seeds 11 to 30 (``SEED_OPTIONS="--first
+11"``). All 90 runs passed. ``test_sweep_rate_random_traffic`` took 2,064 to
+2,066 cycles from the command write to ``node_irq``, and the tests on one
+sub-array 2,064 on every seed, against 2,112 allowed. The sweep-loss tests,
+named in ``SEED_TESTS`` the same way, passed on seeds 1 to 10 of both
+parities and seeds 11 to 40 of the even one, 50 runs. Their ratios per bank
+were 0.720 to 0.804 against the floor of 0.70, and half of them lay between
+0.743 and 0.760.
 
 The walker before it gave a cursor beside busy traffic one pass in eight
 cycles. On that walker the same sweep failed 22 of its 30 runs:
