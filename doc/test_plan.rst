@@ -105,10 +105,7 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. Five tests are listed there, the start states of seeds
-24, 27 and 37 (see Seed sweep), and ``test_sweep_rate_one_subarray`` and
-``test_sweep_rate_random_traffic_seed5``, whose sweeps miss one set every two
-cycles beside traffic.
+does not fail on it. No test is listed there on this revision.
 
 Requirements and tests
 ----------------------
@@ -278,8 +275,15 @@ Units
    * - A MAINT sweep takes one set every two cycles per bank, at least
        2,048 cycles, on an idle node and beside traffic
      - ``test_maint_scope_at_ports`` (idle), ``test_sweep_rate_random_traffic``,
-       ``test_sweep_rate_one_subarray`` (traffic held on the even sub-array)
-       and ``test_sweep_rate_random_traffic_seed5``, both known issues
+       ``test_sweep_rate_one_subarray`` and ``test_sweep_rate_odd_subarray``
+       (traffic held on the even and on the odd sub-array) and
+       ``test_sweep_rate_random_traffic_seed5``, and the seed sweep of the
+       three traffic patterns
+     - make test, make seeds
+   * - Traffic held on one sub-array loses at most one lookup slot in four
+       there while both cursors of a sweep run
+     - ``test_sweep_loss_one_subarray`` and ``test_sweep_loss_odd_subarray``
+       (accepted requests during a sweep against the same traffic without it)
      - make test
    * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
        and the moving core's REQ ready stays low from the close until it
@@ -1116,15 +1120,36 @@ Directed tests
        took 2,064, and the empty domain 4.
      - passes (dv/tests/run.py)
    * - ``test_sweep_rate_random_traffic``, ``test_sweep_rate_one_subarray``,
+       ``test_sweep_rate_odd_subarray``,
        ``test_sweep_rate_random_traffic_seed5``
      - A clean of core 0, which holds nothing, while the other 15 cores run
-       random ReadShared and ReadUnique traffic, on any set in the first test
-       and on even sets only in the second. The sweep must end within 2,112
-       cycles. It took 2,089 and 5,096 cycles. With seeds 2 to 6 the first
-       took 2,077 to 2,161 cycles, and seed 5, over the limit, is kept as
+       random ReadShared and ReadUnique traffic, on any set in the first test,
+       on even sets only in the second and on odd sets only in the third. The
+       sweep must end within 2,112 cycles, the specification's bound for a
+       sweep with no revisits. With the walker that owes each cursor one pass
+       in four cycles, each of the four took 2,064 cycles, seed 5 of the
+       first 2,066. The walker before it, which gave a cursor beside busy
+       traffic one pass in eight cycles, took 2,089, 5,096 and 5,096 cycles,
+       and 2,161 on seed 5, which is kept as
        ``test_sweep_rate_random_traffic_seed5``.
-     - the first passes (dv/tests/run.py), the other two fail and are known
-       issues
+     - all four pass (dv/tests/run.py)
+   * - ``test_sweep_loss_one_subarray``, ``test_sweep_loss_odd_subarray``
+     - The traffic of ``test_sweep_rate_one_subarray``, on even sets in the
+       first test and on odd sets in the second, warmed up for 3,000 cycles,
+       then three MAINT cleans of core 0 in a row. The same traffic then runs
+       again from reset with no command, and must repeat the first run's
+       accepted requests per bank over the warm-up. The requests accepted per
+       bank between each command write and its ``node_irq`` are summed and
+       compared with the second run's over the same cycles. A sweep takes at
+       most one traffic-lane slot in four on the held sub-array, and every
+       request and release needs one, so the ratio must be at least 0.75,
+       less 0.05 for releases of lines filled before the first command and
+       for the spread of the two runs. Each sweep took 2,064 cycles. Bank 0
+       accepted 0.376 requests per cycle against 0.493 without the sweeps, a
+       ratio of 0.762, and bank 1 0.382 against 0.506, a ratio of 0.756, with
+       the same figures for either parity. The walker before, whose sweeps
+       took about 5,100 cycles, kept a ratio of 0.904 in both banks.
+     - both pass (dv/tests/run.py)
    * - ``test_move_swap_at_ports``
      - A MOVE of a core holding eight lines, with RWZ_STATUS and
        RWZ_DMASK read back to back until CMD_DONE. Every read must show the
@@ -1371,6 +1396,13 @@ seed count of named tests (``test=N,...``), and ``SEED_TESTS`` picks the tests.
 The sweep prints pass or fail per test and seed, the first error of each
 failure, and a summary per test.
 
+The list includes the sweep-rate tests ``test_sweep_rate_random_traffic``,
+``test_sweep_rate_one_subarray`` and ``test_sweep_rate_odd_subarray``, whose
+traffic pool and core models are drawn from the seed. A sweep of them alone
+is ``make seeds SEEDS=10 JOBS=3 SEED_TESTS="test_sweep_rate_random_traffic
+test_sweep_rate_one_subarray test_sweep_rate_odd_subarray"``, and their
+results follow those of the other sweeps below.
+
 We ran the sweep on this revision with two or three runs side by side. The
 tests ran with their code from before the line pool and domain violation
 changes above. Thirty seeds per test did not fit in the time we had, so the
@@ -1566,6 +1598,39 @@ The sweep's cases run in ``make test`` from ``dv/tests/test_seed_cases.py``. A
 test marked ``@fixed_seed(N)`` runs on seed N whatever the run's seed is, and
 also starts the simulator from that seed's state unless it says
 ``start_state=False``.
+
+We ran the three sweep-rate tests on seeds 1 to 10 with the command above,
+two runs side by side, on this revision's walker, which owes each cursor one
+pass in four cycles, and then on seeds 11 to 30 (``SEED_OPTIONS="--first
+11"``). All 90 runs passed. ``test_sweep_rate_random_traffic`` took 2,064 to
+2,066 cycles from the command write to ``node_irq``, and the tests on one
+sub-array 2,064 on every seed, against 2,112 allowed. The sweep-loss tests,
+named in ``SEED_TESTS`` the same way, passed on seeds 1 to 10 of both
+parities and seeds 11 to 40 of the even one, 50 runs. Their ratios per bank
+were 0.720 to 0.804 against the floor of 0.70, and half of them lay between
+0.743 and 0.760.
+
+The walker before it gave a cursor beside busy traffic one pass in eight
+cycles. On that walker the same sweep failed 22 of its 30 runs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Test
+     - Sweep cycles, seeds 1 to 10
+     - Failing seeds
+   * - ``test_sweep_rate_random_traffic``
+     - 2,089, 2,091, 2,099, 2,077, 2,161, 2,105, 2,072, 2,097, 2,120, 2,088
+     - 5, 9
+   * - ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``
+     - 5,096, 5,064, 5,136, 5,077, 5,085, 5,084, 5,082, 5,118, 5,081, 5,070
+     - all
+
+The even and odd tests draw the same sets but for the parity, and on that
+walker they gave the same figure on every seed. The sweep-loss tests passed
+there on seeds 1 to 10 with ratios of 0.893 to 0.932, because each sweep took
+about 5,100 cycles.
 
 Target measurements
 -------------------
@@ -2066,6 +2131,11 @@ ReadUnique's snoop with a WriteBack and with an Evict, and by
 ``test_cover_release_crossings``. Neither BI crossing test reached the order
 in which the core answers RELEASE_PENDING before the BI has seen its release,
 which ``test_cover_release_crossings`` reaches.
+
+The sweep-rate and sweep-loss tests have no cover point of their own. No
+cover point counts a cursor that reached its lag limit and took its sub-array
+from the traffic lane, so these tests show that case only through their
+sweep cycles and accepted-request rates.
 
 Cost
 ~~~~
