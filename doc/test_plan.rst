@@ -2123,6 +2123,10 @@ point before the split, and each split point is hit by
        ``cover_reset_during_maint``
      - ``test_rcfg_reset_mid_move``, ``test_rcfg_reset_mid_window``,
        ``test_rcfg_reset_mid_maint``, one each
+   * - ``cover_sweep_urgent_pass``
+     - ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``
+       (a cursor at its lag limit takes its sub-array from traffic); added
+       after the run above, so no count of tests is given
 
 In that run the three WriteBack crossing tests did not reach the order in
 which the core answers RELEASE_PENDING after its release was seen. That order

@@ -57,6 +57,9 @@ module rwz_cover_top
     input core_vec_t                 rsp_ready,
     input core_rsp_t [NUM_CORES-1:0] rsp,
 
+    // SWEEP WALKER
+    input logic sweep_urgent_taken,  // a cursor at its lag limit took its pass
+
     // ERROR LOG
     input logic [7:0] err_class_hit
 );
@@ -121,6 +124,10 @@ module rwz_cover_top
   cover property (@(posedge clk) cmd_busy && (cmd.op == CMD_WINDOW) ##1 !rst_n);
   cover_reset_during_maint :
   cover property (@(posedge clk) cmd_busy && (cmd.op == CMD_MAINT) ##1 !rst_n);
+
+  // SWEEP RATE
+  cover_sweep_urgent_pass :
+  cover property (@(posedge clk) disable iff (!checks_on) sweep_urgent_taken);
 
   // MOVE AND WINDOW AGAINST TRAFFIC IN FLIGHT
   core_vec_t unique_snooping;

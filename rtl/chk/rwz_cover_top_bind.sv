@@ -41,5 +41,6 @@ bind rwz_top rwz_cover_top u_cover (
     .rsp_valid           (node_core_rsp_valid),
     .rsp_ready           (core_node_rsp_ready),
     .rsp                 (node_core_rsp),
+    .sweep_urgent_taken  (|(swp_pipe_pass_force & pipe_swp_pass_ready)),
     .err_class_hit       (u_regs.u_err_log.log_reg_class_hit)
 );
