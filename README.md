@@ -52,7 +52,10 @@ with one active-low reset.
   moving cores, then swaps the masks in one cycle while the other domains run.
 - Eight bypass windows. WINDOW holds core requests and DMA bursts into the old and new range, drains
   and sweeps the new range, and makes only the named window live.
-- MAINT clean or clean-invalidate by address range, core or domain, in the background.
+- MAINT clean or clean-invalidate by address range, core or domain, in the background. The sweep
+  walker issues one pass every two cycles per bank whatever the traffic: each sub-array's cursor is
+  owed one pass in four cycles, and a cursor three passes behind takes its sub-array from the traffic
+  lane for one cycle.
 - AXI4 bypass slave with INCR, WRAP and FIXED bursts, narrow and unaligned transfers, write strobes,
   several bursts outstanding and in-order responses. Each burst is cut into line pieces that pass the
   hazard CAM of their bank.
@@ -143,15 +146,17 @@ requirements'.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
-| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.475 (bank 0), 0.471 (bank 1) | `make test` (`test_throughput`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,244 cycles (drain 6, sweep 4,214, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 98.7% (1.054 against 1.068 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,150 revisits | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.202 and 0.196 lines per cycle (0.135 and 0.127 without the MOVE) | `make test` (`test_rcfg_move_target`) |
-| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,294 cycles, drain 152 | `make test` (`test_dr10_move_drain`) |
-| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.390, 0.369 | `make test` (`test_dr9_throughput_with_snoops`) |
+| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.476 (bank 0), 0.472 (bank 1) | `make test` (`test_throughput`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,249 cycles (drain 6, sweep 4,219, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 95.5% (1.019 against 1.067 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,162 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.193 and 0.214 lines per cycle (0.128 and 0.132 without the MOVE) | `make test` (`test_rcfg_move_target`) |
+| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,246 cycles, drain 143 | `make test` (`test_dr10_move_drain`) |
+| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.404, 0.371 | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.8 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
-| MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles (beside traffic: see the known issues) | `make test` (`test_maint_scope_at_ports`) |
+| MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
+| the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 to 2,066 cycles on seeds 1 to 30 of each; 2,066 on seed 5 | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
+| accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.762 (bank 0) and 0.756 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
 | top-level suite on Verilator with assertions and coverage, random start state | all pass | 142 passed, and the two known issues below failed as listed | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,444 of 1,444 (100.0%), branches 1,199 of 1,199 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
@@ -212,28 +217,47 @@ the flow's final reports through `flow/check_reports.py`.
 ## Known issues
 
 Each line is a missed target, a failing test, a check not run or a known weakness, with its reason.
-Every feature of the requirements is built, and no known issue is a data corruption or a hang.
+Every feature of release 1.0 is built, and no known issue is a data corruption or a hang. The
+last-level cache slice, the first item of the requirements' later work, is being built and is not yet
+part of the node (first item below).
 
-- Sweep rate under traffic: the walker keeps to one set every two cycles per bank on an idle node
-  (a MAINT sweep of both banks in 2,064 cycles, `test_maint_scope_at_ports`) and beside random traffic
-  on most seeds (2,077 to 2,105 cycles on seeds 1 to 4 and 6), but took 2,161 cycles on seed 5
-  (`test_sweep_rate_random_traffic_seed5`, failing). With the traffic held on one sub-array of each
-  bank it took 5,096 cycles (`test_sweep_rate_one_subarray`, failing), because the busy sub-array gets
-  only the pass that the walker is owed in every 8 cycles. Both tests allow 2,112 cycles. The MOVE
-  target is met with this walker (above).
+- LLC slice, in progress: the specification gives it at the ports and registers (`doc/interface.rst`,
+  section Last-level cache slice), ahead of its RTL, and the architecture notes give its design. Built
+  and tested on their own are the one-port RAM wrapper and its macro models, the SECDED codec with a
+  Hamming width parameter, one sub-array's LLC tag and pLRU arrays, the way choice with pins and the
+  pLRU update (`make unit-llc`), and the data unit with its queues, pool, fill buffer, SECDED per word
+  and bound checker (`make unit-llc-data`). They are linted on their own tops (`LINT_UNITS`) and
+  measured by the coverage report through their unit testbenches. Not built yet: the LLC tags in the
+  pipeline and its S3 outcomes, pinning in the tracker, the writeback buffer with one RAM per beat, the
+  fill tap on R, the MAINT target, the LLC registers and error classes, and the wiring into
+  `rwz_bank`. None of the slice's top-level tests, targets, proofs, mutants or layout has run; the
+  test plan lists the planned tests, and the register additions are proposed in the specification's
+  slice section only, not in the register map or `sw/rwz_regs.h`.
+- LLC data unit, as built alone: synthesized on its own (a scratch run of the synthesis script, full
+  build) it meets 2.78 ns before repair by +229.4 and +275.3 ps per lane, because the RAM wrapper now
+  registers each macro row's inputs (read latency two). An unloaded hit read then offers its line 4
+  cycles after S4, which fills the 12-cycle hit budget with no cycle to spare. Its fill buffer keeps
+  first beats per entry in a 64 x 256-bit array that the RAM table of the architecture notes does not
+  list, because R may interleave IDs. Back-to-back hit reads peak at one in two cycles per sub-array,
+  0.63 lines per cycle on the formal geometry and 0.93 on the full one (`test_hit_read_rate`, budget
+  0.6).
+
 - The seed sweep (`make seeds`) ran seeds 1 to 30 of every random top-level test over two sweeps, and
   a third sweep ran seeds 31 to 52 or 53, on the RTL before the last read-through and timing change
   (the test plan lists the runs). Since the MAINT fix every failure was a start state that fired the
   quiesce checker or the snoop engine's property checker at time 0, before the first reset (seeds 10,
   15, 24, 27, 37, 47 and 49). Those checkers are now armed at the first reset, and the fixed-seed cases
-  of seeds 24, 27 and 37 pass. The other four seeds and the sweep were not rerun on this revision.
+  of seeds 24, 27 and 37 pass. The other four seeds and that sweep were not rerun on this revision.
+  On this revision the seed sweep ran the three sweep-rate tests on seeds 1 to 30 and the even
+  sweep-loss test on seeds 1 to 40 (the odd one on 1 to 10), all passing.
 - Formal: the tracker's unbounded proofs run on cut-down configuration packages (8 entries for
   ordering, exclusivity and once-only, 6 entries and 13-bit addresses for quiesce). On the formal
   build's 16 entries the same properties are bounded to depth 14 (`trk:safety_bmc`). The quiesce proof
   covers the closed core's tracker entries, not its requests still queued in ingress (checked in
   simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
   sweep BIs, the second lane and units slower than two cycles. `make formal-quiesce` takes about 18
-  minutes (13.6 in its run on this revision) and runs outside CI. No proof covers S2 forwarding, the S4 write or the writeback buffer's
+  minutes and runs outside CI; on this revision, with the tracker's registered replay offer, its
+  40-cycle bound passed in 833 s and its 64-cycle bound with units answering in two cycles in 335 s. No proof covers S2 forwarding, the S4 write or the writeback buffer's
   memory order.
 - Timing before repair, two attempts: `make synth` meets 2.78 ns by its layout estimate (+274 ps), and
   the routed banks meet it at both corners, but before repair (ideal clocks, wires by fan-out) the
