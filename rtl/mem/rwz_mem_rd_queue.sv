@@ -78,6 +78,7 @@ module rwz_mem_rd_queue
   logic        arrived_hit;
   wb_slot_t    arrived_slot;
   logic        arrived_dep;
+  logic        arrived_ready;  // stage read free to issue, AR permitting
   logic        arrived_issue;
   logic        enqueue;
 
@@ -157,7 +158,8 @@ module rwz_mem_rd_queue
   assign arrived_hit = arr_s3_q ? arr_s3_hit_q : arr_trk_hit_q;
   assign arrived_slot = arr_s3_q ? arr_s3_slot_q : arr_trk_slot_q;
   assign arrived_dep = arrived_hit && !(wb_free_valid && (wb_free_slot == arrived_slot));
-  assign arrived_issue = arr_valid_q && !arr_direct_q && !arrived_hit && !pick_any && ar_free;
+  assign arrived_ready = arr_valid_q && !arr_direct_q && !arrived_hit;
+  assign arrived_issue = arrived_ready && !pick_any && ar_free;
   assign enqueue = arr_valid_q && !arr_direct_q && !arrived_issue;
 
   // QUEUE STATE
@@ -247,11 +249,13 @@ module rwz_mem_rd_queue
       ar_s3_entry_q <= pipe_mem_rd_s3.entry;
       ar_s3_line_q  <= pipe_mem_rd_s3.line;
     end
-    if (ar_free && (pick_any || arrived_issue || trk_mem_rd_valid)) begin
+    // The source select leaves out the AR ready, which only enables the load, so the ready's late
+    // arrival and fan-out stay off the 64:1 line select.
+    if (ar_free && (pick_any || arrived_ready || trk_mem_rd_valid)) begin
       if (pick_any) begin
         ar_entry_q <= pick_idx;
         ar_line_q  <= line_q[pick_idx];
-      end else if (arrived_issue) begin
+      end else if (arrived_ready) begin
         ar_entry_q <= arrived.entry;
         ar_line_q  <= arrived.line;
       end else begin
