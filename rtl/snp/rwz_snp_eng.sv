@@ -163,8 +163,9 @@ module rwz_snp_eng
   assign srsp_wait = srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING) &&
       !relseen_q[srsp_entry][srsp_core];
 
-  // a beat moves only when every sink that needs it can take it
-  assign snp_ing_srsp_ready = !srsp_to_wb || wb_room;
+  // Ready is the registered room of the dirty-beat queue alone, so the answer decode never reaches
+  // the port. Every beat waits while the queue is full, which drains without waiting on requests.
+  assign snp_ing_srsp_ready = wb_room;
   assign srsp_take = ing_snp_srsp_valid && snp_ing_srsp_ready;
   assign srsp_end = srsp_take && ing_snp_srsp.srsp.last;
 
