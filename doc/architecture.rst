@@ -519,8 +519,10 @@ slot. Each target's SNP is offered on that core's port on its own and held
 until taken. Answer beats come in by tag. Data for an entry that wants it goes
 to the line-data slot through a registered write, and dirty data also goes to
 the writeback buffer through a 2-entry output queue (``rwz_shift_queue``). A
-beat is taken only when all its sinks can take it, and only the writeback
-queue can refuse. An entry reports done only after its dirty beats have left
+beat is taken only while the writeback queue has room, whether or not the
+beat is dirty. The ready is then the queue's registered room, and the answer
+decode stays off the ready output. The queue drains into the writeback buffer
+without waiting on any request, so answers are always sunk. An entry reports done only after its dirty beats have left
 the engine.
 
 An owner's answer without data ends its wait unless it is RELEASE_PENDING with
