@@ -121,12 +121,12 @@ module rwz_sf_pipe
   // DOMAIN MASKS
   // The masks of stage A's cycle are kept for S1, where each lane picks its requester's. Stage A
   // itself would pick by a core index that comes late out of the ingress arbiter.
+  // The copy is taken in every cycle. Only an op that was in stage A a cycle earlier reads it, so an
+  // enable from the late stage A valid would change nothing but load its 256 bits.
   core_vec_t [NUM_CORES-1:0] core_dmask_s1_q;
 
   always_ff @(posedge clk) begin
-    if (|lane_valid_a) begin
-      core_dmask_s1_q <= dec_pipe_core_dmask;
-    end
+    core_dmask_s1_q <= dec_pipe_core_dmask;
   end
 
   // LANES
