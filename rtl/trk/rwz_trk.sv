@@ -113,14 +113,24 @@ module rwz_trk
     return onehot;
   endfunction
 
-  // prefix OR tree
-  function automatic logic two_or_more(input gen_vec_t bits);
-    gen_vec_t prefix;
-    prefix = bits;
-    for (int shift = 1; shift < GENERAL; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
+  // Set bits counted up to four by a tree of pairwise sums, each held at four.
+  localparam int unsigned KEEP_COUNT_W = 3;
+  localparam int unsigned COUNT_LEAVES = 1 << $clog2(GENERAL);
+
+  function automatic logic [KEEP_COUNT_W-1:0] count_to_four(input gen_vec_t bits);
+    logic [COUNT_LEAVES-1:0][KEEP_COUNT_W-1:0] sums;
+    sums = '0;
+    for (int i = 0; i < GENERAL; i++) begin
+      sums[i] = KEEP_COUNT_W'(bits[i]);
     end
-    return (bits & (prefix << 1)) != '0;
+    for (int width = COUNT_LEAVES / 2; width >= 1; width = width / 2) begin
+      for (int i = 0; i < width; i++) begin
+        logic [KEEP_COUNT_W:0] pair;
+        pair = {1'b0, sums[2*i]} + {1'b0, sums[2*i+1]};
+        sums[i] = (pair > (KEEP_COUNT_W + 1)'(4)) ? KEEP_COUNT_W'(4) : pair[KEEP_COUNT_W-1:0];
+      end
+    end
+    return sums[0];
   endfunction
 
   // Each bit looks at all bits below it at once, so the pick is a tree rather than a chain.
@@ -266,12 +276,10 @@ module rwz_trk
   logic kept_any_q;
   logic kept_any_d;
 
-  always_comb begin
-    kept_any_d = 1'b0;
-    for (int i = 0; i < GENERAL; i++) begin
-      kept_any_d |= (state_d[i] == ENTRY_KEPT);
-    end
-  end
+  // An entry turns KEPT only by the kept pick, which is one of the open entries, and leaves KEPT by
+  // a birth or a release. The flag is built from these alone, which keeps the free pick off it.
+  assign kept_any_d = (kept_want && (open_entries != '0))
+                   || ((kept_entries != '0) && !sweep_birth && !kept_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,14 +342,30 @@ module rwz_trk
   // stage A admits now, and the late admission valid picks between them. The entry freed this cycle
   // comes from a long pick, so it is added as a count of one: frees go one per cycle, and a freed
   // entry is never among the free ones.
-  gen_vec_t stay_free;  // free now and next cycle, or kept and released
-  gen_vec_t stay_open;  // the same, without the entry admitted now
+  // The kept pick and the admitted entry each take at most one entry out of the count, so the
+  // entries are counted without them, up to four, and the late picks only step the count down.
+  gen_vec_t keep_free;  // free now and next cycle unless picked, or kept and released
+  logic [KEEP_COUNT_W-1:0] keep_count;
+  logic kept_taken;  // the kept pick takes an entry
+  logic admit_taken;  // the entry admitted now stays free otherwise
+  logic [2:0] stay_free_least;  // bit k: k+1 or more entries stay free
+  logic [1:0] stay_open_least;  // the same, without the entry admitted now
   logic credit_one_q;  // an open entry
   logic credit_two_q;  // two open entries
 
-  assign stay_free = (free_entries & ~alloc_onehot & ~kept_pick)
-                   | (kept_entries & {GENERAL{kept_release}});
-  assign stay_open = stay_free & ~decode(1'b1, pipe_trk_alloc.entry);
+  assign keep_free = (free_entries & ~alloc_onehot) | (kept_entries & {GENERAL{kept_release}});
+  assign keep_count = count_to_four(keep_free);
+  assign kept_taken = kept_want && (open_entries != '0);
+  assign admit_taken = (keep_free & ~kept_pick & decode(1'b1, pipe_trk_alloc.entry)) != '0;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      stay_free_least[k] = keep_count >= KEEP_COUNT_W'(k + 1 + int'(kept_taken));
+    end
+    for (int k = 0; k < 2; k++) begin
+      stay_open_least[k] = admit_taken ? stay_free_least[k+1] : stay_free_least[k];
+    end
+  end
 
   // every entry is free after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,11 +373,11 @@ module rwz_trk
       credit_one_q <= 1'b1;
       credit_two_q <= 1'b1;
     end else if (pipe_trk_alloc_valid) begin
-      credit_one_q <= (stay_open != '0) || free_valid;
-      credit_two_q <= two_or_more(stay_open) || ((stay_open != '0) && free_valid);
+      credit_one_q <= stay_open_least[0] || free_valid;
+      credit_two_q <= stay_open_least[1] || (stay_open_least[0] && free_valid);
     end else begin
-      credit_one_q <= (stay_free != '0) || free_valid;
-      credit_two_q <= two_or_more(stay_free) || ((stay_free != '0) && free_valid);
+      credit_one_q <= stay_free_least[0] || free_valid;
+      credit_two_q <= stay_free_least[1] || (stay_free_least[0] && free_valid);
     end
   end
 
@@ -372,7 +396,8 @@ module rwz_trk
       .free_events     (free_events),
       .free_onehot     (free_onehot),
       .free_valid      (free_valid),
-      .open_entries    (open_entries),
+      .free_entries    (free_entries),
+      .alloc_onehot    (alloc_onehot),
       .kept_entries    (kept_entries),
       .kept_any        (kept_any_q),
       .sweep_bi_entries(sweep_bi_entries),

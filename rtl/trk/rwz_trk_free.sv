@@ -11,7 +11,8 @@ module rwz_trk_free
     output logic free_valid,  // an entry frees this cycle
 
     // ENTRIES
-    input logic [TRK_GENERAL-1:0] open_entries,  // free and not being admitted
+    input logic [TRK_GENERAL-1:0] free_entries,
+    input logic [TRK_GENERAL-1:0] alloc_onehot,  // being admitted
     input logic [TRK_GENERAL-1:0] kept_entries,
     input logic kept_any,  // an entry is KEPT, from a flop
     input logic [TRK_GENERAL-1:0] sweep_bi_entries,
@@ -44,12 +45,14 @@ module rwz_trk_free
   logic sweep_free;
   logic kept_clean_q;
 
+  // Bit i of the suffix is the OR of bits i and up, built as a tree of log depth.
   function automatic gen_vec_t highest(input gen_vec_t bits);
-    gen_vec_t pick;
-    for (int i = 0; i < GENERAL; i++) begin
-      pick[i] = bits[i] && ((bits >> (i + 1)) == '0);
+    gen_vec_t suffix;
+    suffix = bits;
+    for (int shift = 1; shift < GENERAL; shift = shift * 2) begin
+      suffix = suffix | (suffix >> shift);
     end
-    return pick;
+    return bits & ~(suffix >> 1);
   endfunction
 
   // FREE PICK
@@ -80,6 +83,17 @@ module rwz_trk_free
   assign sweep_free = (free_onehot & sweep_bi_entries) != '0;
   assign sweep_count_d = sweep_count_q + SWEEP_COUNT_W'(sweep_birth) - SWEEP_COUNT_W'(sweep_free);
 
+  // HIGHEST OPEN ENTRY
+  // The two highest free entries come from registered state alone. The admission can only take one
+  // of them away, so it selects between the two rather than feeding a priority chain.
+  gen_vec_t free_top;
+  gen_vec_t free_next;
+  gen_vec_t open_top;
+
+  assign free_top = highest(free_entries);
+  assign free_next = highest(free_entries & ~free_top);
+  assign open_top = ((alloc_onehot & free_top) != '0) ? free_next : free_top;
+
   // KEPT ENTRY
   // From the start of a sweep, one general entry is kept out of the credits for its next BI. It is
   // taken from the free entries, and while one is wanted the credit is withheld from the last free
@@ -89,7 +103,7 @@ module rwz_trk_free
   // the free pick.
   assign kept_want = sweep_active && !(kept_any && !sweep_birth)
                   && ((sweep_count_q + SWEEP_COUNT_W'(sweep_birth)) < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
-  assign kept_pick = kept_want ? highest(open_entries) : '0;
+  assign kept_pick = kept_want ? open_top : '0;
   assign kept_release = kept_any && !sweep_active && !sweep_birth;
   assign kept_clean = kept_any && !kept_clean_q && clean_port_idle;
 
