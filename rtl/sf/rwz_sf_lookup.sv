@@ -220,10 +220,44 @@ module rwz_sf_lookup
   // NEW ENTRY
   assign way_entry = new_entry;
 
-  rwz_sf_sharer_count u_count (
-      .presence(new_entry.presence),
-      .sharers (way_sharers)
-  );
+  // SHARERS OF THE NEW ENTRY
+  // The count is stepped from the hit way's own count, which always matches its presence bits,
+  // rather than counted again after the outcome. The holders that a unique hit skips are counted
+  // in every way beside the tag compare.
+  logic [NUM_WAYS-1:0][SHARER_CNT_W-1:0] skip_count;
+  logic [SHARER_CNT_W-1:0] hit_sharers;
+  logic [SHARER_CNT_W-1:0] hit_skip_count;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_skip
+    rwz_sf_sharer_count u_skip_count (
+        .presence(entry[w].presence & ~requester & ~op_domain_mask),
+        .sharers (skip_count[w])
+    );
+  end
+
+  always_comb begin
+    hit_sharers    = '0;
+    hit_skip_count = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (hit_vec[w]) begin
+        hit_sharers    = hit_sharers | sharers[w];
+        hit_skip_count = hit_skip_count | skip_count[w];
+      end
+    end
+  end
+
+  // only read where the way is written
+  always_comb begin
+    if (op_kind == OP_REL) begin
+      way_sharers = hit_sharers - 1'b1;
+    end else if (!hit) begin
+      way_sharers = SHARER_CNT_W'(1);
+    end else if (opcode == REQ_READ_SHARED) begin
+      way_sharers = hit_sharers + SHARER_CNT_W'(!requester_holds);
+    end else begin
+      way_sharers = SHARER_CNT_W'(1) + (op_strict ? '0 : hit_skip_count);
+    end
+  end
 
   assign plru_next = plru_touch(plru, way);
 
