@@ -462,11 +462,11 @@ module rwz_trk_env
   logic offer_wrong;
 
   always_comb begin
-    offer_wrong = (u_trk.u_replay.offer_valid_q != (u_trk.u_replay.offer_q != '0))
-               || ((u_trk.u_replay.offer_q & (u_trk.u_replay.offer_q - 1'b1)) != '0)
-               || ((u_trk.u_replay.offer_q & ~(u_trk.parked_entries & u_trk.ready_q)) != '0);
+    offer_wrong = (u_trk.u_replay.offer_valid_q != (u_trk.u_replay.offer != '0))
+               || ((u_trk.u_replay.offer & (u_trk.u_replay.offer - 1'b1)) != '0)
+               || ((u_trk.u_replay.offer & ~(u_trk.parked_entries & u_trk.ready_q)) != '0);
     for (int e = 0; e < GENERAL; e++) begin
-      if (u_trk.u_replay.offer_q[e]) begin
+      if (u_trk.u_replay.offer[e]) begin
         offer_wrong |= (trk_pipe_replay.entry != TRK_W'(e))
                     || (trk_pipe_replay.line != u_trk.entry_line[e])
                     || (trk_pipe_replay.core != u_trk.core_q[e])

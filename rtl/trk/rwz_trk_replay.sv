@@ -44,9 +44,10 @@ module rwz_trk_replay
   trk_replay_t next_replay;
   logic offer_load;
   logic offer_valid_q;
-  gen_vec_t offer_q;
+  gen_vec_t offer;
   trk_replay_t replay_q;
-  gen_vec_t taken_q;
+  logic taken_valid_q;
+  trk_idx_t taken_entry_q;
 
   // LINE WAKES
   rwz_trk_oldest #(
@@ -89,7 +90,7 @@ module rwz_trk_replay
   rwz_trk_oldest #(
       .ENTRIES(GENERAL)
   ) u_oldest (
-      .candidates(candidates & ~offer_q),
+      .candidates(candidates & ~offer),
       .older     (older),
       .oldest    (next_offer)
   );
@@ -115,30 +116,41 @@ module rwz_trk_replay
   // HANDSHAKE
   // An offer stays until stage A takes it. The taken entry leaves PARKED a cycle later, and the
   // tracker counts it as waiting meanwhile.
+  // The ready comes late from stage A's lane choice. The offered and taken entries are decoded from
+  // the registered entry number, so the ready loads the offer fields and two flops, not two more
+  // vectors of every entry.
   assign offer_load = !offer_valid_q || replay_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid_q <= 1'b0;
-      offer_q <= '0;
       replay_q <= '0;
     end else if (offer_load) begin
       offer_valid_q <= (next_offer != '0);
-      offer_q <= next_offer;
       replay_q <= next_replay;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q <= '0;
+      taken_valid_q <= 1'b0;
     end else begin
-      taken_q <= (offer_valid_q && replay_ready) ? offer_q : '0;
+      taken_valid_q <= offer_valid_q && replay_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_entry_q <= replay_q.entry;
+  end
+
+  always_comb begin
+    for (int i = 0; i < GENERAL; i++) begin
+      offer[i] = offer_valid_q && (replay_q.entry == TRK_W'(i));
+      replay_onehot[i] = taken_valid_q && (taken_entry_q == TRK_W'(i));
     end
   end
 
   assign replay_valid = offer_valid_q;
   assign replay = replay_q;
-  assign replay_onehot = taken_q;
 
 endmodule
