@@ -244,14 +244,21 @@ module rwz_mem_rd_queue
     end
   end
 
+  // Each register loads in every cycle that it does not hold a stalled AR. A register loaded in a
+  // cycle that chose the other one is never seen, because ar_s3_q points away from it until its next
+  // load. The two enables split the AR ready's fan-out, and the source select leaves the ready out.
+  logic ar_s3_open;
+  logic ar_shared_open;
+
+  assign ar_s3_open = !(ar_valid_q && ar_s3_q) || m_axi_arready;
+  assign ar_shared_open = !(ar_valid_q && !ar_s3_q) || m_axi_arready;
+
   always_ff @(posedge clk) begin
-    if (ar_free) begin
+    if (ar_s3_open) begin
       ar_s3_entry_q <= pipe_mem_rd_s3.entry;
       ar_s3_line_q  <= pipe_mem_rd_s3.line;
     end
-    // The source select leaves out the AR ready, which only enables the load, so the ready's late
-    // arrival and fan-out stay off the 64:1 line select.
-    if (ar_free && (pick_any || arrived_ready || trk_mem_rd_valid)) begin
+    if (ar_shared_open) begin
       if (pick_any) begin
         ar_entry_q <= pick_idx;
         ar_line_q  <= line_q[pick_idx];
