@@ -41,11 +41,11 @@ module rwz_trk_replay
   gen_vec_t wake_bi_entry;
   gen_vec_t candidates;
   gen_vec_t next_offer;
-  trk_replay_t next_replay;
+  trk_idx_t next_entry;
   logic offer_load;
   logic offer_valid_q;
   gen_vec_t offer;
-  trk_replay_t replay_q;
+  trk_idx_t offer_entry_q;
   logic taken_valid_q;
   trk_idx_t taken_entry_q;
 
@@ -95,39 +95,28 @@ module rwz_trk_replay
       .oldest    (next_offer)
   );
 
-  // The offer is one-hot, so the fields are gathered by AND-OR rather than by index.
   always_comb begin
-    logic [$bits(req_opcode_e)-1:0] opcode_bits;
-    next_replay = '0;
-    opcode_bits = '0;
+    next_entry = '0;
     for (int i = 0; i < GENERAL; i++) begin
-      next_replay.entry |= TRK_W'(i) & {TRK_W{next_offer[i]}};
-      next_replay.byp |= byp[i] && next_offer[i];
-      next_replay.byp_write |= byp_write[i] && next_offer[i];
-      next_replay.piece |= piece[i] & {BYP_PIECE_W{next_offer[i]}};
-      next_replay.core |= core[i] & {CORE_W{next_offer[i]}};
-      opcode_bits |= opcode[i] & {$bits(req_opcode_e) {next_offer[i]}};
-      next_replay.id |= id[i] & {REQ_ID_W{next_offer[i]}};
-      next_replay.line |= entry_line[i] & {LINE_ADDR_W{next_offer[i]}};
+      next_entry |= TRK_W'(i) & {TRK_W{next_offer[i]}};
     end
-    next_replay.opcode = req_opcode_e'(opcode_bits);
   end
 
   // HANDSHAKE
   // An offer stays until stage A takes it. The taken entry leaves PARKED a cycle later, and the
   // tracker counts it as waiting meanwhile.
-  // The ready comes late from stage A's lane choice. The offered and taken entries are decoded from
-  // the registered entry number, so the ready loads the offer fields and two flops, not two more
-  // vectors of every entry.
+  // The ready comes late from stage A's lane choice, so it loads only the offer's valid and entry
+  // number. The offered and taken entries are decoded from these, and the offer's fields are read
+  // from the entry, which holds them unchanged while it is parked.
   assign offer_load = !offer_valid_q || replay_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_valid_q <= 1'b0;
-      replay_q <= '0;
+      offer_entry_q <= '0;
     end else if (offer_load) begin
       offer_valid_q <= (next_offer != '0);
-      replay_q <= next_replay;
+      offer_entry_q <= next_entry;
     end
   end
 
@@ -140,17 +129,34 @@ module rwz_trk_replay
   end
 
   always_ff @(posedge clk) begin
-    taken_entry_q <= replay_q.entry;
+    taken_entry_q <= offer_entry_q;
   end
 
   always_comb begin
     for (int i = 0; i < GENERAL; i++) begin
-      offer[i] = offer_valid_q && (replay_q.entry == TRK_W'(i));
+      offer[i] = offer_valid_q && (offer_entry_q == TRK_W'(i));
       replay_onehot[i] = taken_valid_q && (taken_entry_q == TRK_W'(i));
     end
   end
 
+  // The offer is one-hot, so the fields are gathered by AND-OR rather than by index.
+  always_comb begin
+    logic [$bits(req_opcode_e)-1:0] opcode_bits;
+    replay = '0;
+    opcode_bits = '0;
+    replay.entry = offer_entry_q;
+    for (int i = 0; i < GENERAL; i++) begin
+      replay.byp |= byp[i] && offer[i];
+      replay.byp_write |= byp_write[i] && offer[i];
+      replay.piece |= piece[i] & {BYP_PIECE_W{offer[i]}};
+      replay.core |= core[i] & {CORE_W{offer[i]}};
+      opcode_bits |= opcode[i] & {$bits(req_opcode_e) {offer[i]}};
+      replay.id |= id[i] & {REQ_ID_W{offer[i]}};
+      replay.line |= entry_line[i] & {LINE_ADDR_W{offer[i]}};
+    end
+    replay.opcode = req_opcode_e'(opcode_bits);
+  end
+
   assign replay_valid = offer_valid_q;
-  assign replay = replay_q;
 
 endmodule
