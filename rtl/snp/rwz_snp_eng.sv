@@ -163,9 +163,10 @@ module rwz_snp_eng
   assign srsp_wait = srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING) &&
       !relseen_q[srsp_entry][srsp_core];
 
-  // Ready is the registered room of the dirty-beat queue alone, so the answer decode never reaches
-  // the port. Every beat waits while the queue is full, which drains without waiting on requests.
-  assign snp_ing_srsp_ready = wb_room;
+  // Ready is the registered room of the dirty-beat queue, or a clean beat, so the answer decode never
+  // reaches the port. A dirty beat that goes to no sink also waits for room, which the queue regains
+  // without waiting on requests.
+  assign snp_ing_srsp_ready = wb_room || !ing_snp_srsp.srsp.dirty;
   assign srsp_take = ing_snp_srsp_valid && snp_ing_srsp_ready;
   assign srsp_end = srsp_take && ing_snp_srsp.srsp.last;
 
