@@ -519,9 +519,10 @@ slot. Each target's SNP is offered on that core's port on its own and held
 until taken. Answer beats come in by tag. Data for an entry that wants it goes
 to the line-data slot through a registered write, and dirty data also goes to
 the writeback buffer through a 2-entry output queue (``rwz_shift_queue``). A
-beat is taken only while the writeback queue has room, whether or not the
-beat is dirty. The ready is then the queue's registered room, and the answer
-decode stays off the ready output. The queue drains into the writeback buffer
+clean beat is always taken, and a dirty beat only while the writeback queue
+has room, whether or not it goes to the queue. The ready is then the queue's
+registered room or the beat's dirty bit, and the answer decode stays off the
+ready output. The queue drains into the writeback buffer
 without waiting on any request, so answers are always sunk. An entry reports done only after its dirty beats have left
 the engine.
 
