@@ -522,9 +522,9 @@ the writeback buffer through a 2-entry output queue (``rwz_shift_queue``). A
 clean beat is always taken, and a dirty beat only while the writeback queue
 has room, whether or not it goes to the queue. The ready is then the queue's
 registered room or the beat's dirty bit, and the answer decode stays off the
-ready output. The queue drains into the writeback buffer
-without waiting on any request, so answers are always sunk. An entry reports done only after its dirty beats have left
-the engine.
+ready output. The queue drains into the writeback buffer without waiting on
+any request, so answers are always sunk. An entry reports done only after its
+dirty beats have left the engine.
 
 An owner's answer without data ends its wait unless it is RELEASE_PENDING with
 the owner's release-seen bit clear. That case waits for the release op, which
