@@ -91,8 +91,8 @@ module rwz_mem_rd_queue
   line_addr_t  ar_line_q;
 
   // PER-ENTRY FIELDS
-  wb_slot_t    dep_slot_q                            [TRK_ENTRIES];
-  line_addr_t  line_q                                [TRK_ENTRIES];
+  wb_slot_t    dep_slot_q                                                [TRK_ENTRIES];
+  line_addr_t  line_q                                                    [TRK_ENTRIES];
 
   // ARRIVAL
   // The S3 read cannot wait, so a tracker read is held off in a cycle where S3 delivers one.

@@ -353,9 +353,9 @@ module rwz_trk
   logic credit_one_q;  // an open entry
   logic credit_two_q;  // two open entries
 
-  assign keep_free = (free_entries & ~alloc_onehot) | (kept_entries & {GENERAL{kept_release}});
-  assign keep_count = count_to_four(keep_free);
-  assign kept_taken = kept_want && (open_entries != '0);
+  assign keep_free   = (free_entries & ~alloc_onehot) | (kept_entries & {GENERAL{kept_release}});
+  assign keep_count  = count_to_four(keep_free);
+  assign kept_taken  = kept_want && (open_entries != '0);
   assign admit_taken = (keep_free & ~kept_pick & decode(1'b1, pipe_trk_alloc.entry)) != '0;
 
   always_comb begin
