@@ -78,6 +78,7 @@ module rwz_mem_rd_queue
   logic        arrived_hit;
   wb_slot_t    arrived_slot;
   logic        arrived_dep;
+  logic        arrived_ready;  // stage read free to issue, AR permitting
   logic        arrived_issue;
   logic        enqueue;
 
@@ -90,8 +91,8 @@ module rwz_mem_rd_queue
   line_addr_t  ar_line_q;
 
   // PER-ENTRY FIELDS
-  wb_slot_t    dep_slot_q                            [TRK_ENTRIES];
-  line_addr_t  line_q                                [TRK_ENTRIES];
+  wb_slot_t    dep_slot_q                                                [TRK_ENTRIES];
+  line_addr_t  line_q                                                    [TRK_ENTRIES];
 
   // ARRIVAL
   // The S3 read cannot wait, so a tracker read is held off in a cycle where S3 delivers one.
@@ -157,7 +158,8 @@ module rwz_mem_rd_queue
   assign arrived_hit = arr_s3_q ? arr_s3_hit_q : arr_trk_hit_q;
   assign arrived_slot = arr_s3_q ? arr_s3_slot_q : arr_trk_slot_q;
   assign arrived_dep = arrived_hit && !(wb_free_valid && (wb_free_slot == arrived_slot));
-  assign arrived_issue = arr_valid_q && !arr_direct_q && !arrived_hit && !pick_any && ar_free;
+  assign arrived_ready = arr_valid_q && !arr_direct_q && !arrived_hit;
+  assign arrived_issue = arrived_ready && !pick_any && ar_free;
   assign enqueue = arr_valid_q && !arr_direct_q && !arrived_issue;
 
   // QUEUE STATE
@@ -242,16 +244,25 @@ module rwz_mem_rd_queue
     end
   end
 
+  // Each register loads in every cycle that it does not hold a stalled AR. A register loaded in a
+  // cycle that chose the other one is never seen, because ar_s3_q points away from it until its next
+  // load. The two enables split the AR ready's fan-out, and the source select leaves the ready out.
+  logic ar_s3_open;
+  logic ar_shared_open;
+
+  assign ar_s3_open = !(ar_valid_q && ar_s3_q) || m_axi_arready;
+  assign ar_shared_open = !(ar_valid_q && !ar_s3_q) || m_axi_arready;
+
   always_ff @(posedge clk) begin
-    if (ar_free) begin
+    if (ar_s3_open) begin
       ar_s3_entry_q <= pipe_mem_rd_s3.entry;
       ar_s3_line_q  <= pipe_mem_rd_s3.line;
     end
-    if (ar_free && (pick_any || arrived_issue || trk_mem_rd_valid)) begin
+    if (ar_shared_open) begin
       if (pick_any) begin
         ar_entry_q <= pick_idx;
         ar_line_q  <= line_q[pick_idx];
-      end else if (arrived_issue) begin
+      end else if (arrived_ready) begin
         ar_entry_q <= arrived.entry;
         ar_line_q  <= arrived.line;
       end else begin

@@ -163,8 +163,10 @@ module rwz_snp_eng
   assign srsp_wait = srsp_owner && (srsp_kind == SRSP_RELEASE_PENDING) &&
       !relseen_q[srsp_entry][srsp_core];
 
-  // a beat moves only when every sink that needs it can take it
-  assign snp_ing_srsp_ready = !srsp_to_wb || wb_room;
+  // Ready is the registered room of the dirty-beat queue, or a clean beat, so the answer decode never
+  // reaches the port. A dirty beat that goes to no sink also waits for room, which the queue regains
+  // without waiting on requests.
+  assign snp_ing_srsp_ready = wb_room || !ing_snp_srsp.srsp.dirty;
   assign srsp_take = ing_snp_srsp_valid && snp_ing_srsp_ready;
   assign srsp_end = srsp_take && ing_snp_srsp.srsp.last;
 
