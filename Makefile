@@ -216,6 +216,24 @@ synth: | $(BUILD)
 	mkdir -p $(BUILD)/synth
 	$(call SYNTH_CMD,$(SYNTH_BUILD),$(BUILD)/synth)
 
+# BANK PORT PATHS, outside CI
+# OpenSTA reads the full build's netlist of make synth at BC and writes, for every port of each bank, the
+# earliest arrival from the shared units or the latest hold requirement there. The minimum port delays of
+# syn/rwz_bank.sdc come from its summary.
+PORT_DELAY_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PORT_DELAY_LIBS = $(addprefix $(PORT_DELAY_LIB_DIR)/,asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib fakeregfile_128x64.lib)
+
+.PHONY: port-delays
+port-delays: $(BUILD)/synth/rwz_top_full.v
+	PORT_DELAY_NETLIST=$< PORT_DELAY_SDC=syn/rwz_top.sdc PORT_DELAY_LIBS='$(PORT_DELAY_LIBS)' \
+	  PORT_DELAY_REPORT=$(BUILD)/synth/bank_ports.txt sta -no_init -no_splash -exit syn/bank_port_delays.tcl \
+	  > $(BUILD)/synth/bank_ports.log 2>&1; rc=$$?; \
+	if [ $$rc -ne 0 ] || ! grep -q '^direction' $(BUILD)/synth/bank_ports.log; then \
+	  grep -v '^Warning' $(BUILD)/synth/bank_ports.log | tail -n 20; echo "port-delays failed"; exit 1; fi; \
+	sed -n '/^direction/,$$p' $(BUILD)/synth/bank_ports.log
+
 # LAYOUT, outside CI
 # Each bank of the layout build is synthesized, placed and routed by the flow scripts, checked against
 # its reports and proved equal to its RTL. The banks differ only in parameter BANK, so both are run.
