@@ -57,7 +57,9 @@ foreach ports {*_ing_* *_swp_* *_rcfg_* *_reg_* bank_err* *_rtr_*} {
 # AXI MEMORY PORTS
 # The AXI master faces the AXI peer through the node's own ports, so it keeps the port delays of the
 # node's constraints.
-set_input_delay -clock core_clk -reference_pin $reference_pin -min 20 [get_ports m_axi_*]
-set_output_delay -clock core_clk -reference_pin $reference_pin -min 20 [get_ports m_axi_*]
+set_input_delay -clock core_clk -reference_pin $reference_pin -min 20 \
+  [get_ports -filter "direction == input" m_axi_*]
+set_output_delay -clock core_clk -reference_pin $reference_pin -min 20 \
+  [get_ports -filter "direction == output" m_axi_*]
 
 set_load 2 [all_outputs]
