@@ -30,10 +30,11 @@ Flow set-up
   buffer and 5 for the writeback buffer. The pLRU arrays hold 1,920 bits each
   at 256 sets and stay in flops. The macro's simulation model is our own
   (``rtl/models/``).
-- One clock of 2.78 ns. Every input and output port has a maximum delay of 30%
-  of the period and a minimum delay of 20 ps, counted from the clock at a
-  register of the bank, because the units across the ports hang on the same
-  tree.
+- One clock of 2.78 ns, with 50 ps of uncertainty for setup and 20 ps for
+  hold. Every input and output port has a maximum delay of 30% of the period
+  and a minimum delay of its own group (see Port constraints), counted from
+  the clock at a register of the bank, because the units across the ports
+  hang on the same tree.
 - The clock tree is built to a skew limit of 60 ps.
 - After macro placement, ``flow/macro_align.tcl`` moves each macro along x by
   less than 0.1 um, so that an M5 track lies 16 nm outside its pin edge and no
@@ -62,6 +63,164 @@ missing report or figure, a line it cannot read, a negative slack, a violation
 or an unrouted net. The equivalence checker then proves the routed netlist of
 the bank equal to its RTL, and only a proof passes. An undecided answer after
 ``EQUIV_BUDGET_S`` (2,700 s) fails.
+
+Port constraints
+----------------
+
+The bank's ports face the shared units of the node, and the AXI master faces
+the AXI peer. The minimum port delays come from the full build as
+synthesized. ``make port-delays`` reads the netlist of ``make synth`` with
+OpenSTA at BC, with ideal clocks and no wires, and writes for every port of
+each bank:
+
+- at an input, the earliest arrival from a register of the shared units or
+  from a port of the node at the node's own minimum input delay. The
+  registers and macros of the banks launch nothing in this run.
+- at an output, the latest hold requirement that a register of the shared
+  units or a port of the node puts on it, with the clock at zero. A path that
+  enters a bank again is false in this run.
+
+Synthesis of the full build optimises across the border of the bank, so its
+netlist names the bank's ports ``_port0_`` and on, and moves some logic across
+them. The script therefore traces each port through the top's own cells to the
+unit on the far side, and the SDC groups ports by the name that our naming
+convention gives that unit. Each group takes its figure rounded toward the
+stricter side. The figures below are from ``make port-delays`` on the released
+RTL, both banks together. A bit traced to several units counts in each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Far side
+     - Bits
+     - Earliest arrival, ps
+     - Minimum input delay, ps
+   * - ``ing_*``
+     - ingress
+     - 4,935
+     - 31.2
+     - 31
+   * - ``dec_*``
+     - decode
+     - 514
+     - 36.6
+     - 36
+   * - ``swp_*``
+     - sweep walker
+     - 387
+     - 31.5
+     - 31
+   * - ``rcfg_*``
+     - reconfiguration engine
+     - 228
+     - 52.3
+     - 51
+   * - ``reg_*``
+     - registers
+     - 98
+     - 40.2
+     - 40
+   * - ``byp_*``
+     - bypass
+     - 1,590
+     - 31.4
+     - 31
+   * - ``rtr_*``
+     - response router
+     - 355
+     - 33.3
+     - 31
+   * - ``rtr_snp_snp_ready``
+     - core SNP ready port, one gate of the router
+     - 61
+     - 20.0
+     - 20
+   * - ``rst_n``
+     - reset synchronizer
+     - 2
+     - 39,633.8
+     - 31
+   * - ``m_axi_*``
+     - AXI peer
+     - 556
+     - 20.0
+     - 20
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Far side
+     - Bits
+     - Latest hold requirement, ps
+     - Minimum output delay, ps
+   * - ``*_byp_*``
+     - bypass (write port of its RAM macro)
+     - 573
+     - +32.7
+     - -33
+   * - ``*_ing_*``
+     - ingress
+     - 17
+     - -12.2
+     - 5
+   * - ``*_swp_*``
+     - sweep walker
+     - 41
+     - -17.1
+     - 5
+   * - ``*_rcfg_*``
+     - reconfiguration engine
+     - 67
+     - -17.1
+     - 5
+   * - ``*_reg_*``, ``bank_err*``
+     - registers
+     - 653
+     - -6.6
+     - 5
+   * - ``*_rtr_*``
+     - response router, and the core SNP ports through it
+     - 1,127 and 1,376
+     - -5.9 and -29.4
+     - 5
+   * - not traced to a unit
+     - logic of the top more than 8 cells deep
+     - 2,069
+     - -6.3
+     - 5
+   * - ``m_axi_*``
+     - AXI peer
+     - 750
+     - -20.0 (-41.5 on ``m_axi_rready``)
+     - 20
+
+Notes on the figures:
+
+- The AXI ports pass straight to the node's ports, so they keep the node's own
+  port delays (``syn/rwz_top.sdc``), 20 ps minimum each way.
+- The output bits that the trace did not follow to a unit have a requirement
+  close to the router's, so every output group but the bypass takes the
+  router's 5 ps. The input bits that it did not follow (204 bits, earliest
+  51.2 ps, from router registers) change no group but the reconfiguration
+  engine's, which takes 51 ps.
+- 1,396 input bits have no path from a shared register at all. They are the
+  top's buffer trees on nets of the banks' own registers, and router inputs
+  that follow the bank's own outputs (``rtr_mem_ldb_rd_entry`` is
+  ``trk_rtr_rsp`` passed through). The router group and the reset take 31 ps,
+  the earliest register output of any group, to cover them.
+- The reset net is one unbuffered net in the full build, hence its arrival of
+  39.6 ns there.
+- Outputs into the bypass unit reach the write port of its RAM macro, whose
+  hold time is 50 ps, so their minimum output delay is negative and the bank
+  must hold them.
+
+Hold has an uncertainty of its own. A hold check launches and captures on one
+clock edge, so jitter drops out of it, and from clock tree synthesis on the
+bank's own skew is timed. The 20 ps left cover the offset between the
+reference register and the registers across the ports, which the bank's tree
+does not see.
 
 Macro pin access
 ----------------
