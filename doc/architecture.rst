@@ -182,13 +182,24 @@ by these rules:
 
 Sweep passes come from the walker on both sub-arrays of the bank. A pass takes
 the sub-array that the traffic lane leaves free, ahead of a release, and no
-pass is taken in the cycle after a pass. A pass that has waited 6 cycles takes
-its sub-array from the traffic lane, which then carries only a release on the
-other sub-array. The pipeline checker asserts that a release offered is taken
-within 3 cycles and a pass within 7, whatever the traffic. This bound (DR18)
-matters because entries waiting on a release's notification, and the BIs
-behind them, would otherwise hang while requests keep the traffic lane on one
-sub-array.
+pass is taken in the cycle after a pass. Two cases take the traffic lane's
+sub-array instead:
+
+- The walker marks a pass urgent (``swp_pipe_pass_force``) when its cursor has
+  reached the lag limit. An urgent pass is taken in the first cycle it is
+  offered. When both sub-arrays have one, the sub-array that did not get the
+  last pass goes first and the other follows at the next pass cycle.
+- A pass that has waited 6 cycles takes its sub-array when the other
+  sub-array has no pass.
+
+The request or replay for that sub-array then waits, and the traffic lane
+carries only a release on the other sub-array, still at most two in a row.
+The pipeline checker asserts that a release offered is taken within 3 cycles
+and a pass within 7, whatever the traffic. This bound (DR18) matters because
+entries waiting on a release's notification, and the BIs behind them, would
+otherwise hang while requests keep the traffic lane on one sub-array. An
+urgent pass delays a release of its sub-array by one cycle, and the cycle
+after a pass has none, so the bound is unchanged.
 
 The unit testbench measured 0.791 requests and 0.439 releases per cycle in one
 bank under random traffic (``test_lane_capacity``, ``make test``).
@@ -327,6 +338,16 @@ back-invalidations of traffic evictions, and the others are general. The
 credit to stage A is "a general entry is free", and the offered entry is a
 registered choice that changes after each allocation.
 
+The credit comes from registers too, because stage A's lane choice depends on
+it and the release ready leaves the bank from that choice. Each cycle the
+tracker finds whether one and whether two general entries will be open in the
+next cycle, once with and once without the entry that stage A admits in this
+cycle, and stage A's late admission valid picks which pair is loaded. The
+entry freed in the cycle comes from the free pick late in the cycle, so it is
+added as a count of one, which is exact because one entry frees per cycle.
+The registered credit is therefore the same as one taken from the open
+entries in its own cycle, and no credit is lost after a free.
+
 Stage A's admission is registered at the tracker's input and written into the
 entry (state, line, age, requester fields) in the next cycle. This keeps the
 queue heads, the bank arbiter and stage A's lane choice off the 64 entries'
@@ -385,6 +406,14 @@ take and write WAITING into the entry in the next cycle. In that cycle the
 entry is already counted as WAITING by the CAM, the status and the wake and
 offer picks, which therefore see the same states as with a direct write.
 
+The replay offer is a register as well, with the entry's fields. The oldest
+ready PARKED entry is picked in one cycle and offered to stage A from the
+next, and an offer stays until stage A takes it. In the cycle of a take the
+pick leaves out the entry being taken, so replays can still go one per cycle.
+A replay therefore reaches stage A one cycle after its entry becomes ready,
+which is a cycle later than with a direct offer. The wake and BI rules below
+are unchanged.
+
 BI entries
 ~~~~~~~~~~
 
@@ -432,7 +461,10 @@ entry goes to the sweep ahead of new requests. With a free entry, the KEPT
 entry is picked and cleared in the snoop engine within two cycles, before the
 first pass reaches S3, so the first pass of a sweep can get a BI. The KEPT
 entry returns to the credits in the first cycle the flag is low, which is the
-cycle the walker reports the sweep done.
+cycle the walker reports the sweep done. Whether an entry is KEPT is also held
+in a flop of its own, loaded from the next states, so that the sweep birth and
+the want of a kept entry, which the credit depends on, do not search the
+entry states.
 
 Bypass pieces
 ~~~~~~~~~~~~~
@@ -541,6 +573,14 @@ taken on beat 0, a full line leaves as one AW and two W beats with AWID = slot,
 and the slot frees on B. WriteBack and snoop data carry all strobes set, and
 bypass beats carry theirs to the AXI write as they are.
 
+The slot for the next AW is picked one cycle ahead, round robin over groups of
+eight slots and then within the group, and held in a register until AW is
+free. The pick therefore reaches only that register and not the AW address
+mux, at the cost of one cycle between a slot becoming ready and its AW. A
+picked slot stays ready, since only its own AW clears that, and it is left out
+of the next pick. Writes of different lines may leave in any order, because a
+write of a line still waits for the B of the line's earlier write.
+
 A read or write of a line waits for the B of any earlier write of that line
 still in the buffer, so one line's accesses leave in arrival order and
 different IDs need no ordering at the memory. A read is checked where it
@@ -557,6 +597,324 @@ a read piece skip the line-data buffer and go to the bypass unit on
 ``mem_byp_r``, which has no ready because the bypass unit reserves space
 before it issues the piece. R errors and B errors are reported on two error
 ports (classes 4 and 5).
+
+Last-level cache slice
+----------------------
+
+The slice is planned and not yet built. This section gives its
+microarchitecture as far as the lookup, the tracker and the memory master see
+it. The data unit's queues and ports, the one-port RAM wrapper and the
+replacement unit are described in their own sections.
+
+Each bank gets one slice between its tracker and its memory master. Its tags
+live in the snoop-filter pipeline, beside the filter's, so every LLC decision
+is made at a lookup in pipeline order and needs no stage of its own. Its data
+lives in two one-port data sub-arrays behind a data unit, which runs the line
+reads and writes that the lookups decide. The writeback buffer carries lines
+both ways between the slice and memory.
+
+Lookup
+~~~~~~
+
+The LLC tag array has the filter's sets and sub-arrays, so one row address
+serves both. Each row holds the 8 tag codewords of a set (valid, dirty, tag,
+SECDED). The stages do the same work as for the filter state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Stage
+     - LLC work
+   * - S1
+     - LLC tag and pLRU read with the filter row. The CAM search also
+       returns the pinned LLC ways of the op's set.
+   * - S2
+     - SECDED check and correction of all 8 ways. Forwarding of LLC ways and
+       pLRU from the ops two and three ahead on the sub-array.
+   * - S3
+     - Merge of the op directly ahead, tag compare, pin correction, victim
+       choice, LLC outcome. A miss in both the filter and the slice still
+       loads the memory read here.
+   * - S4
+     - Write of changed and corrected ways and the LLC pLRU. Data ops pushed
+       to the sub-array's data queue.
+
+Requests, replays, bypass pieces, releases and sweep passes all read the LLC
+tags. A bypass piece still skips the filter part. A parked op writes nothing
+and pushes nothing, so, as for the filter, its write is never a forwarding
+source. A lookup that makes a BI (a miss with a filter victim, or a sweep
+pass) looks two lines up in the same S3: its own line and the victim's, which
+lies in the same set. The BI's way is pinned before the own line's victim is
+chosen, so the two never take one way.
+
+The LLC pLRU is a 7-bit tree per set. A request, bypass piece or WriteBack
+that hits or allocates makes its way most recent, from either lane. BIs,
+Evicts and sweep passes leave it alone. The filter's own pLRU stays written by
+the traffic lane only, and the write mask lets the second lane write the LLC
+bits of a set alone.
+
+S2 and S3 are the long stages, with +39.6 ps left in bank 1 before repair,
+and the LLC compare, pin correction and victim choice add to S3. We plan to
+compare the LLC tags in S2 on the corrected and forwarded ways, as the sharer
+counts are made there, so that S3 only corrects the hit and pin vectors for
+the op directly ahead. The 5-cycle AR path keeps its stages.
+
+S3 outcomes
+~~~~~~~~~~~
+
+"Later op" is the entry's one data op that waits for data or an answer, with
+its queue place held from S3 (DR20). Everything else is pushed at S4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Op
+     - LLC hit
+     - LLC miss
+   * - Request, no owner to snoop
+     - pLRU. Hit read to the entry's line-data slot. No memory read.
+     - Memory read from S3. The allocated way is written valid and clean and
+       pinned by the entry. Later op: fill from the fill buffer.
+   * - Request that snoops an owner
+     - Way marked dirty and pinned by the entry. Later op: dirty-data write
+       from its writeback slot, or after an answer without data a read to
+       the line-data slot.
+     - No change. Dirty data to memory, and a read after an answer without
+       data, as before.
+   * - WriteBack
+     - Marked dirty, pLRU. Write from the release's slot into the way.
+     - With no ACTIVE entry of the line and a way to allocate: way written
+       valid and dirty, then the write from the slot. Otherwise the slot
+       joins the line's memory order and goes to memory.
+   * - Evict
+     - Nothing
+     - Nothing
+   * - BI made in this S3 (victim or sweep)
+     - Victim's way marked dirty and pinned by the BI. Later op: dirty-data
+       write from its slot.
+     - Dirty data to memory, as before
+   * - Bypass read piece
+     - pLRU. Hit read to the bypass unit.
+     - Memory read from S3, as before. No allocation.
+   * - Bypass write piece
+     - Marked dirty, pLRU, pinned by the piece. Later op: merge (partial) or
+       write (full) from its slot once both beats are in.
+     - To memory, as before. No allocation.
+   * - LLC maintenance pass
+     - The lowest dirty unpinned way in range takes a slot here when one is
+       free, is read to it at S4 and is written clean (clean) or invalid
+       (clean-invalidate). Clean-invalidate also writes invalid every clean
+       unpinned way in range. Revisit when more remain or a pinned way in
+       range needs handling.
+     - Nothing
+
+An allocation whose victim is dirty takes a writeback slot in its S3 and
+pushes the victim read to that slot at S4, ahead of its own data op. Data ops
+of one way therefore run in the order of the lookups that decided them. A
+later op joins its queue only when its data or answer is in, and pinning
+keeps every other op off its way until then, apart from the release of the
+line itself.
+
+The pipeline never stalls, so stage A admits an op only when its sub-array's
+data queue has room for the ops that its S4 pushes. That room comes from a
+pool apart from the entries' own places, and the ops in it wait only on
+writeback data already arriving and on slots reserved at S3, never on
+requests or releases. Admission can therefore delay a release but never
+block it (DR20).
+
+Allocation and pinning
+~~~~~~~~~~~~~~~~~~~~~~
+
+A miss of a request read or a WriteBack allocates an invalid way that is not
+pinned, or else the pLRU choice among the unpinned ways, with the tree
+restricted to them as the filter restricts its own to the fewest sharers. It
+allocates nothing when every way is pinned, when RWZ_LLC_CTRL.ALLOC_DIS is
+set, or when the victim is dirty and the memory master reports no free
+writeback slot in that cycle. The slot level reaches S3 as the BI-entry answer
+does.
+
+Pins are held in the tracker. A request that fills or snoops an owner, a BI
+whose line hit and a bypass write piece that hit keep an LLC way and a pin
+bit in their entry, and the set is that of the entry's line. The S1 search
+returns the 8-bit pinned vector of the op's set for each lane. S3 corrects it
+for pins set and freed since the search, from the same record that corrects
+the hazard answer, so a pin set by the op directly ahead is seen. A pin ends
+when its entry frees. An entry frees only after its later op has joined the
+queue, so an op decided after the pin ends runs behind it. An entry that
+fills frees only after its fill is written, and a bypass write piece only
+after its merge or write.
+
+A pinned way is never a victim and never changed by a maintenance pass.
+Apart from the pinning entry's own later op, only the release of its line
+writes it, which is the WriteBack crossing of a request that hit. A way dropped for an uncorrected tag error stays pinned
+until its entry frees, so allocation never takes it meanwhile.
+
+Writeback buffer and memory write order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The writeback buffer holds WriteBack data from arrival, dirty snoop data,
+bypass write data, dirty victims and the writes of an LLC MAINT. S3 decides
+where each slot goes, into a way through the data unit or to memory. Victims
+and maintenance writes take their slot at S3, and the data follows from the
+data arrays.
+
+A slot joins its line's memory write order at the S3 that sends it to memory,
+not when its data arrives (DR21). For a victim or a maintenance write that is
+the S3 of the op that chose it, so the write-order check sees the line from
+the next cycle and a read of the line one op behind waits for its B. A
+WriteBack joins at its release's S3, behind any victim of the line chosen
+earlier. Until then the filter still lists the releaser, so a coherent read
+of the line snoops it and waits for the release. A bypass read does not, and
+the specification lets it pass. Dirty snoop data of an entry that missed, and
+bypass write data of a piece that missed, join when they enter the buffer,
+which is safe because their entry is ACTIVE on the line and no release of the
+line carries data meanwhile. The write-order check (DR12) compares a read or
+write against the joined slots only.
+
+The buffer has one RAM per beat (DR24), so a whole line moves between it and
+the data arrays in one cycle, and W still takes one beat per cycle.
+
+Maintenance
+~~~~~~~~~~~
+
+An LLC MAINT runs through the sweep walker with the range scope. Its passes
+take the second lane as filter passes do, read the set's LLC tags and handle
+at most one dirty line each, as in the S3 table. The walker's revisit queue
+takes a set back when dirty lines of the range remain, when no writeback slot
+was free, or when a pinned way in range needs handling (dirty for clean, any
+for clean-invalidate). A pinned dirty way is therefore never skipped (DR23).
+The revisits are bounded because every pin ends when its entry frees, and
+entries that pin depend only on memory, snoop answers, releases and the
+requester taking its response.
+
+CMD_DONE waits in SETTLE. When the walker reports done, the engine takes a
+snapshot of the writeback slots that have joined the memory order, which
+holds every write of the sweep, and clears each bit on its slot's B. CMD_DONE
+follows once the snapshot is empty. A victim of a range line chosen just
+before its set was passed is therefore in memory at CMD_DONE as well.
+
+Errors
+~~~~~~
+
+The LLC tags are checked in S2 like the filter's. A corrected way is written
+back in S4, and an uncorrectable one is left out of the hit check and written
+invalid. Each lane reports its LLC corrected and uncorrected ways as separate
+error sources with the count and the fields of the lowest bad way.
+
+The data unit checks all 8 words of every line that it reads. The rules for
+scrubs and errored fills close DR19 and DR22:
+
+- A hit read or a clean read that corrects a word writes the corrected line
+  back as the next op of its queue, and skips it when a younger queued op
+  already writes that way. A merge writes the corrected words with its own
+  write.
+- A victim read and a clean-invalidate read never scrub, since the line
+  leaves.
+- A fill from an errored R writes the correct check bits with two Hamming
+  bits inverted in every word, which reads back as an uncorrected error.
+  The line stays clean, so it is dropped without a write when evicted.
+- A dirty victim or a clean write with an uncorrectable word is written to
+  memory in full with all strobes, corrected words corrected and bad words
+  as read.
+- A merge keeps the poisoned check bits in every bad word that the piece
+  does not strobe in full, and the piece's B carries SLVERR.
+
+The data unit reports corrected and uncorrected lines with the lowest bad
+word's index and syndrome. The register block logs the four LLC classes with
+their own capture, so the existing capture order of classes 0 to 7 is
+unchanged.
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array, per bank
+     - Full build
+     - Macros
+     - Layout build
+     - Macros
+   * - LLC tag, 2 sub-arrays
+     - 512 x 256 each (8 x 32)
+     - 32 fakeregfile_128x64
+     - 128 x 272 each (8 x 34)
+     - 10
+   * - pLRU of the filter and the slice, 4 sets a row, 2 sub-arrays
+     - 128 x 88 each
+     - 4 fakeregfile_128x64 (2 more)
+     - 32 x 88 each
+     - flops
+   * - LLC data, 2 sub-arrays, one-port
+     - 4,096 lines x 576 each
+     - 64 fakeram7_256x256 and 64 fakeram7_256x32
+     - 1,024 lines x 576 each
+     - 16 and 16
+   * - writeback buffer, one RAM per beat, data and strobes
+     - 64 x 288 each
+     - 10 fakeregfile_128x64 (5 more)
+     - 64 x 288 each
+     - 10 (5 more)
+
+A data sub-array is addressed by row and way and reads or writes one whole
+line a cycle. Its 512 data bits take two fakeram7_256x256 side by side and its
+64 check bits two fakeram7_256x32, 16 deep in the full build and 4 deep in the
+layout build. These macros are one-port with no write mask, so a partial write
+is a read, a merge and a full write, and the LLC tag array keeps the write
+mask of its register-file macros to write one way alone.
+
+With the slice a bank has 278 macros in the full build (167 more) and 86 in
+the layout build (47 more), so the full build has 569 and the layout build
+185. The 32 data macros of a layout bank are the largest change to its
+floorplan.
+
+LLC budgets
+~~~~~~~~~~~
+
+These are the plan's figures. Nothing of the slice has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Target
+     - Budget
+   * - Unloaded LLC hit, REQ transfer to the first RSP transfer within 12
+       cycles
+     - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4 (hit), S4 5 (hit read
+       pushed), macro read 6, check and correct 7, line-data slot write 8,
+       response offered 9, router accepts and reads the line 10, first RSP
+       transfer 11. The cycles after the slot write are those of the existing
+       response path, which no test has timed from the slot write, so the
+       hit-latency test will be the first measurement of the one cycle left.
+   * - LLC hits, 0.6 lines per cycle per bank or more
+     - A hit costs one lookup and one line read of its data sub-array. The
+       lookups are about 0.6 requests and 0.6 releases per cycle over both
+       lanes. The pipeline's unit testbench measured 0.791 requests and
+       0.439 releases per cycle under random traffic, only a little above
+       1.2 lookups in all, so this target has little margin. Each data
+       sub-array takes about 0.3 hit reads and 0.1 to 0.15 WriteBack writes
+       per cycle. The line-data buffer takes 0.6 whole lines per cycle from
+       hits through the write ports that R and snoop data use.
+   * - Memory port at 0.45 lines per cycle per bank with the slice on a
+       footprint far larger than it
+     - AR still carries at most 0.5. Each data sub-array takes about 0.23
+       fills, 0.1 dirty victims and 0.1 WriteBack writes per cycle, under
+       its one op per cycle with room for merges. R is held back only by a
+       full fill buffer. A filling entry lives a few cycles longer than
+       before, about 45 of the 60 general entries. Victim slots live from S3
+       to B, about 0.2 x 90, or 18 of the 64 slots.
+   * - Writeback buffer ports (DR24)
+     - Each beat RAM takes about 0.45 writes (WriteBack beats, victim lines,
+       dirty snoop data) and 0.4 reads (to the data arrays and to W) per
+       cycle at 0.45 lines per cycle, under its one read and one write.
+   * - AR within 5 cycles of acceptance
+     - Unchanged. A read that misses the filter and the slice loads AR from
+       S3 in cycle 4, with ARVALID in cycle 5. The LLC compare must fit the
+       S3 timing (see Lookup).
+
 
 Ingress and router
 ------------------
@@ -709,14 +1067,29 @@ sub-array. Each cursor has a 4-row revisit queue, and every pass in flight
 holds a slot of it, so a revisit always finds room. A cursor offers new rows
 first and queued revisits when it is blocked or finished. The walker offers
 both sub-arrays of a bank to stage A, which takes the one its traffic lane
-leaves free, and stays silent on that bank for the cycle after a take. The
-sweep is done when every cursor has passed its last row with nothing queued or
-in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
+leaves free, and stays silent on that bank for the cycle after a take.
+
+Each cursor keeps its lag, the cycles it is owed at one pass in four cycles,
+as defined under Sweep rate in the interface specification. The count rises by
+one in each cycle the cursor offers, by two when the other cursor of the bank
+has no row or revisit left, and falls by four, not below zero, for each pass
+taken. It holds while the cursor offers nothing. Once it reaches 12 (a lag of
+3 passes) a registered flag marks the cursor's offer urgent, and stage A
+takes it at the next pass cycle. So while traffic keeps to one sub-array, its
+cursor gets one pass in four cycles and the other cursor the rest, and a
+bank's sweep of P passes issues its last pass within 2P + 12 cycles. The
+checker ``rwz_sweep_lag_chk`` keeps its own count of the lag and asserts that
+no cursor with sets left is owed 16 cycles, and that whenever an urgent pass
+is offered, one urgent pass is taken.
+
+The sweep is done when every cursor has passed its last row with nothing
+queued or in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
 the trackers keep their entry for sweep BIs on it.
 
 When the sweep BIs are all in use, revisit passes that cannot get a BI still
-take second-lane slots. They cost releases some slots, and the MOVE target
-run meets both MOVE targets with them.
+take pass slots, and a revisit counts toward its cursor's lag like a new row.
+They cost releases some second-lane slots, and traffic a slot in four on a
+sub-array at most.
 
 Register block
 --------------
@@ -788,7 +1161,7 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
    * - ``trk_pipe_replay``
      - trk, pipe
      - valid/ready
-     - One ready PARKED entry
+     - One ready PARKED entry, from a register
    * - ``pipe_trk_search_s1``
      - pipe, trk
      - always taken
@@ -1220,3 +1593,146 @@ breakdown above are a symptom of that bound, not its cause. Fewer revisits need 
 holds more general entries out of the credits, so the 85% target must then be
 measured again.
 
+One-port RAM wrapper
+~~~~~~~~~~~~~~~~~~~~
+
+``rwz_ram_1p`` carries the LLC data arrays. It takes one access a cycle, a
+read or a write, and has no write mask, so a partial write is a read, a merge
+and a write by its caller. Arrays of more than 4,096 bits are tiled from
+one-port macros 256 words deep: fakeram7_256x256 when the width is a multiple
+of 256, else fakeram7_256x32 with the width padded to a multiple of 32. The
+upper address bits pick a row of macros, and only that row gets its chip
+enable. Smaller arrays are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``
+     - in
+     - Clock
+   * - ``en``
+     - in
+     - One access this cycle
+   * - ``wr``
+     - in
+     - The access is a write, else a read
+   * - ``addr[ADDR_W-1:0]``
+     - in
+     - Word address, ``ADDR_W`` = clog2(``DEPTH``)
+   * - ``wr_data[WIDTH-1:0]``
+     - in
+     - Word written
+   * - ``rd_data[WIDTH-1:0]``
+     - out
+     - Word of the last read, from the cycle after it until the next read
+
+The platform's Liberty files do not say what a macro's output does during a
+write, and our models show the written word. The wrapper therefore keeps the
+row of the last read and a copy of its word, taken in the cycle after the
+read, and drives ``rd_data`` from the macros in that cycle and from the copy
+after it. A write never disturbs ``rd_data``, at the cost of one flop per data
+bit. Flop arrays read into their own output register and hold it anyway.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array per data sub-array
+     - Full build
+     - Macros
+     - Layout build
+     - Macros
+   * - data words
+     - 4,096 x 512
+     - 2 x 16 fakeram7_256x256
+     - 1,024 x 512
+     - 2 x 4 fakeram7_256x256
+   * - check words
+     - 4,096 x 64
+     - 2 x 16 fakeram7_256x32
+     - 1,024 x 64
+     - 2 x 4 fakeram7_256x32
+
+Synthesis of the wrapper alone, with the platform's slow-corner cells and
+macro libraries at the 2.78 ns clock and 30% of the period on each port, gave
+32 fakeram7_256x256 and 517 flops for 4,096 x 512 (worst setup slack +926 ps),
+32 fakeram7_256x32 and 69 flops for 4,096 x 64 (+1,125 ps), and 680 flops and
+no macro for 16 x 40 (+1,297 ps). It is not yet placed or routed.
+
+LLC replacement
+~~~~~~~~~~~~~~~
+
+``rwz_llc_replace`` chooses the way of an allocating miss in S3, and
+``rwz_llc_plru_touch`` makes a way the most recent. Both are combinational.
+The 7-bit tree pLRU of a set uses the filter's encoding. Node n has children
+2n+1 (the lower ways) and 2n+2 (the upper ways), and a node bit of 1 marks the
+upper child as older. Node 0 splits ways 0-3 from 4-7, and nodes 3 to 6 each
+hold a pair of ways.
+
+A miss takes the lowest invalid way that is not pinned. With none, it walks
+the tree from the root, and each node picks its older child when that child
+holds a way that is not pinned, else the other child. When every way is
+pinned, nothing is allocated. An invalid way that is pinned is skipped too,
+because an uncorrectable tag error can drop a pinned way while its entry still
+owns it. The caller also refuses allocation when it is disabled by register,
+or when the victim is dirty and no writeback-buffer slot is free. It reads
+the victim's dirty bit from its own copy of the tag entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port of ``rwz_llc_replace``
+     - Direction
+     - Meaning
+   * - ``way_valid[7:0]``
+     - in
+     - Valid bit of each way, after correction and forwarding
+   * - ``way_pinned[7:0]``
+     - in
+     - Ways pinned by tracker entries, corrected for pins set and freed since
+       S1
+   * - ``plru[6:0]``
+     - in
+     - pLRU state of the set
+   * - ``alloc_ok``
+     - out
+     - Some way is not pinned
+   * - ``alloc_way[2:0]``
+     - out
+     - Way to allocate, valid with ``alloc_ok``
+   * - ``alloc_hot[7:0]``
+     - out
+     - The same way one-hot, zero without ``alloc_ok``
+   * - ``victim_valid``
+     - out
+     - The way holds a line, which is evicted
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Port of ``rwz_llc_plru_touch``
+     - Direction
+     - Meaning
+   * - ``plru[6:0]``
+     - in
+     - pLRU state of the set
+   * - ``way[2:0]``
+     - in
+     - Way that hit or was allocated
+   * - ``plru_next[6:0]``
+     - out
+     - State in which each node on the way's path marks the other child as
+       older
+
+The tag array of a sub-array (``rwz_llc_tag_array``) keeps the pLRU in an
+array of its own, one set a row. At 512 x 7 bits (3,584) it stays under the
+wrapper's 4,096-bit threshold, so it is built from flops. Synthesis of the tag
+array alone in the full build gave 16 fakeregfile_128x64 for the tags and
+3,591 flops in 1,944 um2 for the pLRU, where one macro takes 275 um2. Four
+sets of LLC pLRU beside the four sets of filter pLRU in each word of the
+filter's pLRU array would cost one more macro per sub-array instead.
