@@ -244,7 +244,8 @@ synth: | $(BUILD)
 PORT_DELAY_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 PORT_DELAY_LIBS = $(addprefix $(PORT_DELAY_LIB_DIR)/,asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
-  asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib fakeregfile_128x64.lib)
+  asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib fakeregfile_128x64.lib \
+  fakeram7_256x256.lib fakeram7_256x32.lib)
 
 .PHONY: port-delays
 port-delays: $(BUILD)/synth/rwz_top_full.v

@@ -35,7 +35,7 @@ foreach {ports delay} {
   ing_*   31
   dec_*   36
   swp_*   31
-  rcfg_*  51
+  rcfg_*  50
   reg_*   40
   byp_*   31
   rtr_*   31
