@@ -84,9 +84,11 @@ Synthesis of the full build optimises across the border of the bank, so its
 netlist names the bank's ports ``_port0_`` and on, and moves some logic across
 them. The script therefore traces each port through the top's own cells to the
 unit on the far side, and the SDC groups ports by the name that our naming
-convention gives that unit. Each group takes its figure rounded toward the
-stricter side. The figures below are from ``make port-delays`` on the released
-RTL, both banks together. A bit traced to several units counts in each.
+convention gives that unit. Each group takes the lower figure of the two
+revisions below, rounded toward the stricter side. The figures are from
+``make port-delays`` on the released RTL and on this revision, both banks
+together. A bit traced to several units counts in each, and the bit counts
+are this revision's.
 
 .. list-table::
    :header-rows: 1
@@ -94,57 +96,57 @@ RTL, both banks together. A bit traced to several units counts in each.
    * - Ports
      - Far side
      - Bits
-     - Earliest arrival, ps
+     - Earliest arrival, released / this revision, ps
      - Minimum input delay, ps
    * - ``ing_*``
      - ingress
-     - 4,935
-     - 31.2
+     - 5,055
+     - 31.2 / 31.2
      - 31
    * - ``dec_*``
      - decode
-     - 514
-     - 36.6
+     - 515
+     - 36.6 / 36.0
      - 36
    * - ``swp_*``
      - sweep walker
-     - 387
-     - 31.5
+     - 329
+     - 31.5 / 31.6
      - 31
    * - ``rcfg_*``
      - reconfiguration engine
      - 228
-     - 52.3
-     - 51
+     - 52.3 / 50.6
+     - 50
    * - ``reg_*``
      - registers
      - 98
-     - 40.2
+     - 40.2 / 44.8
      - 40
    * - ``byp_*``
      - bypass
-     - 1,590
-     - 31.4
+     - 1,686
+     - 31.4 / 31.6
      - 31
    * - ``rtr_*``
      - response router
-     - 355
-     - 33.3
+     - 353
+     - 33.3 / 33.2
      - 31
    * - ``rtr_snp_snp_ready``
      - core SNP ready port, one gate of the router
-     - 61
-     - 20.0
+     - 58
+     - 20.0 / 20.0
      - 20
    * - ``rst_n``
      - reset synchronizer
      - 2
-     - 39,633.8
+     - 39,633.8 / 40,025.2
      - 31
    * - ``m_axi_*``
      - AXI peer
      - 556
-     - 20.0
+     - 20.0 / 20.0
      - 20
 
 .. list-table::
@@ -153,42 +155,42 @@ RTL, both banks together. A bit traced to several units counts in each.
    * - Ports
      - Far side
      - Bits
-     - Latest hold requirement, ps
+     - Latest hold requirement, released / this revision, ps
      - Minimum output delay, ps
    * - ``*_byp_*``
      - bypass (write port of its RAM macro)
-     - 573
-     - +32.7
+     - 580
+     - +32.7 / +32.7
      - -33
    * - ``*_ing_*``
      - ingress
-     - 17
-     - -12.2
+     - 23
+     - -12.2 / -13.8
      - 5
    * - ``*_swp_*``
      - sweep walker
      - 41
-     - -17.1
+     - -17.1 / -13.8
      - 5
    * - ``*_rcfg_*``
      - reconfiguration engine
      - 67
-     - -17.1
+     - -17.1 / -13.8
      - 5
    * - ``*_reg_*``, ``bank_err*``
      - registers
      - 653
-     - -6.6
+     - -6.6 / -9.6
      - 5
    * - ``*_rtr_*``
      - response router, and the core SNP ports through it
      - 1,127 and 1,376
-     - -5.9 and -29.4
+     - -5.9 and -29.4 / -7.1 and -25.8
      - 5
    * - not traced to a unit
      - logic of the top more than 8 cells deep
-     - 2,069
-     - -6.3
+     - 2,071
+     - -6.3 / -9.4
      - 5
    * - ``m_axi_*``
      - AXI peer
@@ -202,16 +204,16 @@ Notes on the figures:
   port delays (``syn/rwz_top.sdc``), 20 ps minimum each way.
 - The output bits that the trace did not follow to a unit have a requirement
   close to the router's, so every output group but the bypass takes the
-  router's 5 ps. The input bits that it did not follow (204 bits, earliest
-  51.2 ps, from router registers) change no group but the reconfiguration
-  engine's, which takes 51 ps.
-- 1,396 input bits have no path from a shared register at all. They are the
+  router's 5 ps. The input bits that it did not follow (300 bits, earliest
+  50.0 ps, from ingress registers) are later than every group but the
+  reconfiguration engine's, which takes 50 ps.
+- 1,639 input bits have no path from a shared register at all. They are the
   top's buffer trees on nets of the banks' own registers, and router inputs
   that follow the bank's own outputs (``rtr_mem_ldb_rd_entry`` is
   ``trk_rtr_rsp`` passed through). The router group and the reset take 31 ps,
   the earliest register output of any group, to cover them.
 - The reset net is one unbuffered net in the full build, hence its arrival of
-  39.6 ns there.
+  about 40 ns there.
 - Outputs into the bypass unit reach the write port of its RAM macro, whose
   hold time is 50 ps, so their minimum output delay is negative and the bank
   must hold them.
