@@ -26,11 +26,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# TIMING REPAIR
-# Hold is repaired to 10 ps above zero. With no margin, extraction after detailed routing took bank 0's
-# worst hold slack at BC from +3.9 ps by the global routing estimate to -1.2 ps, on an input port path.
-export HOLD_SLACK_MARGIN = 10
-
 # HOOKS
 # The reset leaves synthesis as one unbuffered net to every flop of the bank. The floorplan repair and
 # the timing-driven placement would see its recovery and removal checks as one failing path of huge
