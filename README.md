@@ -242,6 +242,16 @@ part of the node (first item below).
   0.63 lines per cycle on the formal geometry and 0.93 on the full one (`test_hit_read_rate`, budget
   0.6).
 
+- Sweep walker: the specification's sweep time of two cycles a pass plus the lag limit is measured
+  only on sweeps without revisits (2,064 to 2,066 cycles for 1,024 passes per bank); with revisits it
+  is seen only in the MOVE figures (4,219 sweep cycles for 4,210 passes), and no assertion bounds it.
+  A revisit that keeps finding no free sweep BI entry still builds lag, so its urgent pass can cost the
+  traffic of that sub-array a slot without doing work. While one cursor is blocked but not done, the
+  other is still owed only one pass in four, and once one cursor is done, traffic held on the other
+  sub-array loses one slot in two for the passes still owed. The even and odd sweep tests use the same
+  draws apart from parity, so they add only a check of parity. Over 50 runs the lowest accepted-request
+  ratio of the loss tests was 0.720, about 3.5 standard deviations below the mean and 0.02 above the
+  tests' floor.
 - The seed sweep (`make seeds`) ran seeds 1 to 30 of every random top-level test over two sweeps, and
   a third sweep ran seeds 31 to 52 or 53, on the RTL before the last read-through and timing change
   (the test plan lists the runs). Since the MAINT fix every failure was a start state that fired the
@@ -309,7 +319,15 @@ part of the node (first item below).
 - The timing fixes add cycles away from the read-miss path: snoop answers take one more cycle, WriteBack
   lookups two more, line-data writes one more, a snoop starts and reports done one cycle later, a read
   that cannot go straight to AR enters the read queue a cycle later, and a replay moves its entry to
-  WAITING a cycle later.
+  WAITING a cycle later. This revision adds two more: a parked entry is offered for replay from a
+  register, one cycle after it becomes ready, and a writeback-buffer slot's AW leaves one cycle after
+  the slot becomes ready, because the next slot is picked a cycle ahead. A snoop answer beat that is
+  dirty but goes to no sink (unexpected, or not data) now waits for room in the writeback queue, where
+  it used to pass, so that SRSP ready comes from that queue's registered room and the beat's own dirty
+  bit alone.
+- The lookup derives a new entry's sharer count from the hit way's stored count rather than counting
+  the new presence vector, which is exact only while every way's count matches its presence bits. That
+  holds by construction, and no checker asserts it.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
   ready comes back as a revisit, about half of the passes in `test_rcfg_move_target`. A second kept
