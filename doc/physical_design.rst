@@ -265,10 +265,63 @@ Results
 -------
 
 With the set-up above, both banks route with no DRC violation, meet setup and
-hold at WC and BC, and are proved equal to their RTL. The release run below
-was made on the released RTL. The two runs after it were made on the RTL before
-the last read-through and the tracker's free-pick change, and show what the
-hold margin changed.
+hold at WC and BC, and are proved equal to their RTL. The first run below was
+made on this revision, with the port delays and hold uncertainty of
+``syn/rwz_bank.sdc`` and no hold repair margin. The release run was made on the
+released RTL with the earlier constraints. The two runs after it were made on
+the RTL before the last read-through and the tracker's free-pick change, and
+show what the hold margin changed.
+
+Run on this revision
+~~~~~~~~~~~~~~~~~~~~
+
+``make -j2 pnr PNR_CORES=3`` passed on both banks, side by side, in 56
+minutes in all while the machine also ran the top-level suite and other
+builds. Every port group now has the minimum delay that the full build gives
+it, hold has its own 20 ps uncertainty, and ``HOLD_SLACK_MARGIN`` is no
+longer set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis
+     - 271,432, 38,228, 48,093.9 um2
+     - 271,089, 38,230, 48,096.2 um2
+   * - Layout estimate of synthesis
+     - met, +6 ps
+     - met, +2 ps
+   * - Hold buffers after the clock tree, and after global routing
+     - 1,723 and 1,958 (3,681 in all)
+     - 2,212 and 2,460 (4,672 in all)
+   * - Hold buffers of the release run's constraints with the 10 ps margin
+       (see Hold margin below)
+     - 37,341 and 4,475 (41,816 in all)
+     - 37,467 and 4,408 (41,875 in all)
+   * - Routed cells (taps and fillers excluded), cell area, macro area
+     - 315,254, 41,096.8 um2, 10,954.9 um2
+     - 313,292, 40,899.6 um2, 10,954.9 um2
+   * - Die area, utilisation of the core
+     - 110,003.0 um2, 48.6%
+     - 110,008.3 um2, 48.3%
+   * - DRC violations after routing, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Routed setup slack, WC / BC
+     - +440.1 / +750.6 ps
+     - +552.4 / +798.1 ps
+   * - Routed hold slack, WC / BC
+     - +10.8 / +8.8 ps
+     - +32.3 / +9.7 ps
+   * - Routed netlist against its RTL
+     - equivalent
+     - equivalent
+
+Hold repair adds about a tenth of the buffers it did, because the minimum
+input delays now start from the shared units' registers rather than from a
+flat 20 ps, and the 50 ps setup uncertainty no longer applies to hold.
 
 Release run
 ~~~~~~~~~~~

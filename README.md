@@ -157,7 +157,7 @@ requirements'.
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
 | the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 to 2,066 cycles on seeds 1 to 30 of each; 2,066 on seed 5 | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
 | accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.762 (bank 0) and 0.756 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 142 passed, and the two known issues below failed as listed | `make test` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 147 passed | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,444 of 1,444 (100.0%), branches 1,199 of 1,199 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 87 of 87 hit | `make coverage` |
@@ -167,27 +167,29 @@ requirements'.
 | the two waived mutants | shown equivalent | `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 694,039 cells (114,597 registers), 162,278 um2; met by the layout estimate (+274 ps); before repair the memory masters are 64.6 ps short (below) | `make synth` |
-| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | both banks pass: every net routed, no DRC violation, worst routed setup slack +199.3 ps (WC) and hold slack +3.0 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
+| synthesis of the full build, slow corner | 2.78 ns | 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
+| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
+| hold buffers per bank, after the clock tree and global routing | none | 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
-wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 274 ps to
-spare, and its latest path runs in the writeback buffer, from `slot_issued_q` to `aw_line_q`.
+wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 346 ps to
+spare, and its latest path runs in the pipeline's second lane, from the tag array's registered row to
+the S3 check bits (`ecc_s3_q`).
 
 | unit | cells (bank 0 / bank 1) | worst slack, ps |
 |---|---|---|
-| pipeline `u_sf_pipe` | 50,539 / 50,224 | +43.5 / +39.6 |
-| tracker `u_trk` | 84,345 / 84,345 | +116.0 / +102.6 |
-| memory master `u_mem_master` | 51,288 / 51,266 | -64.6 / -64.6 (19 late ends each) |
-| snoop engine `u_snp_eng` | 65,035 / 65,183 | +536.7 / +536.7 |
-| ingress `u_ingress` | 97,740 | +87.2 |
-| response router `u_rsp_router` | 21,868 | +855.7 |
-| bypass unit `u_byp` | 28,862 | +129.8 |
-| register block `u_regs` | 5,415 | +468.6 |
-| reconfiguration engine `u_rcfg` | 1,892 | +163.2 |
-| sweep walker `u_sweep` | 1,071 | +46.1 |
-| decode `u_decode` | 3,125 | +1,787.3 |
-| outputs | | +1,095.6 |
+| pipeline `u_sf_pipe` | 51,667 / 51,111 | +222.9 / +177.3 |
+| tracker `u_trk` | 83,804 / 83,804 | +238.4 / +281.7 |
+| memory master `u_mem_master` | 51,280 / 51,257 | +331.8 / +331.8 |
+| snoop engine `u_snp_eng` | 67,799 / 67,566 | +558.6 / +558.6 |
+| ingress `u_ingress` | 98,524 | +210.2 |
+| response router `u_rsp_router` | 21,739 | +758.6 |
+| bypass unit `u_byp` | 29,129 | +170.0 |
+| register block `u_regs` | 5,453 | +488.8 |
+| reconfiguration engine `u_rcfg` | 1,934 | +126.3 |
+| sweep walker `u_sweep` | 1,261 | +150.1 |
+| decode `u_decode` | 3,141 | +1,589.9 |
+| outputs | | +942.8 |
 
 ## Physical design
 
@@ -198,18 +200,21 @@ OpenROAD's place. The shared units (ingress, decode, response router, registers,
 engine, sweep walker and bypass) are not laid out; `make synth` times them at full size. The flow
 set-up, the earlier attempts and the equivalence runs are in `doc/physical_design.rst`.
 
-Figures of `make -j2 pnr PNR_CORES=3` on this revision, both banks side by side (32 minutes in all,
-synthesis and the equivalence proofs included), and of `make netlist-sim`. Routed figures come from
-the flow's final reports through `flow/check_reports.py`.
+Figures of `make -j2 pnr PNR_CORES=3` on this revision, both banks side by side (56 minutes in all on
+a loaded machine, synthesis and the equivalence proofs included), and of `make netlist-sim`. Routed
+figures come from the flow's final reports through `flow/check_reports.py`. The minimum port delays of
+`syn/rwz_bank.sdc` come from the full build as synthesized (`make port-delays`), hold has its own 20 ps
+uncertainty, and the flow runs with no hold repair margin.
 
 | figure | bank 0 | bank 1 | make target |
 |---|---|---|---|
-| cells, registers, area of the bank's synthesis | 272,629, 38,253, 48,174.8 um2 | 272,208, 38,255, 48,197.3 um2 | `make pnr` |
-| routed cells, macros, core utilisation | 350,158, 39, 50.8% | 353,419, 39, 51.2% | `make pnr` |
-| die area | 110,185.5 um2 | 110,235.3 um2 | `make pnr` |
+| cells, registers, area of the bank's synthesis | 271,432, 38,228, 48,093.9 um2 | 271,089, 38,230, 48,096.2 um2 | `make pnr` |
+| routed cells, macros, core utilisation | 315,254, 39, 48.6% | 313,292, 39, 48.3% | `make pnr` |
+| die area | 110,003.0 um2 | 110,008.3 um2 | `make pnr` |
+| hold buffers after the clock tree, after global routing | 1,723, 1,958 | 2,212, 2,460 | `make pnr` |
 | DRC violations after routing, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| routed setup slack, WC / BC | +267.1 / +660.4 ps | +199.3 / +611.6 ps | `make pnr` |
-| routed hold slack, WC / BC | +30.7 / +3.0 ps | +41.7 / +4.7 ps | `make pnr` |
+| routed setup slack, WC / BC | +440.1 / +750.6 ps | +552.4 / +798.1 ps | `make pnr` |
+| routed hold slack, WC / BC | +10.8 / +8.8 ps | +32.3 / +9.7 ps | `make pnr` |
 | routed netlist against its RTL | equivalent | equivalent | `make pnr` |
 | directed test on the layout build's synthesized top | pass | | `make netlist-test` |
 | control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
@@ -269,22 +274,16 @@ part of the node (first item below).
   minutes and runs outside CI; on this revision, with the tracker's registered replay offer, its
   40-cycle bound passed in 833 s and its 64-cycle bound with units answering in two cycles in 335 s. No proof covers S2 forwarding, the S4 write or the writeback buffer's
   memory order.
-- Timing before repair, two attempts: `make synth` meets 2.78 ns by its layout estimate (+274 ps), and
-  the routed banks meet it at both corners, but before repair (ideal clocks, wires by fan-out) the
-  writeback buffer's path from `slot_issued_q` to `aw_line_q` is 64.6 ps short in both memory masters.
-  The best figure was the revision before the last tracker change, where only the tracker's free pick
-  was short, by 3.1 ps. Taking the freed line register's enable from the pick's valid gave the tracker
-  +116.0 / +102.6 ps, and the same run moved the unchanged memory masters from +63.6 to -64.6 ps.
-  Results of `make synth` move by up to about 300 ps in units that no change touched, so the margins of
-  the pipeline (+39.6 ps) and the sweep walker (+46.1 ps) are thin too.
-- Layout: `make pnr` passes on both banks with the flow's 10 ps hold repair margin. Without it, an
-  earlier run missed hold at BC in bank 0 by 1.2 ps (input `byp_mem_wb[323]`), and with it routed hold
-  at BC is still only +3.0 and +4.7 ps, because extraction after detailed routing takes back part of
-  the margin. At 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in
-  the layout. The platform has one library for the register file macro, read for both WC and BC. Hold
-  repair adds about 40,000 buffers per bank, because the minimum port delay is 20 ps. `pipe_ing_rel_ready` leaves the bank through about 1.5 ns
-  of logic from the tracker's entry state and meets the output budget only once the clock latencies on
-  both sides are counted.
+- Timing margins before repair: every unit of `make synth` now has positive slack, the least being the
+  reconfiguration engine (+126.3 ps) and the sweep walker (+150.1 ps). Results of `make synth` have moved
+  by up to about 300 ps between runs in units that no change touched, so a margin below that is not
+  assured for the next revision.
+- Layout: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in the
+  layout. The platform has one library for the register file macro, read for both WC and BC. Routed
+  hold at BC is met by +8.8 and +9.7 ps with no repair margin. The bank outputs whose logic exceeds a
+  third of the period (927 ps), before and after this revision's changes, are listed in
+  `doc/physical_design.rst` (Logic depth at the outputs); with the project's constraints each meets its
+  output budget, and with the budget set to exactly 927 ps each meets it by 304 ps or more.
 - The quiesce checks did not catch the reconfiguration engine's idle count cut to two on a copy (a
   deliberate test bug); a cut to one was caught by `test_move_request_at_close`. By reading, no status
   path between ingress, tracker and engine has a two-cycle gap, so two may be enough, and the shipped
