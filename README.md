@@ -270,9 +270,11 @@ part of the node (first item below).
   build's 16 entries the same properties are bounded to depth 14 (`trk:safety_bmc`). The quiesce proof
   covers the closed core's tracker entries, not its requests still queued in ingress (checked in
   simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
-  sweep BIs, the second lane and units slower than two cycles. `make formal-quiesce` takes about 18
-  minutes and runs outside CI; on this revision, with the tracker's registered replay offer, its
-  40-cycle bound passed in 833 s and its 64-cycle bound with units answering in two cycles in 335 s. No proof covers S2 forwarding, the S4 write or the writeback buffer's
+  sweep BIs, the second lane and units slower than two cycles. `make formal-quiesce` runs outside CI.
+  On this revision, with the tracker's registered replay offer, its 40-cycle bound passed in 603 s and
+  its 64-cycle bound with units answering in two cycles in 1,216 s, on a machine loaded by other runs.
+  A first run of the 40-cycle bound under a load average near 30 hit its 2,700 s time-out, and the
+  bound passed when run again alone at a higher priority. No proof covers S2 forwarding, the S4 write or the writeback buffer's
   memory order.
 - Timing margins before repair: every unit of `make synth` now has positive slack, the least being the
   reconfiguration engine (+126.3 ps) and the sweep walker (+150.1 ps). Results of `make synth` have moved
