@@ -324,6 +324,7 @@ module rwz_byp_wr
           piece: rd_slot_q,
           line: slot_line_q[rd_bank_q][rd_slot_q],
           last: rd_beat_q,
+          llc_keep: 1'b0,
           strb: rd_strb,
           data: ram_rd_data[BEAT_W-1:0]
       };

@@ -121,12 +121,14 @@ module rwz_ing_rel_stage
   assign wb_valid = (state_q == REL_WRITE0) || (state_q == REL_WRITE1);
   assign wb_beat = '{
           line: line_q,
+          entry: '0,
+          llc_keep: 1'b0,
           last: (state_q == REL_WRITE1),
           data: (state_q == REL_WRITE1) ? beat1_q : beat0_q
       };
 
   assign rel_valid = (state_q == REL_OFFER);
-  assign rel = '{core: CORE, opcode: opcode_q, id: id_q, line: line_q};
+  assign rel = '{core: CORE, opcode: opcode_q, id: id_q, line: line_q, slot: '0};
 
   // PROTOCOL CHECKS
   // The opcode of the first transfer sets the length of the message, so a bad last flag or a

@@ -67,6 +67,14 @@ module rwz_llc_data
     llc_way_idx_t way;
   } place_t;
 
+  function automatic llc_op_e join_op_kind(input llc_join_e kind);
+    case (kind)
+      LLC_JOIN_WRITE: join_op_kind = LLC_OP_WRITE;
+      LLC_JOIN_MERGE: join_op_kind = LLC_OP_MERGE;
+      default:        join_op_kind = LLC_OP_HIT_READ;
+    endcase
+  endfunction
+
   // ENTRY PLACES
   logic join_valid_q;
   llc_data_join_t join_q;
@@ -192,7 +200,7 @@ module rwz_llc_data
     assign push_valid[sub][JOIN_PORT] = join_valid_q && (join_place.set[0] == 1'(sub));
     assign push[sub][JOIN_PORT] = '{
             op: '{
-                kind: (join_q.kind == LLC_JOIN_WRITE) ? LLC_OP_WRITE : LLC_OP_HIT_READ,
+                kind: join_op_kind(join_q.kind),
                 line: {join_place.set[SET_W-1:1], join_place.way},
                 entry: join_q.entry,
                 slot: join_q.slot

@@ -254,6 +254,7 @@ module rwz_mem_wb_buf
         piece: '0,
         line: ing_mem_wb.line,
         last: 1'b0,
+        llc_keep: 1'b0,
         strb: '1,
         data: ing_mem_wb.data
     };

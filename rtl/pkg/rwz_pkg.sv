@@ -163,7 +163,8 @@ package rwz_pkg;
   typedef enum logic [1:0] {
     LLC_JOIN_CANCEL = 2'd0,  // no later op, the place is given back
     LLC_JOIN_READ   = 2'd1,
-    LLC_JOIN_WRITE  = 2'd2
+    LLC_JOIN_WRITE  = 2'd2,
+    LLC_JOIN_MERGE  = 2'd3   // bypass write piece, bytes by their strobes
   } llc_join_e;
 
   // data op pushed by S4 into its sub-array's pool
@@ -233,6 +234,80 @@ package rwz_pkg;
     llc_way_idx_t way;
     logic [LLC_WORD_ECC_W-1:0] syndrome;  // of the lowest such word, parity above the Hamming bits
   } llc_data_err_t;
+
+  // LLC LOOKUP
+  // What the slice does with a lookup, from the op kind and the filter outcome in S3.
+  typedef enum logic [3:0] {
+    LLC_CLS_NONE      = 4'd0,  // parked op, or a filter sweep pass
+    LLC_CLS_READ      = 4'd1,  // request that needs data and snoops no owner
+    LLC_CLS_OWNER     = 4'd2,  // request that snoops an owner
+    LLC_CLS_COMP      = 4'd3,  // CleanUnique granted CompE
+    LLC_CLS_WRITEBACK = 4'd4,
+    LLC_CLS_EVICT     = 4'd5,
+    LLC_CLS_BYP_READ  = 4'd6,
+    LLC_CLS_BYP_WRITE = 4'd7,
+    LLC_CLS_MAINT     = 4'd8   // LLC maintenance pass
+  } llc_cls_e;
+
+  // LLC part of an S4 update
+  typedef struct packed {
+    logic         hit;          // the op's line is held
+    llc_way_idx_t way;          // hit or allocated way
+    logic         read_hit;     // the entry's data comes from a hit read, no memory read
+    logic         pin;          // the entry pins way until it frees
+    logic         fill;         // the entry fills way, frees after the fill is written
+    logic         later;        // the entry holds a place for one later op
+    logic         bi_pin;       // the BI made in this lookup pins bi_way and keeps its dirty data
+    llc_way_idx_t bi_way;
+    logic         rel_keep;     // a WriteBack written into way, its slot read by the data unit
+  } llc_update_t;
+
+  // LLC events counted per bank
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic dirty_evict;
+  } llc_count_t;
+
+  // LLC error classes 8 to 11, in their own capture
+  typedef enum logic [1:0] {
+    LLC_ERR_TAG_CORRECTED    = 2'd0,
+    LLC_ERR_TAG_UNCORRECTED  = 2'd1,
+    LLC_ERR_DATA_CORRECTED   = 2'd2,
+    LLC_ERR_DATA_UNCORRECTED = 2'd3
+  } llc_err_class_e;
+
+  localparam int unsigned LLC_ERR_COUNT_W = 4;  // up to 8 ways in one report
+  localparam int unsigned LLC_TAG_ERR_SOURCES = 2 * 2;  // per lane, corrected then uncorrected
+  localparam int unsigned LLC_ERR_SOURCES = LLC_TAG_ERR_SOURCES + SUBARRAYS;  // tag, then data per sub-array
+
+  typedef struct packed {
+    llc_err_class_e            cls;
+    logic [LLC_ERR_COUNT_W-1:0] count;     // events in this report
+    logic [BANK_W-1:0]          bank;
+    line_addr_t                 line;      // tag bits undefined for an uncorrected tag
+    llc_way_idx_t               way;
+    logic [LLC_WAY_W-1:0]       word;      // lowest bad word, data classes
+    logic [LLC_WORD_ECC_W-1:0]  syndrome;  // tag syndrome in bits 6:0
+  } llc_err_event_t;
+
+  // victim or maintenance write: a writeback slot taken in S3 that joins the line's memory order at once
+  typedef struct packed {
+    wb_slot_t   slot;
+    line_addr_t line;
+  } wb_take_t;
+
+  // a WriteBack slot that S3 sends to memory
+  typedef struct packed {
+    wb_slot_t   slot;
+    line_addr_t line;
+  } wb_join_t;
+
+  // a kept slot of snoop or bypass data holds its whole line
+  typedef struct packed {
+    trk_idx_t entry;
+    wb_slot_t slot;
+  } wb_kept_t;
 
   // CORE CHANNELS
   localparam int unsigned REQ_ID_W = 4;  // sixteen requests outstanding per core
@@ -369,6 +444,7 @@ package rwz_pkg;
     rel_opcode_e opcode;
     rel_id_t     id;
     line_addr_t  line;
+    wb_slot_t    slot;  // WriteBack data
   } ing_rel_t;
 
   // SRSP beat routed to its bank
@@ -398,6 +474,7 @@ package rwz_pkg;
     line_addr_t  line;
     core_vec_t   domain_mask;  // requester's domain cores
     logic        strict;
+    wb_slot_t    slot;         // WriteBack data of a release
   } sf_op_t;
 
   // REPLAY AND ADMISSION
@@ -457,6 +534,8 @@ package rwz_pkg;
     // release
     core_idx_t   rel_core;
     logic        rel_hit;        // release hit in filter
+    // slice
+    llc_update_t llc;
   } trk_update_t;
 
   // TRACKER TO SNOOP ENGINE
@@ -469,6 +548,7 @@ package rwz_pkg;
     logic        owner_snooped;
     core_idx_t   owner;
     logic        want_data;      // data to line-data slot
+    logic        llc_keep;       // dirty data kept for the slice, not sent to memory
   } snp_start_t;
 
   typedef struct packed {
@@ -480,9 +560,10 @@ package rwz_pkg;
   // MEMORY READ REQUEST
   typedef struct packed {
     trk_idx_t       entry;
-    logic           byp;    // bypass read piece
+    logic           byp;      // bypass read piece
     byp_piece_idx_t piece;
     line_addr_t     line;
+    logic           llc_hit;  // bypass read served by the slice, no AR
   } mem_rd_req_t;
 
   typedef struct packed {
@@ -493,6 +574,8 @@ package rwz_pkg;
   // BEAT INTO THE WRITEBACK BUFFER
   typedef struct packed {
     line_addr_t line;
+    trk_idx_t   entry;     // snoop data
+    logic       llc_keep;  // the slot waits for a decision or for the slice, not joined on arrival
     logic       last;
     beat_t      data;
   } wb_beat_t;
@@ -510,6 +593,7 @@ package rwz_pkg;
     byp_piece_idx_t          piece;
     line_addr_t              line;
     logic                    last;  // beat 1
+    logic                    llc_keep;  // the piece hit, its data goes into the slice
     logic [AXI_STRB_W-1:0]   strb;
     beat_t                   data;
   } byp_wb_beat_t;
@@ -517,6 +601,7 @@ package rwz_pkg;
   typedef struct packed {
     byp_piece_idx_t piece;
     trk_idx_t       entry;
+    logic           llc_keep;
   } byp_go_t;
 
   typedef struct packed {
@@ -553,6 +638,7 @@ package rwz_pkg;
   // in cores. Clean snoops the owner of an owned selected line with SnpShared and clears owned.
   // Clean-invalidate removes the bits in cores (by_range: every bit) and snoops them with SnpInvalid.
   typedef struct packed {
+    logic      llc;  // LLC maintenance, by range
     logic      clean_only;
     logic      by_range;
     page_t     base;
@@ -584,6 +670,7 @@ package rwz_pkg;
     rcfg_op_e     op;
     window_idx_t  window;
     logic         maint_clean_inv;
+    logic         maint_llc;
     maint_scope_e scope;
     logic [3:0]   arg;
     page_t        maint_base;
@@ -635,7 +722,8 @@ package rwz_pkg;
   typedef struct packed {
     logic [11:0]  reserved3;
     logic [3:0]   arg;
-    logic [4:0]   reserved2;
+    logic [3:0]   reserved2;
+    logic         target;  // LLC, else filter
     maint_scope_e scope;
     logic         maint_op;  // clean-invalidate, else clean
     logic         reserved1;

@@ -16,6 +16,8 @@ package rwz_sf_pkg;
     sf_entry_t [NUM_WAYS-1:0]   entry;
     sharer_cnt_t [NUM_WAYS-1:0] sharers;
     plru_t                      plru;
+    llc_entry_t [LLC_WAYS-1:0]  llc_entry;
+    llc_plru_t                  llc_plru;
   } set_state_t;
 
   // older write to a set

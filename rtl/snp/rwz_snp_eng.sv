@@ -218,6 +218,8 @@ module rwz_snp_eng
           entry: srsp_entry,
           beat: '{
               line: line_q[srsp_entry],
+              entry: srsp_entry,
+              llc_keep: 1'b0,
               last: ing_snp_srsp.srsp.last,
               data: ing_snp_srsp.srsp.data
           }
