@@ -65,6 +65,7 @@ module rwz_llc_data
   typedef struct packed {
     set_idx_t     set;
     llc_way_idx_t way;
+    tag_t         tag;
   } place_t;
 
   function automatic llc_op_e join_op_kind(input llc_join_e kind);
@@ -141,7 +142,8 @@ module rwz_llc_data
       if (pipe_llc_hold_valid_s3[port]) begin
         place_q[pipe_llc_hold_s3[port].entry] <= '{
             set: pipe_llc_hold_s3[port].set,
-            way: pipe_llc_hold_s3[port].way
+            way: pipe_llc_hold_s3[port].way,
+            tag: pipe_llc_hold_s3[port].tag
         };
       end
     end
@@ -202,6 +204,7 @@ module rwz_llc_data
             op: '{
                 kind: join_op_kind(join_q.kind),
                 line: {join_place.set[SET_W-1:1], join_place.way},
+                tag: join_place.tag,
                 entry: join_q.entry,
                 slot: join_q.slot
             },
@@ -215,6 +218,7 @@ module rwz_llc_data
             op: '{
                 kind: LLC_OP_FILL,
                 line: {fill_place.set[SET_W-1:1], fill_place.way},
+                tag: fill_place.tag,
                 entry: fill_done_entry,
                 slot: '0
             },

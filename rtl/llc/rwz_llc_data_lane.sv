@@ -145,6 +145,7 @@ module rwz_llc_data_lane
   logic [LLC_WORDS-1:0][LLC_WORD_ECC_W-1:0] r_syndrome_q;
   logic [LLC_WORD_CNT_W-1:0] r_error_words;
   logic [LLC_WORD_ECC_W-1:0] r_first_syndrome;
+  logic [LLC_WAY_W-1:0] r_first_word;
   logic r_skip;
   logic r_ram_write;
   logic r_out_done;
@@ -442,13 +443,16 @@ module rwz_llc_data_lane
   always_comb begin
     r_error_words = '0;
     r_first_syndrome = '0;
+    r_first_word = '0;
     for (int word = LLC_WORDS - 1; word >= 0; word--) begin
       r_error_words = r_error_words + LLC_WORD_CNT_W'(r_corrected_q[word] || r_uncorrectable_q[word]);
       if (r_corrected_q[word] && (r_uncorrectable_q == '0)) begin
         r_first_syndrome = r_syndrome_q[word];
+        r_first_word = LLC_WAY_W'(word);
       end
       if (r_uncorrectable_q[word]) begin
         r_first_syndrome = r_syndrome_q[word];
+        r_first_word = LLC_WAY_W'(word);
       end
     end
   end
@@ -505,6 +509,8 @@ module rwz_llc_data_lane
           words: r_error_words,
           set: {r_op_q.op.line[LLC_LINE_IDX_W-1:LLC_WAY_W], SUBARRAY},
           way: r_op_q.op.line[LLC_WAY_W-1:0],
+          tag: r_op_q.op.tag,
+          word: r_first_word,
           syndrome: r_first_syndrome
       };
     end

@@ -171,6 +171,7 @@ package rwz_pkg;
   typedef struct packed {
     llc_op_e       kind;
     llc_line_idx_t line;   // {row, way}
+    tag_t          tag;    // of the line in the way, for error reports
     trk_idx_t      entry;  // hit read
     wb_slot_t      slot;   // victim read, write, merge
   } llc_data_op_t;
@@ -180,6 +181,7 @@ package rwz_pkg;
     trk_idx_t     entry;
     set_idx_t     set;
     llc_way_idx_t way;
+    tag_t         tag;
     logic         fill;   // joins when its R data is in the fill buffer
   } llc_data_hold_t;
 
@@ -232,6 +234,8 @@ package rwz_pkg;
     logic [LLC_WORD_CNT_W-1:0] words;  // words in error
     set_idx_t set;
     llc_way_idx_t way;
+    tag_t tag;
+    logic [LLC_WAY_W-1:0] word;  // lowest such word
     logic [LLC_WORD_ECC_W-1:0] syndrome;  // of the lowest such word, parity above the Hamming bits
   } llc_data_err_t;
 

@@ -21,6 +21,7 @@ ROWS = SETS // 2
 WAYS = 8
 WAY_W = 3
 LINE_IDX_W = ROW_W + WAY_W
+TAG_W = 33 - SET_W
 SLOT_W = 6
 SLOTS = 64
 BEAT_W = 256
@@ -35,10 +36,10 @@ JOIN_CANCEL, JOIN_READ, JOIN_WRITE = range(3)
 KIND_NAMES = {KIND_HIT: "hit read", KIND_VICTIM: "victim read", KIND_WRITE: "write", KIND_FILL: "fill",
               KIND_MERGE: "merge"}
 
-OP_W = 3 + LINE_IDX_W + TRK_W + SLOT_W
-HOLD_W = TRK_W + SET_W + WAY_W + 1
+OP_W = 3 + LINE_IDX_W + TAG_W + TRK_W + SLOT_W
+HOLD_W = TRK_W + SET_W + WAY_W + TAG_W + 1
 DONE_W = 3 + 1 + TRK_W + SLOT_W + LINE_IDX_W + 1
-ERR_W = 1 + 4 + SET_W + WAY_W + 8
+ERR_W = 1 + 4 + SET_W + WAY_W + TAG_W + WAY_W + 8
 
 
 def pack(*fields):
@@ -63,6 +64,12 @@ def line_idx(key):
     return (row << WAY_W) | way
 
 
+def line_tag(key):
+    """A tag that the error reports must give back for the line in this way."""
+    sub, row, way = key
+    return ((row * 2 + sub) * 8 + way) * 2654435761 % (1 << TAG_W)
+
+
 class Op:
     def __init__(self, kind, key, entry=0, slot=0):
         self.kind = kind
@@ -73,7 +80,8 @@ class Op:
         self.err = 0
 
     def packed(self):
-        return pack((self.kind, 3), (line_idx(self.key), LINE_IDX_W), (self.entry, TRK_W), (self.slot, SLOT_W))
+        return pack((self.kind, 3), (line_idx(self.key), LINE_IDX_W), (line_tag(self.key), TAG_W),
+                    (self.entry, TRK_W), (self.slot, SLOT_W))
 
     def __repr__(self):
         return f"{KIND_NAMES[self.kind]} {self.key} entry {self.entry} slot {self.slot}"
@@ -307,7 +315,7 @@ class Env:
             sub, row, way = hold.key
             hold_valid |= 1 << port
             hold_value |= pack((hold.entry, TRK_W), ((row << 1) | sub, SET_W), (way, WAY_W),
-                               (int(hold.join is None), 1)) << (HOLD_W * port)
+                               (line_tag(hold.key), TAG_W), (int(hold.join is None), 1)) << (HOLD_W * port)
             if hold.join is None:
                 first = now + 2 + rng.randrange(6)
                 second = first + 1 + rng.randrange(3)
@@ -399,10 +407,12 @@ class Env:
         errs = int(dut.llc_err.value)
         for sub in range(2):
             if (err_valid >> sub) & 1:
-                unc, words, set_idx, way, syndrome = unpack((errs >> (ERR_W * sub)) & ((1 << ERR_W) - 1),
-                                                            1, 4, SET_W, WAY_W, 8)
+                unc, words, set_idx, way, tag, _, syndrome = unpack(
+                    (errs >> (ERR_W * sub)) & ((1 << ERR_W) - 1), 1, 4, SET_W, WAY_W, TAG_W, WAY_W, 8)
                 if set_idx & 1 != sub:
                     self.failures.append(f"cycle {now}: error event of sub-array {sub} names set {set_idx}")
+                if tag != line_tag((sub, set_idx >> 1, way)):
+                    self.failures.append(f"cycle {now}: error event of set {set_idx} way {way} gives tag {tag:#x}")
                 key = (sub, set_idx >> 1, way)
                 self.seen_events[key].append({"uncorrected": unc, "words": words, "set": set_idx, "way": way,
                                               "syndrome": syndrome})
