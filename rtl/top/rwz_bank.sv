@@ -17,6 +17,7 @@ module rwz_bank
     input  logic      ing_mem_wb_valid,
     input  wb_beat_t  ing_mem_wb,
     output logic      mem_ing_wb_ready,
+    output wb_slot_t  mem_ing_wb_slot,
     input  logic      ing_snp_srsp_valid,
     input  ing_srsp_t ing_snp_srsp,
     output logic      snp_ing_srsp_ready,
@@ -47,6 +48,18 @@ module rwz_bank
     input  logic         reg_pipe_inj_arm,
     input  sf_codeword_t reg_pipe_inj_mask,
     output logic         pipe_reg_inj_done,
+    input  logic              reg_pipe_llc_inj_arm,
+    input  llc_tag_codeword_t reg_pipe_llc_inj_mask,
+    output logic              pipe_reg_llc_inj_done,
+    input  logic              reg_llc_inj_arm,
+    input  llc_codeword_t     reg_llc_inj_mask,
+    output logic              llc_reg_inj_done,
+
+    // SLICE CONTROL AND COUNTERS
+    input  logic             reg_pipe_llc_alloc_dis,
+    output llc_count_t [1:0] pipe_reg_llc_count_s4,
+    input  logic             rcfg_mem_wb_snap,
+    output logic             mem_rcfg_wb_snap_busy,
 
     // BYPASS PIECES
     output logic         trk_byp_wr_go_valid,
@@ -108,7 +121,9 @@ module rwz_bank
 
     // ERRORS
     output logic       [BANK_ERR_SOURCES-1:0] bank_err_valid,
-    output err_event_t [BANK_ERR_SOURCES-1:0] bank_err
+    output err_event_t [BANK_ERR_SOURCES-1:0] bank_err,
+    output logic           [LLC_ERR_SOURCES-1:0] bank_llc_err_valid,
+    output llc_err_event_t [LLC_ERR_SOURCES-1:0] bank_llc_err
 );
 
   localparam int unsigned ERR_SNP = PIPE_ERR_SOURCES;
@@ -161,6 +176,47 @@ module rwz_bank
   logic         mem_trk_byp_wr_done_valid;
   trk_idx_t     mem_trk_byp_wr_done_entry;
 
+  // SLICE
+  llc_way_vec_t   trk_pipe_llc_pinned_s3;
+  llc_way_vec_t   trk_pipe_llc_pinned2_s3;
+  llc_pool_cnt_t  [SUBARRAYS-1:0] pipe_llc_pool_take_a;
+  logic           [SUBARRAYS-1:0] llc_pipe_pool_ready;
+  logic           [LLC_HOLD_PORTS-1:0] pipe_llc_hold_valid_s3;
+  llc_data_hold_t [LLC_HOLD_PORTS-1:0] pipe_llc_hold_s3;
+  llc_pool_cnt_t  [SUBARRAYS-1:0] pipe_llc_pool_give_s4;
+  logic           [SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] pipe_llc_push_valid_s4;
+  llc_data_op_t   [SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] pipe_llc_push_s4;
+  logic           trk_llc_join_valid;
+  llc_data_join_t trk_llc_join;
+  logic           [SUBARRAYS-1:0] llc_trk_rd_done_valid;
+  llc_data_done_t [SUBARRAYS-1:0] llc_trk_rd_done;
+  logic           [SUBARRAYS-1:0] llc_trk_wr_done_valid;
+  llc_data_done_t [SUBARRAYS-1:0] llc_trk_wr_done;
+  logic           mem_llc_r_valid;
+  llc_r_beat_t    mem_llc_r;
+  logic           llc_mem_r_ready;
+  logic           llc_mem_ldb_valid;
+  llc_ldb_wr_t    llc_mem_ldb;
+  logic           mem_llc_ldb_ready;
+  logic           llc_mem_wb_rd_valid;
+  wb_slot_t       llc_mem_wb_rd_slot;
+  logic           mem_llc_wb_rd_ready;
+  line_data_t     mem_llc_wb_rd_data;
+  line_strb_t     mem_llc_wb_rd_strb;
+  logic           llc_mem_wb_wr_valid;
+  llc_wb_wr_t     llc_mem_wb_wr;
+  logic           mem_llc_wb_wr_ready;
+  logic           [1:0] mem_pipe_wb_free;
+  wb_slot_t       [1:0] mem_pipe_wb_slot;
+  logic           [1:0] pipe_mem_wb_take_valid_s3;
+  wb_take_t       [1:0] pipe_mem_wb_take_s3;
+  logic           [1:0] pipe_mem_wb_join_valid_s3;
+  wb_join_t       [1:0] pipe_mem_wb_join_s3;
+  logic           [1:0] mem_trk_wb_kept_valid;
+  wb_kept_t       [1:0] mem_trk_wb_kept;
+  logic           [SUBARRAYS-1:0] llc_err_valid;
+  llc_data_err_t  [SUBARRAYS-1:0] llc_err;
+
   rwz_sf_pipe #(
       .BANK(BANK)
   ) u_sf_pipe (
@@ -209,7 +265,29 @@ module rwz_bank
       .reg_pipe_inj_mask        (reg_pipe_inj_mask),
       .pipe_reg_inj_done        (pipe_reg_inj_done),
       .pipe_err_valid           (bank_err_valid[PIPE_ERR_SOURCES-1:0]),
-      .pipe_err                 (bank_err[PIPE_ERR_SOURCES-1:0])
+      .pipe_err                 (bank_err[PIPE_ERR_SOURCES-1:0]),
+      .trk_pipe_llc_pinned_s3   (trk_pipe_llc_pinned_s3),
+      .trk_pipe_llc_pinned2_s3  (trk_pipe_llc_pinned2_s3),
+      .pipe_llc_pool_take_a     (pipe_llc_pool_take_a),
+      .llc_pipe_pool_ready      (llc_pipe_pool_ready),
+      .pipe_llc_hold_valid_s3   (pipe_llc_hold_valid_s3),
+      .pipe_llc_hold_s3         (pipe_llc_hold_s3),
+      .pipe_llc_pool_give_s4    (pipe_llc_pool_give_s4),
+      .pipe_llc_push_valid_s4   (pipe_llc_push_valid_s4),
+      .pipe_llc_push_s4         (pipe_llc_push_s4),
+      .mem_pipe_wb_free         (mem_pipe_wb_free),
+      .mem_pipe_wb_slot         (mem_pipe_wb_slot),
+      .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
+      .pipe_mem_wb_take_s3      (pipe_mem_wb_take_s3),
+      .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),
+      .pipe_mem_wb_join_s3      (pipe_mem_wb_join_s3),
+      .reg_pipe_llc_alloc_dis   (reg_pipe_llc_alloc_dis),
+      .pipe_reg_llc_count_s4    (pipe_reg_llc_count_s4),
+      .reg_pipe_llc_inj_arm     (reg_pipe_llc_inj_arm),
+      .reg_pipe_llc_inj_mask    (reg_pipe_llc_inj_mask),
+      .pipe_reg_llc_inj_done    (pipe_reg_llc_inj_done),
+      .pipe_llc_err_valid       (bank_llc_err_valid[LLC_TAG_ERR_SOURCES-1:0]),
+      .pipe_llc_err             (bank_llc_err[LLC_TAG_ERR_SOURCES-1:0])
   );
 
   rwz_trk u_trk (
@@ -261,7 +339,17 @@ module rwz_bank
       .rcfg_trk_range          (rcfg_trk_range),
       .trk_rcfg_range_busy     (trk_rcfg_range_busy),
       .trk_rcfg_req_cores      (trk_rcfg_req_cores),
-      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores)
+      .trk_rcfg_snp_cores      (trk_rcfg_snp_cores),
+      .trk_pipe_llc_pinned_s3  (trk_pipe_llc_pinned_s3),
+      .trk_pipe_llc_pinned2_s3 (trk_pipe_llc_pinned2_s3),
+      .llc_trk_rd_done_valid   (llc_trk_rd_done_valid),
+      .llc_trk_rd_done         (llc_trk_rd_done),
+      .llc_trk_wr_done_valid   (llc_trk_wr_done_valid),
+      .llc_trk_wr_done         (llc_trk_wr_done),
+      .trk_llc_join_valid      (trk_llc_join_valid),
+      .trk_llc_join            (trk_llc_join),
+      .mem_trk_wb_kept_valid   (mem_trk_wb_kept_valid),
+      .mem_trk_wb_kept         (mem_trk_wb_kept)
   );
 
   rwz_snp_eng #(
@@ -355,7 +443,89 @@ module rwz_bank
       .m_axi_rvalid         (m_axi_rvalid),
       .m_axi_rready         (m_axi_rready),
       .mem_err_valid        (bank_err_valid[ERR_MEM+:MEM_ERR_SOURCES]),
-      .mem_err              (bank_err[ERR_MEM+:MEM_ERR_SOURCES])
+      .mem_err              (bank_err[ERR_MEM+:MEM_ERR_SOURCES]),
+      .mem_ing_wb_slot      (mem_ing_wb_slot),
+      .mem_pipe_wb_free     (mem_pipe_wb_free),
+      .mem_pipe_wb_slot     (mem_pipe_wb_slot),
+      .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
+      .pipe_mem_wb_take_s3  (pipe_mem_wb_take_s3),
+      .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),
+      .pipe_mem_wb_join_s3  (pipe_mem_wb_join_s3),
+      .mem_trk_wb_kept_valid(mem_trk_wb_kept_valid),
+      .mem_trk_wb_kept      (mem_trk_wb_kept),
+      .llc_mem_rd_done_valid(llc_trk_rd_done_valid),
+      .llc_mem_rd_done      (llc_trk_rd_done),
+      .llc_mem_wr_done_valid(llc_trk_wr_done_valid),
+      .llc_mem_wr_done      (llc_trk_wr_done),
+      .mem_llc_r_valid      (mem_llc_r_valid),
+      .mem_llc_r            (mem_llc_r),
+      .llc_mem_r_ready      (llc_mem_r_ready),
+      .llc_mem_ldb_valid    (llc_mem_ldb_valid),
+      .llc_mem_ldb          (llc_mem_ldb),
+      .mem_llc_ldb_ready    (mem_llc_ldb_ready),
+      .llc_mem_wb_rd_valid  (llc_mem_wb_rd_valid),
+      .llc_mem_wb_rd_slot   (llc_mem_wb_rd_slot),
+      .mem_llc_wb_rd_ready  (mem_llc_wb_rd_ready),
+      .mem_llc_wb_rd_data   (mem_llc_wb_rd_data),
+      .mem_llc_wb_rd_strb   (mem_llc_wb_rd_strb),
+      .llc_mem_wb_wr_valid  (llc_mem_wb_wr_valid),
+      .llc_mem_wb_wr        (llc_mem_wb_wr),
+      .mem_llc_wb_wr_ready  (mem_llc_wb_wr_ready),
+      .rcfg_mem_wb_snap     (rcfg_mem_wb_snap),
+      .mem_rcfg_wb_snap_busy(mem_rcfg_wb_snap_busy)
   );
+
+  rwz_llc_data #(
+      .HOLD_PORTS(LLC_HOLD_PORTS)
+  ) u_llc_data (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pipe_llc_pool_take_a  (pipe_llc_pool_take_a),
+      .llc_pipe_pool_ready   (llc_pipe_pool_ready),
+      .pipe_llc_hold_valid_s3(pipe_llc_hold_valid_s3),
+      .pipe_llc_hold_s3      (pipe_llc_hold_s3),
+      .pipe_llc_pool_give_s4 (pipe_llc_pool_give_s4),
+      .pipe_llc_push_valid_s4(pipe_llc_push_valid_s4),
+      .pipe_llc_push_s4      (pipe_llc_push_s4),
+      .trk_llc_join_valid    (trk_llc_join_valid),
+      .trk_llc_join          (trk_llc_join),
+      .llc_trk_rd_done_valid (llc_trk_rd_done_valid),
+      .llc_trk_rd_done       (llc_trk_rd_done),
+      .llc_trk_wr_done_valid (llc_trk_wr_done_valid),
+      .llc_trk_wr_done       (llc_trk_wr_done),
+      .mem_llc_r_valid       (mem_llc_r_valid),
+      .mem_llc_r             (mem_llc_r),
+      .llc_mem_r_ready       (llc_mem_r_ready),
+      .llc_mem_ldb_valid     (llc_mem_ldb_valid),
+      .llc_mem_ldb           (llc_mem_ldb),
+      .mem_llc_ldb_ready     (mem_llc_ldb_ready),
+      .llc_mem_wb_rd_valid   (llc_mem_wb_rd_valid),
+      .llc_mem_wb_rd_slot    (llc_mem_wb_rd_slot),
+      .mem_llc_wb_rd_ready   (mem_llc_wb_rd_ready),
+      .mem_llc_wb_rd_data    (mem_llc_wb_rd_data),
+      .mem_llc_wb_rd_strb    (mem_llc_wb_rd_strb),
+      .llc_mem_wb_wr_valid   (llc_mem_wb_wr_valid),
+      .llc_mem_wb_wr         (llc_mem_wb_wr),
+      .mem_llc_wb_wr_ready   (mem_llc_wb_wr_ready),
+      .reg_llc_inj_arm       (reg_llc_inj_arm),
+      .reg_llc_inj_mask      (reg_llc_inj_mask),
+      .llc_reg_inj_done      (llc_reg_inj_done),
+      .llc_err_valid         (llc_err_valid),
+      .llc_err               (llc_err)
+  );
+
+  // DATA ERRORS
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_llc_err
+    assign bank_llc_err_valid[LLC_TAG_ERR_SOURCES+sub] = llc_err_valid[sub];
+    assign bank_llc_err[LLC_TAG_ERR_SOURCES+sub] = '{
+            cls: llc_err[sub].uncorrected ? LLC_ERR_DATA_UNCORRECTED : LLC_ERR_DATA_CORRECTED,
+            count: LLC_ERR_COUNT_W'(1),
+            bank: BANK,
+            line: {llc_err[sub].tag, llc_err[sub].set, BANK},
+            way: llc_err[sub].way,
+            word: llc_err[sub].word,
+            syndrome: llc_err[sub].syndrome
+        };
+  end
 
 endmodule
