@@ -18,7 +18,13 @@ module rwz_rcfg_chk
     input logic                          rcfg_dec_swap_dmask,
     input logic                          rcfg_dec_win_copy_valid,
     input logic                          rcfg_swp_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input swp_scope_t                    rcfg_swp_scope,           // only the LLC fields are checked
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                          swp_rcfg_done,
+    input logic                          rcfg_mem_wb_snap,
+    input logic        [  NUM_BANKS-1:0] mem_rcfg_wb_snap_busy,
+    input logic                          maint_llc,
     input core_vec_t                     rcfg_ing_req_close,
     input core_vec_t                     rcfg_ing_drain_prio,
     input page_range_t [            1:0] rcfg_ing_hold,
@@ -26,7 +32,7 @@ module rwz_rcfg_chk
     input page_range_t [            1:0] rcfg_byp_hold,
     input logic                          rcfg_err_valid,
     input logic                          in_swap,
-    input logic        [              2:0] state_q
+    input logic        [            2:0] state_q
 );
 
   // ARMING AFTER A RANDOM START
@@ -74,13 +80,13 @@ module rwz_rcfg_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_drain_cycles_q   <= '0;
-      phase_sweep_cycles_q   <= '0;
-      phase_settle_cycles_q  <= '0;
+      phase_drain_cycles_q  <= '0;
+      phase_sweep_cycles_q  <= '0;
+      phase_settle_cycles_q <= '0;
     end else if (reg_rcfg_cmd_valid && (reg_rcfg_cmd.op != CMD_NONE) && (state_q == STATE_IDLE)) begin
-      phase_drain_cycles_q   <= '0;
-      phase_sweep_cycles_q   <= '0;
-      phase_settle_cycles_q  <= '0;
+      phase_drain_cycles_q  <= '0;
+      phase_sweep_cycles_q  <= '0;
+      phase_settle_cycles_q <= '0;
     end else if (state_q != STATE_IDLE) begin
       if (state_q == STATE_DRAIN) begin
         phase_drain_cycles_q <= phase_drain_cycles_q + 1'b1;
@@ -177,6 +183,49 @@ module rwz_rcfg_chk
 
   a_no_swap_while_sweeping :
   assert property (@(posedge clk) disable iff (!checks_on) in_swap |-> !sweep_q);
+
+  // LLC MAINT
+  // The snapshot is counted from its pulse, so CMD_DONE needs it empty and at least three cycles old,
+  // which leaves a registered busy in the memory masters time to show.
+  localparam int unsigned SNAP_AGE_MIN = 3;
+
+  logic       snap_seen_q;
+  logic [1:0] snap_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_seen_q <= 1'b0;
+      snap_age_q  <= '0;
+    end else if (rcfg_mem_wb_snap) begin
+      snap_seen_q <= 1'b1;
+      snap_age_q  <= 2'd1;
+    end else if (reg_rcfg_cmd_valid && !rcfg_reg_busy) begin
+      snap_seen_q <= 1'b0;
+      snap_age_q  <= '0;
+    end else if (snap_seen_q && (snap_age_q != '1)) begin
+      snap_age_q <= snap_age_q + 1'b1;
+    end
+  end
+
+  a_llc_scope :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rcfg_swp_start |-> (rcfg_swp_scope.llc == maint_llc) &&
+      (!maint_llc || (rcfg_swp_scope.by_range && (rcfg_swp_scope.cores == '0))));
+
+  a_snap_for_llc_maint :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rcfg_mem_wb_snap |-> maint_llc && (state_q == STATE_SETTLE) && !snap_seen_q);
+
+  a_snap_after_walk :
+  assert property (@(posedge clk) disable iff (!checks_on) rcfg_mem_wb_snap |-> $past(
+      swp_rcfg_done
+  ));
+
+  a_llc_done_after_snapshot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      rcfg_reg_done && maint_llc |-> snap_seen_q && (snap_age_q >= 2'(SNAP_AGE_MIN)) && ($past(
+      mem_rcfg_wb_snap_busy
+  ) == '0));
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -178,6 +178,10 @@ module rwz_sweep_chk
   a_pass_only_while_sweeping :
   assert property (@(posedge clk) disable iff (!checks_on) |swp_pipe_pass_valid |-> sweeping_q);
 
+  a_llc_scope_by_range :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      sweeping_q && swp_pipe_scope.llc |-> swp_pipe_scope.by_range);
+
   a_scope_stable :
   assert property (@(posedge clk) disable iff (!checks_on) sweeping_q && $past(
       sweeping_q

@@ -44,6 +44,10 @@ module rwz_rcfg
     output page_range_t [            1:0] rcfg_byp_hold,
     input  logic        [NUM_WINDOWS-1:0] byp_rcfg_win_busy,
 
+    // MEMORY MASTERS
+    output logic                 rcfg_mem_wb_snap,
+    input  logic [NUM_BANKS-1:0] mem_rcfg_wb_snap_busy,
+
     // ERRORS
     output logic       rcfg_err_valid,
     output err_event_t rcfg_err
@@ -82,6 +86,7 @@ module rwz_rcfg
   logic                          start_q;
   logic                          swap_q;
   logic                          copy_q;
+  logic                          snap_q;
   core_vec_t                     moving_q;
   core_vec_t                     close_q;
   core_vec_t                     prio_q;
@@ -97,6 +102,7 @@ module rwz_rcfg
   win_t                          win_active;
   logic                          window_ok;
   logic                          maint_ok;
+  logic                          maint_llc;
   core_vec_t                     maint_cores;
   logic                          refuse;
   logic                          refused;
@@ -160,11 +166,14 @@ module rwz_rcfg
     endcase
   end
 
+  // An LLC MAINT walks an address range only.
+  assign maint_llc = (cmd_q.op == CMD_MAINT) && cmd_q.maint_llc;
+
   always_comb begin
     unique case (cmd_q.op)
       CMD_MOVE:   refuse = !shadow_one_each;
       CMD_WINDOW: refuse = !window_ok;
-      default:    refuse = !maint_ok;
+      default:    refuse = !maint_ok || (maint_llc && (cmd_q.scope != SCOPE_RANGE));
     endcase
     if (early_q) begin
       refuse = 1'b1;
@@ -192,6 +201,10 @@ module rwz_rcfg
           scope_next.base  = cmd_q.maint_base;
           scope_next.limit = cmd_q.maint_limit;
         end
+        if (maint_llc) begin
+          scope_next.llc   = 1'b1;
+          scope_next.cores = '0;
+        end
       end
     endcase
   end
@@ -216,9 +229,13 @@ module rwz_rcfg
     unique case (state_q)
       ST_DRAIN:  status_idle = ((req_cores & moving_q) == '0);
       ST_SETTLE: begin
-        // a MAINT waits for its sweep BIs, which the range status counts whatever the ranges
+        // A MAINT waits for its sweep BIs, which the range status counts whatever the ranges. An
+        // LLC MAINT also waits for the writes of the snapshot pulsed in its first SETTLE cycle. The
+        // memory masters may show that busy up to five cycles late and still be seen here.
         if (cmd_q.op == CMD_MOVE) begin
           status_idle = ((snp_cores & moving_q) == '0);
+        end else if (maint_llc) begin
+          status_idle = (trk_rcfg_range_busy == '0) && (mem_rcfg_wb_snap_busy == '0);
         end else begin
           status_idle = (trk_rcfg_range_busy == '0);
         end
@@ -327,6 +344,7 @@ module rwz_rcfg
       start_q     <= 1'b0;
       swap_q      <= 1'b0;
       copy_q      <= 1'b0;
+      snap_q      <= 1'b0;
     end else begin
       done_q      <= finish;
       err_q       <= refused || cmd_while_busy;
@@ -334,6 +352,7 @@ module rwz_rcfg
       start_q     <= (state_next == ST_SWEEP) && (state_q != ST_SWEEP);
       swap_q      <= (state_next == ST_SWAP) && (cmd_q.op == CMD_MOVE);
       copy_q      <= (state_next == ST_SWAP) && (cmd_q.op == CMD_WINDOW);
+      snap_q      <= (state_q == ST_SWEEP) && swp_rcfg_done && maint_llc;
     end
   end
 
@@ -405,6 +424,7 @@ module rwz_rcfg
   assign rcfg_ing_hold = range_q;
   assign rcfg_trk_range = range_q;
   assign rcfg_byp_hold = range_q;
+  assign rcfg_mem_wb_snap = snap_q;
   assign rcfg_err_valid = err_q;
 
   always_comb begin

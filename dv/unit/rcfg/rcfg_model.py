@@ -58,11 +58,11 @@ def current_config():
 # PACKED STRUCTS, fields listed from the most significant one
 def layouts(cfg):
     return {
-        "cmd": [("op", 2), ("window", 3), ("maint_clean_inv", 1), ("scope", 2), ("arg", 4),
-                ("maint_base", PAGE_W), ("maint_limit", PAGE_W)],
+        "cmd": [("op", 2), ("window", 3), ("maint_clean_inv", 1), ("maint_llc", 1), ("scope", 2),
+                ("arg", 4), ("maint_base", PAGE_W), ("maint_limit", PAGE_W)],
         "win": [("base", PAGE_W), ("limit", PAGE_W), ("nc", 1)],
         "range": [("valid", 1), ("base", PAGE_W), ("limit", PAGE_W)],
-        "scope": [("clean_only", 1), ("by_range", 1), ("base", PAGE_W), ("limit", PAGE_W),
+        "scope": [("llc", 1), ("clean_only", 1), ("by_range", 1), ("base", PAGE_W), ("limit", PAGE_W),
                   ("cores", cfg.cores)],
         "done": [("set", cfg.set_w), ("revisit", 1)],
         "err": [("cls", 3), ("count", 5), ("bank", 1), ("line", LINE_ADDR_W),
@@ -163,6 +163,9 @@ class BankModel:
         self.errors = []
         self.bi_made = 0
         self.revisits = 0
+        self.llc = False
+        self.memory = None
+        self.slot_free = 1.0  # chance that an LLC pass finds a writeback slot
 
     def start_sweep(self, density):
         self.lines = [self.draw_lines(density) for _ in range(self.cfg.sets)]
@@ -224,7 +227,12 @@ class BankModel:
         _, set_idx = self.pipe.popleft()
         self.in_flight.discard(set_idx)
         self.passes[set_idx] += 1
-        if self.lines[set_idx] > 0 and len(self.bi) < SWEEP_BI_MAX:
+        if self.llc:
+            # an LLC pass writes at most one dirty line of the set and makes no BI
+            if self.lines[set_idx] > 0 and self.rng.random() < self.slot_free:
+                self.lines[set_idx] -= 1
+                self.memory.write(sweep=True)
+        elif self.lines[set_idx] > 0 and len(self.bi) < SWEEP_BI_MAX:
             self.lines[set_idx] -= 1
             self.bi.append([self.rng.randint(*self.bi_life), self.bi_targets])
             self.bi_made += 1
@@ -245,6 +253,42 @@ class BankModel:
         for _, targets in self.bi:
             cores |= targets
         return cores
+
+
+class MemoryModel:
+    """Writes of one bank's memory master that have joined the memory order, each until its B. A
+    snapshot pulse takes the writes then held, and the busy output is high, a register late, until
+    each of them has its B."""
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.writes = {}  # id: cycles to B
+        self.next_id = 0
+        self.snapshot = set()
+        self.sweep_writes = set()
+        self.rate = 0.0
+        self.life = (10, 150)
+        self.busy_seen = Lagged(1, 0)
+
+    def write(self, sweep=False):
+        self.writes[self.next_id] = self.rng.randint(*self.life)
+        if sweep:
+            self.sweep_writes.add(self.next_id)
+        self.next_id += 1
+
+    def snap(self):
+        self.snapshot = set(self.writes)
+
+    def step(self):
+        if self.rate and self.rng.random() < self.rate:
+            self.write()
+        for key in list(self.writes):
+            self.writes[key] -= 1
+            if self.writes[key] <= 0:
+                del self.writes[key]
+        self.snapshot &= set(self.writes)
+        self.sweep_writes &= set(self.writes)
+        self.busy_seen.push(int(bool(self.snapshot)))
 
 
 class TrafficModel:

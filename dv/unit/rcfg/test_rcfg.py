@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge
 from rcfg_model import (
     CMD_MAINT, CMD_MOVE, CMD_WINDOW, EPOCH_MASK, ERR_COMMAND, NUM_BANKS, NUM_DOMAINS, NUM_WINDOWS,
     PAGE_W, SCOPE_CORE, SCOPE_DOMAIN, SCOPE_RANGE, SCOPE_RESERVED, SUBARRAYS, BankModel,
-    BypassModel, Lagged, TrafficModel, current_config, layouts, masks_valid, moving_cores, pack,
+    BypassModel, Lagged, MemoryModel, TrafficModel, current_config, layouts, masks_valid, moving_cores, pack,
     pack_array, unpack, unpack_array, width,
 )
 
@@ -41,9 +41,11 @@ class Bench:
         self.active_win = [dict(blank) for _ in range(NUM_WINDOWS)]
         self.shadow_win = [dict(blank) for _ in range(NUM_WINDOWS)]
         self.banks = [BankModel(cfg, self.rng, b) for b in range(NUM_BANKS)]
-        for bank in self.banks:
+        self.memory = [MemoryModel(self.rng) for _ in range(NUM_BANKS)]
+        for bank, memory in zip(self.banks, self.memory):
             bank.traffic_busy = self.traffic_busy
             bank.bi_life = self.bi_life
+            bank.memory = memory
         self.traffic = TrafficModel(cfg, self.rng)
         self.bypass = BypassModel(self.rng)
         self.queued_status = Lagged(QUEUE_LAG, 0)
@@ -82,7 +84,7 @@ class Bench:
         for name in ["reg_rcfg_cmd_valid", "reg_rcfg_cmd", "ing_rcfg_queued_cores",
                      "trk_rcfg_range_busy", "trk_rcfg_req_cores", "trk_rcfg_snp_cores",
                      "byp_rcfg_win_busy", "pipe_swp_pass_ready", "pipe_swp_done_valid_s4",
-                     "pipe_swp_done_s4"]:
+                     "pipe_swp_done_s4", "mem_rcfg_wb_snap_busy"]:
             self.put(name, 0)
         self.drive_registers()
 
@@ -110,7 +112,7 @@ class Bench:
                 "rcfg_ing_req_close", "rcfg_ing_drain_prio", "rcfg_ing_hold", "rcfg_trk_range",
                 "rcfg_byp_hold", "rcfg_err_valid", "swp_pipe_init_valid", "swp_init_done",
                 "swp_pipe_pass_valid", "rcfg_swp_start", "swp_rcfg_done", "rcfg_reg_epoch",
-                "rcfg_reg_op", "swp_trk_sweep_active"]
+                "rcfg_reg_op", "swp_trk_sweep_active", "rcfg_mem_wb_snap"]
             for name in names:
                 self.check(self.get(name) == 0, f"{name} is not zero in reset")
             self.cycle += 1
@@ -122,8 +124,7 @@ class Bench:
             "rcfg_ing_req_close", "rcfg_ing_drain_prio", "rcfg_err_valid", "rcfg_err",
             "swp_pipe_init_valid", "swp_pipe_init_row", "swp_init_done", "swp_pipe_pass_valid",
             "swp_pipe_pass_row", "swp_pipe_pass_force", "swp_pipe_scope", "rcfg_swp_start",
-            "rcfg_swp_scope",
-            "swp_rcfg_done", "swp_trk_sweep_active"]}
+            "rcfg_swp_scope", "swp_rcfg_done", "swp_trk_sweep_active", "rcfg_mem_wb_snap"]}
         hold = self.ranges("rcfg_ing_hold")
         self.check(hold == self.ranges("rcfg_byp_hold") == self.ranges("rcfg_trk_range"),
                    "the three hold outputs differ")
@@ -144,6 +145,7 @@ class Bench:
         self.put("trk_rcfg_snp_cores", pack_array(cfg.cores, [s.seen for s in self.snp_status]))
         self.put("trk_rcfg_range_busy", pack_array(1, [s.seen for s in self.range_status]))
         self.put("byp_rcfg_win_busy", self.byp_status.seen)
+        self.put("mem_rcfg_wb_snap_busy", pack_array(1, [m.busy_seen.seen for m in self.memory]))
 
         valid = out["swp_pipe_pass_valid"]
         rows = unpack_array(cfg.row_w, NUM_BANKS * SUBARRAYS, out["swp_pipe_pass_row"])
@@ -184,7 +186,8 @@ class Bench:
             self.sweep_open = True
             for bank in self.banks:
                 bank.start_sweep(self.density)
-                bank.bi_targets = cfg.all_cores if scope["by_range"] else scope["cores"]
+                bank.llc = bool(scope["llc"])
+                bank.bi_targets = 0 if bank.llc else cfg.all_cores if scope["by_range"] else scope["cores"]
             self.event("start", scope=scope, truth=self.truth(), hold=hold)
         if out["swp_rcfg_done"]:
             self.check(self.sweep_open, "sweep done without a start")
@@ -206,9 +209,17 @@ class Bench:
             self.event("copy", idx=idx, truth=self.truth(), epoch=out["rcfg_reg_epoch"],
                        hold=hold)
             self.active_win[idx] = dict(self.shadow_win[idx])
+        if out["rcfg_mem_wb_snap"]:
+            for memory in self.memory:
+                self.check(memory.sweep_writes <= set(memory.writes), "sweep write lost")
+                memory.snap()
+            self.event("snap", writes=sum(len(m.snapshot) for m in self.memory),
+                       sweep_writes=sum(len(m.sweep_writes) for m in self.memory))
         if out["rcfg_reg_done"]:
             self.event("done", epoch=out["rcfg_reg_epoch"], busy=out["rcfg_reg_busy"],
-                       close=out["rcfg_ing_req_close"], hold=hold)
+                       close=out["rcfg_ing_req_close"], hold=hold,
+                       snapshot_left=sum(len(m.snapshot) for m in self.memory),
+                       sweep_writes_left=sum(len(m.sweep_writes) for m in self.memory))
         if out["rcfg_err_valid"]:
             err = unpack(self.lay["err"], out["rcfg_err"])
             self.event("err", **err)
@@ -232,6 +243,8 @@ class Bench:
         self.bypass.step(self.active_win, hold)
         for bank in self.banks:
             bank.tick()
+        for memory in self.memory:
+            memory.step()
         self.queued_status.push(self.traffic.queued_cores())
         for b, bank in enumerate(self.banks):
             self.req_status[b].push(self.traffic.req_cores(b))
@@ -357,19 +370,19 @@ def check_refused(bench, events, what, epoch):
     if refusals:
         bench.check(refusals[0]["cls"] == ERR_COMMAND and refusals[0]["count"] == 1,
                     f"{what}: refusal event {refusals[0]}")
-    for name in ["done", "start", "swap", "copy", "rcfg_ing_req_close", "hold"]:
+    for name in ["done", "start", "swap", "copy", "rcfg_ing_req_close", "hold", "snap"]:
         bench.check(count(events, name) == 0, f"{what}: refused command produced {name}")
     bench.check(bench.get("rcfg_reg_epoch") == epoch, f"{what}: epoch changed")
 
 
-async def run_move(bench, moves, what):
+async def run_move(bench, moves, what, **fields):
     """One MOVE with the order of its steps checked. Returns the step times."""
     bench.shadow_dmask = move_masks(bench, moves)
     assert masks_valid(bench.cfg, bench.shadow_dmask)
     moving = moving_cores(bench.cfg, bench.shadow_dmask, bench.active_dmask)
     epoch = bench.get("rcfg_reg_epoch")
     active_before = list(bench.active_dmask)
-    events = await bench.command(op=CMD_MOVE)
+    events = await bench.command(op=CMD_MOVE, **fields)
     cmd = first(events, "cmd")
     swap = first(events, "swap")
     done = first(events, "done")
@@ -378,6 +391,7 @@ async def run_move(bench, moves, what):
         return None
     bench.check(count(events, "swap") == 1 and count(events, "done") == 1,
                 f"{what}: swap or done more than once")
+    bench.check(count(events, "snap") == 0, f"{what}: MOVE took a writeback snapshot")
     bench.check(done["cycle"] == swap["cycle"] + 1, f"{what}: done is not the cycle after the swap")
     bench.check(done["epoch"] == (epoch + 1) & EPOCH_MASK, f"{what}: epoch not stepped by one")
     bench.check(done["close"] == 0, f"{what}: REQ still closed at done")
@@ -651,19 +665,21 @@ async def test_maint_scopes(dut):
     await run_move(bench, {1: 5}, "setup move")
     cases = [
         ({"scope": SCOPE_RANGE, "maint_base": 0x100, "maint_limit": 0x1FF, "maint_clean_inv": 1},
-         {"by_range": 1, "clean_only": 0, "base": 0x100, "limit": 0x1FF, "cores": cfg.all_cores}),
+         {"llc": 0, "by_range": 1, "clean_only": 0, "base": 0x100, "limit": 0x1FF,
+          "cores": cfg.all_cores}),
         ({"scope": SCOPE_RANGE, "maint_base": 0x0, "maint_limit": (1 << PAGE_W) - 1,
           "maint_clean_inv": 0},
-         {"by_range": 1, "clean_only": 1, "base": 0, "limit": (1 << PAGE_W) - 1,
+         {"llc": 0, "by_range": 1, "clean_only": 1, "base": 0, "limit": (1 << PAGE_W) - 1,
           "cores": cfg.all_cores}),
         ({"scope": SCOPE_CORE, "arg": cfg.cores - 1, "maint_clean_inv": 1},
-         {"by_range": 0, "clean_only": 0, "base": 0, "limit": 0, "cores": 1 << (cfg.cores - 1)}),
+         {"llc": 0, "by_range": 0, "clean_only": 0, "base": 0, "limit": 0,
+          "cores": 1 << (cfg.cores - 1)}),
         ({"scope": SCOPE_CORE, "arg": 0, "maint_clean_inv": 0},
-         {"by_range": 0, "clean_only": 1, "base": 0, "limit": 0, "cores": 1}),
+         {"llc": 0, "by_range": 0, "clean_only": 1, "base": 0, "limit": 0, "cores": 1}),
         ({"scope": SCOPE_DOMAIN, "arg": 5, "maint_clean_inv": 1},
-         {"by_range": 0, "clean_only": 0, "base": 0, "limit": 0, "cores": 1 << 1}),
+         {"llc": 0, "by_range": 0, "clean_only": 0, "base": 0, "limit": 0, "cores": 1 << 1}),
         ({"scope": SCOPE_DOMAIN, "arg": 0, "maint_clean_inv": 0},
-         {"by_range": 0, "clean_only": 1, "base": 0, "limit": 0,
+         {"llc": 0, "by_range": 0, "clean_only": 1, "base": 0, "limit": 0,
           "cores": cfg.all_cores & ~(1 << 1)}),
     ]
     for i, (fields, scope) in enumerate(cases):
@@ -674,7 +690,7 @@ async def test_maint_scopes(dut):
         bench.check(start is not None and start["scope"] == scope,
                     f"{what}: scope {start['scope'] if start else None} not {scope}")
         bench.check(count(events, "done") == 1 and count(events, "err") == 0, f"{what}: no done")
-        for name in ["swap", "copy", "rcfg_ing_req_close", "hold"]:
+        for name in ["swap", "copy", "rcfg_ing_req_close", "hold", "snap"]:
             bench.check(count(events, name) == 0, f"{what}: MAINT produced {name}")
         bench.check(bench.get("rcfg_reg_epoch") == epoch, f"{what}: epoch changed")
         bench.check(bench.get("rcfg_reg_op") == CMD_MAINT, f"{what}: op")
@@ -685,6 +701,137 @@ async def test_maint_scopes(dut):
     events = await bench.command(op=CMD_MAINT, scope=SCOPE_DOMAIN, arg=6, maint_clean_inv=1)
     bench.check(count(events, "start") == 0 and count(events, "done") == 1,
                 "MAINT of an empty domain")
+    bench.finish()
+
+
+def check_llc_maint(bench, events, what, base, limit, clean_inv):
+    """One LLC MAINT: range scope on the slice alone, one snapshot after the walk, CMD_DONE once its
+    writes are all in."""
+    start = first(events, "start")
+    sweep_done = first(events, "sweep_done")
+    snap = first(events, "snap")
+    done = first(events, "done")
+    bench.check(None not in (start, sweep_done, snap, done), f"{what}: steps {names(events)}")
+    if None in (start, sweep_done, snap, done):
+        return None
+    expected = {"llc": 1, "by_range": 1, "clean_only": int(not clean_inv), "base": base,
+                "limit": limit, "cores": 0}
+    bench.check(start["scope"] == expected, f"{what}: scope {start['scope']} not {expected}")
+    bench.check(count(events, "snap") == 1 and count(events, "done") == 1, f"{what}: {names(events)}")
+    bench.check(snap["cycle"] == sweep_done["cycle"] + 1, f"{what}: snapshot not right after the walk")
+    bench.check(snap["sweep_writes"] <= snap["writes"], f"{what}: sweep writes outside the snapshot")
+    bench.check(done["cycle"] > snap["cycle"], f"{what}: done before the snapshot")
+    bench.check(done["snapshot_left"] == 0, f"{what}: done with {done['snapshot_left']} writes left")
+    bench.check(done["sweep_writes_left"] == 0, f"{what}: done with sweep writes left")
+    bench.check(count(events, "err") == 0, f"{what}: refused")
+    for name in ["swap", "copy", "rcfg_ing_req_close", "hold"]:
+        bench.check(count(events, name) == 0, f"{what}: LLC MAINT produced {name}")
+    bench.check(bench.get("rcfg_reg_op") == CMD_MAINT, f"{what}: op")
+    return {"walk": sweep_done["cycle"] - start["cycle"], "wait": done["cycle"] - snap["cycle"],
+            "snapshot": snap["writes"], "sweep_writes": snap["sweep_writes"]}
+
+
+@cocotb.test()
+async def test_llc_maint(dut):
+    """LLC MAINT over a range, clean and clean-invalidate, with memory writes in flight: the walker
+    runs the slice scope, and CMD_DONE waits until every write of the snapshot has its B."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    await bench.reset()  # arms the checkers, which wait for a reset edge
+    await bench.wait_init()
+    bench.traffic.req_rate = 0.1
+    bench.density = [0.5, 0.3]
+    results = []
+    cases = [(0x100, 0x1FF, 0, (10, 150), 0.05, 1.0), (0x0, (1 << PAGE_W) - 1, 1, (10, 150), 0.05, 0.7),
+             (0x40, 0x40, 0, (400, 900), 0.0, 1.0), (0x10, 0x20, 1, (1, 3), 0.0, 1.0)]
+    for i, (base, limit, clean_inv, life, rate, slot_free) in enumerate(cases):
+        for memory in bench.memory:
+            memory.life = life
+            memory.rate = rate
+        for bank in bench.banks:
+            bank.slot_free = slot_free
+        epoch = bench.get("rcfg_reg_epoch")
+        events = await bench.command(op=CMD_MAINT, maint_llc=1, scope=SCOPE_RANGE, maint_base=base,
+                                     maint_limit=limit, maint_clean_inv=clean_inv)
+        what = f"LLC MAINT case {i}"
+        results.append(check_llc_maint(bench, events, what, base, limit, clean_inv))
+        bench.check(bench.get("rcfg_reg_epoch") == epoch, f"{what}: epoch changed")
+        for bank in bench.banks:
+            bench.check(bank.bi_made == 0, f"{what}: bank {bank.bank} made a BI")
+    dut._log.info("LLC MAINT steps: %s", results)
+    for memory in bench.memory:
+        memory.rate = 0.0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_maint_done_wait(dut):
+    """CMD_DONE of an LLC MAINT waits for a snapshot write that outlives the walk by far, and a
+    filter MAINT neither takes a snapshot nor waits on the memory masters."""
+    bench = Bench(dut, 13)
+    await bench.start()
+    await bench.reset()  # arms the checkers, which wait for a reset edge
+    await bench.wait_init()
+    bench.density = []
+    for memory in bench.memory:
+        memory.life = (3000, 3000)
+    bench.memory[1].write()
+    events = await bench.command(op=CMD_MAINT, maint_llc=1, scope=SCOPE_RANGE, maint_base=0x5,
+                                 maint_limit=0x9, maint_clean_inv=1)
+    result = check_llc_maint(bench, events, "long write", 0x5, 0x9, 1)
+    bench.check(result is not None and result["wait"] >= 3000 - result["walk"] - 20,
+                f"long write: CMD_DONE did not wait for it, {result}")
+
+    # a write joined after the snapshot is not waited for
+    snaps = len(bench.find("snap"))
+    bench.pending_cmd = {"op": CMD_MAINT, "maint_llc": 1, "scope": SCOPE_RANGE, "maint_base": 0,
+                         "maint_limit": 0, "maint_clean_inv": 0}
+    await bench.wait_for(lambda: len(bench.find("snap")) > snaps, 5000, "snapshot")
+    bench.memory[0].write()
+    await bench.wait_for(lambda: bench.get("rcfg_reg_busy") == 0, 200, "LLC MAINT done")
+    bench.check(bench.memory[0].writes, "the late write ended before CMD_DONE, test is void")
+    await bench.cycles(2)
+
+    # a filter MAINT with the busy held high completes anyway
+    for memory in bench.memory:
+        memory.life = (20000, 20000)
+        memory.write()
+        memory.snap()
+    events = await bench.command(op=CMD_MAINT, maint_llc=0, scope=SCOPE_RANGE, maint_base=0x5,
+                                 maint_limit=0x9, maint_clean_inv=1)
+    done = first(events, "done")
+    bench.check(done is not None and count(events, "snap") == 0, "filter MAINT")
+    bench.check(done is not None and done["snapshot_left"] > 0, "filter MAINT waited for the memory masters")
+    start = first(events, "start")
+    bench.check(start is not None and start["scope"]["llc"] == 0, "filter MAINT ran the slice scope")
+
+    # TARGET is ignored outside MAINT
+    result = await run_move(bench, {1: 3}, "MOVE with TARGET set", maint_llc=1)
+    bench.check(result is not None, "MOVE with TARGET set failed")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_maint_refusals(dut):
+    """An LLC MAINT with a scope other than range, or a range with base above limit, is refused as
+    class 7 and starts nothing. The engine then runs an LLC MAINT normally."""
+    bench = Bench(dut, 14)
+    await bench.start()
+    await bench.reset()  # arms the checkers, which wait for a reset edge
+    await bench.wait_init()
+    epoch = bench.get("rcfg_reg_epoch")
+    for scope, arg in [(SCOPE_CORE, 0), (SCOPE_CORE, 1), (SCOPE_DOMAIN, 0), (SCOPE_DOMAIN, 3),
+                       (SCOPE_RESERVED, 0)]:
+        events = await bench.command(op=CMD_MAINT, maint_llc=1, scope=scope, arg=arg,
+                                     maint_clean_inv=1)
+        check_refused(bench, events, f"LLC MAINT scope {scope} arg {arg}", epoch)
+    events = await bench.command(op=CMD_MAINT, maint_llc=1, scope=SCOPE_RANGE, maint_base=0x21,
+                                 maint_limit=0x20)
+    check_refused(bench, events, "LLC MAINT base above limit", epoch)
+    bench.check(bench.get("rcfg_reg_op") == CMD_MAINT, "op does not show the refused MAINT")
+    events = await bench.command(op=CMD_MAINT, maint_llc=1, scope=SCOPE_RANGE, maint_base=0x20,
+                                 maint_limit=0x20)
+    check_llc_maint(bench, events, "LLC MAINT after refusals", 0x20, 0x20, 0)
     bench.finish()
 
 
