@@ -10,6 +10,7 @@ chk/rwz_sweep_lag_chk.sv
 chk/rwz_rcfg_chk.sv
 chk/rwz_trk_chk.sv
 chk/rwz_regs_chk.sv
+chk/rwz_regs_llc_chk.sv
 chk/rwz_byp_chk.sv
 chk/rwz_cover_bank.sv
 chk/rwz_cover_top.sv

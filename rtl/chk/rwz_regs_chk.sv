@@ -6,7 +6,8 @@ module rwz_regs_chk
     localparam int unsigned LOG_SOURCES     = NUM_ERR_SOURCES + 1,
     localparam int unsigned NUM_ERR_CLASSES = 8,
     localparam int unsigned COUNT_W         = 32,
-    localparam int unsigned IRQ_W           = NUM_ERR_CLASSES + 1
+    localparam int unsigned NUM_LLC_CLASSES = 4,
+    localparam int unsigned IRQ_W           = NUM_ERR_CLASSES + 1 + NUM_LLC_CLASSES
 ) (
     input logic clk,
     input logic rst_n,
@@ -41,6 +42,7 @@ module rwz_regs_chk
     input logic                                          info_valid,
     input logic                                          info_overflow,
     input err_event_t                                    info,
+    input logic       [NUM_LLC_CLASSES-1:0]              llc_class_hit,
 
     // INTERRUPT
     input logic [IRQ_W-1:0] irq_status_q,
@@ -240,7 +242,14 @@ module rwz_regs_chk
   ) |-> info_overflow);
 
   // INTERRUPT
-  assign irq_cause = {rcfg_reg_done, log_class_hit};
+  assign irq_cause = {llc_class_hit, rcfg_reg_done, log_class_hit};
+
+  for (genvar c = 0; c < NUM_LLC_CLASSES; c++) begin : g_llc_class
+    a_llc_class_sets_irq_status :
+    assert property (@(posedge clk) disable iff (!checks_on) live_q && $past(
+        llc_class_hit[c]
+    ) |-> irq_status_q[NUM_ERR_CLASSES+1+c]);
+  end
 
   a_irq_is_status_and_enable :
   assert property (@(posedge clk) disable iff (!checks_on) node_irq == |(irq_status_q & irq_enable_q));

@@ -45,13 +45,27 @@ module rwz_regs
     // ECC INJECTION
     output logic         [NUM_BANKS-1:0] reg_pipe_inj_arm,
     output sf_codeword_t                 reg_pipe_inj_mask,
-    input  logic         [NUM_BANKS-1:0] pipe_reg_inj_done
+    input  logic         [NUM_BANKS-1:0] pipe_reg_inj_done,
+
+    // LAST-LEVEL CACHE
+    output logic                                                   reg_pipe_llc_alloc_dis,
+    input  llc_count_t        [NUM_BANKS-1:0][                1:0] pipe_reg_llc_count_s4,
+    input  logic              [NUM_BANKS-1:0][LLC_ERR_SOURCES-1:0] bank_llc_err_valid,
+    input  llc_err_event_t    [NUM_BANKS-1:0][LLC_ERR_SOURCES-1:0] bank_llc_err,
+    output logic              [NUM_BANKS-1:0]                      reg_pipe_llc_inj_arm,
+    output llc_tag_codeword_t                                      reg_pipe_llc_inj_mask,
+    input  logic              [NUM_BANKS-1:0]                      pipe_reg_llc_inj_done,
+    output logic              [NUM_BANKS-1:0]                      reg_llc_inj_arm,
+    output llc_codeword_t                                          reg_llc_inj_mask,
+    input  logic              [NUM_BANKS-1:0]                      llc_reg_inj_done
 );
 
   localparam int unsigned NUM_ERR_CLASSES = 8;
+  localparam int unsigned NUM_LLC_CLASSES = 4;
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned IRQ_W = NUM_ERR_CLASSES + 1;
+  localparam int unsigned IRQ_W = NUM_ERR_CLASSES + 1 + NUM_LLC_CLASSES;
   localparam int unsigned IRQ_CMD_DONE = NUM_ERR_CLASSES;
+  localparam int unsigned IRQ_LLC_LSB = IRQ_CMD_DONE + 1;  // classes 8 to 11
   localparam int unsigned INJ_HI_W = SF_CODEWORD_W - APB_DATA_W;
   localparam int unsigned LOG_SOURCES = NUM_ERR_SOURCES + 1;  // own refused commands last
 
@@ -75,6 +89,7 @@ module rwz_regs
   localparam apb_addr_t ADDR_ECC_INJ_CTRL = 12'h070;
   localparam apb_addr_t ADDR_ECC_INJ_MASK_LO = 12'h074;
   localparam apb_addr_t ADDR_ECC_INJ_MASK_HI = 12'h078;
+  localparam apb_addr_t ADDR_LLC = 12'h080;  // block of the LLC registers
   localparam apb_addr_t ADDR_DMASK = 12'h100;
   localparam apb_addr_t ADDR_SHADOW_DMASK = 12'h120;
   localparam apb_addr_t ADDR_WIN = 12'h200;
@@ -82,7 +97,7 @@ module rwz_regs
 
   // ADDRESS FIELDS
   localparam int unsigned WORD_LSB = 2;
-  localparam int unsigned BASE_W = 7;  // fixed registers below 0x080
+  localparam int unsigned BASE_W = 7;  // fixed registers below 0x080, LLC registers above
   localparam int unsigned DMASK_BLOCK_LSB = WORD_LSB + DOMAIN_W;
   localparam int unsigned WIN_FIELD_W = 2;
   localparam int unsigned WIN_IDX_LSB = WORD_LSB + WIN_FIELD_W;
@@ -111,10 +126,11 @@ module rwz_regs
 
   // FIXED VALUES
   localparam apb_data_t ID_VALUE = {16'h525A, 8'd1, 8'd0};  // "RZ", release 1.0
-  localparam apb_data_t BUILD_VALUE = {8'd0, 8'(TRK_ENTRIES), 8'(SET_W), 8'(NUM_CORES)};
+  localparam apb_data_t BUILD_VALUE = {8'(LLC_WAYS), 8'(TRK_ENTRIES), 8'(SET_W), 8'(NUM_CORES)};
   localparam apb_data_t CMD_MASK = cmd_fields();
   localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = (IRQ_W'(1) << IRQ_CMD_DONE) |
-      (IRQ_W'(1) << ERR_ECC_UNCORRECTED);
+      (IRQ_W'(1) << ERR_ECC_UNCORRECTED) | (IRQ_W'(1) << (IRQ_LLC_LSB + int'(LLC_ERR_TAG_UNCORRECTED))) |
+      (IRQ_W'(1) << (IRQ_LLC_LSB + int'(LLC_ERR_DATA_UNCORRECTED)));
 
   // APB STATE
   logic ready_q;
@@ -195,6 +211,12 @@ module rwz_regs
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_ERR_CLASSES-1:0][COUNT_W-1:0] err_count;
   logic [PA_W-1:0] info_pa;
+
+  // LLC REGISTERS
+  apb_data_t llc_read_data;
+  logic llc_mapped;
+  logic llc_writable;
+  logic [NUM_LLC_CLASSES-1:0] llc_class_hit;
 
   // COUNTER DECODE
   // The read is decoded in the setup cycle, the write from the registered address.
@@ -301,6 +323,10 @@ module rwz_regs
             end
           end
         endcase
+      end else if (in_block(apb_paddr, ADDR_LLC, BASE_W)) begin
+        addr_mapped   = llc_mapped;
+        addr_writable = llc_mapped && llc_writable;
+        read_data     = llc_read_data;
       end else if (in_block(apb_paddr, ADDR_DMASK, DMASK_BLOCK_LSB)) begin
         addr_mapped = 1'b1;
         read_data   = apb_data_t'(dec_reg_active_dmask[apb_paddr[WORD_LSB+:DOMAIN_W]]);
@@ -489,6 +515,7 @@ module rwz_regs
         cmd_q.op              <= cmd_write.op;
         cmd_q.window          <= cmd_write.window;
         cmd_q.maint_clean_inv <= cmd_write.maint_op;
+        cmd_q.maint_llc       <= cmd_write.target;
         cmd_q.scope           <= cmd_write.scope;
         cmd_q.arg             <= cmd_write.arg;
         cmd_q.maint_base      <= maint_base_q;
@@ -537,6 +564,8 @@ module rwz_regs
     end
     irq_status_next[NUM_ERR_CLASSES-1:0] = irq_status_next[NUM_ERR_CLASSES-1:0] | log_class_hit;
     irq_status_next[IRQ_CMD_DONE] = irq_status_next[IRQ_CMD_DONE] || rcfg_reg_done;
+    irq_status_next[IRQ_LLC_LSB+:NUM_LLC_CLASSES] = irq_status_next[IRQ_LLC_LSB+:NUM_LLC_CLASSES] |
+        llc_class_hit;
     irq_enable_next = we_irq_enable ? apb_pwdata[IRQ_W-1:0] : irq_enable_q;
   end
 
@@ -580,5 +609,29 @@ module rwz_regs
 
   assign reg_pipe_inj_arm  = inj_arm_q;
   assign reg_pipe_inj_mask = inj_mask_q;
+
+  // LLC REGISTERS
+  rwz_regs_llc u_llc (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .apb_read_addr         (apb_paddr),
+      .llc_apb_read_data     (llc_read_data),
+      .llc_apb_mapped        (llc_mapped),
+      .llc_apb_writable      (llc_writable),
+      .apb_write_valid       (write_fire && in_block(addr_q, ADDR_LLC, BASE_W)),
+      .apb_write_addr        (addr_q),
+      .apb_write_data        (apb_pwdata),
+      .llc_irq_class_hit     (llc_class_hit),
+      .reg_pipe_llc_alloc_dis(reg_pipe_llc_alloc_dis),
+      .pipe_reg_llc_count_s4 (pipe_reg_llc_count_s4),
+      .bank_llc_err_valid    (bank_llc_err_valid),
+      .bank_llc_err          (bank_llc_err),
+      .reg_pipe_llc_inj_arm  (reg_pipe_llc_inj_arm),
+      .reg_pipe_llc_inj_mask (reg_pipe_llc_inj_mask),
+      .pipe_reg_llc_inj_done (pipe_reg_llc_inj_done),
+      .reg_llc_inj_arm       (reg_llc_inj_arm),
+      .reg_llc_inj_mask      (reg_llc_inj_mask),
+      .llc_reg_inj_done      (llc_reg_inj_done)
+  );
 
 endmodule

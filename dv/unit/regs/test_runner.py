@@ -17,9 +17,12 @@ SOURCES = [
     RTL / "pkg" / "rwz_pkg.sv",
     RTL / "ingress" / "rwz_decode.sv",
     RTL / "regs" / "rwz_regs_err_log.sv",
+    RTL / "regs" / "rwz_regs_llc_log.sv",
+    RTL / "regs" / "rwz_regs_llc.sv",
     RTL / "regs" / "rwz_regs.sv",
     RTL / "chk" / "rwz_decode_chk.sv",
     RTL / "chk" / "rwz_regs_chk.sv",
+    RTL / "chk" / "rwz_regs_llc_chk.sv",
     RTL / "chk" / "rwz_decode_bind.sv",
     RTL / "chk" / "rwz_regs_bind.sv",
     HERE / "rwz_regs_unit_top.sv",
@@ -72,7 +75,7 @@ def test_header_matches_map():
     for cls, name in enumerate(counters):
         assert defines[name] == test_regs.RWZ_CNT + 4 * cls, name
     assert defines["RWZ_ID_VALUE"] == 0x525A0100
-    assert defines["RWZ_IRQ_ENABLE_RESET"] == 0x102
+    assert defines["RWZ_IRQ_ENABLE_RESET"] == test_regs.IRQ_ENABLE_RESET
     assert defines["RWZ_IRQ_CMD_DONE"] == test_regs.IRQ_CMD_DONE
 
 
