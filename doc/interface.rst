@@ -1382,7 +1382,7 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
      - RWZ_BUILD
      - RO
      - per build
-     - Build sizes: 0x00400A10 full, 0x00400810 layout, 0x00100204 formal
+     - Build sizes: 0x08400A10 full, 0x08400810 layout, 0x08100204 formal
    * - 0x008
      - RWZ_MODE
      - RW
@@ -1401,7 +1401,7 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
    * - 0x014
      - RWZ_IRQ_ENABLE
      - RW
-     - 0x00000102
+     - 0x00001502
      - Interrupt enables
    * - 0x020
      - RWZ_RCFG_CMD
@@ -1453,6 +1453,66 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
      - RW
      - 0x00000000
      - Codeword bits above 31 to flip
+   * - 0x080
+     - RWZ_LLC_CTRL
+     - RW
+     - 0x00000000
+     - Slice control
+   * - 0x084
+     - RWZ_LLC_ERR_INFO
+     - W1C, bit 0
+     - 0x00000000
+     - First captured LLC error
+   * - 0x088
+     - RWZ_LLC_ERR_ADDR_LO
+     - RO
+     - 0x00000000
+     - PA[31:0] of the captured LLC error
+   * - 0x08C
+     - RWZ_LLC_ERR_ADDR_HI
+     - RO
+     - 0x00000000
+     - PA[39:32] of the captured LLC error in bits 7:0
+   * - 0x090 + 4(c - 8)
+     - RWZ_CNT[c], c = 8..11
+     - RW, write clears
+     - 0x00000000
+     - Errors of class c (see `LLC errors`_)
+   * - 0x0A0 + 4b
+     - RWZ_LLC_HIT[b], b = 0..1
+     - RW, write clears
+     - 0x00000000
+     - Hits of bank b
+   * - 0x0A8 + 4b
+     - RWZ_LLC_MISS[b], b = 0..1
+     - RW, write clears
+     - 0x00000000
+     - Misses of bank b
+   * - 0x0B0 + 4b
+     - RWZ_LLC_DIRTY_EVICT[b], b = 0..1
+     - RW, write clears
+     - 0x00000000
+     - Dirty victims of bank b
+   * - 0x0C0
+     - RWZ_LLC_INJ_CTRL
+     - RW
+     - 0x00000000
+     - LLC ECC injection control
+   * - 0x0C4
+     - RWZ_LLC_INJ_MASK_LO
+     - RW
+     - 0x00000000
+     - Codeword bits 31:0 to flip
+   * - 0x0C8
+     - RWZ_LLC_INJ_MASK_MID
+     - RW
+     - 0x00000000
+     - Codeword bits 63:32 to flip
+   * - 0x0CC
+     - RWZ_LLC_INJ_MASK_HI
+     - RW
+     - 0x00000000
+     - Codeword bits 71:64 to flip, in bits 7:0
    * - 0x100 + 4d
      - RWZ_DMASK[d], d = 0..7
      - RO
@@ -1497,10 +1557,12 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
 The counters are named after their classes, in class order: RWZ_CNT_ECC_CORR
 (0x050), RWZ_CNT_ECC_UNCORR (0x054), RWZ_CNT_DOMAIN (0x058),
 RWZ_CNT_PROTOCOL (0x05C), RWZ_CNT_MEM_RD (0x060), RWZ_CNT_MEM_WR (0x064),
-RWZ_CNT_BYP_DECERR (0x068) and RWZ_CNT_CMD_REFUSED (0x06C).
+RWZ_CNT_BYP_DECERR (0x068), RWZ_CNT_CMD_REFUSED (0x06C), RWZ_CNT_LLC_TAG_CORR
+(0x090), RWZ_CNT_LLC_TAG_UNCORR (0x094), RWZ_CNT_LLC_DATA_CORR (0x098) and
+RWZ_CNT_LLC_DATA_UNCORR (0x09C).
 
-Unlisted bits read zero and ignore writes. A write to RWZ_ERR_INFO with bit 0
-clear is accepted and changes nothing. Shadow and locked registers answer
+Unlisted bits read zero and ignore writes. A write to RWZ_ERR_INFO or
+RWZ_LLC_ERR_INFO with bit 0 clear is accepted and changes nothing. Shadow and locked registers answer
 a write with PSLVERR while RWZ_STATUS.BUSY is set, and a write to a read-only
 register always does. A read of a mapped register never answers PSLVERR.
 
@@ -1536,6 +1598,11 @@ register always does. A read of a mapped register never answers PSLVERR.
      - 23:16
      - TRK_ENTRIES
      - Tracker entries per bank
+   * - RWZ_BUILD
+     - 31:24
+     - LLC_WAYS
+     - LLC ways per set (8, or 0 for a node without the slice). The slice
+       has the filter's sets.
    * - RWZ_MODE
      - 0
      - STRICT
@@ -1567,6 +1634,11 @@ register always does. A read of a mapped register never answers PSLVERR.
      - CMD_DONE
      - A command finished. For MOVE and WINDOW the new masks or window are
        live.
+   * - RWZ_IRQ_STATUS, RWZ_IRQ_ENABLE
+     - 12:9
+     - LLC_ERR
+     - One bit per LLC error class, bit c + 1 for class c (see
+       `LLC errors`_)
    * - RWZ_RCFG_CMD
      - 1:0
      - OP
@@ -1583,6 +1655,11 @@ register always does. A read of a mapped register never answers PSLVERR.
      - 10:9
      - SCOPE
      - 0 range, 1 core, 2 domain, 3 reserved
+   * - RWZ_RCFG_CMD
+     - 11
+     - TARGET
+     - MAINT target, 0 filter, 1 LLC (see `LLC maintenance`_). Ignored
+       unless OP is MAINT.
    * - RWZ_RCFG_CMD
      - 19:16
      - ARG
@@ -1638,6 +1715,65 @@ register always does. A read of a mapped register never answers PSLVERR.
      - MASK
      - Codeword bits 32 and up. Bits at and above the codeword width less 32
        read zero.
+   * - RWZ_LLC_CTRL
+     - 0
+     - ALLOC_DIS
+     - No new allocation in either bank
+   * - RWZ_LLC_ERR_INFO
+     - 0
+     - VALID
+     - An LLC error is captured. Write 1 to clear it, OVERFLOW and the
+       captured fields.
+   * - RWZ_LLC_ERR_INFO
+     - 1
+     - OVERFLOW
+     - An LLC error was counted that the capture does not hold
+   * - RWZ_LLC_ERR_INFO
+     - 7:4
+     - CLASS
+     - Error class, 8 to 11
+   * - RWZ_LLC_ERR_INFO
+     - 8
+     - BANK
+     - Bank that logged it
+   * - RWZ_LLC_ERR_INFO
+     - 14:12
+     - WAY
+     - LLC way
+   * - RWZ_LLC_ERR_INFO
+     - 18:16
+     - WORD
+     - Lowest bad word (classes 10 and 11)
+   * - RWZ_LLC_ERR_INFO
+     - 31:24
+     - SYNDROME
+     - Tag syndrome in bits 30:24 (classes 8 and 9), word syndrome
+       (classes 10 and 11)
+   * - RWZ_LLC_HIT, RWZ_LLC_MISS, RWZ_LLC_DIRTY_EVICT
+     - 31:0
+     - COUNT
+     - Saturates at all ones. Any write clears it.
+   * - RWZ_LLC_INJ_CTRL
+     - 0
+     - ARM
+     - Flip the mask bits in the next write of the chosen array and bank.
+       Clears itself when used.
+   * - RWZ_LLC_INJ_CTRL
+     - 1
+     - BANK
+     - Bank to inject into
+   * - RWZ_LLC_INJ_CTRL
+     - 2
+     - ARRAY
+     - 0 tag, 1 data
+   * - RWZ_LLC_INJ_CTRL
+     - 6:4
+     - WORD
+     - Data word to inject into (ARRAY = 1)
+   * - RWZ_LLC_INJ_MASK_HI
+     - 7:0
+     - MASK
+     - Codeword bits 71:64
    * - RWZ_DMASK, RWZ_SHADOW_DMASK
      - 15:0
      - CORES
@@ -1656,14 +1792,15 @@ more cycles after the access cycle of the write. An earlier request may be
 looked up under either mode, because the mode is read when a request enters
 the pipeline and again at each retry.
 
-Only interrupt enables for CMD_DONE and for uncorrected tag errors are set at
-reset, so those two raise ``node_irq`` without setup. RWZ_STATUS reads
+Only the interrupt enables for CMD_DONE, for uncorrected tag errors and for the
+two uncorrected LLC classes (bits 10 and 12) are set at reset, so those causes
+raise ``node_irq`` without setup. RWZ_STATUS reads
 0x00000003 while the init walk runs and 0x00000000 after it.
 
 A write of RWZ_RCFG_CMD while BUSY is clear starts the command. A write with
 OP = 0 starts nothing, logs nothing and leaves BUSY and RWZ_STATUS.OP
 unchanged. Every write of the register that is not answered with PSLVERR sets
-its readback to the written value masked to the defined fields (0x000F0773),
+its readback to the written value masked to the defined fields (0x000F0F73),
 also one with OP = 0 and one refused later for its arguments. BUSY is set from
 the cycle after the write, so the next transfer already sees it. A MAINT
 takes its range from RWZ_MAINT_BASE and RWZ_MAINT_LIMIT as they are at the
@@ -2408,176 +2545,40 @@ ARM clears itself when the flip is applied.
 LLC registers
 ~~~~~~~~~~~~~
 
-The slice needs the registers below, at proposed offsets in free space of the
-map. The register map, the register header and their checks change together
-with the register block in the step that builds the slice, so these
-registers are not yet listed under `Register map`_.
+The slice's registers are listed under `Register map`_, at offsets 0x080 to
+0x0CC, with their fields. The slice also adds TARGET to RWZ_RCFG_CMD, interrupt
+bits 9 to 12 for classes 8 to 11 (their reset enables give RWZ_IRQ_ENABLE
+0x00001502), and LLC_WAYS to RWZ_BUILD. RWZ_ID keeps its value.
 
-.. list-table:: Proposed LLC registers
-   :header-rows: 1
-   :widths: 12 26 14 14 34
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Description
-   * - 0x080
-     - RWZ_LLC_CTRL
-     - RW
-     - 0x00000000
-     - Slice control
-   * - 0x084
-     - RWZ_LLC_ERR_INFO
-     - W1C, bit 0
-     - 0x00000000
-     - First captured LLC error
-   * - 0x088
-     - RWZ_LLC_ERR_ADDR_LO
-     - RO
-     - 0x00000000
-     - PA[31:0] of the captured LLC error
-   * - 0x08C
-     - RWZ_LLC_ERR_ADDR_HI
-     - RO
-     - 0x00000000
-     - PA[39:32] of the captured LLC error in bits 7:0
-   * - 0x090 + 4(c - 8)
-     - RWZ_CNT[c], c = 8..11
-     - RW, write clears
-     - 0x00000000
-     - Errors of class c: RWZ_CNT_LLC_TAG_CORR, RWZ_CNT_LLC_TAG_UNCORR,
-       RWZ_CNT_LLC_DATA_CORR, RWZ_CNT_LLC_DATA_UNCORR
-   * - 0x0A0 + 4b
-     - RWZ_LLC_HIT[b], b = 0..1
-     - RW, write clears
-     - 0x00000000
-     - Hits of bank b
-   * - 0x0A8 + 4b
-     - RWZ_LLC_MISS[b]
-     - RW, write clears
-     - 0x00000000
-     - Misses of bank b
-   * - 0x0B0 + 4b
-     - RWZ_LLC_DIRTY_EVICT[b]
-     - RW, write clears
-     - 0x00000000
-     - Dirty victims of bank b
-   * - 0x0C0
-     - RWZ_LLC_INJ_CTRL
-     - RW
-     - 0x00000000
-     - LLC ECC injection control
-   * - 0x0C4
-     - RWZ_LLC_INJ_MASK_LO
-     - RW
-     - 0x00000000
-     - Codeword bits 31:0 to flip
-   * - 0x0C8
-     - RWZ_LLC_INJ_MASK_MID
-     - RW
-     - 0x00000000
-     - Codeword bits 63:32 to flip
-   * - 0x0CC
-     - RWZ_LLC_INJ_MASK_HI
-     - RW
-     - 0x00000000
-     - Codeword bits 71:64 to flip, in bits 7:0
-
-.. list-table:: Proposed LLC register fields
-   :header-rows: 1
-   :widths: 24 10 16 50
-
-   * - Register
-     - Bits
-     - Field
-     - Description
-   * - RWZ_LLC_CTRL
-     - 0
-     - ALLOC_DIS
-     - No new allocation in either bank
-   * - RWZ_LLC_ERR_INFO
-     - 0
-     - VALID
-     - An LLC error is captured. Write 1 to clear it, OVERFLOW and the
-       captured fields.
-   * - RWZ_LLC_ERR_INFO
-     - 1
-     - OVERFLOW
-     - An LLC error was counted that the capture does not hold
-   * - RWZ_LLC_ERR_INFO
-     - 7:4
-     - CLASS
-     - Error class, 8 to 11
-   * - RWZ_LLC_ERR_INFO
-     - 8
-     - BANK
-     - Bank that logged it
-   * - RWZ_LLC_ERR_INFO
-     - 14:12
-     - WAY
-     - LLC way
-   * - RWZ_LLC_ERR_INFO
-     - 18:16
-     - WORD
-     - Lowest bad word (classes 10 and 11)
-   * - RWZ_LLC_ERR_INFO
-     - 31:24
-     - SYNDROME
-     - Tag syndrome in bits 30:24 (classes 8 and 9), word syndrome
-       (classes 10 and 11)
-   * - RWZ_LLC_HIT, RWZ_LLC_MISS, RWZ_LLC_DIRTY_EVICT
-     - 31:0
-     - COUNT
-     - Saturates at all ones. Any write clears it.
-   * - RWZ_LLC_INJ_CTRL
-     - 0
-     - ARM
-     - Flip the mask bits in the next write of the chosen array and bank.
-       Clears itself when used.
-   * - RWZ_LLC_INJ_CTRL
-     - 1
-     - BANK
-     - Bank to inject into
-   * - RWZ_LLC_INJ_CTRL
-     - 2
-     - ARRAY
-     - 0 tag, 1 data
-   * - RWZ_LLC_INJ_CTRL
-     - 6:4
-     - WORD
-     - Data word to inject into (ARRAY = 1)
-
-The set of a captured error is given by the set index bits of its line
-address (PA[16:7] in the full build). Mask bits above the chosen codeword's
-width are ignored. Fields that a class does not use read zero.
+RWZ_LLC_ERR_INFO, RWZ_LLC_ERR_ADDR_LO and RWZ_LLC_ERR_ADDR_HI capture classes 8
+to 11 as RWZ_ERR_INFO and its address registers capture the others, with the
+capture order given under `LLC errors`_. The set of a captured error is given
+by the set index bits of its line address (PA[16:7] in the full build), and
+fields that a class does not use read zero. RWZ_LLC_ERR_INFO reads zero while
+VALID is clear.
 
 A hit or a miss is counted for each lookup that stands of a request that
 needs data, a WriteBack and a bypass piece. Evicts, CleanUnique granted CompE,
 BIs and sweep passes are not counted, so the hits and misses of a bank add up
 to those lookups. A dirty eviction is counted for each dirty victim of an
 allocation, which is one AW of the victim's line. Writes of an LLC MAINT are
-not counted. An event shows in its counter from the second cycle after the
-lookup, and a write to a counter in the cycle of an event clears it and then
-counts the event, as for RWZ_CNT.
+not counted. The two lanes of a bank can each count an event in one cycle.
+An event shows in its counter from the second cycle after the lookup, and a
+write to a counter in the cycle of an event clears it and then counts the
+event, as for RWZ_CNT.
 
 RWZ_LLC_CTRL.ALLOC_DIS applies to every request whose REQ transfer comes two or
 more cycles after the access cycle of the write, as RWZ_MODE does. An earlier
 request, and a release or bypass piece in flight at the write, may be looked
-up under either value.
+up under either value. The register is not locked while a command runs.
 
-The slice also changes three registers of the map:
-
-- RWZ_RCFG_CMD gains TARGET in bit 11 (0 filter, 1 LLC), so its readback mask
-  becomes 0x000F0F73. TARGET is ignored unless OP is MAINT.
-- RWZ_IRQ_STATUS and RWZ_IRQ_ENABLE gain bits 9 to 12 for classes 8 to 11
-  (bit c + 1 for class c). The enables of the two uncorrected classes (bits
-  10 and 12) are set at reset, as that of the uncorrected tag error is, so
-  RWZ_IRQ_ENABLE resets to 0x00001502.
-- RWZ_BUILD gains LLC_WAYS in bits 31:24 (8, or 0 for a node without the
-  slice), so it reads 0x08400A10 in the full build, 0x08400810 in the
-  layout build and 0x08100204 in the formal build. The slice's sets are the
-  filter's (SET_BITS). RWZ_ID has no free bits and keeps its value.
+The injection mask holds one 72-bit codeword. With ARRAY = 0 its low bits
+flip the tag codeword as laid out under `Codewords`_, and mask bits above the
+tag codeword's width are ignored. With ARRAY = 1 bits 63:0 flip the data bits
+of word WORD and bits 71:64 its check bits. ARM stays set until the armed
+array of the chosen bank applies the flip, and a write of RWZ_LLC_INJ_CTRL
+replaces ARM, BANK, ARRAY and WORD, also in the cycle in which an armed flip is
+applied. The filter's RWZ_ECC_INJ_CTRL is independent of it.
 
 Performance targets
 ~~~~~~~~~~~~~~~~~~~

@@ -25,9 +25,27 @@
 #define RWZ_ECC_INJ_CTRL         0x070u
 #define RWZ_ECC_INJ_MASK_LO      0x074u
 #define RWZ_ECC_INJ_MASK_HI      0x078u
+#define RWZ_LLC_CTRL             0x080u
+#define RWZ_LLC_ERR_INFO         0x084u
+#define RWZ_LLC_ERR_ADDR_LO      0x088u
+#define RWZ_LLC_ERR_ADDR_HI      0x08Cu
+#define RWZ_CNT_LLC_TAG_CORR     0x090u
+#define RWZ_CNT_LLC_TAG_UNCORR   0x094u
+#define RWZ_CNT_LLC_DATA_CORR    0x098u
+#define RWZ_CNT_LLC_DATA_UNCORR  0x09Cu
+#define RWZ_LLC_INJ_CTRL         0x0C0u
+#define RWZ_LLC_INJ_MASK_LO      0x0C4u
+#define RWZ_LLC_INJ_MASK_MID     0x0C8u
+#define RWZ_LLC_INJ_MASK_HI      0x0CCu
 
-#define RWZ_NUM_ERR_CLASSES      8u
-#define RWZ_CNT(cls)             (0x050u + 4u * (cls))
+/* classes 8 to 11 follow the LLC registers' block at 0x090 */
+#define RWZ_NUM_ERR_CLASSES      12u
+#define RWZ_CNT(cls)             (0x050u + 4u * (cls) + 0x20u * ((cls) >> 3))
+
+#define RWZ_NUM_BANKS            2u
+#define RWZ_LLC_HIT(b)           (0x0A0u + 4u * (b))
+#define RWZ_LLC_MISS(b)          (0x0A8u + 4u * (b))
+#define RWZ_LLC_DIRTY_EVICT(b)   (0x0B0u + 4u * (b))
 
 #define RWZ_NUM_DOMAINS          8u
 #define RWZ_NUM_WINDOWS          8u
@@ -58,6 +76,8 @@
 #define RWZ_BUILD_SET_BITS_SHIFT    8u
 #define RWZ_BUILD_TRK_ENTRIES_MASK  0x00FF0000u
 #define RWZ_BUILD_TRK_ENTRIES_SHIFT 16u
+#define RWZ_BUILD_LLC_WAYS_MASK     0xFF000000u
+#define RWZ_BUILD_LLC_WAYS_SHIFT    24u
 
 /* RWZ_MODE */
 #define RWZ_MODE_STRICT          0x00000001u
@@ -79,15 +99,22 @@
 #define RWZ_ERR_MEM_WRITE        5u
 #define RWZ_ERR_BYPASS_DECODE    6u
 #define RWZ_ERR_COMMAND          7u
+#define RWZ_ERR_LLC_TAG_CORRECTED    8u
+#define RWZ_ERR_LLC_TAG_UNCORRECTED  9u
+#define RWZ_ERR_LLC_DATA_CORRECTED   10u
+#define RWZ_ERR_LLC_DATA_UNCORRECTED 11u
 
-/* RWZ_CNT, saturating, any write clears */
+/* RWZ_CNT and the LLC counters, saturating, any write clears */
 #define RWZ_CNT_MAX              0xFFFFFFFFu
 
 /* RWZ_IRQ_STATUS AND RWZ_IRQ_ENABLE */
-#define RWZ_IRQ_ERR(cls)         (1u << (cls))
+/* class c sets bit c up to class 7, and bit c + 1 from class 8 on */
+#define RWZ_IRQ_ERR(cls)         (1u << ((cls) + ((cls) >> 3)))
 #define RWZ_IRQ_ERR_MASK         0x000000FFu
 #define RWZ_IRQ_CMD_DONE         0x00000100u
-#define RWZ_IRQ_ENABLE_RESET     0x00000102u
+#define RWZ_IRQ_LLC_ERR_MASK     0x00001E00u
+#define RWZ_IRQ_LLC_ERR_SHIFT    9u
+#define RWZ_IRQ_ENABLE_RESET     0x00001502u
 #define RWZ_IRQ_CMD_REFUSED      RWZ_IRQ_ERR(RWZ_ERR_COMMAND)
 
 /* RWZ_RCFG_CMD */
@@ -108,6 +135,10 @@
 #define RWZ_RCFG_SCOPE_RANGE     0u
 #define RWZ_RCFG_SCOPE_CORE      1u
 #define RWZ_RCFG_SCOPE_DOMAIN    2u
+#define RWZ_RCFG_TARGET_MASK     0x00000800u
+#define RWZ_RCFG_TARGET_SHIFT    11u
+#define RWZ_RCFG_TARGET_FILTER   0u
+#define RWZ_RCFG_TARGET_LLC      1u
 #define RWZ_RCFG_ARG_MASK        0x000F0000u
 #define RWZ_RCFG_ARG_SHIFT       16u
 
@@ -141,5 +172,38 @@
 #define RWZ_ECC_INJ_ARM          0x00000001u
 #define RWZ_ECC_INJ_BANK         0x00000002u
 #define RWZ_ECC_INJ_BANK_SHIFT   1u
+
+/* RWZ_LLC_CTRL */
+#define RWZ_LLC_CTRL_ALLOC_DIS   0x00000001u
+
+/* RWZ_LLC_ERR_INFO */
+#define RWZ_LLC_ERR_INFO_VALID          0x00000001u
+#define RWZ_LLC_ERR_INFO_OVERFLOW       0x00000002u
+#define RWZ_LLC_ERR_INFO_CLASS_MASK     0x000000F0u
+#define RWZ_LLC_ERR_INFO_CLASS_SHIFT    4u
+#define RWZ_LLC_ERR_INFO_BANK           0x00000100u
+#define RWZ_LLC_ERR_INFO_WAY_MASK       0x00007000u
+#define RWZ_LLC_ERR_INFO_WAY_SHIFT      12u
+#define RWZ_LLC_ERR_INFO_WORD_MASK      0x00070000u
+#define RWZ_LLC_ERR_INFO_WORD_SHIFT     16u
+#define RWZ_LLC_ERR_INFO_SYNDROME_MASK  0xFF000000u
+#define RWZ_LLC_ERR_INFO_SYNDROME_SHIFT 24u
+
+/* RWZ_LLC_ERR_ADDR_HI */
+#define RWZ_LLC_ERR_ADDR_HI_MASK 0x000000FFu
+
+/* RWZ_LLC_INJ_CTRL */
+#define RWZ_LLC_INJ_ARM          0x00000001u
+#define RWZ_LLC_INJ_BANK         0x00000002u
+#define RWZ_LLC_INJ_BANK_SHIFT   1u
+#define RWZ_LLC_INJ_ARRAY        0x00000004u
+#define RWZ_LLC_INJ_ARRAY_TAG    0u
+#define RWZ_LLC_INJ_ARRAY_DATA   1u
+#define RWZ_LLC_INJ_ARRAY_SHIFT  2u
+#define RWZ_LLC_INJ_WORD_MASK    0x00000070u
+#define RWZ_LLC_INJ_WORD_SHIFT   4u
+
+/* RWZ_LLC_INJ_MASK_HI, check bits of the data codeword */
+#define RWZ_LLC_INJ_MASK_HI_MASK 0x000000FFu
 
 #endif

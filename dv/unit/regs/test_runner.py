@@ -68,15 +68,31 @@ def test_header_matches_map():
         defines[name] = int(value, 0)
     for name in ("RWZ_ID", "RWZ_BUILD", "RWZ_MODE", "RWZ_STATUS", "RWZ_IRQ_STATUS", "RWZ_IRQ_ENABLE",
                  "RWZ_RCFG_CMD", "RWZ_MAINT_BASE", "RWZ_MAINT_LIMIT", "RWZ_ERR_INFO", "RWZ_ERR_ADDR_LO",
-                 "RWZ_ERR_ADDR_HI", "RWZ_ECC_INJ_CTRL", "RWZ_ECC_INJ_MASK_LO", "RWZ_ECC_INJ_MASK_HI"):
+                 "RWZ_ERR_ADDR_HI", "RWZ_ECC_INJ_CTRL", "RWZ_ECC_INJ_MASK_LO", "RWZ_ECC_INJ_MASK_HI",
+                 "RWZ_LLC_CTRL", "RWZ_LLC_ERR_INFO", "RWZ_LLC_ERR_ADDR_LO", "RWZ_LLC_ERR_ADDR_HI",
+                 "RWZ_LLC_INJ_CTRL", "RWZ_LLC_INJ_MASK_LO", "RWZ_LLC_INJ_MASK_MID", "RWZ_LLC_INJ_MASK_HI"):
         assert defines[name] == getattr(test_regs, name), name
     counters = ["RWZ_CNT_ECC_CORR", "RWZ_CNT_ECC_UNCORR", "RWZ_CNT_DOMAIN", "RWZ_CNT_PROTOCOL",
                 "RWZ_CNT_MEM_RD", "RWZ_CNT_MEM_WR", "RWZ_CNT_BYP_DECERR", "RWZ_CNT_CMD_REFUSED"]
     for cls, name in enumerate(counters):
         assert defines[name] == test_regs.RWZ_CNT + 4 * cls, name
+    llc_counters = ["RWZ_CNT_LLC_TAG_CORR", "RWZ_CNT_LLC_TAG_UNCORR", "RWZ_CNT_LLC_DATA_CORR",
+                    "RWZ_CNT_LLC_DATA_UNCORR"]
+    for index, name in enumerate(llc_counters):
+        assert defines[name] == test_regs.RWZ_LLC_CNT + 4 * index, name
+        assert defines["RWZ_ERR_LLC_" + name[12:].replace("CORR", "CORRECTED")] == 8 + index, name
     assert defines["RWZ_ID_VALUE"] == 0x525A0100
     assert defines["RWZ_IRQ_ENABLE_RESET"] == test_regs.IRQ_ENABLE_RESET
     assert defines["RWZ_IRQ_CMD_DONE"] == test_regs.IRQ_CMD_DONE
+
+    # the class macros reach every class, bit c + 1 of the interrupt registers from class 8 on
+    _, functions = header_defines()
+    for cls in range(12):
+        offset = test_regs.RWZ_CNT + 4 * cls if cls < 8 else test_regs.RWZ_LLC_CNT + 4 * (cls - 8)
+        argument, body = functions["RWZ_CNT"]
+        assert eval(body, {}, {argument: cls}) == offset, f"RWZ_CNT({cls})"
+        argument, body = functions["RWZ_IRQ_ERR"]
+        assert eval(body, {}, {argument: cls}) == 1 << (cls if cls < 8 else cls + 1), f"RWZ_IRQ_ERR({cls})"
 
 
 # HEADER AGAINST THE SPECIFICATION
@@ -85,14 +101,18 @@ HEADER_PREFIX = {
     "RWZ_IRQ_STATUS": "RWZ_IRQ_", "RWZ_RCFG_CMD": "RWZ_RCFG_", "RWZ_MAINT_BASE": "RWZ_", "RWZ_ERR_INFO": "RWZ_ERR_INFO_",
     "RWZ_CNT": "RWZ_CNT_", "RWZ_ECC_INJ_CTRL": "RWZ_ECC_INJ_", "RWZ_ECC_INJ_MASK_HI": "RWZ_ECC_INJ_MASK_HI_",
     "RWZ_DMASK": "RWZ_DMASK_", "RWZ_WIN_BASE": "RWZ_", "RWZ_WIN_CTRL": "RWZ_WIN_CTRL_",
+    "RWZ_LLC_CTRL": "RWZ_LLC_CTRL_", "RWZ_LLC_ERR_INFO": "RWZ_LLC_ERR_INFO_", "RWZ_LLC_HIT": "RWZ_LLC_",
+    "RWZ_LLC_INJ_CTRL": "RWZ_LLC_INJ_", "RWZ_LLC_INJ_MASK_HI": "RWZ_LLC_INJ_MASK_HI_",
 }
 # fields whose header name is not the register prefix and field name
-HEADER_FIELD = {("RWZ_CNT", "COUNT"): "RWZ_CNT_MAX"}
+HEADER_FIELD = {("RWZ_CNT", "COUNT"): "RWZ_CNT_MAX", ("RWZ_LLC_HIT", "COUNT"): "RWZ_CNT_MAX",
+                ("RWZ_LLC_INJ_MASK_HI", "MASK"): "RWZ_LLC_INJ_MASK_HI_MASK"}
 # a field that fills the whole register needs no mask of its own
 WHOLE_REGISTER = {("RWZ_ECC_INJ_MASK_HI", "MASK")}
 # page fields sit at bit 0, and their own shift turns an address into a page number
 ADDRESS_SHIFT = {"RWZ_PAGE": "RWZ_PAGE_ADDR_SHIFT"}
-ENCODING_PREFIX = {"OP": "RWZ_RCFG_OP_", "MAINT_OP": "RWZ_RCFG_MAINT_", "SCOPE": "RWZ_RCFG_SCOPE_"}
+ENCODING_PREFIX = {"OP": "RWZ_RCFG_OP_", "MAINT_OP": "RWZ_RCFG_MAINT_", "SCOPE": "RWZ_RCFG_SCOPE_",
+                   "TARGET": "RWZ_RCFG_TARGET_"}
 
 
 def header_defines():
@@ -126,23 +146,29 @@ def test_header_offsets_match_spec():
     plain, functions = header_defines()
     checked = 0
     for offset, name, *_ in spec_table(".. list-table::\n   :header-rows: 1\n   :widths: 12 24 10 14 40"):
-        base, *step = re.findall(r"0x[0-9A-Fa-f]+|\d+", offset)
         register = name.split("[")[0].split(",")[0].strip()
         if "[" not in name:
-            assert plain.get(register) == int(base, 0), f"{register}: header {plain.get(register)}, map {offset}"
+            assert plain.get(register) == int(offset, 0), f"{register}: header {plain.get(register)}, map {offset}"
             checked += 1
             continue
-        stride = int(step[0]) if step else 4
+        # an array: "0x090 + 4(c - 8)" for "RWZ_CNT[c], c = 8..11", indices 0 to 7 where none are given
+        variable = name.split("[")[1].split("]")[0]
+        bounds = re.search(r"=\s*(\d+)\.\.(\d+)", name)
+        indices = range(int(bounds.group(1)), int(bounds.group(2)) + 1) if bounds else range(8)
+        expression = re.sub(r"(\d)\s*([a-wyz(])", r"\1*\2", offset)
         argument, body = functions[register]
-        for index in range(8):
+        for index in indices:
             value = eval(body, {}, {argument: index})
-            assert value == int(base, 0) + stride * index, f"{register}({index}) is {value:#x}, map {offset}"
+            expected = eval(expression, {}, {variable: index})
+            assert value == expected, f"{register}({index}) is {value:#x}, map {offset} gives {expected:#x}"
             checked += 1
-    assert checked >= 30, f"only {checked} offsets found in the map"
+    assert checked >= 50, f"only {checked} offsets found in the map"
 
 
 def test_header_fields_match_spec():
     """Masks, shifts and encodings of the header against the register field table of the specification."""
+    import test_regs
+
     plain, _ = header_defines()
     rows = spec_table(".. list-table:: Register fields")
     assert len(rows) >= 30, f"only {len(rows)} rows read from the register field table"
@@ -182,4 +208,4 @@ def test_header_fields_match_spec():
     # defined fields of RWZ_RCFG_CMD, which its readback keeps
     command_fields = sum(plain[name] for name in plain
                          if name.startswith("RWZ_RCFG_") and name.endswith("_MASK"))
-    assert command_fields == 0x000F0773, f"RWZ_RCFG_CMD fields cover {command_fields:#x}"
+    assert command_fields == test_regs.CMD_MASK, f"RWZ_RCFG_CMD fields cover {command_fields:#x}"
