@@ -24,6 +24,18 @@ RWZ_CNT = 0x050
 RWZ_ECC_INJ_CTRL = 0x070
 RWZ_ECC_INJ_MASK_LO = 0x074
 RWZ_ECC_INJ_MASK_HI = 0x078
+RWZ_LLC_CTRL = 0x080
+RWZ_LLC_ERR_INFO = 0x084
+RWZ_LLC_ERR_ADDR_LO = 0x088
+RWZ_LLC_ERR_ADDR_HI = 0x08C
+RWZ_CNT_LLC = 0x090
+RWZ_LLC_HIT = 0x0A0
+RWZ_LLC_MISS = 0x0A8
+RWZ_LLC_DIRTY_EVICT = 0x0B0
+RWZ_LLC_INJ_CTRL = 0x0C0
+RWZ_LLC_INJ_MASK_LO = 0x0C4
+RWZ_LLC_INJ_MASK_MID = 0x0C8
+RWZ_LLC_INJ_MASK_HI = 0x0CC
 RWZ_DMASK = 0x100
 RWZ_SHADOW_DMASK = 0x120
 RWZ_WIN_BASE = 0x200
@@ -42,7 +54,14 @@ ERR_MEM_READ = 4
 ERR_MEM_WRITE = 5
 ERR_BYPASS_DECODE = 6
 ERR_COMMAND = 7
-ERR_NAMES = ("ECC_CORR", "ECC_UNCORR", "DOMAIN", "PROTOCOL", "MEM_RD", "MEM_WR", "BYP_DECERR", "CMD_REFUSED")
+ERR_LLC_TAG_CORRECTED = 8
+ERR_LLC_TAG_UNCORRECTED = 9
+ERR_LLC_DATA_CORRECTED = 10
+ERR_LLC_DATA_UNCORRECTED = 11
+ERR_NAMES = ("ECC_CORR", "ECC_UNCORR", "DOMAIN", "PROTOCOL", "MEM_RD", "MEM_WR", "BYP_DECERR", "CMD_REFUSED",
+             "LLC_TAG_CORR", "LLC_TAG_UNCORR", "LLC_DATA_CORR", "LLC_DATA_UNCORR")
+FILTER_CLASSES = range(8)
+LLC_CLASSES = range(8, 12)
 
 # FIELDS
 OP_NONE = 0
@@ -52,8 +71,14 @@ OP_MAINT = 3
 IRQ_COMMAND_REFUSED = 1 << ERR_COMMAND
 IRQ_CMD_DONE = 1 << 8
 IRQ_ENABLE_RESET = 0x102
+IRQ_ENABLE_RESET_LLC = 0x1502
+IRQ_ERRORS = 0xFF
+IRQ_ERRORS_LLC = 0x1EFF
 SCOPES = {"range": 0, "core": 1, "domain": 2}
 MAINT_OPS = {"clean": 0, "clean_inv": 1}
+TARGETS = {"filter": 0, "llc": 1}
+TARGET_LLC = 1
+LLC_ARRAYS = {"tag": 0, "data": 1}
 NUM_DOMAINS = 8
 NUM_WINDOWS = 8
 PAGE_SHIFT = 12
@@ -61,12 +86,28 @@ PAGE_MASK = (1 << 28) - 1
 STATUS_INIT = 0x3
 ID_VALUE = 0x525A0100
 BUILD_VALUE = NUM_CORES | 10 << 8 | 64 << 16
+LLC_WAYS = 8
+BUILD_VALUE_LLC = BUILD_VALUE | LLC_WAYS << 24
 CODEWORD_W = 48
+LLC_CODEWORD_W = 72
 ALL_CORES = (1 << NUM_CORES) - 1
+FULL_RANGE = (0, (1 << 40) - 1)
 
 
-def command_word(op, window=0, maint_op=0, scope=0, arg=0):
-    return (op & 3) | (window & 7) << 4 | (maint_op & 1) << 8 | (scope & 3) << 9 | (arg & 0xF) << 16
+def command_word(op, window=0, maint_op=0, scope=0, arg=0, target=0):
+    return ((op & 3) | (window & 7) << 4 | (maint_op & 1) << 8 | (scope & 3) << 9 | (target & 1) << 11
+            | (arg & 0xF) << 16)
+
+
+def counter_offset(error_class):
+    """RWZ_CNT[c]. The LLC classes 8 to 11 sit apart from the others, above the ECC injection registers."""
+    if error_class >= 8:
+        return RWZ_CNT_LLC + 4 * (error_class - 8)
+    return RWZ_CNT + 4 * error_class
+
+
+def llc_ways_of(build):
+    return build >> 24 & 0xFF
 
 
 @dataclass
@@ -77,16 +118,18 @@ class Register:
     mask: int        # bits that read back what was written
 
 
-def register_map():
-    """Every mapped register of the specification, by offset."""
+def register_map(llc_ways=0):
+    """Every mapped register of the specification, by offset, for a node with or without the slice."""
+    llc = bool(llc_ways)
     table = {
         RWZ_ID: Register("RWZ_ID", "ro", ID_VALUE, 0),
-        RWZ_BUILD: Register("RWZ_BUILD", "ro", BUILD_VALUE, 0),
+        RWZ_BUILD: Register("RWZ_BUILD", "ro", BUILD_VALUE | (llc_ways & 0xFF) << 24, 0),
         RWZ_MODE: Register("RWZ_MODE", "rw", 0, 0x1),
         RWZ_STATUS: Register("RWZ_STATUS", "ro", 0, 0),
-        RWZ_IRQ_STATUS: Register("RWZ_IRQ_STATUS", "w1c", 0, 0x1FF),
-        RWZ_IRQ_ENABLE: Register("RWZ_IRQ_ENABLE", "rw", IRQ_ENABLE_RESET, 0x1FF),
-        RWZ_RCFG_CMD: Register("RWZ_RCFG_CMD", "command", 0, 0x000F0773),
+        RWZ_IRQ_STATUS: Register("RWZ_IRQ_STATUS", "w1c", 0, 0x1FFF if llc else 0x1FF),
+        RWZ_IRQ_ENABLE: Register("RWZ_IRQ_ENABLE", "rw", IRQ_ENABLE_RESET_LLC if llc else IRQ_ENABLE_RESET,
+                                 0x1FFF if llc else 0x1FF),
+        RWZ_RCFG_CMD: Register("RWZ_RCFG_CMD", "command", 0, 0x000F0F73 if llc else 0x000F0773),
         RWZ_MAINT_BASE: Register("RWZ_MAINT_BASE", "shadow", 0, PAGE_MASK),
         RWZ_MAINT_LIMIT: Register("RWZ_MAINT_LIMIT", "shadow", 0, PAGE_MASK),
         RWZ_ERR_INFO: Register("RWZ_ERR_INFO", "err_info", 0, 0),
@@ -107,14 +150,31 @@ def register_map():
             table[RWZ_WIN_BASE + 16 * window + offset] = Register(f"RWZ_WIN_{field}[{window}]", "ro", 0, 0)
             table[RWZ_SHADOW_WIN_BASE + 16 * window + offset] = Register(
                 f"RWZ_SHADOW_WIN_{field}[{window}]", "shadow", 0, mask)
+    if llc:
+        table.update({
+            RWZ_LLC_CTRL: Register("RWZ_LLC_CTRL", "rw", 0, 0x1),
+            RWZ_LLC_ERR_INFO: Register("RWZ_LLC_ERR_INFO", "err_info", 0, 0),
+            RWZ_LLC_ERR_ADDR_LO: Register("RWZ_LLC_ERR_ADDR_LO", "ro", 0, 0),
+            RWZ_LLC_ERR_ADDR_HI: Register("RWZ_LLC_ERR_ADDR_HI", "ro", 0, 0),
+            RWZ_LLC_INJ_CTRL: Register("RWZ_LLC_INJ_CTRL", "rw", 0, 0x77),
+            RWZ_LLC_INJ_MASK_LO: Register("RWZ_LLC_INJ_MASK_LO", "rw", 0, 0xFFFFFFFF),
+            RWZ_LLC_INJ_MASK_MID: Register("RWZ_LLC_INJ_MASK_MID", "rw", 0, 0xFFFFFFFF),
+            RWZ_LLC_INJ_MASK_HI: Register("RWZ_LLC_INJ_MASK_HI", "rw", 0, 0xFF),
+        })
+        for cls in LLC_CLASSES:
+            table[counter_offset(cls)] = Register(f"RWZ_CNT[{cls}] {ERR_NAMES[cls]}", "count", 0, 0)
+        for bank in (0, 1):
+            for base, name in ((RWZ_LLC_HIT, "HIT"), (RWZ_LLC_MISS, "MISS"), (RWZ_LLC_DIRTY_EVICT, "DIRTY_EVICT")):
+                table[base + 4 * bank] = Register(f"RWZ_LLC_{name}[{bank}]", "count", 0, 0)
     return table
 
 
 REGISTERS = register_map()
+REGISTERS_LLC = register_map(LLC_WAYS)
 
 
 def register_name(offset):
-    register = REGISTERS.get(offset)
+    register = REGISTERS_LLC.get(offset)
     return register.name if register else f"unmapped {offset:#05x}"
 
 
@@ -167,6 +227,9 @@ class FirmwareDriver:
         self.strict = False
         self.commands = []
         self.pending = None
+        self.alloc_dis = False
+        self.llc_counts_written = False
+        self.llc_ways = None            # RWZ_BUILD.LLC_WAYS once read
 
     @property
     def model(self):
@@ -184,9 +247,14 @@ class FirmwareDriver:
             if strict != self.strict:
                 self.strict = strict
                 self.model.set_policy(strict=strict, earliest=record.cycle - 1, latest=record.cycle + 2)
+        elif offset == RWZ_LLC_CTRL:
+            self.alloc_dis = bool(record.value & 1)
+        elif RWZ_LLC_HIT <= offset < RWZ_LLC_DIRTY_EVICT + 8:
+            self.llc_counts_written = True
         elif offset == RWZ_RCFG_CMD and record.value & 3 and self.model is not None:
-            self.model.sweep_active = True
-            # a MOVE sweep snoops only the moving cores
+            llc_maint = record.value & 3 == OP_MAINT and record.value >> 11 & 1 == TARGET_LLC
+            # an LLC MAINT snoops no core, and a MOVE sweep snoops only the moving cores
+            self.model.sweep_active = not llc_maint
             current = self.model.masks_now()
             self.model.sweep_cores = None if record.value & 3 != OP_MOVE else {
                 core for core in range(NUM_CORES) if core_domain(self.shadow, core) != core_domain(current, core)}
@@ -315,37 +383,64 @@ class FirmwareDriver:
         await self.stage_window(w, base, limit, nc)
         return await self.command(command_word(OP_WINDOW, window=w), timeout)
 
-    async def stage_maint(self, op, scope, arg=0, base=None, limit=None):
+    async def stage_maint(self, op, scope, arg=0, base=None, limit=None, target="filter"):
         await self.wait_idle()
         if scope == "range":
             await self.write(RWZ_MAINT_BASE, base >> PAGE_SHIFT)
             await self.write(RWZ_MAINT_LIMIT, limit >> PAGE_SHIFT)
             arg = 0
-        return command_word(OP_MAINT, maint_op=MAINT_OPS[op], scope=SCOPES.get(scope, scope), arg=arg)
+        return command_word(OP_MAINT, maint_op=MAINT_OPS[op], scope=SCOPES.get(scope, scope), arg=arg,
+                            target=TARGETS.get(target, target))
 
-    async def maint(self, op, scope, arg=0, base=None, limit=None, timeout=None):
-        value = await self.stage_maint(op, scope, arg, base, limit)
+    async def maint(self, op, scope, arg=0, base=None, limit=None, timeout=None, target="filter"):
+        """A MAINT of the filter or, with target 'llc', of the slice. A range scope takes base and limit as
+        byte addresses."""
+        value = await self.stage_maint(op, scope, arg, base, limit, target)
         return await self.command(value, timeout)
+
+    async def llc_clean(self, op="clean", base=FULL_RANGE[0], limit=FULL_RANGE[1], timeout=None):
+        """An LLC clean or clean-invalidate over a range, the whole 40-bit range unless given."""
+        return await self.maint(op, "range", base=base, limit=limit, timeout=timeout, target="llc")
 
     async def mode(self, strict):
         await self.write(RWZ_MODE, int(bool(strict)))
 
+    async def build(self):
+        """Reads RWZ_BUILD and keeps its LLC_WAYS field, zero on a node without the slice."""
+        value = await self.read(RWZ_BUILD)
+        self.llc_ways = llc_ways_of(value)
+        if self.bench is not None:
+            self.bench.set_llc_ways(self.llc_ways)
+        return value
+
+    async def has_llc(self):
+        if self.llc_ways is None:
+            await self.build()
+        return bool(self.llc_ways)
+
     async def status(self):
+        """RWZ_STATUS and the capture registers, and on a node with the slice its capture registers last."""
         status = await self.read(RWZ_STATUS)
         info = await self.read(RWZ_ERR_INFO)
         address = await self.read(RWZ_ERR_ADDR_LO) | (await self.read(RWZ_ERR_ADDR_HI) & 0xFF) << 32
-        return decode_status(status, info, address)
+        state = decode_status(status, info, address)
+        if await self.has_llc():
+            state.update(await self.llc_error())
+        return state
 
     # ERRORS
-    async def counters(self):
-        return [await self.read(RWZ_CNT + 4 * cls) for cls in range(8)]
+    async def counters(self, classes=FILTER_CLASSES):
+        return [await self.read(counter_offset(cls)) for cls in classes]
 
     async def clear_errors(self):
-        """Clears the capture, every counter and every error bit of RWZ_IRQ_STATUS."""
+        """Clears the captures, every counter and every error bit of RWZ_IRQ_STATUS."""
+        llc = await self.has_llc()
         await self.write(RWZ_ERR_INFO, 1)
-        for cls in range(8):
-            await self.write(RWZ_CNT + 4 * cls, 0)
-        await self.write(RWZ_IRQ_STATUS, 0xFF)
+        if llc:
+            await self.write(RWZ_LLC_ERR_INFO, 1)
+        for cls in range(12 if llc else 8):
+            await self.write(counter_offset(cls), 0)
+        await self.write(RWZ_IRQ_STATUS, IRQ_ERRORS_LLC if llc else IRQ_ERRORS)
 
     async def inject(self, bank, bits):
         """Arms the ECC injection of one bank with the codeword bits to flip."""
@@ -353,6 +448,41 @@ class FirmwareDriver:
         await self.write(RWZ_ECC_INJ_MASK_LO, mask & 0xFFFFFFFF)
         await self.write(RWZ_ECC_INJ_MASK_HI, mask >> 32)
         await self.write(RWZ_ECC_INJ_CTRL, 1 | (bank & 1) << 1)
+
+    # LLC SLICE
+    async def llc_alloc_dis(self, value):
+        """RWZ_LLC_CTRL.ALLOC_DIS, which is not locked, so the call does not wait."""
+        await self.write(RWZ_LLC_CTRL, int(bool(value)))
+
+    async def llc_counts(self, bank):
+        """The hit, miss and dirty-eviction counters of one bank."""
+        return {
+            "hit": await self.read(RWZ_LLC_HIT + 4 * bank),
+            "miss": await self.read(RWZ_LLC_MISS + 4 * bank),
+            "dirty_evict": await self.read(RWZ_LLC_DIRTY_EVICT + 4 * bank),
+        }
+
+    async def clear_llc_counts(self):
+        for bank in (0, 1):
+            for base in (RWZ_LLC_HIT, RWZ_LLC_MISS, RWZ_LLC_DIRTY_EVICT):
+                await self.write(base + 4 * bank, 0)
+
+    async def llc_error(self):
+        info = await self.read(RWZ_LLC_ERR_INFO)
+        address = await self.read(RWZ_LLC_ERR_ADDR_LO) | (await self.read(RWZ_LLC_ERR_ADDR_HI) & 0xFF) << 32
+        return decode_llc_error(info, address)
+
+    async def clear_llc_error(self):
+        await self.write(RWZ_LLC_ERR_INFO, 1)
+
+    async def llc_inject(self, bank, array, bits, word=0):
+        """Arms the LLC ECC injection of one bank. array is 'tag' or 'data', and bits are codeword bit numbers,
+        for data those of word WORD laid out as {check, data}."""
+        mask = sum(1 << bit for bit in bits)
+        await self.write(RWZ_LLC_INJ_MASK_LO, mask & 0xFFFFFFFF)
+        await self.write(RWZ_LLC_INJ_MASK_MID, mask >> 32 & 0xFFFFFFFF)
+        await self.write(RWZ_LLC_INJ_MASK_HI, mask >> 64 & 0xFF)
+        await self.write(RWZ_LLC_INJ_CTRL, 1 | (bank & 1) << 1 | LLC_ARRAYS.get(array, array) << 2 | (word & 7) << 4)
 
     async def active_masks(self):
         return [await self.read(RWZ_DMASK + 4 * domain) for domain in range(NUM_DOMAINS)]
@@ -386,4 +516,17 @@ def decode_status(status, info, address):
         "error_way": info >> 12 & 0xF,
         "error_syndrome": info >> 16 & 0x7F,
         "error_address": address,
+    }
+
+
+def decode_llc_error(info, address):
+    return {
+        "llc_error_valid": info & 1,
+        "llc_error_overflow": info >> 1 & 1,
+        "llc_error_class": info >> 4 & 0xF,
+        "llc_error_bank": info >> 8 & 1,
+        "llc_error_way": info >> 12 & 7,
+        "llc_error_word": info >> 16 & 7,
+        "llc_error_syndrome": info >> 24 & 0xFF,
+        "llc_error_address": address,
     }
