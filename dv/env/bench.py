@@ -90,6 +90,7 @@ class Bench:
         self.irq_hooks = []
         self.w_beats = [[], []]
         self.req_accepts = [[] for _ in range(NUM_CORES)]
+        self.llc_ways = None            # RWZ_BUILD.LLC_WAYS once read, 0 on a node without the slice
 
     @property
     def cycle(self):
@@ -151,6 +152,7 @@ class Bench:
         self.ar_open = {}
         self.writes_open = [{}, {}]
         self.irq_level = 0
+        self.scoreboard.reset_counts()
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
         if resync:
@@ -265,8 +267,61 @@ class Bench:
             parts.append(f"{SNP_NAMES[snoop.opcode]} core {snoop.core} line {snoop.line:#x} unanswered")
         return "outstanding: " + ("; ".join(parts[:12]) if parts else "none")
 
+    # LLC SLICE
+    def set_llc_ways(self, ways):
+        self.llc_ways = ways
+        self.model.set_llc_ways(ways)
+
+    def firmware_driver(self):
+        """The test's firmware driver, or one opened for the end of the test."""
+        if self.firmware is not None:
+            return self.firmware
+        agent = self.env.firmware
+        if agent.driver is not None:
+            return agent.driver
+        return agent.open(self)
+
+    async def settle_memory(self, timeout=None):
+        """Runs an LLC clean over the whole 40-bit range when the node has the slice, so that memory holds the
+        last data that reached the node for every line. Returns whether it ran.
+
+        A node whose RWZ_BUILD.LLC_WAYS reads 0 has no slice and writes memory through, so nothing is run and
+        the one-to-one checks of memory writes stay in force.
+        """
+        firmware = self.firmware_driver()
+        has_llc = await firmware.has_llc()
+        self.set_llc_ways(firmware.llc_ways)
+        if not has_llc:
+            return False
+        self.irq_allowed = True
+        await firmware.llc_clean(timeout=timeout)
+        return True
+
+    def llc_lookups(self):
+        """Per bank, the lookups that RWZ_LLC_HIT and RWZ_LLC_MISS count between them."""
+        return list(self.scoreboard.llc_lookups)
+
+    async def check_llc_counts(self):
+        """Hits and misses of a bank add up to its counted lookups, every AR follows a miss, and every dirty
+        eviction is one AW."""
+        firmware = self.firmware_driver()
+        if firmware.llc_counts_written:
+            return
+        lookups = self.llc_lookups()
+        for bank in (0, 1):
+            counts = await firmware.llc_counts(bank)
+            self.checker.check(counts["hit"] + counts["miss"] == lookups[bank],
+                               f"bank {bank} counts {counts['hit']} LLC hits and {counts['miss']} misses, "
+                               f"expected {lookups[bank]} lookups between them")
+            self.checker.check(self.scoreboard.reads[bank] <= counts["miss"],
+                               f"bank {bank} made {self.scoreboard.reads[bank]} AR bursts but counts "
+                               f"{counts['miss']} LLC misses")
+            self.checker.check(counts["dirty_evict"] <= self.scoreboard.writes[bank],
+                               f"bank {bank} counts {counts['dirty_evict']} dirty evictions but made "
+                               f"{self.scoreboard.writes[bank]} AW bursts")
+
     async def finish(self, timeout=30000):
-        """Stops traffic, writes every line back, and checks memory against the model."""
+        """Stops traffic, writes every line back, cleans the LLC, and checks memory against the model."""
         for l1 in self.l1:
             l1.config.p_request = 0.0
             l1.config.p_access = 0.0
@@ -279,6 +334,8 @@ class Bench:
         await self.wait_until(lambda: self.idle() and not any(l1.lines for l1 in self.l1), timeout,
                               "every L1 model to write back its lines")
         await self.cycles(self.latency + 40)
+        if await self.settle_memory():
+            await self.check_llc_counts()
         self.invariants.periodic(self.cycle)
         self.model.final_check(lambda line: self.mems[line_bank(line)].read_line(line), self.cycle)
         latency = sorted(self.r_latency) or [0]

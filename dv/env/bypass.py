@@ -10,7 +10,7 @@ from cocotbext.axi.axi_master import AxiMasterRead, AxiMasterWrite, AxiWriteResp
 
 from .bench import INIT_WALK_CYCLES, Bench, _u
 from .channels import line_bank
-from .firmware import ID_VALUE, RWZ_CNT, RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID
+from .firmware import ID_VALUE, RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID, counter_offset  # noqa: F401
 from .scoreboard import Scoreboard
 
 BUS_BYTES = 32
@@ -23,10 +23,6 @@ OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
 RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
 
 BURST_TIMEOUT = 6000
-
-
-def counter_offset(error_class):
-    return RWZ_CNT + 4 * error_class
 
 
 # AXI4 BURST GEOMETRY
@@ -55,6 +51,19 @@ def beat_lanes(addr, length, size, kind):
 
 def burst_lines(addr, length, size, kind):
     return sorted({(word + lower) // LINE_BYTES for word, lower, _ in beat_lanes(addr, length, size, kind)})
+
+
+def piece_lines(addr, length, size, kind):
+    """The line of each piece of a burst: one piece for each run of beats in one line, one for a FIXED burst."""
+    beats = beat_lanes(addr, length, size, kind)
+    if kind == FIXED:
+        beats = beats[:1]
+    lines = []
+    for word, lower, _ in beats:
+        line = (word + lower) // LINE_BYTES
+        if not lines or lines[-1] != line:
+            lines.append(line)
+    return lines
 
 
 def legal(addr, length, size, kind):
@@ -292,6 +301,7 @@ class BypassScoreboard(Scoreboard):
         def monitor(address, length, size, burst, cycle):
             line = address >> 6
             if self.bypass.claim_read(line, cycle):
+                self.reads[bank] += 1
                 end = address + (length + 1) * (1 << size) - 1
                 self.checker.check(end >> 6 == line and line_bank(line) == bank,
                                    f"mem{bank} bypass read addr {address:#x} len {length + 1} size {1 << size} "
@@ -315,6 +325,7 @@ class BypassScoreboard(Scoreboard):
                 if burst != FIXED:
                     current += 1 << size
             if self.bypass.claim_write(line, written, cycle):
+                self.writes[bank] += 1
                 self.checker.check(all(byte >> 6 == line for byte in written) and line_bank(line) == bank,
                                    f"mem{bank} bypass write addr {address:#x} leaves its line or bank", cycle)
                 return
@@ -333,6 +344,8 @@ class BypassBench(Bench):
         self.master = None
         self.windows = {}               # window index -> (base, limit), active nc windows of the model
         self.image = {}                 # line -> bytearray, the expected memory of bypass lines
+        self.image_history = {}         # line -> every value that the image has had, for victim and clean writes
+        self.pieces = [0, 0]            # bypass pieces per bank, which the slice counts as hits or misses
         self.aw_order = deque()
         self.w_order = deque()
         self.ar_order = deque()
@@ -354,6 +367,7 @@ class BypassBench(Bench):
 
     async def reset(self, cycles=8, resync=True):
         await super().reset(cycles, resync)
+        self.pieces = [0, 0]
         self.aw_order.clear()
         self.w_order.clear()
         self.ar_order.clear()
@@ -369,6 +383,7 @@ class BypassBench(Bench):
     def resync_image(self):
         for line in self.image:
             self.image[line] = bytearray(self.mems[line_bank(line)].read_line(line).to_bytes(LINE_BYTES, "little"))
+            self.image_history[line] = [int.from_bytes(self.image[line], "little")]
 
     # MEMORY IMAGE
     def fill(self, base, size, rng=None):
@@ -378,11 +393,13 @@ class BypassBench(Bench):
             value = rng.getrandbits(8 * LINE_BYTES)
             self.mems[line_bank(line)].write_line(line, value)
             self.image[line] = bytearray(value.to_bytes(LINE_BYTES, "little"))
+            self.image_history[line] = [value]
 
     def image_byte(self, address):
         line = address // LINE_BYTES
         if line not in self.image:
             self.image[line] = bytearray(self.mems[line_bank(line)].read_line(line).to_bytes(LINE_BYTES, "little"))
+            self.image_history[line] = [int.from_bytes(self.image[line], "little")]
         return self.image[line][address % LINE_BYTES]
 
     def image_line(self, line):
@@ -393,6 +410,8 @@ class BypassBench(Bench):
         for address, value in written.items():
             self.image_byte(address)
             self.image[address // LINE_BYTES][address % LINE_BYTES] = value
+        for line in {address // LINE_BYTES for address in written}:
+            self.image_history[line].append(int.from_bytes(self.image[line], "little"))
 
     def check_image(self, lines=None):
         bad = []
@@ -547,6 +566,7 @@ class BypassBench(Bench):
             self.checker.error(f"B for {burst} after {burst.w_taken} of its {burst.length} W beats", cycle)
         burst.resp = resp
         burst.done = cycle
+        self.count_pieces(burst)
         self.write_open.remove(burst)
         if resp == OKAY:
             self.apply(burst.written())
@@ -580,10 +600,21 @@ class BypassBench(Bench):
         if last or beats >= burst.length:
             self.r_due.popleft()
             burst.done = cycle
+            self.count_pieces(burst)
             burst.resp = burst._worst
             self.read_open.remove(burst)
             self.byp_stats["read_bytes"] += burst.bytes
             self.byp_stats["reads"] += 1
+
+    def count_pieces(self, burst):
+        if self.expected_resp(burst) == DECERR:
+            return
+        for line in piece_lines(burst.addr, burst.length, burst.size, burst.kind):
+            self.pieces[line_bank(line)] += 1
+
+    def llc_lookups(self):
+        lookups = super().llc_lookups()
+        return [lookups[bank] + self.pieces[bank] for bank in (0, 1)]
 
     # CLAIMS ON MEMORY ACCESSES
     def claim_read(self, line, cycle):
@@ -593,7 +624,11 @@ class BypassBench(Bench):
         candidates = [burst for burst in self.write_open
                       if line in burst.lines and self.expected_resp(burst) != DECERR]
         if not candidates:
-            return False
+            if not self.llc_ways:
+                return False
+            # the slice writes a bypass line back whole, as a victim or by a clean, with a value it has had
+            value = sum(byte << (8 * (address % LINE_BYTES)) for address, byte in written.items())
+            return len(written) == LINE_BYTES and value in self.image_history.get(line, ())
         allowed = {}
         for burst in candidates:
             for address, value in burst.written().items():

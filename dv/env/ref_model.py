@@ -97,6 +97,9 @@ class HomeModel:
         self.violation_gap = {}           # why the two differ, requests per reason
         self.out_of_domain_snoops = []    # (cycle, requester, core, line) of snoops that strict mode allowed
         self.bypass_pages = []            # (base page, limit page) of windows that bypass reads may use
+        self.llc_ways = None              # RWZ_BUILD.LLC_WAYS, None until read
+        self.repeated_writes = []         # writes that repeat a version, an error only without the slice
+        self.llc_lost = set()             # lines whose dirty data the slice dropped, by a tag error
 
     # POLICY
     def masks_now(self):
@@ -518,6 +521,11 @@ class HomeModel:
             self.error(f"AR number {record.reads} for line {line:#x} within one transaction", cycle)
 
     def memory_write(self, line, data, cycle):
+        """Each write carries a value that the line has had, never older than the line's last write.
+
+        Without the slice every dirty copy is written once. With it a clean line can be written again with
+        its own data, so a repeat is kept until RWZ_BUILD tells which node this is.
+        """
         record = self.record(line)
         self.stats["writes"] += 1
         if line in self.incoherent:
@@ -534,10 +542,24 @@ class HomeModel:
             self.error(f"memory write of line {line:#x} with version {index} after version "
                        f"{record.memory_index}", cycle)
         elif index == record.memory_index and record.memory_written:
-            self.error(f"memory write of line {line:#x} repeats version {index}, one dirty copy written twice",
-                       cycle)
+            text = f"memory write of line {line:#x} repeats version {index}, one dirty copy written twice"
+            if self.llc_ways is None:
+                self.repeated_writes.append((text, cycle))
+            elif not self.llc_ways:
+                self.error(text, cycle)
         record.memory_index = max(record.memory_index, index)
         record.memory_written = True
+
+    def set_llc_ways(self, ways):
+        self.llc_ways = ways
+        if not ways:
+            for text, cycle in self.repeated_writes:
+                self.error(text, cycle)
+        self.repeated_writes = []
+
+    def mark_llc_lost(self, line):
+        """An uncorrected LLC tag error dropped the line's way, so memory may keep any older value."""
+        self.llc_lost.add(line)
 
     # BULK CHECKS
     def outstanding(self):
@@ -548,6 +570,8 @@ class HomeModel:
         holders = holders or {}
         for line, record in self.lines.items():
             if holders.get(line) or line in self.incoherent:
+                continue
+            if line in self.llc_lost and read_memory(line) in record.versions:
                 continue
             if read_memory(line) != record.versions[-1]:
                 self.error(f"memory line {line:#x} at the end differs from the last written value "
@@ -572,3 +596,4 @@ class HomeModel:
         reset_masks = ((1 << NUM_CORES) - 1,) + (0,) * 7
         self.policy = [PolicyConfig(0, None, reset_masks, False)]
         self.memory_init = dict(memory_contents)
+        self.llc_lost = set()

@@ -1,4 +1,4 @@
-from .channels import REL_WRITE_BACK, RSP_REL_COMP, join_line, line_bank
+from .channels import REL_WRITE_BACK, RSP_DATA_E, RSP_DATA_S, RSP_REL_COMP, join_line, line_bank
 from .l1_model import Release, Request
 
 
@@ -11,6 +11,13 @@ class Scoreboard:
         self.invariants = invariants
         self.checker = checker or model.checker
         self.events = []
+        self.reset_counts()
+
+    def reset_counts(self):
+        """Per bank, the lookups that the slice counts as a hit or a miss, and the AR and AW bursts."""
+        self.llc_lookups = [0, 0]
+        self.reads = [0, 0]
+        self.writes = [0, 0]
 
     def req(self, core, cycle):
         record = self.l1s[core].req_fire(cycle)
@@ -40,10 +47,14 @@ class Scoreboard:
             self.model.before_response(core, beat.id, cycle)
         done = self.l1s[core].on_rsp(beat, cycle)
         if isinstance(done, Request):
+            if done.rsp_opcode in (RSP_DATA_E, RSP_DATA_S):
+                self.llc_lookups[line_bank(done.line)] += 1
             self.model.response(core, done.id, done.rsp_opcode, done.err, done.data, cycle)
             self.invariants.on_grant(core, done.line, done.rsp_opcode, cycle)
             self.events.append((cycle, "rsp", core, done))
         elif isinstance(done, Release):
+            if done.opcode == REL_WRITE_BACK:
+                self.llc_lookups[line_bank(done.line)] += 1
             self.model.relcomp(core, done.id, done.line, cycle)
             self.events.append((cycle, "relcomp", core, done))
         return done
@@ -52,6 +63,7 @@ class Scoreboard:
     def memory_read_monitor(self, bank):
         def monitor(address, length, size, burst, cycle):
             line = address >> 6
+            self.reads[bank] += 1
             if self.model.in_bypass_window(line) and not any(r.line == line for r in self.model.requests.values()):
                 self.model.memory_read(line, cycle)
                 return
@@ -65,6 +77,7 @@ class Scoreboard:
     def memory_write_monitor(self, bank):
         def monitor(address, length, size, burst, beats, cycle):
             line = address >> 6
+            self.writes[bank] += 1
             full = all(strobe == (1 << 32) - 1 for _, strobe, _ in beats)
             self.checker.check(address & 63 == 0 and length == 1 and size == 5 and burst == 1 and full,
                                f"mem{bank} AW addr {address:#x} len {length} size {size} burst {burst}, "
