@@ -230,6 +230,7 @@ class FirmwareDriver:
         self.alloc_dis = False
         self.llc_counts_written = False
         self.llc_ways = None            # RWZ_BUILD.LLC_WAYS once read
+        self.maint_pages = [0, 0]       # RWZ_MAINT_BASE and RWZ_MAINT_LIMIT as written
 
     @property
     def model(self):
@@ -247,8 +248,14 @@ class FirmwareDriver:
             if strict != self.strict:
                 self.strict = strict
                 self.model.set_policy(strict=strict, earliest=record.cycle - 1, latest=record.cycle + 2)
+        elif offset in (RWZ_MAINT_BASE, RWZ_MAINT_LIMIT):
+            self.maint_pages[offset == RWZ_MAINT_LIMIT] = record.value & PAGE_MASK
         elif offset == RWZ_LLC_CTRL:
             self.alloc_dis = bool(record.value & 1)
+            if self.model is not None:
+                self.model.llc.set_alloc_dis(self.alloc_dis)
+        elif offset == RWZ_LLC_INJ_CTRL and record.value & 1 and self.model is not None:
+            self.model.llc.inject()
         elif RWZ_LLC_HIT <= offset < RWZ_LLC_DIRTY_EVICT + 8:
             self.llc_counts_written = True
         elif offset == RWZ_RCFG_CMD and record.value & 3 and self.model is not None:
@@ -259,6 +266,9 @@ class FirmwareDriver:
             self.model.sweep_cores = None if record.value & 3 != OP_MOVE else {
                 core for core in range(NUM_CORES) if core_domain(self.shadow, core) != core_domain(current, core)}
             self.pending = (record.value & 3, list(self.shadow), record.cycle)
+            if llc_maint:
+                op = "clean_inv" if record.value >> 8 & 1 else "clean"
+                self.model.llc.maint_start(op, *self.maint_pages, record.cycle)
 
     def _finished(self, refused, cycle):
         pending = self.pending
@@ -267,6 +277,7 @@ class FirmwareDriver:
             return
         self.model.sweep_active = False
         self.model.sweep_cores = None
+        self.model.llc.maint_done(cycle, refused)
         op, masks, written = pending
         if op == OP_MOVE and not refused:
             # CMD_DONE raises node_irq once the masks are live

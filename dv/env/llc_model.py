@@ -409,3 +409,113 @@ class LlcModel:
         if line in self.lost:
             return None
         return self.data(line)
+
+
+@dataclass
+class PortHold:
+    since: int                 # cycle from which the line is certainly held
+    writes_done: bool          # every earlier memory write of the line had its B before that cycle
+
+
+class LlcPortTracker:
+    """The slice as far as the ports show it, for the top-level scoreboard.
+
+    Lookups are not seen at the ports, so a line is certainly held only where the order of lookups does not
+    matter: its set has met no more lines than it has ways, so no allocation there can evict, and the op
+    that put it in the slice has completed. Such a line is hit by every later request, and none of its data
+    is written to memory except by an LLC MAINT.
+    """
+
+    def __init__(self, ways=LLC_WAYS):
+        self.ways = ways
+        self.sets = {}              # (bank, set) -> lines that may be held
+        self.holds = {}             # line -> PortHold
+        self.touched = {}           # line -> cycle of its last op
+        self.alloc_sure = True      # ALLOC_DIS was never set since reset
+        self.enabled = True         # no LLC ECC injection was armed since reset
+        self.maint = None           # (op, base page, limit page, cycle written) of a running LLC MAINT
+
+    def key(self, line):
+        return line_bank(line), line_set(line)
+
+    def touch(self, line, cycle):
+        lines = self.sets.setdefault(self.key(line), set())
+        lines.add(line)
+        self.touched[line] = cycle
+        if len(lines) > self.ways:
+            for other in lines:
+                self.holds.pop(other, None)
+
+    def held_since(self, line):
+        hold = self.holds.get(line)
+        return None if hold is None else hold.since
+
+    def _may_hold(self, line):
+        return self.enabled and len(self.sets.get(self.key(line), ())) <= self.ways
+
+    def _in_maint(self, line):
+        return self.maint is not None and self.maint[1] <= line >> 6 <= self.maint[2]
+
+    def request_done(self, line, read, cycle):
+        """A request that snooped nobody took its data: from the slice when it made no AR, else from memory,
+        and a miss allocates."""
+        if not self._may_hold(line) or self._in_maint(line):
+            return
+        if not read:
+            self.holds.setdefault(line, PortHold(cycle, False))
+        elif self.alloc_sure:
+            # the read waited for the B of every earlier write of the line
+            self.holds[line] = PortHold(cycle, True)
+        else:
+            self.holds.pop(line, None)
+
+    def writeback_done(self, line, alone, cycle):
+        """A WriteBack's RelComp. alone: no request, bypass piece or BI of the line can have been active at its
+        lookup, so a miss allocates."""
+        if line in self.holds or not self._may_hold(line) or self._in_maint(line):
+            return
+        if alone and self.alloc_sure:
+            self.holds[line] = PortHold(cycle, False)
+
+    def unsure(self, line):
+        self.holds.pop(line, None)
+
+    def write_forbidden(self, line):
+        """A memory write of the line now breaks the slice's rules."""
+        hold = self.holds.get(line)
+        return hold is not None and hold.writes_done and not self._in_maint(line)
+
+    def set_alloc_dis(self, value):
+        if value:
+            self.alloc_sure = False
+
+    def inject(self):
+        self.enabled = False
+        self.holds = {}
+
+    def maint_start(self, op, base_page, limit_page, cycle):
+        self.maint = (op, base_page, limit_page, cycle)
+        if op == "clean_inv":
+            for line in [line for line in self.holds if base_page <= line >> 6 <= limit_page]:
+                del self.holds[line]
+
+    def maint_done(self, cycle, refused=False):
+        if self.maint is None:
+            return
+        op, base_page, limit_page, written = self.maint
+        self.maint = None
+        if op != "clean_inv" or refused:
+            return
+        # a line of the range with no op since the command write is no longer held
+        for lines in self.sets.values():
+            for line in [line for line in lines if base_page <= line >> 6 <= limit_page
+                         and self.touched.get(line, -1) < written]:
+                lines.discard(line)
+
+    def reset(self):
+        self.sets = {}
+        self.holds = {}
+        self.touched = {}
+        self.alloc_sure = True
+        self.enabled = True
+        self.maint = None

@@ -6,6 +6,7 @@ from .channels import (
     SNP_INVALID, SNP_NAMES, SNP_SHARED, SRSP_DATA_INVALID, SRSP_DATA_SHARED, SRSP_NAMES,
     line_bank, line_set,
 )
+from .llc_model import LlcPortTracker
 
 
 @dataclass
@@ -100,6 +101,9 @@ class HomeModel:
         self.llc_ways = None              # RWZ_BUILD.LLC_WAYS, None until read
         self.repeated_writes = []         # writes that repeat a version, an error only without the slice
         self.llc_lost = set()             # lines whose dirty data the slice dropped, by a tag error
+        self.llc = LlcPortTracker()
+        self.llc_faults = []              # breaches of the slice's rules, errors once the node is known to have it
+        self.write_backs = {}             # (core, line) -> cycle a WriteBack was accepted
 
     # POLICY
     def masks_now(self):
@@ -161,12 +165,16 @@ class HomeModel:
             self.error(f"core {core} reuses request id {rid} while it is outstanding", cycle)
         self.requests[key] = PendingRequest(core, opcode, rid, line, cycle)
         self.record(line)
+        self.llc.touch(line, cycle)
 
     def release_accepted(self, core, opcode, rid, line, data, cycle, write_back):
         record = self.record(line)
         if core in record.releasing:
             self.error(f"core {core} releases line {line:#x} twice", cycle)
         record.releasing[core] = (rid, cycle)
+        if write_back:
+            self.write_backs[(core, line)] = cycle
+            self.llc.touch(line, cycle)
         if write_back and data != record.versions[-1] and line not in self.incoherent:
             self.error(f"WriteBack data of core {core} line {line:#x} is not the last written value", cycle)
 
@@ -175,6 +183,12 @@ class HomeModel:
         entry = record.releasing.pop(core, None)
         if entry is None or entry[0] != rid:
             self.error(f"RelComp id {rid} to core {core} for line {line:#x} matches no release", cycle)
+        accepted = self.write_backs.pop((core, line), None)
+        if accepted is not None:
+            # a request of the line active at the release's lookup sends the WriteBack to memory
+            alone = (not any(r.line == line for r in self.requests.values()) and record.last_completion < accepted
+                     and not self.bi_possible(line) and not self.in_bypass_window(line))
+            self.llc.writeback_done(line, alone, cycle)
         record.presence.discard(core)
         if record.owner == core:
             record.owner = None
@@ -281,8 +295,12 @@ class HomeModel:
             self.violation_gap[reason] = self.violation_gap.get(reason, 0) + 1
 
         if line in self.incoherent:
+            self.llc.unsure(line)
             self._after_response(record, core, opcode, releasing | skipped, cycle)
             return
+
+        if opcode in (RSP_DATA_E, RSP_DATA_S):
+            self._llc_response(request, record, window, cycle)
 
         if err and line not in self.error_lines:
             self.error(f"error flag on {RSP_NAMES[opcode]} for {name}", cycle)
@@ -348,6 +366,26 @@ class HomeModel:
             # skipped holders keep their copies, so the line is not kept coherent from here on
             self.mark_incoherent(line)
         self._after_response(record, core, opcode, releasing | skipped, cycle)
+
+    def _llc_response(self, request, record, window, cycle):
+        """A request that snooped nobody is served by the slice when its line is held, with no AR."""
+        line = request.line
+        if any(not s.sweep for s in window):
+            if self.llc.held_since(line) is None:
+                self.llc.unsure(line)
+            return
+        since = self.llc.held_since(line)
+        if since is not None and since < request.accepted and record.reads:
+            self.llc_fault(f"AR of line {line:#x} for {REQ_NAMES[request.opcode]} core {request.core} id "
+                           f"{request.id}, which the slice must hit: the line is held since cycle {since} and no "
+                           "allocation in its set can have evicted it", cycle)
+        self.llc.request_done(line, bool(record.reads), cycle)
+
+    def llc_fault(self, text, cycle):
+        if self.llc_ways is None:
+            self.llc_faults.append((text, cycle))
+        elif self.llc_ways:
+            self.error(text, cycle)
 
     def _domain_view(self, request, record, window, others, definite, cycle):
         """The requester's domain masks and mode that the lookup may have used, and the holders outside them."""
@@ -530,6 +568,10 @@ class HomeModel:
         self.stats["writes"] += 1
         if line in self.incoherent:
             return
+        if self.llc.write_forbidden(line):
+            self.llc_fault(f"memory write of line {line:#x}, which the slice holds since cycle "
+                           f"{self.llc.held_since(line)} with no LLC MAINT running, so every write of it stays "
+                           "in the slice", cycle)
         index = None
         for position in range(len(record.versions) - 1, -1, -1):
             if record.versions[position] == data:
@@ -552,10 +594,14 @@ class HomeModel:
 
     def set_llc_ways(self, ways):
         self.llc_ways = ways
-        if not ways:
-            for text, cycle in self.repeated_writes:
-                self.error(text, cycle)
+        for text, cycle in self.repeated_writes if not ways else self.llc_faults:
+            self.error(text, cycle)
         self.repeated_writes = []
+        self.llc_faults = []
+
+    def unresolved(self):
+        """Findings that wait for RWZ_BUILD to say whether the node has the slice."""
+        return self.llc_ways is None and bool(self.repeated_writes or self.llc_faults)
 
     def mark_llc_lost(self, line):
         """An uncorrected LLC tag error dropped the line's way, so memory may keep any older value."""
@@ -597,3 +643,5 @@ class HomeModel:
         self.policy = [PolicyConfig(0, None, reset_masks, False)]
         self.memory_init = dict(memory_contents)
         self.llc_lost = set()
+        self.llc.reset()
+        self.write_backs = {}

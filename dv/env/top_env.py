@@ -127,16 +127,16 @@ class TopTest(uvm_test):
         self.raise_objection()
         try:
             await self.body(self.dut)
-            await self.resolve_repeats()
+            await self.resolve_build()
         except Exception as failure:
             self.failure = failure
         self.drop_objection()
 
-    async def resolve_repeats(self):
-        """A memory write that repeats a version is an error only on a node without the slice, so a test that
+    async def resolve_build(self):
+        """Some findings are errors only on a node with the slice, or only on one without it, so a test that
         never read RWZ_BUILD has it read here before it passes."""
         bench = self.env.bench
-        if bench is None or bench.llc_ways is not None or not bench.model.repeated_writes or bench.in_reset:
+        if bench is None or not bench.model.unresolved() or bench.in_reset:
             return
         await bench.firmware_driver().build()
         bench.set_llc_ways(bench.firmware_driver().llc_ways)

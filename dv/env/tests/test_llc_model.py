@@ -1,5 +1,11 @@
 from env.channels import make_line
-from env.llc_model import FULL_STROBE, LlcModel, merge
+from env.checker import Checker
+from env.firmware import (
+    OP_MAINT, REGISTERS, REGISTERS_LLC, RWZ_BUILD, RWZ_IRQ_ENABLE, RWZ_LLC_CTRL, RWZ_RCFG_CMD, command_word,
+    counter_offset, decode_llc_error, llc_ways_of,
+)
+from env.llc_model import FULL_STROBE, LlcModel, LlcPortTracker, merge
+from env.ref_model import HomeModel
 
 SET = 0x40
 
@@ -307,3 +313,108 @@ def test_tag_error_and_reset_lose_dirty_data():
     model.reset()
     assert model.held(kept) is False and model.expected_memory(kept) is None
     assert model.memory_values(kept) == {2}
+
+
+# PORT TRACKER
+def test_port_tracker_holds_a_filled_line_until_its_set_overflows():
+    set_lines = lines(9)
+    tracker = LlcPortTracker()
+    tracker.touch(set_lines[0], 10)
+    tracker.request_done(set_lines[0], read=True, cycle=20)
+    assert tracker.held_since(set_lines[0]) == 20 and tracker.write_forbidden(set_lines[0])
+
+    for cycle, line in enumerate(set_lines[1:8], 30):
+        tracker.touch(line, cycle)
+    assert tracker.held_since(set_lines[0]) == 20
+    # a ninth line may evict any of them
+    tracker.touch(set_lines[8], 40)
+    assert tracker.held_since(set_lines[0]) is None
+    tracker.request_done(set_lines[8], read=True, cycle=50)
+    assert tracker.held_since(set_lines[8]) is None
+
+
+def test_port_tracker_writeback_holds_only_when_alone():
+    shared, alone = lines(2)
+    tracker = LlcPortTracker()
+    tracker.touch(shared, 1)
+    tracker.writeback_done(shared, alone=False, cycle=5)
+    assert tracker.held_since(shared) is None
+    tracker.touch(alone, 1)
+    tracker.writeback_done(alone, alone=True, cycle=6)
+    assert tracker.held_since(alone) == 6
+    # earlier writes of the line may still leave, so its writes are not checked
+    assert not tracker.write_forbidden(alone)
+
+
+def test_port_tracker_alloc_dis_and_injection():
+    first, second = lines(2)
+    tracker = LlcPortTracker()
+    tracker.set_alloc_dis(True)
+    tracker.touch(first, 1)
+    tracker.request_done(first, read=True, cycle=5)
+    assert tracker.held_since(first) is None
+    # a hit needs no allocation
+    tracker.request_done(first, read=False, cycle=9)
+    assert tracker.held_since(first) == 9
+    tracker.inject()
+    tracker.touch(second, 10)
+    tracker.request_done(second, read=False, cycle=12)
+    assert tracker.held_since(first) is None and tracker.held_since(second) is None
+
+
+def test_port_tracker_llc_maint():
+    inside, outside = make_line(0, SET, 0x100), make_line(0, SET + 1, 0x900)
+    tracker = LlcPortTracker()
+    for line in (inside, outside):
+        tracker.touch(line, 1)
+        tracker.request_done(line, read=True, cycle=5)
+    page = inside >> 6
+
+    tracker.maint_start("clean", page, page, 100)
+    assert not tracker.write_forbidden(inside) and tracker.write_forbidden(outside)
+    tracker.maint_done(200)
+    assert tracker.write_forbidden(inside)
+
+    tracker.maint_start("clean_inv", page, page, 300)
+    assert tracker.held_since(inside) is None and tracker.held_since(outside) == 5
+    tracker.maint_done(400)
+    assert inside not in tracker.sets[(0, SET)]
+
+
+def test_home_model_keeps_repeated_writes_until_the_build_is_known():
+    line = lines(1)[0]
+    for ways, errors in ((0, 1), (8, 0)):
+        checker = Checker(fail_fast=False)
+        model = HomeModel(checker, {line: 5})
+        model.memory_write(line, 5, 10)
+        model.memory_write(line, 5, 20)
+        assert not checker.errors and model.unresolved()
+        model.set_llc_ways(ways)
+        assert len(checker.errors) == errors and not model.unresolved()
+
+
+def test_home_model_reports_slice_faults_only_with_the_slice():
+    line = lines(1)[0]
+    for ways, errors in ((0, 0), (8, 1)):
+        checker = Checker(fail_fast=False)
+        model = HomeModel(checker, {line: 5})
+        model.llc.touch(line, 1)
+        model.llc.request_done(line, read=True, cycle=5)
+        model.memory_write(line, 5, 10)
+        model.set_llc_ways(ways)
+        assert len(checker.errors) == errors
+
+
+# REGISTERS
+def test_llc_register_fields():
+    assert command_word(OP_MAINT, maint_op=1, scope=0, target=1) == 0x903
+    assert [counter_offset(cls) for cls in (0, 7, 8, 11)] == [0x050, 0x06C, 0x090, 0x09C]
+    assert llc_ways_of(0x08400A10) == 8 and llc_ways_of(0x00400A10) == 0
+    assert REGISTERS_LLC[RWZ_BUILD].reset == 0x08400A10 and REGISTERS[RWZ_BUILD].reset == 0x00400A10
+    assert REGISTERS_LLC[RWZ_IRQ_ENABLE].reset == 0x00001502
+    assert REGISTERS_LLC[RWZ_RCFG_CMD].mask == 0x000F0F73 and REGISTERS[RWZ_RCFG_CMD].mask == 0x000F0773
+    assert RWZ_LLC_CTRL not in REGISTERS and RWZ_LLC_CTRL in REGISTERS_LLC
+    fields = decode_llc_error(0xA5_03_5_1_B3, 0x12_3456_7840)
+    assert (fields["llc_error_valid"], fields["llc_error_overflow"], fields["llc_error_class"]) == (1, 1, 11)
+    assert (fields["llc_error_bank"], fields["llc_error_way"], fields["llc_error_word"]) == (1, 5, 3)
+    assert fields["llc_error_syndrome"] == 0xA5 and fields["llc_error_address"] == 0x12_3456_7840
