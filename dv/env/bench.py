@@ -10,6 +10,7 @@ from .channels import LINE_W, NUM_CORES, SNP_NAMES, line_bank
 from .checker import Checker
 from .invariants import Invariants
 from .l1_model import L1Config, L1Model
+from .llc_model import LlcModel
 from .memory import CycleCounter
 from .ref_model import HomeModel
 from .scoreboard import Scoreboard
@@ -292,10 +293,18 @@ class Bench:
         has_llc = await firmware.has_llc()
         self.set_llc_ways(firmware.llc_ways)
         if not has_llc:
+            self.log.info("RWZ_BUILD.LLC_WAYS reads 0, so the node has no slice and memory is compared as written")
             return False
         self.irq_allowed = True
-        await firmware.llc_clean(timeout=timeout)
+        done = await firmware.llc_clean(timeout=timeout)
+        self.log.info("LLC clean over the whole range done at cycle %d", done)
         return True
+
+    def llc_reference(self, lines=None, slot_free=True):
+        """A lookup-order model of the slices for a directed test, from memory as it is now. A directed test on
+        an otherwise idle node always finds a free writeback-buffer slot."""
+        lines = self.lines if lines is None else lines
+        return LlcModel({line: self.mems[line_bank(line)].read_line(line) for line in lines}, slot_free=slot_free)
 
     def llc_lookups(self):
         """Per bank, the lookups that RWZ_LLC_HIT and RWZ_LLC_MISS count between them."""
