@@ -29,6 +29,7 @@ class Lookup:
     dirty_victims: tuple = ()  # (line, data) of evicted lines whose eviction may write memory
     pinned: bool = False
     counted: bool = True
+    err: bool = False          # a hit read of a line whose fill came from an R with an error
 
 
 @dataclass
@@ -80,6 +81,7 @@ class LlcModel:
         self.history = {line: [value] for line, value in self.node.items()}
         self.last_write = {}                # line -> history index of the newest memory write
         self.lost = set()
+        self.poisoned = set()               # held lines filled from an R with an error
         self.counts = [BankCounts(), BankCounts()]
         self._victim_dirty = {}
 
@@ -158,6 +160,7 @@ class LlcModel:
         for entry in free:
             if entry.line == victim:
                 del entries[entry.line]
+                self.poisoned.discard(entry.line)
             else:
                 entry.certain = False
         self._insert(line, allocated is True)
@@ -193,6 +196,7 @@ class LlcModel:
         entries = self.entries(line)
         self._victim_dirty = {l: entry.dirty for l, entry in entries.items()}
         lookup = Lookup(op, line, self.held(line), counted=counted)
+        lookup.err = lookup.hit is True and line in self.poisoned
         if counted:
             counts = self.counts[line_bank(line)]
             counts.lookups += 1
@@ -227,6 +231,15 @@ class LlcModel:
         entry = self.entries(lookup.line).get(lookup.line)
         if entry is not None and entry.pins:
             entry.pins -= 1
+
+    def fill_error(self, lookup):
+        """The R of a filling miss was not OKAY. The line is allocated with check bits that are uncorrectable in
+        every word, so every later read of it from the slice flags the error until a full write replaces it."""
+        if lookup.allocated is not False:
+            self.poisoned.add(lookup.line)
+
+    def _replaced(self, line):
+        self.poisoned.discard(line)
 
     # OPS
     def request(self, line, owner=False, slot_free=None):
@@ -273,6 +286,7 @@ class LlcModel:
         if data is None or not dirty:
             return
         self._arrive(lookup.line, data)
+        self._replaced(lookup.line)
         lookup.aw = None if lookup.hit is None else not lookup.hit
         if lookup.aw is not False:
             self._memory_write(lookup.line, lookup.aw is True)
@@ -281,6 +295,7 @@ class LlcModel:
         """A WriteBack's lookup. active: a request, bypass piece or BI of the line is active at it."""
         lookup = self._lookup("writeback", line)
         self._arrive(line, data)
+        self._replaced(line)
         if lookup.hit is True:
             self._mark_dirty(line, True)
             self._touch(line, True)
@@ -330,6 +345,8 @@ class LlcModel:
         """A bypass write piece. data is the whole line, and strobe has one bit per byte."""
         lookup = self._lookup("bypass_write", line)
         self._arrive(line, merge(self.data(line), data, strobe))
+        if strobe == FULL_STROBE:
+            self._replaced(line)
         lookup.aw = None if lookup.hit is None else not lookup.hit
         if lookup.hit is not False:
             self._mark_dirty(line, lookup.hit is True)
@@ -362,6 +379,7 @@ class LlcModel:
                     entry.dirty = False
                 if op == "clean_inv":
                     del entries[line]
+                    self.poisoned.discard(line)
         for line in self.node:
             if base_page <= line >> 6 <= limit_page:
                 self.memory[line] = {self.node[line]}
@@ -371,6 +389,7 @@ class LlcModel:
     def tag_error(self, line):
         """An uncorrected tag error dropped the line's way. A dirty line's data is lost."""
         self.data(line)
+        self.poisoned.discard(line)
         entry = self.entries(line).pop(line, None)
         if entry is not None and entry.dirty is not False:
             self.lost.add(line)
@@ -387,6 +406,7 @@ class LlcModel:
         self.sets = {}
         self.last = {}
         self.alloc_dis = False
+        self.poisoned = set()
         self.counts = [BankCounts(), BankCounts()]
 
     # MEMORY CHECKS

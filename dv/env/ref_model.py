@@ -370,7 +370,8 @@ class HomeModel:
     def _llc_response(self, request, record, window, cycle):
         """A request that snooped nobody is served by the slice when its line is held, with no AR."""
         line = request.line
-        if any(not s.sweep for s in window):
+        # a sweep's snoop cannot be told from the request's own, so any snoop leaves the row open
+        if window:
             if self.llc.held_since(line) is None:
                 self.llc.unsure(line)
             return

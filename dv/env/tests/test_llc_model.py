@@ -418,3 +418,18 @@ def test_llc_register_fields():
     assert (fields["llc_error_valid"], fields["llc_error_overflow"], fields["llc_error_class"]) == (1, 1, 11)
     assert (fields["llc_error_bank"], fields["llc_error_way"], fields["llc_error_word"]) == (1, 5, 3)
     assert fields["llc_error_syndrome"] == 0xA5 and fields["llc_error_address"] == 0x12_3456_7840
+
+
+def test_fill_from_an_errored_read_flags_every_later_hit():
+    line, other = lines(2)
+    model = idle_model({line: 1, other: 2})
+    fill = model.request(line)
+    model.fill_error(fill)
+    model.done(fill)
+    assert model.request(line).err and model.bypass_read(line).err
+    # a partial bypass write keeps the bad words, a WriteBack replaces the whole line
+    model.done(model.bypass_write(line, 0xFF, strobe=0x1))
+    assert model.request(line).err
+    model.writeback(line, 0x33)
+    assert not model.request(line).err
+    assert not model.request(other).err
