@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 from .channels import LINE_W, NUM_CORES, SNP_NAMES, line_bank
 from .checker import Checker
+from .firmware import PAGE_MASK
 from .invariants import Invariants
 from .l1_model import L1Config, L1Model
 from .llc_model import LlcModel
@@ -296,7 +297,13 @@ class Bench:
             self.log.info("RWZ_BUILD.LLC_WAYS reads 0, so the node has no slice and memory is compared as written")
             return False
         self.irq_allowed = True
+        # a driver opened without the bench does not tell the model about the clean's writes
+        informed = firmware.model is self.model
+        if not informed:
+            self.model.llc.maint_start("clean", 0, PAGE_MASK, self.cycle)
         done = await firmware.llc_clean(timeout=timeout)
+        if not informed:
+            self.model.llc.maint_done(done)
         self.log.info("LLC clean over the whole range done at cycle %d", done)
         return True
 

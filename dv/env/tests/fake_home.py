@@ -27,8 +27,9 @@ class Transaction:
 class FakeHome:
     """Serial home node in Python, one transaction per line at a time, used to exercise the checkers."""
 
-    def __init__(self, side, l1s, memory, bugs=()):
+    def __init__(self, side, l1s, memory, bugs=(), llc=False):
         self.side = side
+        self.llc = {} if llc else None     # line -> [data, dirty], one slice of unbounded size
         self.l1s = l1s
         self.memory = memory
         self.bugs = set(bugs)
@@ -88,7 +89,13 @@ class FakeHome:
             owner = None
         self.filter[beat.line] = (presence, owner)
         if beat.opcode == REL_WRITE_BACK:
-            self.write_memory(beat.line, join_line([self.wb_low.pop((core, beat.line)), beat.data]), cycle)
+            data = join_line([self.wb_low.pop((core, beat.line)), beat.data])
+            if self.llc is not None and (beat.line in self.llc or beat.line not in self.active):
+                self.llc[beat.line] = [data, True]
+                if "llc_write_through" in self.bugs:
+                    self.write_memory(beat.line, data, cycle)
+            else:
+                self.write_memory(beat.line, data, cycle)
         self.released.setdefault(beat.line, set()).add(core)
         self.rsp[core].append((RspBeat(RSP_REL_COMP, beat.id, 0, 1, 0), None))
 
@@ -117,6 +124,10 @@ class FakeHome:
             strangers = [c for c in range(NUM_CORES) if c not in presence and c != core]
             targets = targets | set(strangers[:1])
         txn.owner = owner if owner != core else None
+        txn.snooped = bool(targets)
+        if self.llc is not None and line in self.llc and kind == SNP_SHARED:
+            # a hit that snoops an owner marks the line dirty whatever the owner answers
+            self.llc[line][1] = True
         # one tag per transaction, as a tracker entry snoops all its targets under its own index
         tag = (line & 1) << 6 | self.next_tag
         self.next_tag = (self.next_tag + 1) % 64
@@ -144,10 +155,20 @@ class FakeHome:
             data = join_line([beats[0].data, beats[1].data])
             if "stale_data" not in self.bugs:
                 txn.data = data
-            if beats[0].dirty:
+            if beats[0].dirty and self.llc is not None and line in self.llc:
+                self.llc[line] = [data, True]
+            elif beats[0].dirty:
                 self.write_memory(line, data, cycle)
         elif kind == SRSP_RELEASE_PENDING and core not in self.released[line]:
             txn.pending_release = core
+
+    def llc_clean(self, cycle):
+        self.side.model.llc.maint_start("clean", 0, (1 << 28) - 1, cycle)
+        for line, entry in sorted(self.llc.items()):
+            if entry[1]:
+                self.write_memory(line, entry[0], cycle)
+                entry[1] = False
+        self.side.model.llc.maint_done(cycle)
 
     def write_memory(self, line, data, cycle):
         self.memory[line] = data
@@ -161,9 +182,15 @@ class FakeHome:
                 return
         if txn.pending_release is not None and txn.pending_release not in self.released[line]:
             return
-        if txn.opcode != RSP_COMP_E and txn.data is None:
+        if txn.opcode != RSP_COMP_E and txn.data is None and self.llc is not None and line in self.llc:
+            if "llc_always_read" in self.bugs:
+                self.side.model.memory_read(line, cycle)
+            txn.data = self.llc[line][0]
+        elif txn.opcode != RSP_COMP_E and txn.data is None:
             self.side.model.memory_read(line, cycle)
             txn.data = txn.stale if "stale_data" in self.bugs else self.memory.get(line, 0)
+            if self.llc is not None and not txn.snooped:
+                self.llc[line] = [txn.data, False]
         txn.sent = True
         core = txn.core
 
@@ -181,7 +208,7 @@ class FakeHome:
                 self.rsp[core].append((RspBeat(txn.opcode, txn.request.id, 0, 1, high), None))
 
 
-def build(seed=1, lines=64, bugs=(), config=None, cycles=2000):
+def build(seed=1, lines=64, bugs=(), config=None, cycles=2000, llc=False):
     import random
     checker = Checker(fail_fast=False, limit=50)
     rng = random.Random(seed)
@@ -194,5 +221,6 @@ def build(seed=1, lines=64, bugs=(), config=None, cycles=2000):
                    seed) for core in range(NUM_CORES)]
     invariants = Invariants(l1s, model, checker)
     side = Scoreboard(l1s, model, invariants)
-    home = FakeHome(side, l1s, memory, bugs)
+    home = FakeHome(side, l1s, memory, bugs, llc)
+    model.set_llc_ways(8 if llc else 0)
     return checker, model, l1s, invariants, home, memory

@@ -1,3 +1,5 @@
+import pytest
+
 from env.channels import make_line
 from env.checker import Checker
 from env.firmware import (
@@ -6,6 +8,8 @@ from env.firmware import (
 )
 from env.llc_model import FULL_STROBE, LlcModel, LlcPortTracker, merge
 from env.ref_model import HomeModel
+from fake_home import build
+from test_env import run
 
 SET = 0x40
 
@@ -433,3 +437,51 @@ def test_fill_from_an_errored_read_flags_every_later_hit():
     model.writeback(line, 0x33)
     assert not model.request(line).err
     assert not model.request(other).err
+
+
+# CHECKERS AGAINST A PYTHON HOME NODE WITH A SLICE
+def drain(checker, l1s, home, start, limit=20000):
+    for l1 in l1s:
+        l1.config.p_request = 0
+        l1.config.p_access = 0
+        l1.config.p_release = 0
+        l1.config.capacity = 0
+    cycle = start
+    while cycle < start + limit:
+        cycle += 1
+        checker.cycle = cycle
+        for l1 in l1s:
+            l1.tick(cycle)
+        home.step(cycle)
+        if not any(l1.busy or l1.lines for l1 in l1s) and not home.active:
+            return cycle
+    return cycle
+
+
+@pytest.mark.parametrize("seed", [1, 2])
+def test_fake_home_with_slice_passes_after_a_clean(seed):
+    checker, model, l1s, invariants, home, memory = build(seed=seed, llc=True)
+    run(checker, l1s, home, 3000)
+    cycle = drain(checker, l1s, home, 3000)
+    home.llc_clean(cycle)
+    model.final_check(lambda line: memory.get(line, 0), cycle)
+    assert not checker.errors, checker.errors[:5]
+    assert model.stats["reads"] < model.stats["responses"] // 2
+
+
+def test_fake_home_with_slice_needs_the_clean():
+    checker, model, l1s, invariants, home, memory = build(seed=1, llc=True)
+    run(checker, l1s, home, 3000)
+    cycle = drain(checker, l1s, home, 3000)
+    model.final_check(lambda line: memory.get(line, 0), cycle)
+    assert any("differs from the last written value" in e for e in checker.errors)
+
+
+@pytest.mark.parametrize("bug,text", [
+    ("llc_write_through", "which the slice holds"),
+    ("llc_always_read", "which the slice must hit"),
+])
+def test_checkers_catch_fake_slice_bugs(bug, text):
+    checker, model, l1s, invariants, home, memory = build(seed=4, bugs=(bug,), llc=True)
+    run(checker, l1s, home, 3000)
+    assert any(text in e for e in checker.errors), checker.errors[:5]
