@@ -127,9 +127,20 @@ class TopTest(uvm_test):
         self.raise_objection()
         try:
             await self.body(self.dut)
+            await self.resolve_build()
         except Exception as failure:
             self.failure = failure
         self.drop_objection()
+
+    async def resolve_build(self):
+        """Some findings are errors only on a node with the slice, or only on one without it, so a test that
+        never read RWZ_BUILD has it read here before it passes."""
+        bench = self.env.bench
+        if bench is None or not bench.model.unresolved() or bench.in_reset:
+            return
+        await bench.firmware_driver().build()
+        bench.set_llc_ways(bench.firmware_driver().llc_ways)
+        bench.checker.raise_if_failed()
 
 
 def current_env():
