@@ -185,6 +185,21 @@ module rwz_top
   sf_codeword_t                                   reg_pipe_inj_mask;
   logic         [  NUM_BANKS-1:0]                 pipe_reg_inj_done;
 
+  // SLICE
+  logic                                           reg_pipe_llc_alloc_dis;
+  llc_count_t   [  NUM_BANKS-1:0][           1:0] pipe_reg_llc_count_s4;
+  logic         [  NUM_BANKS-1:0][LLC_ERR_SOURCES-1:0] bank_llc_err_valid;
+  llc_err_event_t [NUM_BANKS-1:0][LLC_ERR_SOURCES-1:0] bank_llc_err;
+  logic         [  NUM_BANKS-1:0]                 reg_pipe_llc_inj_arm;
+  llc_tag_codeword_t                              reg_pipe_llc_inj_mask;
+  logic         [  NUM_BANKS-1:0]                 pipe_reg_llc_inj_done;
+  logic         [  NUM_BANKS-1:0]                 reg_llc_inj_arm;
+  llc_codeword_t                                  reg_llc_inj_mask;
+  logic         [  NUM_BANKS-1:0]                 llc_reg_inj_done;
+  logic                                           rcfg_mem_wb_snap;
+  logic         [  NUM_BANKS-1:0]                 mem_rcfg_wb_snap_busy;
+  wb_slot_t     [  NUM_BANKS-1:0]                 mem_ing_wb_slot;
+
   // INGRESS TO BANKS
   logic         [  NUM_BANKS-1:0]                 ing_pipe_req_valid;
   ing_req_t     [  NUM_BANKS-1:0]                 ing_pipe_req;
@@ -314,7 +329,17 @@ module rwz_top
       .src_reg_err         (src_reg_err),
       .reg_pipe_inj_arm    (reg_pipe_inj_arm),
       .reg_pipe_inj_mask   (reg_pipe_inj_mask),
-      .pipe_reg_inj_done   (pipe_reg_inj_done)
+      .pipe_reg_inj_done   (pipe_reg_inj_done),
+      .reg_pipe_llc_alloc_dis(reg_pipe_llc_alloc_dis),
+      .pipe_reg_llc_count_s4 (pipe_reg_llc_count_s4),
+      .bank_llc_err_valid    (bank_llc_err_valid),
+      .bank_llc_err          (bank_llc_err),
+      .reg_pipe_llc_inj_arm  (reg_pipe_llc_inj_arm),
+      .reg_pipe_llc_inj_mask (reg_pipe_llc_inj_mask),
+      .pipe_reg_llc_inj_done (pipe_reg_llc_inj_done),
+      .reg_llc_inj_arm       (reg_llc_inj_arm),
+      .reg_llc_inj_mask      (reg_llc_inj_mask),
+      .llc_reg_inj_done      (llc_reg_inj_done)
   );
 
   // ERROR SOURCES
@@ -381,7 +406,9 @@ module rwz_top
       .rcfg_byp_hold          (rcfg_byp_hold),
       .byp_rcfg_win_busy      (byp_rcfg_win_busy),
       .rcfg_err_valid         (rcfg_err_valid),
-      .rcfg_err               (rcfg_err)
+      .rcfg_err               (rcfg_err),
+      .rcfg_mem_wb_snap       (rcfg_mem_wb_snap),
+      .mem_rcfg_wb_snap_busy  (mem_rcfg_wb_snap_busy)
   );
 
   rwz_sweep u_sweep (
@@ -534,6 +561,19 @@ module rwz_top
         .reg_pipe_inj_arm         (reg_pipe_inj_arm[bank]),
         .reg_pipe_inj_mask        (reg_pipe_inj_mask),
         .pipe_reg_inj_done        (pipe_reg_inj_done[bank]),
+        .reg_pipe_llc_inj_arm     (reg_pipe_llc_inj_arm[bank]),
+        .reg_pipe_llc_inj_mask    (reg_pipe_llc_inj_mask),
+        .pipe_reg_llc_inj_done    (pipe_reg_llc_inj_done[bank]),
+        .reg_llc_inj_arm          (reg_llc_inj_arm[bank]),
+        .reg_llc_inj_mask         (reg_llc_inj_mask),
+        .llc_reg_inj_done         (llc_reg_inj_done[bank]),
+        .reg_pipe_llc_alloc_dis   (reg_pipe_llc_alloc_dis),
+        .pipe_reg_llc_count_s4    (pipe_reg_llc_count_s4[bank]),
+        .rcfg_mem_wb_snap         (rcfg_mem_wb_snap),
+        .mem_rcfg_wb_snap_busy    (mem_rcfg_wb_snap_busy[bank]),
+        .mem_ing_wb_slot          (mem_ing_wb_slot[bank]),
+        .bank_llc_err_valid       (bank_llc_err_valid[bank]),
+        .bank_llc_err             (bank_llc_err[bank]),
         .trk_byp_wr_go_valid      (trk_byp_wr_go_valid[bank]),
         .trk_byp_wr_go            (trk_byp_wr_go[bank]),
         .byp_mem_wb_valid         (byp_mem_wb_valid[bank]),
