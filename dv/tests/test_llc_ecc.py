@@ -1,0 +1,265 @@
+import random
+
+import cocotb
+
+from common import expect, reads, seed, top_test, watchdog
+from env.bypass import LINE_BYTES, OKAY, RESP_NAMES, SLVERR
+from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, line_set, make_line
+from test_llc_bypass import line_burst, open_window, window_lines
+from env.firmware import RWZ_IRQ_STATUS
+from test_llc_common import (
+    ARRAY_DATA, ARRAY_TAG, LLC_CLASSES, RWZ_LLC_ERR_INFO, LLC_DATA_CORRECTED, LLC_DATA_UNCORRECTED, LLC_TAG_CORRECTED,
+    LLC_TAG_UNCORRECTED, irq_bit, note_bypass_write, start_slice, start_slice_bypass,
+)
+
+TAG_SINGLE = [3]
+TAG_DOUBLE = [3, 9]
+WORD = 3
+
+
+def rises(after, before, error_class):
+    return after[error_class] - before[error_class]
+
+
+async def expect_counts(llc, before, wanted, what):
+    after = await llc.counts()
+    for error_class in LLC_CLASSES:
+        llc.expect(rises(after, before, error_class) == wanted.get(error_class, 0),
+                   f"class {error_class} rose by {rises(after, before, error_class)} {what}, expected "
+                   f"{wanted.get(error_class, 0)}")
+    return after
+
+
+async def expect_capture(llc, error_class, bank, line, what, way=None, word=None, set_only=False):
+    captured = await llc.captured()
+    llc.expect(captured["valid"], f"no LLC error captured {what}")
+    llc.expect(captured["class"] == error_class, f"captured class {captured['class']} {what}, expected {error_class}")
+    llc.expect(captured["bank"] == bank, f"captured bank {captured['bank']} {what}, expected {bank}")
+    mask = (1 << 11) - 1 if set_only else (1 << 34) - 1
+    llc.expect(captured["address"] >> 6 & mask == line & mask,
+               f"captured address {captured['address']:#x} {what}, expected line {line:#x}")
+    llc.expect(captured["syndrome"] != 0, f"captured syndrome is zero {what}")
+    if word is not None:
+        llc.expect(captured["word"] == word, f"captured word {captured['word']} {what}, expected {word}")
+    if way is not None:
+        llc.expect(captured["way"] == way, f"captured way {captured['way']} {what}, expected {way}")
+    return captured
+
+
+# TAG ERRORS
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_ecc_tag_corrected(dut):
+    address = make_line(1, 0x380, 0x10)
+    bench, llc = await start_slice(dut, [address])
+    await llc.clear_counts()
+    before = await llc.counts()
+    await llc.inject(1, ARRAY_TAG, TAG_SINGLE)
+    await llc.held_clean(0, address)
+    await llc.injection_used()
+    record = await bench.acquire(1, REQ_READ_SHARED, address)
+    llc.no_read(record, "with a corrected tag ")
+    await bench.wait_done([bench.release(1, address)])
+    after = await expect_counts(llc, before, {LLC_TAG_CORRECTED: 1}, "after lookups of a corrected tag")
+    await expect_capture(llc, LLC_TAG_CORRECTED, 1, address, "after a corrected tag")
+    status = await llc.fw.read(RWZ_IRQ_STATUS)
+    llc.expect(status & irq_bit(LLC_TAG_CORRECTED), f"IRQ_STATUS {status:#x} lacks the corrected-tag bit")
+
+    # the lookup's write scrubbed it
+    for core in (2, 3):
+        record = await bench.acquire(core, REQ_READ_SHARED, address)
+        llc.no_read(record, "after the scrub ")
+        await bench.wait_done([bench.release(core, address)])
+    await expect_counts(llc, after, {}, "after the scrub")
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_ecc_tag_uncorrected(dut):
+    address = make_line(0, 0x384, 0x10)
+    bench, llc = await start_slice(dut, [address])
+    await llc.clear_counts()
+    before = await llc.counts()
+    rises_before = len(bench.irq_rises)
+    await llc.inject(0, ARRAY_TAG, TAG_DOUBLE)
+    await llc.held_clean(0, address)
+    await llc.injection_used()
+    record = await bench.acquire(1, REQ_READ_SHARED, address)
+    await bench.wait_done([bench.release(1, address)])
+    await expect_counts(llc, before, {LLC_TAG_UNCORRECTED: 1}, "after an uncorrectable tag")
+    await expect_capture(llc, LLC_TAG_UNCORRECTED, 0, address, "after an uncorrectable tag", set_only=True)
+    status = await llc.fw.read(RWZ_IRQ_STATUS)
+    llc.expect(status & irq_bit(LLC_TAG_UNCORRECTED), f"IRQ_STATUS {status:#x} lacks the uncorrected-tag bit")
+    llc.expect(len(bench.irq_rises) > rises_before, "node_irq did not rise for an uncorrected tag error")
+
+    # the way was dropped, so the line misses from then on
+    record = await bench.acquire(2, REQ_READ_SHARED, address)
+    llc.one_read(record, "after its way was dropped ")
+    await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_TAG_UNCORRECTED))
+    await llc.finish()
+
+
+# DATA ERRORS
+async def data_error_test(dut, double):
+    lines = window_lines(0x100, 2)
+    bench, llc = await start_slice_bypass(dut, lines)
+    rng = random.Random(seed() * 59 + double)
+    await open_window(bench)
+    await llc.clear_counts()
+    wanted = LLC_DATA_UNCORRECTED if double else LLC_DATA_CORRECTED
+    bits = [11, 40] if double else [11]
+    for index, line in enumerate(lines):
+        bank = line_bank(line)
+        before = await llc.counts()
+        rises_before = len(bench.irq_rises)
+        await llc.inject(bank, ARRAY_DATA, bits, word=WORD)
+        await llc.held_clean(index, line)
+        await llc.injection_used()
+
+        if double:
+            llc.expect_error_on(line)
+        record = await bench.acquire(4 + index, REQ_READ_SHARED, line)
+        llc.no_read(record, "with an injected data error ")
+        if double:
+            llc.expect(record.err_beats == [1, 1], f"{record} err flags {record.err_beats}, expected both set")
+        else:
+            expect(not record.err, f"{record} has the error flag for a corrected word")
+        await bench.wait_done([bench.release(record.core, line)])
+        await expect_counts(llc, before, {wanted: 1}, "after a core read")
+        await expect_capture(llc, wanted, bank, line, "after a core read", word=WORD)
+        await llc.write(RWZ_LLC_ERR_INFO, 1)
+
+        burst = await bench.run_burst(line_burst(rng, False, line), check=not double)
+        responses = [resp for _, resp, _ in burst.rdata]
+        if double:
+            llc.expect(responses == [SLVERR, SLVERR], f"bypass read of line {line:#x} answered "
+                                                      f"{[RESP_NAMES[r] for r in responses]}, expected SLVERR")
+            bench.error_lines.discard(line)
+        else:
+            expect(responses == [OKAY, OKAY], f"bypass read of line {line:#x} answered {responses}")
+        found = [cycle for cycle in reads(bench, line, burst.queued) if cycle <= burst.done]
+        llc.expect(not found, f"bypass read of held line {line:#x} made AR at {found}")
+        after = await llc.counts()
+        # a corrected line was scrubbed by the core read, and an uncorrectable one flags each read
+        llc.expect(rises(after, before, wanted) == (2 if double else 1),
+                   f"class {wanted} rose by {rises(after, before, wanted)} after the bypass read")
+        status = await llc.fw.read(RWZ_IRQ_STATUS)
+        llc.expect(status & irq_bit(wanted), f"IRQ_STATUS {status:#x} lacks the bit of class {wanted}")
+        if double:
+            llc.expect(len(bench.irq_rises) > rises_before, "node_irq did not rise for an uncorrected data error")
+            # a full write replaces the line with good check bits
+            full = await bench.run_burst(line_burst(rng, True, line, full=True))
+            expect(full.resp == OKAY, f"{full} answered {RESP_NAMES.get(full.resp)}")
+            note_bypass_write(bench, line)
+            await bench.run_burst(line_burst(rng, False, line))
+        await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(wanted))
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_ecc_data_corrected(dut):
+    await data_error_test(dut, double=False)
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_ecc_data_uncorrected(dut):
+    await data_error_test(dut, double=True)
+
+
+async def evict_through_pins(bench, llc, bank, set_index, victim, trigger_core):
+    """Pins the seven other ways of the set with fills held at R, then a miss that must evict the victim."""
+    fills = await llc.pin_fills(bank, set_index, range(0x40, 0x47), range(8, 15))
+    begin = bench.cycle
+    evicting = bench.request(trigger_core, REQ_READ_SHARED, make_line(bank, set_index, 0x47))
+    await llc.wait_for(lambda: llc.ports.writes(victim, begin), 1000, f"the victim write of line {victim:#x}")
+    llc.hold_reads(bank, False)
+    await bench.wait_done(fills + [evicting])
+    await bench.cycles(bench.latency + 40)
+    return begin
+
+
+@cocotb.test()
+@top_test
+@watchdog(120000)
+async def test_llc_dirty_victim_data_error(dut):
+    bank = 0
+    corrected, uncorrectable = make_line(bank, 0x390, 0x10), make_line(bank, 0x392, 0x10)
+    pins = [make_line(bank, set_index, tag) for set_index in (0x390, 0x392) for tag in range(0x40, 0x48)]
+    bench, llc = await start_slice(dut, [corrected, uncorrectable] + pins)
+    await llc.clear_counts()
+    for victim, bits in ((corrected, [13]), (uncorrectable, [13, 50])):
+        before = await llc.counts()
+        rises_before = len(bench.irq_rises)
+        await bench.acquire(0, REQ_READ_UNIQUE, victim)
+        bench.l1[0].write(victim)
+        value = bench.model.golden(victim)
+        await llc.inject(bank, ARRAY_DATA, bits, word=WORD)
+        await bench.wait_done([bench.release(0, victim)])
+        await llc.injection_used()
+        if victim == uncorrectable:
+            # the bad word reaches memory undefined, so the model leaves the line alone
+            bench.model.mark_incoherent(victim)
+        begin = await evict_through_pins(bench, llc, bank, line_set(victim), victim, 1)
+        llc.writes(victim, begin, 1, what="a dirty victim with a data error ")
+        memory = bench.mems[bank].read_line(victim).to_bytes(LINE_BYTES, "little")
+        expected = value.to_bytes(LINE_BYTES, "little")
+        if victim == corrected:
+            llc.expect(memory == expected, f"memory of victim {victim:#x} is not its corrected data")
+            await expect_counts(llc, before, {LLC_DATA_CORRECTED: 1}, "after a corrected dirty victim")
+            await expect_capture(llc, LLC_DATA_CORRECTED, bank, victim, "after a corrected dirty victim", word=WORD)
+        else:
+            good = [word for word in range(8) if word != WORD]
+            llc.expect(all(memory[8 * w:8 * w + 8] == expected[8 * w:8 * w + 8] for w in good),
+                       f"memory of victim {victim:#x} lost words other than the uncorrectable word {WORD}")
+            await expect_counts(llc, before, {LLC_DATA_UNCORRECTED: 1}, "after an uncorrectable dirty victim")
+            await expect_capture(llc, LLC_DATA_UNCORRECTED, bank, victim, "after an uncorrectable dirty victim",
+                                 word=WORD)
+            llc.expect(len(bench.irq_rises) > rises_before, "node_irq did not rise for the uncorrectable victim")
+            await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
+        await llc.write(RWZ_LLC_ERR_INFO, 1)
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_merge_data_error(dut):
+    """A strobed bypass write into a held line with an uncorrectable word that it does not cover."""
+    line = window_lines(0x110, 1)[0]
+    bench, llc = await start_slice_bypass(dut, [line])
+    rng = random.Random(seed() * 59 + 5)
+    await open_window(bench)
+    await llc.clear_counts()
+    bank = line_bank(line)
+    await llc.inject(bank, ARRAY_DATA, [17, 33], word=1)
+    await llc.held_clean(0, line)
+    await llc.injection_used()
+    before = await llc.counts()
+
+    burst = line_burst(rng, True, line)
+    # only word 6 (bytes 48 to 55, beat 1) is written
+    burst.beats = [(burst.beats[0][0], 0), (burst.beats[1][0], 0xFF << 16)]
+    if llc.present:
+        burst.expect_resp = SLVERR
+    await bench.run_burst(burst, check=False)
+    llc.expect(burst.resp == SLVERR, f"merge into a line with an uncorrectable word answered "
+                                     f"{RESP_NAMES.get(burst.resp)} on B, expected SLVERR")
+    await expect_counts(llc, before, {LLC_DATA_UNCORRECTED: 1}, "after the merge")
+    bench.model.mark_incoherent(line)
+    bench.apply(burst.written())
+    read = await bench.run_burst(line_burst(rng, False, line), check=False)
+    responses = [resp for _, resp, _ in read.rdata]
+    llc.expect(responses and all(resp == SLVERR for resp in responses),
+               f"read after the merge answered {[RESP_NAMES[r] for r in responses]}, expected SLVERR")
+    data = read.rdata[1][0] if len(read.rdata) == 2 else 0
+    llc.expect(data >> 128 & (1 << 64) - 1 == int.from_bytes(bench.image[line][48:56], "little"),
+               "the strobed word reads back other than the bypass write's data")
+    await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
+    await llc.finish(skip=[line], image_lines=[])
