@@ -2694,14 +2694,27 @@ of both orders, and that the protocol error counter stays at zero.
 Last-level cache slice
 ----------------------
 
-The tests below are planned and not yet written, because the slice is not
-built. None has run. They are written from the interface specification's
-section on the slice and the review rows DR19 to DR24, and they join the
-suite with the RTL of the slice. Every top-level test of the slice ends with
-an LLC clean over the lines that it used, so that the end-of-test memory
-check still holds, and the model accepts a hit or a miss wherever the
-specification leaves the victim choice free. The last column names a
-section of the specification or of the architecture notes, or a review row.
+The top-level tests of the slice are written from the interface
+specification's section on the slice and the review rows DR19 to DR24. They
+are in ``dv/tests/test_llc_*.py`` and run against the node once the slice is
+integrated. Until then they run against the node without it, where each of
+them fails.
+
+Every test runs under a cycle watchdog and ends with an LLC clean over the
+whole address space, after every L1 model has written its lines back, and
+memory must then equal the model. Each test first reads RWZ_BUILD and fails
+when LLC_WAYS is not 8. The checks of the slice's own behaviour (an AR or AW
+that must or must not appear, a counter, a capture, a register) are collected
+and reported together at the end, so a node without the slice still runs every
+step of a test and fails with the whole list. The model's checks of data,
+snoops and responses stop the test at once, as in every other test.
+
+Where the specification leaves the victim choice free, the tests force it.
+Fills whose R is held back pin seven ways of a set, so the next allocation
+can only take the eighth, and allocation disabled by RWZ_LLC_CTRL keeps a line
+out of the slice. The model's memory write check accepts a line written again
+with the version memory already holds, because with the slice a line marked
+dirty by an owner snoop can be written back unchanged.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
@@ -2710,195 +2723,234 @@ Top-level tests
    :header-rows: 1
    :widths: 32 48 20
 
-   * - Test (planned)
+   * - Test
      - Checks
      - Requirement or review row
    * - ``test_llc_read_no_owner_hit``
-     - ReadShared and ReadUnique of a held line, filter miss, not owned and
-       owner skipped: no AR, held data in the response, a hit counted
+     - ReadShared and ReadUnique of held lines with a filter miss, a shared
+       holder and an owner skipped for its domain: no AR, the held data, and
+       one hit counted per read
      - Outcomes in the slice
    * - ``test_llc_read_no_owner_miss``
-     - The same reads missing: AR, the line filled, and a second core's read
-       then hits with no AR
+     - The same reads missing: one AR each and one miss counted, then a read
+       from a second core hits with no AR and no AW
      - Outcomes in the slice
    * - ``test_llc_read_owner_hit``
      - Owner answers with dirty data, clean data and no data on a held line:
-       no AR, no AW, the owner's or the held data, and a later LLC clean
-       writes the line
+       no AR, no AW, the owner's or the held data, and the LLC clean then
+       writes each line once
      - Outcomes in the slice
    * - ``test_llc_read_owner_miss``
-     - The same answers on a line not held: AW of dirty data, AR after an
-       answer without data, nothing allocated
+     - The same answers on a line not held: one AW of dirty data, one AR
+       after an answer without data, and nothing allocated, so a later read
+       misses
      - Outcomes in the slice
    * - ``test_llc_clean_unique_comp_e``
-     - CleanUnique granted CompE leaves the slice and its counters alone
+     - CleanUnique granted CompE makes no AR or AW and changes no hit, miss
+       or dirty eviction count
      - Outcomes in the slice
-   * - ``test_llc_writeback_hit``, ``test_llc_writeback_miss``
-     - WriteBack of a held line and of one not held: no AW and the data in
-       later hits. A miss with an active request of the line, and one that
-       cannot allocate, writes memory once.
+   * - ``test_llc_writeback_hit``
+     - WriteBack of a held line: no AW, memory still stale, two hits counted,
+       and a later read hits with the WriteBack's data
+     - Outcomes in the slice
+   * - ``test_llc_writeback_miss``
+     - WriteBack of a line not held allocates with no AW and a later read
+       hits. With allocation disabled it writes memory once and a later read
+       misses.
      - Outcomes in the slice, LLC allocation
    * - ``test_llc_evict``
-     - Evict of held and unheld lines changes nothing in the slice
+     - Evict of a held line and of one not held: no AW, and the held line
+       still hits while the other misses
      - Outcomes in the slice
    * - ``test_llc_victim_bi_hit``, ``test_llc_victim_bi_miss``
-     - A traffic BI whose line is held keeps its dirty answer with no AW, and
-       one whose line is not held writes it
+     - A full filter set with eight lines held by the slice and eight not,
+       then newcomers with allocation disabled. A BI of a held line keeps its
+       dirty answer with no AW and memory stale, and one of a line not held
+       writes it once.
      - Outcomes in the slice
    * - ``test_llc_sweep_bi_hit``, ``test_llc_sweep_bi_miss``
-     - A filter clean over held and unheld dirty lines: AW only for the
-       unheld ones, memory stale for the held ones until an LLC clean
+     - A filter clean over dirty lines held and not held by the slice: AW only
+       for the unheld ones, memory stale for the held ones until the LLC
+       clean, which writes each of them once
      - Outcomes in the slice, Memory contents
    * - ``test_llc_bypass_read_hit``, ``test_llc_bypass_read_miss``
-     - Bypass reads of a held line with no AR, and of an unheld one with an
-       AR each time, nothing allocated
+     - Bypass reads of held lines with no AR, and of unheld lines with an AR
+       each time and nothing allocated, so a core read then misses
      - Outcomes in the slice
    * - ``test_llc_bypass_partial_write_hit``,
        ``test_llc_bypass_partial_write_miss``
-     - Strobed bypass writes merged into a held line with no AW, and written
-       to memory with their strobes when not held, then read back
+     - Strobed bypass writes merged into held lines with no AW, or written to
+       memory once when not held, then read back by the bypass port and by a
+       core, and memory equal to the bypass image after the LLC clean
      - Outcomes in the slice
    * - ``test_llc_bypass_full_write_hit``,
        ``test_llc_bypass_full_write_miss``
-     - Full-line bypass writes on held and unheld lines, then read back by a
-       core and by the bypass port
+     - The same with all 64 bytes strobed
      - Outcomes in the slice
    * - ``test_llc_maint_pass_outcomes``
      - LLC clean and clean-invalidate over a range with dirty, clean and
-       out-of-range lines: AW only for dirty lines in range, clean-invalidated
-       lines miss afterwards
+       out-of-range lines: AW only for dirty lines in range, lines kept by
+       the clean hit, clean-invalidated lines miss and out-of-range lines
+       still hit
      - LLC maintenance
    * - ``test_llc_dirty_victim_write``
-     - Allocations evicting dirty and clean victims: one AW of each dirty
-       victim after the allocating lookup, none for a clean one, the dirty
-       eviction counter
+     - A forced allocation over a dirty and over a clean line: one AW of the
+       dirty victim with its data after the allocating lookup, none for the
+       clean one, and one dirty eviction counted in the bank
      - LLC allocation
    * - ``test_llc_fill_meets_eviction``
-     - Two misses into one set a few cycles apart with one invalid way and
-       a dirty victim: the way being filled is never taken, and an access of
-       the evicted line waits for the B of its write
+     - A miss takes the one invalid way with R held back and a second miss a
+       few cycles later evicts a dirty line: exactly one victim, a read of
+       the victim waits for the B of its write, and a read of the filling
+       line waits and then hits
      - Where requests meet in the slice
    * - ``test_llc_wb_crossing_snoop_hit``
-     - Owner's WriteBack crossing a request's snoop on a held line, in the
-       three orders: no AR, no AW, the WriteBack's data to the requester
+     - Owner's WriteBack crossing a ReadShared and a ReadUnique snoop on a held
+       line, RelComp first, snoop first and close together: no AR, no AW,
+       the WriteBack's data to the requester
      - Where requests meet in the slice
    * - ``test_llc_wb_crossing_snoop_miss``
-     - The same three orders on a line not held: one AW, the AR after its B,
-       the WriteBack's data to the requester, nothing allocated
+     - The same orders on a line not held: one AW, any AR after its B, the
+       WriteBack's data to the requester and nothing allocated
      - Where requests meet in the slice
    * - ``test_llc_bypass_partial_write_meets_eviction``
-     - A strobed bypass write and an eviction of its line at several
-       offsets: the line ends as the old line with the piece's bytes
+     - A strobed bypass write of a held line and a forced eviction of it at
+       offsets of 0 to 12 cycles: the line reads back and ends in memory as
+       the old line with the piece's bytes
      - Where requests meet in the slice
-   * - ``test_dr19_victim_error_under_writeback``
-     - An injected corrected error in a dirty victim while a WriteBack
-       allocates its way: memory gets the corrected victim, and later hits
-       return the WriteBack's data with no error
+   * - ``test_llc_victim_error_under_writeback``
+     - A corrected error injected into dirty Z, seven ways pinned, then a
+       WriteBack that misses takes Z's way: one AW of Z with its corrected
+       data, class 10 counted once, and later hits return the WriteBack's
+       data with no error
      - DR19
-   * - ``test_dr19_scrub_skipped_by_write``
-     - A hit that corrects an error followed at once by a WriteBack of the
-       same way: later hits return the WriteBack's data
+   * - ``test_llc_scrub_skipped_by_write``
+     - A hit that corrects an error, followed at once by a WriteBack of the
+       same line by the reader: later hits return the WriteBack's data
      - DR19
-   * - ``test_dr20_owner_snoops_cross_writebacks``
-     - Sixteen ReadShared hitting held owned lines of even sets, each owner
-       answering RELEASE_PENDING before its WriteBack, with a cycle watchdog
+   * - ``test_llc_owner_snoops_cross_writebacks``
+     - Sixteen ReadShared requests hit held lines of even sets owned dirty
+       by other cores, each owner answering RELEASE_PENDING before its
+       WriteBack: every request completes with the owner's data and no AR or
+       AW, under a cycle watchdog
      - DR20
-   * - ``test_dr21_writeback_behind_victim``
-     - The review's sequence: A's WriteBack data waiting, a miss evicting
-       dirty Z, B's read of Z. Memory ends with A's data and B receives it.
+   * - ``test_llc_writeback_behind_victim``
+     - A's WriteBack of Z held between its beats while a forced miss evicts
+       dirty Z and B reads Z: two AWs of Z, memory ends with A's data and B
+       receives it
      - DR21
-   * - ``test_dr22_errored_fill_then_hit``
-     - SLVERR on the R of a fill, then a hit from another core: ``err`` set,
-       class 11 counted, and the line's eviction writes nothing
+   * - ``test_llc_errored_fill_then_hit``
+     - SLVERR on the R of a fill, then a hit from another core: no AR,
+       ``err`` on both beats, class 11 counted, and the clean-invalidate that
+       removes the line writes nothing
      - DR22
-   * - ``test_dr23_llc_clean_with_pinned_dirty_way``
-     - An LLC clean over a range while a BI of a dirty range line is held at
-       its SNP port: the set is revisited and memory is current at CMD_DONE
+   * - ``test_llc_clean_with_pinned_dirty_way``
+     - An LLC clean over a range while an owner snoop that pins a dirty
+       range line waits at its SNP port: no CMD_DONE while the pin lasts,
+       and memory at CMD_DONE holds the line's data from before or after the
+       command write, never the value from before its WriteBack
      - DR23
    * - ``test_llc_set_all_pinned``
      - Every way of a set pinned by fills with R held back: a further miss
-       allocates nothing and reads memory, and its line misses again later
+       reads memory and allocates nothing, so it misses again later while the
+       eight filled lines hit
      - LLC allocation
    * - ``test_llc_writeback_buffer_full``
-     - B held back until the writeback buffer is full of dirty victims:
-       misses allocate nothing while no slot is free, WriteBacks go to
-       memory, every write lands with the right data
+     - B held back while 96 misses evict dirty lines: every miss is served,
+       at most 64 writes wait for B, not every miss evicts, the dirty
+       eviction count equals the victim writes, and every write lands with
+       its data once B flows
      - LLC allocation
    * - ``test_llc_fill_buffer_full``
-     - Fills arriving faster than the data sub-array takes them: R ready
-       drops, and no R beat is lost
+     - R held back for 400 cycles under 96 misses, then let go beside 32
+       hits of the same sets: no R beat lost, and every filled line hits
+       afterwards
      - Memory ports
    * - ``test_llc_alloc_disabled``
-     - ALLOC_DIS set and cleared mid-traffic: no allocation from the second
-       cycle after the write, held lines still hit and stay dirty, and an
-       LLC clean then writes them
+     - ALLOC_DIS set: misses read memory twice, WriteBacks of unheld lines
+       write memory, held lines still hit and stay dirty until an LLC clean
+       writes them. ALLOC_DIS clear: misses allocate again.
      - LLC registers, LLC allocation
    * - ``test_llc_maint_clean_random_traffic``,
        ``test_llc_maint_clean_inv_random_traffic``
-     - LLC clean and clean-invalidate over a range beside random traffic:
-       memory after CMD_DONE matches the model for every line not written
-       after the command write
+     - LLC clean and clean-invalidate over 256 lines beside random traffic on
+       them and on 256 others: memory at CMD_DONE holds, for every range line
+       that no data reached from the command write on, the last data that
+       reached the node before it
      - Memory contents, LLC maintenance
    * - ``test_llc_maint_scope_refused``
-     - An LLC MAINT with a core or domain scope is refused (class 7)
+     - An LLC MAINT with a core or a domain scope is refused and counted as
+       class 7
      - LLC maintenance
    * - ``test_llc_filter_clean_then_llc_clean``
-     - A filter clean leaves held dirty lines stale in memory, an LLC clean
-       makes them current, and DMA reads after a WINDOW see the slice's data
+     - A filter clean and a WINDOW leave lines kept dirty by the slice stale
+       in memory, DMA reads of them get the slice's data with no AR, and an
+       LLC clean then writes each of them once
      - Memory contents
    * - ``test_llc_reset_mid_fill``, ``test_llc_reset_mid_victim``
-     - Reset with fills outstanding and with a victim write whose AW is taken
-       and W not, peers reset together, an access in the first cycle after
-       the init walk: served as on an idle node, no unknown value at a port
+     - Reset with fills outstanding, and with a victim write whose AW is
+       taken and W held, memories and L1 models reset together, and a
+       ReadUnique presented in the first cycle after reset: DataE with an AR
+       within 5 cycles of acceptance, held lines missing after reset, and
+       random traffic afterwards
      - LLC reset, requirements on reset
    * - ``test_llc_ecc_tag_corrected``, ``test_llc_ecc_tag_uncorrected``
-     - Injected one- and two-bit flips in a tag codeword: count, capture
-       (bank, way, syndrome, line or set), interrupt, scrub or dropped line
+     - One and two flipped bits in the tag codeword of an allocation: class 8
+       counted once and scrubbed, or class 9 with the line dropped and missing
+       from then on, the capture (bank, syndrome, line or its set), the
+       interrupt status bit and, for class 9, ``node_irq``
      - LLC errors
    * - ``test_llc_ecc_data_corrected``, ``test_llc_ecc_data_uncorrected``
-     - Injected flips in one data word, read by a core and by the bypass
-       port: corrected data or ``err`` and SLVERR, count, capture with the
-       word, scrub
+     - One and two flipped bits in word 3 of a fill, read by a core and by
+       the bypass port: corrected data and a scrub, or ``err`` on both beats
+       and SLVERR on every bypass beat with each read counted, the capture
+       with the word, and a full bypass write that clears the error
      - LLC errors
    * - ``test_llc_dirty_victim_data_error``
-     - Corrected and uncorrectable errors in a dirty victim: memory gets the
-       corrected line, or a full write with the bad word undefined and class
-       11 captured with the victim's line
+     - Corrected and uncorrectable errors in forced dirty victims: memory
+       gets the corrected line, or a full write in which every other word is
+       intact, and class 10 or 11 is captured with the victim's line
      - LLC errors
    * - ``test_llc_merge_data_error``
-     - A strobed bypass write into a line with an uncorrectable word: SLVERR
-       on B, class 11, later reads still flag the unstrobed word
+     - A bypass write of one word into a held line with an uncorrectable
+       word: SLVERR on B, class 11, and a later read answers SLVERR with the
+       written word intact
      - LLC errors
    * - ``test_llc_registers``
-     - Reset values and access of the LLC registers, RWZ_BUILD.LLC_WAYS, the
-       TARGET readback, the interrupt enables, and hit and miss counts that
-       add up to the model's counted lookups
+     - Reset values and access of the LLC registers, RWZ_BUILD, RWZ_IRQ_ENABLE,
+       the TARGET readback, counters cleared by any write, and hits and
+       misses that add up to the data responses and WriteBacks of random
+       traffic
      - LLC registers
    * - ``test_random_llc_fits``, ``test_random_llc_overflow``,
        ``test_random_llc_far``
-     - Random traffic from every core and the bypass port on footprints
-       that fit the slice, exceed it slightly and far exceed it, memory
-       compared after a filter clean and an LLC clean
+     - Random traffic from every core on 6, 10 and 64 lines per set, a hit
+       share of at least a half in the second half of the footprint that
+       fits, memory compared after a filter clean and an LLC clean
      - Outcomes in the slice, DR21
    * - ``test_random_llc_small_footprint_writebacks``
-     - A footprint of a few sets per bank with heavy WriteBack traffic, so
-       victims and WriteBacks of one line meet often
+     - Four sets per bank with twelve lines each and heavy WriteBack traffic,
+       so victims and WriteBacks of one line meet often
      - DR21
    * - ``test_llc_hit_latency``
      - Unloaded hit, REQ transfer to first RSP transfer, at most 12 cycles
      - Performance targets
    * - ``test_llc_hit_throughput``
-     - Random ReadShared and ReadUnique on a footprint that the slice holds,
-       at least 0.6 responses per cycle per bank served without an AR
+     - Random ReadShared and ReadUnique on 8,192 lines that the slice holds
+       after a warm-up read of each, at least 0.6 data responses per cycle
+       per bank served without an AR
      - Performance targets
    * - ``test_llc_memory_port_throughput``
-     - The same traffic on a footprint far larger than the slice, at least
-       0.45 AR lines per cycle per bank
+     - The same traffic on 131,072 lines, at least 0.45 AR lines per cycle
+       per bank
      - Performance targets, DR24
-   * - ``test_read_miss_latency``, extended
+   * - ``test_llc_read_miss_latency``
      - A read that misses the filter and the slice raises ARVALID within 5
        cycles
      - Performance targets
+
+Bypass traffic runs only in the directed tests. The random tests of the slice
+have no bypass traffic yet.
 
 Unit tests
 ~~~~~~~~~~

@@ -3,7 +3,7 @@ import itertools
 from common import reads, seed, start_bench, start_with_firmware
 from env.bench import _u
 from env.bypass import LINE_BYTES, BypassBench
-from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, make_line
+from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, line_set, make_line
 from env.firmware import RWZ_BUILD, RWZ_CNT, RWZ_IRQ_STATUS, CommandRefused
 from env.l1_model import L1Config
 
@@ -57,7 +57,9 @@ def hold(channel, held):
     if held:
         channel.set_pause_generator(itertools.repeat(True))
     else:
+        # clearing the generator leaves the channel paused
         channel.clear_pause_generator()
+        channel.pause = False
 
 
 class PortLog:
@@ -144,8 +146,10 @@ class Slice:
     def raise_if_failed(self):
         self.bench.checker.raise_if_failed()
         if self.failures:
-            more = f" and {len(self.failures) - 10} more" if len(self.failures) > 10 else ""
-            raise AssertionError(f"{len(self.failures)} slice checks failed: " + "; ".join(self.failures[:10]) + more)
+            # refused register accesses last, so that the behaviour at the ports shows first
+            shown = sorted(self.failures, key=lambda text: "PSLVERR" in text)
+            more = f" and {len(shown) - 10} more" if len(shown) > 10 else ""
+            raise AssertionError(f"{len(shown)} slice checks failed: " + "; ".join(shown[:10]) + more)
 
     async def wait_for(self, condition, timeout, what):
         """A wait on the slice's own behaviour, which fails as a slice check and lets the test go on."""
@@ -194,7 +198,7 @@ class Slice:
         # one failure per register, so that a node without the slice lists its other failures too
         if slverr and offset not in self.refusing:
             self.refusing.add(offset)
-            self.expect(False, f"{what} to LLC register {offset:#05x} answered PSLVERR")
+            self.expect(False, f"LLC register {offset:#05x} answered PSLVERR to a {what}")
 
     async def alloc_disable(self, disabled):
         await self.write(RWZ_LLC_CTRL, ALLOC_DIS if disabled else 0)
@@ -311,6 +315,21 @@ class Slice:
                                3000, "the ARs of the pinning fills")
         return records
 
+    async def evict_through_pins(self, victim, trigger_core, pin_cores=range(8, 15), tags=range(0x40, 0x48)):
+        """Pins the seven other ways of the victim's set with fills held at R, then misses once more, so the
+        allocation can only take the victim's way. Returns the cycle before the evicting miss."""
+        bench = self.bench
+        bank, set_index = line_bank(victim), line_set(victim)
+        tags = list(tags)
+        fills = await self.pin_fills(bank, set_index, tags[:7], pin_cores)
+        begin = bench.cycle
+        evicting = bench.request(trigger_core, REQ_READ_SHARED, make_line(bank, set_index, tags[7]))
+        await self.wait_for(lambda: self.ports.writes(victim, begin), 1000, f"the victim write of line {victim:#x}")
+        self.hold_reads(bank, False)
+        await bench.wait_done(fills + [evicting])
+        await bench.cycles(bench.latency + 40)
+        return begin
+
     # END OF TEST
     async def finish(self, skip=(), timeout=30000, image_lines=None):
         """Stops traffic, writes every L1 line back, cleans the slice and compares memory with the model."""
@@ -323,7 +342,7 @@ class Slice:
             l1.rsp_block = False
         for bank in (0, 1):
             for channel in bench.mems[bank].channels():
-                channel.clear_pause_generator()
+                hold(channel, False)
         await bench.drain(timeout)
         for l1 in bench.l1:
             l1.config.capacity = 0

@@ -4,9 +4,9 @@ import cocotb
 
 from common import expect, reads, seed, top_test, watchdog
 from env.bypass import LINE_BYTES, OKAY, RESP_NAMES, SLVERR
-from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, line_set, make_line
-from test_llc_bypass import line_burst, open_window, window_lines
+from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, make_line
 from env.firmware import RWZ_IRQ_STATUS
+from test_llc_bypass import line_burst, open_window, window_lines
 from test_llc_common import (
     ARRAY_DATA, ARRAY_TAG, LLC_CLASSES, RWZ_LLC_ERR_INFO, LLC_DATA_CORRECTED, LLC_DATA_UNCORRECTED, LLC_TAG_CORRECTED,
     LLC_TAG_UNCORRECTED, irq_bit, note_bypass_write, start_slice, start_slice_bypass,
@@ -87,7 +87,9 @@ async def test_llc_ecc_tag_uncorrected(dut):
     await llc.inject(0, ARRAY_TAG, TAG_DOUBLE)
     await llc.held_clean(0, address)
     await llc.injection_used()
+    # the Evict's lookup dropped the way, so the line misses
     record = await bench.acquire(1, REQ_READ_SHARED, address)
+    llc.one_read(record, "after its way was dropped ")
     await bench.wait_done([bench.release(1, address)])
     await expect_counts(llc, before, {LLC_TAG_UNCORRECTED: 1}, "after an uncorrectable tag")
     await expect_capture(llc, LLC_TAG_UNCORRECTED, 0, address, "after an uncorrectable tag", set_only=True)
@@ -95,9 +97,6 @@ async def test_llc_ecc_tag_uncorrected(dut):
     llc.expect(status & irq_bit(LLC_TAG_UNCORRECTED), f"IRQ_STATUS {status:#x} lacks the uncorrected-tag bit")
     llc.expect(len(bench.irq_rises) > rises_before, "node_irq did not rise for an uncorrected tag error")
 
-    # the way was dropped, so the line misses from then on
-    record = await bench.acquire(2, REQ_READ_SHARED, address)
-    llc.one_read(record, "after its way was dropped ")
     await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_TAG_UNCORRECTED))
     await llc.finish()
 
@@ -173,18 +172,6 @@ async def test_llc_ecc_data_uncorrected(dut):
     await data_error_test(dut, double=True)
 
 
-async def evict_through_pins(bench, llc, bank, set_index, victim, trigger_core):
-    """Pins the seven other ways of the set with fills held at R, then a miss that must evict the victim."""
-    fills = await llc.pin_fills(bank, set_index, range(0x40, 0x47), range(8, 15))
-    begin = bench.cycle
-    evicting = bench.request(trigger_core, REQ_READ_SHARED, make_line(bank, set_index, 0x47))
-    await llc.wait_for(lambda: llc.ports.writes(victim, begin), 1000, f"the victim write of line {victim:#x}")
-    llc.hold_reads(bank, False)
-    await bench.wait_done(fills + [evicting])
-    await bench.cycles(bench.latency + 40)
-    return begin
-
-
 @cocotb.test()
 @top_test
 @watchdog(120000)
@@ -206,7 +193,7 @@ async def test_llc_dirty_victim_data_error(dut):
         if victim == uncorrectable:
             # the bad word reaches memory undefined, so the model leaves the line alone
             bench.model.mark_incoherent(victim)
-        begin = await evict_through_pins(bench, llc, bank, line_set(victim), victim, 1)
+        begin = await llc.evict_through_pins(victim, 1)
         llc.writes(victim, begin, 1, what="a dirty victim with a data error ")
         memory = bench.mems[bank].read_line(victim).to_bytes(LINE_BYTES, "little")
         expected = value.to_bytes(LINE_BYTES, "little")

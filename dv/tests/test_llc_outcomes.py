@@ -264,7 +264,7 @@ async def victim_round(bench, llc, bank, set_index, held_dirty):
 
     The lines meant to be chosen as victims are dirty with one holder and the others clean with two, since
     the filter's victim has the fewest sharers. Allocation stays disabled while the newcomers miss, so the
-    slice's contents change only by the BIs. Returns every (victim, held, dirty value, BI start cycle).
+    slice's contents change only by the BIs, and each newcomer stays in its core so the next needs a victim. Returns every (victim, held, dirty value, BI start cycle).
     """
     held = [make_line(bank, set_index, 0x200 + index) for index in range(8)]
     unheld = [make_line(bank, set_index, 0x300 + index) for index in range(8)]
@@ -289,7 +289,6 @@ async def victim_round(bench, llc, bank, set_index, held_dirty):
         for victim in snooped:
             members.discard(victim)
             victims.append((victim, victim in held, record.accepted))
-        await bench.wait_done([bench.release(15, newcomer)])
     await llc.alloc_disable(False)
     await bench.cycles(bench.latency + 40)
     return victims, held, unheld

@@ -45,7 +45,9 @@ async def test_llc_registers(dut):
         value = await llc.read(offset)
         llc.expect(value == mask, f"LLC register {offset:#05x} reads {value:#x} after all ones, expected {mask:#x}")
         await llc.write(offset, 0)
-    await fw.write(RWZ_RCFG_CMD, TARGET_LLC)
+    await fw.wait_idle()
+    slverr = await fw.write(RWZ_RCFG_CMD, TARGET_LLC, allow_error=True)
+    llc.expect(not slverr, "RWZ_RCFG_CMD answered PSLVERR to a write with OP = 0")
     value = await fw.read(RWZ_RCFG_CMD)
     llc.expect(value == TARGET_LLC & CMD_READBACK_WITH_SLICE, f"RWZ_RCFG_CMD reads {value:#x} after TARGET was "
                                                               "written, expected TARGET to read back")
