@@ -8,7 +8,7 @@ from env.channels import (
     REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, line_bank, line_set, make_line,
 )
 from test_llc_bypass import line_burst, open_window, window_lines
-from test_llc_common import start_slice, start_slice_bypass
+from test_llc_common import note_bypass_write, start_slice, start_slice_bypass
 
 # snoop offset and RelComp hold of the owner: RelComp first, snoop first, and the two close together
 CROSSING_ORDERS = ((150, 0), (0, 120), (3, 3))
@@ -177,6 +177,7 @@ async def test_llc_bypass_partial_write_meets_eviction(dut):
         await task
         await bench.wait_done(fills + [evicting])
         expect(burst.resp == OKAY, f"{burst} answered {RESP_NAMES.get(burst.resp)}")
+        note_bypass_write(bench, line)
         await bench.cycles(bench.latency + 40)
         for record in fills + [evicting]:
             await bench.wait_done([bench.release(record.core, record.line)])
