@@ -2924,9 +2924,11 @@ Top-level tests
      - LLC registers
    * - ``test_random_llc_fits``, ``test_random_llc_overflow``,
        ``test_random_llc_far``
-     - Random traffic from every core on 6, 10 and 64 lines per set, a hit
-       share of at least a half in the second half of the footprint that
-       fits, memory compared after a filter clean and an LLC clean
+     - Random traffic from every core on 6, 10 and 64 lines per set, with
+       random DMA bursts in a window of 1,024 lines of its own, a hit share
+       of at least a half in the second half of the footprint that fits, and
+       memory compared with the model and the bypass image after a filter
+       clean and an LLC clean
      - Outcomes in the slice, DR21
    * - ``test_random_llc_small_footprint_writebacks``
      - Four sets per bank with twelve lines each and heavy WriteBack traffic,
@@ -2948,9 +2950,6 @@ Top-level tests
      - A read that misses the filter and the slice raises ARVALID within 5
        cycles
      - Performance targets
-
-Bypass traffic runs only in the directed tests. The random tests of the slice
-have no bypass traffic yet.
 
 Unit tests
 ~~~~~~~~~~

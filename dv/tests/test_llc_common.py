@@ -96,12 +96,19 @@ class PortLog:
 
 
 class LlcBypassBench(BypassBench):
-    """A victim or clean write of a bypass line carries the whole line as the bypass port last left it."""
+    """A victim or clean write of a bypass line carries the whole line as the bypass port last left it, with
+    the bytes of a write whose B has not yet been seen."""
 
     def claim_write(self, line, written, cycle):
-        if line in self.image and len(written) == LINE_BYTES and all(
-                self.image_byte(address) == value for address, value in written.items()):
-            return True
+        if line in self.image and len(written) == LINE_BYTES:
+            pending = {}
+            for burst in self.write_open:
+                if line in burst.lines:
+                    for address, value in burst.written().items():
+                        pending.setdefault(address, set()).add(value)
+            if all(value == self.image_byte(address) or value in pending.get(address, ())
+                   for address, value in written.items()):
+                return True
         return super().claim_write(line, written, cycle)
 
 
@@ -315,7 +322,8 @@ class Slice:
                                3000, "the ARs of the pinning fills")
         return records
 
-    async def evict_through_pins(self, victim, trigger_core, pin_cores=range(8, 15), tags=range(0x40, 0x48)):
+    async def evict_through_pins(self, victim, trigger_core, dirty=True, pin_cores=range(8, 15),
+                                 tags=range(0x40, 0x48)):
         """Pins the seven other ways of the victim's set with fills held at R, then misses once more, so the
         allocation can only take the victim's way. Returns the cycle before the evicting miss."""
         bench = self.bench
@@ -324,7 +332,13 @@ class Slice:
         fills = await self.pin_fills(bank, set_index, tags[:7], pin_cores)
         begin = bench.cycle
         evicting = bench.request(trigger_core, REQ_READ_SHARED, make_line(bank, set_index, tags[7]))
-        await self.wait_for(lambda: self.ports.writes(victim, begin), 1000, f"the victim write of line {victim:#x}")
+        await bench.wait_until(lambda: evicting.accepted >= 0 and reads(bench, evicting.line, evicting.accepted),
+                               1000, "the AR of the evicting miss")
+        if dirty:
+            await self.wait_for(lambda: self.ports.writes(victim, begin), 1000,
+                                f"the victim write of line {victim:#x}")
+        else:
+            await bench.cycles(40)
         self.hold_reads(bank, False)
         await bench.wait_done(fills + [evicting])
         await bench.cycles(bench.latency + 40)

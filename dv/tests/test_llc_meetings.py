@@ -28,7 +28,7 @@ async def test_llc_dirty_victim_write(dut):
     found = llc.ports.writes(dirty, begin)
     llc.expect(len(found) == 1, f"dirty victim {dirty:#x} written at {found}, expected one AW after the allocation")
     llc.expect(bench.mems[0].read_line(dirty) == value, f"memory of dirty victim {dirty:#x} is not its data")
-    begin = await llc.evict_through_pins(clean, 2)
+    begin = await llc.evict_through_pins(clean, 2, dirty=False)
     llc.no_write(clean, begin, what="a clean victim ")
     after = await llc.counts()
     for bank, wanted in ((0, 1), (1, 0)):
