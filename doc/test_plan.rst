@@ -2697,8 +2697,9 @@ Last-level cache slice
 The top-level tests of the slice are written from the interface
 specification's section on the slice and the review rows DR19 to DR24. They
 are in ``dv/tests/test_llc_*.py`` and run against the node once the slice is
-integrated. Until then they run against the node without it, where each of
-them fails.
+integrated. None has run against the slice yet. Each has run once against the
+node without it, where each ran to its end and failed on RWZ_BUILD and the
+slice checks alone, with no failure of the model's checks.
 
 Every test runs under a cycle watchdog and ends with an LLC clean over the
 whole address space, after every L1 model has written its lines back, and
@@ -2712,9 +2713,9 @@ snoops and responses stop the test at once, as in every other test.
 Where the specification leaves the victim choice free, the tests force it.
 Fills whose R is held back pin seven ways of a set, so the next allocation
 can only take the eighth, and allocation disabled by RWZ_LLC_CTRL keeps a line
-out of the slice. The model's memory write check accepts a line written again
-with the version memory already holds, because with the slice a line marked
-dirty by an owner snoop can be written back unchanged.
+out of the slice. On a node with the slice, the model's memory write check
+accepts a line written again with the version memory already holds, because a
+line marked dirty by an owner snoop can be written back unchanged.
 
 Top-level tests
 ~~~~~~~~~~~~~~~

@@ -112,14 +112,14 @@ class LlcBypassBench(BypassBench):
         return super().claim_write(line, written, cycle)
 
 
-def accept_repeated_writes(model):
+def accept_repeated_writes(model, present):
     """With the slice a line can be written to memory again with the version memory already holds, for
     example a clean line that an owner snoop marked dirty. Data and version order are still checked."""
     original = model.memory_write
 
     def memory_write(line, data, cycle):
         record = model.record(line)
-        if record.memory_written and record.versions[record.memory_index] == data:
+        if present() and record.memory_written and record.versions[record.memory_index] == data:
             record.memory_written = False
         original(line, data, cycle)
 
@@ -140,7 +140,7 @@ class Slice:
         self.failures = []
         self.present = False
         self.refusing = set()
-        accept_repeated_writes(bench.model)
+        accept_repeated_writes(bench.model, lambda: self.present)
 
     # CHECKS
     def expect(self, condition, text):
