@@ -33,6 +33,7 @@ sf/rwz_sf_pipe.sv
 llc/rwz_llc_tag_array.sv
 llc/rwz_llc_replace.sv
 llc/rwz_llc_plru_touch.sv
+llc/rwz_llc_decide.sv
 trk/rwz_trk_age.sv
 trk/rwz_trk_oldest.sv
 trk/rwz_trk_bi.sv
