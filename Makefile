@@ -120,7 +120,7 @@ test-top-build: | $(BUILD)
 # Unit testbenches run side by side, each in its own build folder, the longest first. Under make -jN they
 # take their slots from its jobserver, otherwise UNIT_JOBS run at once.
 UNIT_TESTS := unit-trk unit-rsp-router unit-mem unit-sf-pipe unit-ingress unit-rcfg unit-byp unit-snp-eng \
-  unit-regs unit-llc unit-llc-data unit-env
+  unit-regs unit-llc unit-llc-data unit-llc-decide unit-env
 UNIT_JOBS ?= 4
 UNIT_DIR = $(abspath $(BUILD))/unit
 
@@ -146,6 +146,9 @@ unit-mem:
 
 unit-llc-data:
 	cd dv/unit/llc_data && RWZ_BUILD_DIR=$(UNIT_DIR)/llc_data $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
+
+unit-llc-decide:
+	cd dv/unit/llc_decide && RWZ_BUILD_DIR=$(UNIT_DIR)/llc_decide $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
 unit-regs:
 	cd dv/unit/regs && RWZ_BUILD_DIR=$(UNIT_DIR)/regs $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py

@@ -37,7 +37,6 @@ module rwz_llc_decide
     output llc_plru_t                   plru_next,
 
     // OUTCOME
-    output logic        hit,
     output logic        read_hit,  // request or bypass read served by a hit read
     output llc_update_t update,
     output llc_count_t  count,
@@ -111,6 +110,7 @@ module rwz_llc_decide
   llc_way_vec_t bi_hit_vec;
   llc_way_idx_t hit_way;
   llc_way_idx_t bi_way;
+  logic hit;
   logic bi_hit;
 
   always_comb begin

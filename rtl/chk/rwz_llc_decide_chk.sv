@@ -1,0 +1,87 @@
+// Assertions on the S3 LLC decision of a lane.
+
+// The checker takes whole port structs and reads only the fields that its properties need.
+/* verilator lint_off UNUSEDSIGNAL */
+module rwz_llc_decide_chk
+  import rwz_pkg::*;
+(
+    input logic                                 valid,
+    input llc_cls_e                             cls,
+    input llc_entry_t     [       LLC_WAYS-1:0] entry,
+    input llc_way_vec_t                         pinned,
+    input llc_way_vec_t                         way_write,
+    input llc_entry_t     [       LLC_WAYS-1:0] way_entry,
+    input llc_update_t                          update,
+    input logic                                 wb_take_valid,
+    input logic                                 hold_valid,
+    input llc_data_hold_t                       hold,
+    input logic           [LLC_POOL_OP_MAX-1:0] push_valid
+);
+
+  function automatic logic distinct_lines(llc_entry_t [LLC_WAYS-1:0] ways);
+    logic distinct;
+    distinct = 1'b1;
+    for (int a = 0; a < LLC_WAYS; a++) begin
+      for (int b = a + 1; b < LLC_WAYS; b++) begin
+        if (ways[a].valid && ways[b].valid && (ways[a].tag == ways[b].tag)) begin
+          distinct = 1'b0;
+        end
+      end
+    end
+    return distinct;
+  endfunction
+
+  // Only the BI's way and the way that the op's own line already holds may be written while
+  // pinned. Any other write of a pinned way is a victim, a fill or a maintenance change.
+  llc_way_vec_t pinned_allowed;
+
+  always_comb begin
+    pinned_allowed = '0;
+    if (update.bi_pin) begin
+      pinned_allowed[update.bi_way] = 1'b1;
+    end
+    if (update.hit) begin
+      pinned_allowed[update.way] = 1'b1;
+    end
+  end
+
+  // PINS
+  always_comb begin
+    if (valid) begin
+      a_pinned_way_untouched :
+      assert ((way_write & pinned & ~pinned_allowed) == '0)
+      else $error("LLC decision changes pinned ways %b", way_write & pinned & ~pinned_allowed);
+      a_alloc_not_bi_way :
+      assert (!(update.bi_pin && (update.fill || (update.rel_keep && !update.hit))) ||
+              (update.way != update.bi_way))
+      else $error("LLC allocation takes the way of the BI made with it");
+      a_fill_not_pinned :
+      assert (!(hold_valid && hold.fill) || !pinned[hold.way])
+      else $error("LLC fill of pinned way %0d", hold.way);
+    end
+  end
+
+  // LINES
+  always_comb begin
+    if (valid && distinct_lines(entry)) begin
+      a_one_way_per_line :
+      assert (distinct_lines(way_entry))
+      else $error("LLC decision leaves one line in two ways");
+    end
+  end
+
+  // PUSHES AND SLOTS
+  always_comb begin
+    a_push_first_port :
+    assert (push_valid != 2'b10)
+    else $error("LLC data op on the second push port alone");
+    a_nothing_when_parked :
+    assert (valid || ((way_write == '0) && !wb_take_valid && !hold_valid && (push_valid == '0)))
+    else $error("LLC decision of an op that does not stand");
+    a_maintenance_no_place :
+    assert (!(valid && (cls == LLC_CLS_MAINT)) || !hold_valid)
+    else $error("LLC maintenance pass takes an entry place");
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
