@@ -19,6 +19,8 @@ chk/rwz_snp_prop_chk.sv
 chk/rwz_sf_prop_chk.sv
 chk/rwz_ram_1p_chk.sv
 chk/rwz_llc_data_chk.sv
+chk/rwz_llc_decide_chk.sv
+chk/rwz_sf_pipe_llc_chk.sv
 chk/rwz_decode_bind.sv
 chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
@@ -38,3 +40,5 @@ chk/rwz_snp_prop_bind.sv
 chk/rwz_sf_prop_bind.sv
 chk/rwz_ram_1p_bind.sv
 chk/rwz_llc_data_bind.sv
+chk/rwz_llc_decide_bind.sv
+chk/rwz_sf_pipe_llc_bind.sv

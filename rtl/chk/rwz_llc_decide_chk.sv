@@ -7,6 +7,8 @@ module rwz_llc_decide_chk
 (
     input logic                                 valid,
     input llc_cls_e                             cls,
+    input line_addr_t                           op_line,
+    input llc_way_vec_t                         hit_vec,
     input llc_entry_t     [       LLC_WAYS-1:0] entry,
     input llc_way_vec_t                         pinned,
     input llc_way_vec_t                         way_write,
@@ -62,6 +64,23 @@ module rwz_llc_decide_chk
   end
 
   // LINES
+  // The early compare of the lane must agree with the merged ways that the decision sees.
+  llc_way_vec_t holds;
+
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      holds[w] = entry[w].valid && (entry[w].tag == op_line[LINE_ADDR_W-1:LINE_TAG_LSB]);
+    end
+  end
+
+  always_comb begin
+    if (valid && (cls != LLC_CLS_MAINT) && (cls != LLC_CLS_NONE)) begin
+      a_early_compare :
+      assert (hit_vec == holds)
+      else $error("LLC hit ways %b, merged ways hold the line in %b", hit_vec, holds);
+    end
+  end
+
   always_comb begin
     if (valid && distinct_lines(entry)) begin
       a_one_way_per_line :

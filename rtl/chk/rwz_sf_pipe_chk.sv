@@ -247,9 +247,9 @@ module rwz_sf_pipe_chk
       lane_valid_a[TRAFFIC]
   ));
 
-  a_search2_releases_only :
+  a_search2_every_second_lane_op :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   pipe_trk_search2_valid_s1 == (valid_s1[SECOND] && (op_s1[SECOND].kind == OP_REL)));
+                   pipe_trk_search2_valid_s1 == valid_s1[SECOND]);
 
   a_update_per_search :
   assert property (@(posedge clk) disable iff (!checks_on) pipe_trk_update_valid_s4 == $past(

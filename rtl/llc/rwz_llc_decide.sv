@@ -20,6 +20,7 @@ module rwz_llc_decide
     input trk_idx_t bi_entry,
 
     // SET STATE
+    input llc_way_vec_t                hit_vec,     // ways that hold the op's line
     input llc_entry_t   [LLC_WAYS-1:0] entry,
     input llc_plru_t                   plru,
     input llc_way_vec_t                pinned,      // tracker pins and those of the op ahead
@@ -106,7 +107,6 @@ module rwz_llc_decide
   // TAG COMPARE
   llc_way_vec_t way_valid;
   llc_way_vec_t way_dirty;
-  llc_way_vec_t hit_vec;
   llc_way_vec_t bi_hit_vec;
   llc_way_idx_t hit_way;
   llc_way_idx_t bi_way;
@@ -117,7 +117,6 @@ module rwz_llc_decide
     for (int w = 0; w < LLC_WAYS; w++) begin
       way_valid[w]  = entry[w].valid;
       way_dirty[w]  = entry[w].valid && entry[w].dirty;
-      hit_vec[w]    = entry[w].valid && (entry[w].tag == op_tag);
       bi_hit_vec[w] = entry[w].valid && (entry[w].tag == bi_tag);
     end
   end

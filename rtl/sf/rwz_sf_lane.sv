@@ -43,13 +43,21 @@ module rwz_sf_lane
     input  plru_t       plru_next_s3,
     input  logic        park_s3,
 
+    // S3 LLC DECISION
+    output llc_way_vec_t                llc_hit_vec_s3,     // ways that hold the op's line
+    input  llc_way_vec_t                llc_way_write_s3,
+    input  llc_entry_t   [LLC_WAYS-1:0] llc_way_entry_s3,
+    input  logic                        llc_plru_write_s3,
+    input  llc_plru_t                   llc_plru_next_s3,
+
     // S4
-    output logic       valid_s4,
-    output logic       park_s4,
-    output sf_op_t     op_s4,
-    output set_write_t write_s4,    // forwarding source valid
-    output way_vec_t   wr_mask_s4,
-    output way_idx_t   way_s4,
+    output logic         valid_s4,
+    output logic         park_s4,
+    output sf_op_t       op_s4,
+    output set_write_t   write_s4,       // forwarding source valid
+    output way_vec_t     wr_mask_s4,
+    output way_idx_t     way_s4,
+    output llc_way_vec_t llc_wr_mask_s4,
 
     // ERRORS of ops that did not park
     output logic       [ECC_ERR_KINDS-1:0] ecc_valid_s4,
@@ -266,6 +274,36 @@ module rwz_sf_lane
 
   assign valid_s3 = valid_s3_q;
 
+  // LLC TAG COMPARE
+  // The own line is compared in S2 on the corrected and forwarded ways, beside the sharer counts.
+  // A merge in S3 compares again on the S4 state of the op directly ahead, which comes from flops,
+  // so the S3 decision never waits for a compare behind the merge.
+  function automatic llc_way_vec_t llc_holds(llc_entry_t [LLC_WAYS-1:0] ways, tag_t tag);
+    llc_way_vec_t found;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      found[w] = ways[w].valid && (ways[w].tag == tag);
+    end
+    return found;
+  endfunction
+
+  llc_way_vec_t llc_hit_s3_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s2_q) begin
+      llc_hit_s3_q <= llc_holds(state_s2.llc_entry, op_s2_q.line[LINE_ADDR_W-1:LINE_TAG_LSB]);
+    end
+  end
+
+  always_comb begin
+    llc_hit_vec_s3 = keep_s3_q[0] ? llc_hit_s3_q : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (take_s3_q[lane][0]) begin
+        llc_hit_vec_s3 = llc_hit_vec_s3 |
+            llc_holds(lane_state_s4[lane].llc_entry, op_s3.line[LINE_ADDR_W-1:LINE_TAG_LSB]);
+      end
+    end
+  end
+
   // MERGE OF THE OP AHEAD
   // The source is chosen in S2 and held in one select flop per way, so the merge is a single
   // AND-OR level whose selects each drive one way.
@@ -321,6 +359,16 @@ module rwz_sf_lane
     if (plru_write_s3) begin
       state_next_s3.plru = plru_next_s3;
     end
+
+    // slice ways and pLRU as the LLC decision leaves them
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      if (llc_way_write_s3[w]) begin
+        state_next_s3.llc_entry[w] = llc_way_entry_s3[w];
+      end
+    end
+    if (llc_plru_write_s3) begin
+      state_next_s3.llc_plru = llc_plru_next_s3;
+    end
   end
 
   // S4
@@ -347,6 +395,7 @@ module rwz_sf_lane
       state_s4_q     <= state_next_s3;
       wr_mask_s4     <= wr_mask_s3;
       way_s4         <= way_s3;
+      llc_wr_mask_s4 <= llc_way_write_s3;
       ecc_s4_q       <= ecc_s3;
       bad_count_s4_q <= bad_count_s3;
     end

@@ -3,7 +3,8 @@ module rwz_sf_pipe
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
 #(
-    parameter logic [BANK_W-1:0] BANK = '0
+    parameter logic [BANK_W-1:0] BANK = '0,
+    parameter int unsigned HOLD_PORTS = 3  // LLC places a cycle: request, its victim's BI, sweep BI
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,7 +67,34 @@ module rwz_sf_pipe
 
     // ERRORS
     output logic       [PIPE_ERR_SOURCES-1:0] pipe_err_valid,
-    output err_event_t [PIPE_ERR_SOURCES-1:0] pipe_err
+    output err_event_t [PIPE_ERR_SOURCES-1:0] pipe_err,
+
+    // LLC DECISION
+    input  logic               reg_pipe_llc_alloc_dis,
+    input  llc_way_vec_t       trk_pipe_llc_pinned_s3,
+    input  llc_way_vec_t       trk_pipe_llc_pinned2_s3,
+    input  logic               trk_pipe_llc_active_s3,    // an ACTIVE entry holds the line
+    input  logic               trk_pipe_llc_active2_s3,
+    input  trk_idx_t           trk_pipe_bi_entry_s3,      // entry of a traffic BI born next
+    input  trk_idx_t           trk_pipe_swp_bi_entry_s3,  // entry of a sweep BI born next
+    output llc_count_t   [1:0] pipe_reg_llc_count_s4,
+
+    // LLC DATA UNIT
+    output llc_pool_cnt_t  [ SUBARRAYS-1:0]                      pipe_llc_pool_take_a,
+    input  logic           [ SUBARRAYS-1:0]                      llc_pipe_pool_ready,
+    output logic           [HOLD_PORTS-1:0]                      pipe_llc_hold_valid_s3,
+    output llc_data_hold_t [HOLD_PORTS-1:0]                      pipe_llc_hold_s3,
+    output llc_pool_cnt_t  [ SUBARRAYS-1:0]                      pipe_llc_pool_give_s4,
+    output logic           [ SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] pipe_llc_push_valid_s4,
+    output llc_data_op_t   [ SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] pipe_llc_push_s4,
+
+    // WRITEBACK SLOTS
+    input  logic     [1:0] mem_pipe_wb_free,
+    input  wb_slot_t [1:0] mem_pipe_wb_slot,
+    output logic     [1:0] pipe_mem_wb_take_valid_s3,
+    output wb_take_t [1:0] pipe_mem_wb_take_s3,
+    output logic     [1:0] pipe_mem_wb_join_valid_s3,
+    output wb_join_t [1:0] pipe_mem_wb_join_s3
 );
 
   localparam int unsigned LANES = 2;
@@ -87,8 +115,9 @@ module rwz_sf_pipe
   end
 
   // STAGE A
-  logic   [LANES-1:0] lane_valid_a;
-  sf_op_t [LANES-1:0] lane_op_a;
+  logic          [LANES-1:0] lane_valid_a;
+  sf_op_t        [LANES-1:0] lane_op_a;
+  llc_pool_cnt_t [LANES-1:0] lane_pool_a;
 
   rwz_sf_stage_a #(
       .BANK(BANK)
@@ -114,6 +143,10 @@ module rwz_sf_pipe
       .pipe_trk_alloc_valid (pipe_trk_alloc_valid),
       .pipe_trk_alloc       (pipe_trk_alloc),
       .dec_pipe_strict      (dec_pipe_strict),
+      .llc_pipe_pool_ready  (llc_pipe_pool_ready),
+      .llc_pass             (swp_pipe_scope.llc),
+      .pipe_llc_pool_take_a (pipe_llc_pool_take_a),
+      .lane_pool_a          (lane_pool_a),
       .lane_valid_a         (lane_valid_a),
       .lane_op_a            (lane_op_a)
   );
@@ -160,43 +193,56 @@ module rwz_sf_pipe
   set_write_t   [SUBARRAYS-1:0]               fwd_s5;
   sub_slot_t    [SUBARRAYS-1:0]               occupant_s3;
 
+  llc_way_vec_t [    LANES-1:0]                    llc_way_write_s3;
+  llc_entry_t   [    LANES-1:0][     LLC_WAYS-1:0] llc_way_entry_s3;
+  logic         [    LANES-1:0]                    llc_plru_write_s3;
+  llc_plru_t    [    LANES-1:0]                    llc_plru_next_s3;
+  llc_way_vec_t [    LANES-1:0]                    llc_wr_mask_s4;
+  llc_way_vec_t [    LANES-1:0]                    llc_hit_vec_s3;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     rwz_sf_lane #(
         .LANES(LANES)
     ) u_lane (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .valid_a       (lane_valid_a[lane]),
-        .op_a          (lane_op_a[lane]),
-        .core_dmask    (core_dmask_s1_q),
-        .valid_s1      (valid_s1[lane]),
-        .op_s1         (op_s1[lane]),
-        .read_s1       (read_s1[lane]),
-        .tag_rd_data   (tag_rd_data),
-        .plru_rd_data  (plru_rd_data),
-        .fwd_s4        (fwd_s4),
-        .fwd_s5        (fwd_s5),
-        .occupant_s3   (occupant_s3),
-        .lane_state_s4 (lane_state_s4),
-        .valid_s3      (valid_s3[lane]),
-        .op_s3         (op_s3[lane]),
-        .merged_s3     (merged_s3[lane]),
-        .way_write_s3  (way_write_s3[lane]),
-        .way_s3        (way_s3[lane]),
-        .way_hot_s3    (way_hot_s3[lane]),
-        .way_entry_s3  (way_entry_s3[lane]),
-        .way_sharers_s3(way_sharers_s3[lane]),
-        .plru_write_s3 (plru_write_s3[lane]),
-        .plru_next_s3  (plru_next_s3[lane]),
-        .park_s3       (park_s3[lane]),
-        .valid_s4      (valid_s4[lane]),
-        .park_s4       (park_s4[lane]),
-        .op_s4         (op_s4[lane]),
-        .write_s4      (write_s4[lane]),
-        .wr_mask_s4    (wr_mask_s4[lane]),
-        .way_s4        (way_s4[lane]),
-        .ecc_valid_s4  (ecc_valid_s4[lane]),
-        .ecc_s4        (ecc_s4[lane])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .valid_a          (lane_valid_a[lane]),
+        .op_a             (lane_op_a[lane]),
+        .core_dmask       (core_dmask_s1_q),
+        .valid_s1         (valid_s1[lane]),
+        .op_s1            (op_s1[lane]),
+        .read_s1          (read_s1[lane]),
+        .tag_rd_data      (tag_rd_data),
+        .plru_rd_data     (plru_rd_data),
+        .fwd_s4           (fwd_s4),
+        .fwd_s5           (fwd_s5),
+        .occupant_s3      (occupant_s3),
+        .lane_state_s4    (lane_state_s4),
+        .valid_s3         (valid_s3[lane]),
+        .op_s3            (op_s3[lane]),
+        .merged_s3        (merged_s3[lane]),
+        .way_write_s3     (way_write_s3[lane]),
+        .way_s3           (way_s3[lane]),
+        .way_hot_s3       (way_hot_s3[lane]),
+        .way_entry_s3     (way_entry_s3[lane]),
+        .way_sharers_s3   (way_sharers_s3[lane]),
+        .plru_write_s3    (plru_write_s3[lane]),
+        .plru_next_s3     (plru_next_s3[lane]),
+        .park_s3          (park_s3[lane]),
+        .llc_hit_vec_s3   (llc_hit_vec_s3[lane]),
+        .llc_way_write_s3 (llc_way_write_s3[lane]),
+        .llc_way_entry_s3 (llc_way_entry_s3[lane]),
+        .llc_plru_write_s3(llc_plru_write_s3[lane]),
+        .llc_plru_next_s3 (llc_plru_next_s3[lane]),
+        .valid_s4         (valid_s4[lane]),
+        .park_s4          (park_s4[lane]),
+        .op_s4            (op_s4[lane]),
+        .write_s4         (write_s4[lane]),
+        .wr_mask_s4       (wr_mask_s4[lane]),
+        .way_s4           (way_s4[lane]),
+        .llc_wr_mask_s4   (llc_wr_mask_s4[lane]),
+        .ecc_valid_s4     (ecc_valid_s4[lane]),
+        .ecc_s4           (ecc_s4[lane])
     );
 
     assign lane_state_s4[lane] = write_s4[lane].state;
@@ -208,8 +254,8 @@ module rwz_sf_pipe
   assign pipe_trk_search_s1.entry  = op_s1[TRAFFIC].entry;
   assign pipe_trk_search_s1.line   = op_s1[TRAFFIC].line;
 
-  // The second lane searches for its releases only, because a sweep pass learns its line in S3.
-  assign pipe_trk_search2_valid_s1 = valid_s1[SECOND] && (op_s1[SECOND].kind == OP_REL);
+  // A sweep pass learns its line in S3, so its search gives only the LLC pins of its set (tag zero).
+  assign pipe_trk_search2_valid_s1 = valid_s1[SECOND];
   assign pipe_trk_search2_s1.kind  = op_s1[SECOND].kind;
   assign pipe_trk_search2_s1.entry = '0;
   assign pipe_trk_search2_s1.line  = op_s1[SECOND].line;
@@ -419,12 +465,6 @@ module rwz_sf_pipe
     update_s3.bi_valid    = update_s3.bi_valid && !park_s3[TRAFFIC];
   end
 
-  assign pipe_mem_rd_valid_s3 = valid_s3[TRAFFIC] && (request_s3 || bypass_s3) &&
-                                update_s3.mem_read_s3;
-  assign pipe_mem_rd_s3.entry = op_s3[TRAFFIC].entry;
-  assign pipe_mem_rd_s3.byp = bypass_s3;
-  assign pipe_mem_rd_s3.piece = op_s3[TRAFFIC].piece;
-  assign pipe_mem_rd_s3.line = op_s3[TRAFFIC].line;
 
   // SECOND LANE DECISION
   trk_update_t update2_s3;
@@ -465,6 +505,230 @@ module rwz_sf_pipe
   assign plru_next_s3[SECOND]  = merged_s3[SECOND].plru;
   assign park_s3[SECOND]       = 1'b0;
 
+  // LLC DECISION
+  llc_cls_e       [LANES-1:0]                      llc_cls_s3;
+  logic           [LANES-1:0]                      llc_stand_s3;
+  logic           [LANES-1:0]                      llc_bi_valid_s3;
+  tag_t           [LANES-1:0]                      llc_bi_tag_s3;
+  trk_idx_t       [LANES-1:0]                      llc_bi_entry_s3;
+  llc_way_vec_t   [LANES-1:0]                      llc_pinned_s3;
+  logic           [LANES-1:0]                      llc_active_s3;
+  logic           [LANES-1:0]                      llc_read_hit_s3;
+  llc_update_t    [LANES-1:0]                      llc_update_s3;
+  llc_count_t     [LANES-1:0]                      llc_count_s3;
+  logic           [LANES-1:0]                      llc_revisit_s3;
+  logic           [LANES-1:0]                      llc_hold_valid_s3;
+  llc_data_hold_t [LANES-1:0]                      llc_hold_s3;
+  logic           [LANES-1:0]                      llc_bi_hold_valid_s3;
+  llc_data_hold_t [LANES-1:0]                      llc_bi_hold_s3;
+  logic           [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_valid_s3;
+  llc_data_op_t   [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_s3;
+  trk_update_t    [LANES-1:0]                      lane_update_s4;
+
+  function automatic llc_way_vec_t update_pins(logic pin, llc_way_idx_t way, logic bi_pin,
+                                               llc_way_idx_t bi_way);
+    llc_way_vec_t pins;
+    pins = '0;
+    if (pin) begin
+      pins[way] = 1'b1;
+    end
+    if (bi_pin) begin
+      pins[bi_way] = 1'b1;
+    end
+    return pins;
+  endfunction
+
+  function automatic llc_cls_e release_cls(rel_opcode_e opcode);
+    return (opcode == REL_WRITE_BACK) ? LLC_CLS_WRITEBACK : LLC_CLS_EVICT;
+  endfunction
+
+  always_comb begin
+    case (op_s3[TRAFFIC].kind)
+      OP_REQ: begin
+        if (update_s3.rsp_opcode == RSP_COMP_E) begin
+          llc_cls_s3[TRAFFIC] = LLC_CLS_COMP;
+        end else if (update_s3.owner_snooped) begin
+          llc_cls_s3[TRAFFIC] = LLC_CLS_OWNER;
+        end else begin
+          llc_cls_s3[TRAFFIC] = LLC_CLS_READ;
+        end
+      end
+      OP_BYP: llc_cls_s3[TRAFFIC] = op_s3[TRAFFIC].byp_write ? LLC_CLS_BYP_WRITE : LLC_CLS_BYP_READ;
+      OP_REL: llc_cls_s3[TRAFFIC] = release_cls(op_s3[TRAFFIC].rel_opcode);
+      default: llc_cls_s3[TRAFFIC] = LLC_CLS_NONE;
+    endcase
+    case (op_s3[SECOND].kind)
+      OP_REL:  llc_cls_s3[SECOND] = release_cls(op_s3[SECOND].rel_opcode);
+      OP_SWP:  llc_cls_s3[SECOND] = scope_q.llc ? LLC_CLS_MAINT : LLC_CLS_NONE;
+      default: llc_cls_s3[SECOND] = LLC_CLS_NONE;
+    endcase
+  end
+
+  assign llc_bi_valid_s3[TRAFFIC] = update_s3.bi_valid;
+  assign llc_bi_valid_s3[SECOND] = update2_s3.bi_valid;
+  assign llc_bi_tag_s3[TRAFFIC] = update_s3.bi_line[LINE_ADDR_W-1:LINE_TAG_LSB];
+  assign llc_bi_tag_s3[SECOND] = update2_s3.bi_line[LINE_ADDR_W-1:LINE_TAG_LSB];
+  assign llc_bi_entry_s3[TRAFFIC] = trk_pipe_bi_entry_s3;
+  assign llc_bi_entry_s3[SECOND] = trk_pipe_swp_bi_entry_s3;
+
+  // The tracker's answers hold every S4 update of earlier cycles. The op directly ahead on the
+  // sub-array is in S4 now, so its pins, its activation and the BI that it makes are added here.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      llc_pinned_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_pinned_s3 : trk_pipe_llc_pinned2_s3;
+      llc_active_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_active_s3 : trk_pipe_llc_active2_s3;
+      for (int ahead = 0; ahead < LANES; ahead++) begin
+        if (valid_s4[ahead] && !park_s4[ahead] &&
+            (op_s4[ahead].line[LINE_TAG_LSB-1:LINE_SET_LSB] ==
+             op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB])) begin
+          llc_pinned_s3[lane] = llc_pinned_s3[lane] |
+              update_pins(lane_update_s4[ahead].llc.pin, lane_update_s4[ahead].llc.way,
+                          lane_update_s4[ahead].llc.bi_pin, lane_update_s4[ahead].llc.bi_way);
+          if (((op_s4[ahead].kind == OP_REQ) || (op_s4[ahead].kind == OP_BYP)) &&
+              (op_s4[ahead].line == op_s3[lane].line)) begin
+            llc_active_s3[lane] = 1'b1;
+          end
+          if (lane_update_s4[ahead].bi_valid &&
+              (lane_update_s4[ahead].bi_line == op_s3[lane].line)) begin
+            llc_active_s3[lane] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_llc
+    assign llc_stand_s3[lane] = valid_s3[lane] && !park_s3[lane];
+
+    rwz_llc_decide #(
+        .BANK(BANK)
+    ) u_decide (
+        .valid        (llc_stand_s3[lane]),
+        .cls          (llc_cls_s3[lane]),
+        .op_entry     (op_s3[lane].entry),
+        .op_line      (op_s3[lane].line),
+        .op_slot      (op_s3[lane].slot),
+        .clean_only   (scope_q.clean_only),
+        .range_base   (scope_q.base),
+        .range_limit  (scope_q.limit),
+        .bi_valid     (llc_bi_valid_s3[lane]),
+        .bi_tag       (llc_bi_tag_s3[lane]),
+        .bi_entry     (llc_bi_entry_s3[lane]),
+        .hit_vec      (llc_hit_vec_s3[lane]),
+        .entry        (merged_s3[lane].llc_entry),
+        .plru         (merged_s3[lane].llc_plru),
+        .pinned       (llc_pinned_s3[lane]),
+        .line_active  (llc_active_s3[lane]),
+        .alloc_dis    (reg_pipe_llc_alloc_dis),
+        .wb_free      (mem_pipe_wb_free[lane]),
+        .wb_slot      (mem_pipe_wb_slot[lane]),
+        .way_write    (llc_way_write_s3[lane]),
+        .way_entry    (llc_way_entry_s3[lane]),
+        .plru_write   (llc_plru_write_s3[lane]),
+        .plru_next    (llc_plru_next_s3[lane]),
+        .read_hit     (llc_read_hit_s3[lane]),
+        .update       (llc_update_s3[lane]),
+        .count        (llc_count_s3[lane]),
+        .revisit      (llc_revisit_s3[lane]),
+        .wb_take_valid(pipe_mem_wb_take_valid_s3[lane]),
+        .wb_take      (pipe_mem_wb_take_s3[lane]),
+        .wb_join_valid(pipe_mem_wb_join_valid_s3[lane]),
+        .wb_join      (pipe_mem_wb_join_s3[lane]),
+        .hold_valid   (llc_hold_valid_s3[lane]),
+        .hold         (llc_hold_s3[lane]),
+        .bi_hold_valid(llc_bi_hold_valid_s3[lane]),
+        .bi_hold      (llc_bi_hold_s3[lane]),
+        .push_valid   (llc_push_valid_s3[lane]),
+        .push         (llc_push_s3[lane])
+    );
+  end
+
+  // OUTCOMES WITH THE SLICE
+  // A request read that hits leaves no memory read. A bypass read that hits still goes to the
+  // memory master, flagged, which routes the line from the slice to the bypass unit.
+  trk_update_t outcome_s3;
+  trk_update_t outcome2_s3;
+
+  always_comb begin
+    outcome_s3     = update_s3;
+    outcome_s3.llc = llc_update_s3[TRAFFIC];
+    if (request_s3 && llc_read_hit_s3[TRAFFIC]) begin
+      outcome_s3.mem_read_s3 = 1'b0;
+    end
+    outcome2_s3     = update2_s3;
+    outcome2_s3.llc = llc_update_s3[SECOND];
+  end
+
+  assign pipe_mem_rd_valid_s3 = valid_s3[TRAFFIC] && (request_s3 || bypass_s3) &&
+                                outcome_s3.mem_read_s3;
+  assign pipe_mem_rd_s3.entry = op_s3[TRAFFIC].entry;
+  assign pipe_mem_rd_s3.byp = bypass_s3;
+  assign pipe_mem_rd_s3.piece = op_s3[TRAFFIC].piece;
+  assign pipe_mem_rd_s3.line = op_s3[TRAFFIC].line;
+  assign pipe_mem_rd_s3.llc_hit = bypass_s3 && llc_read_hit_s3[TRAFFIC];
+
+  // ENTRY PLACES
+  // The second lane carries no request, so it places only sweep BIs.
+  assign pipe_llc_hold_valid_s3[0] = llc_hold_valid_s3[TRAFFIC];
+  assign pipe_llc_hold_s3[0] = llc_hold_s3[TRAFFIC];
+  assign pipe_llc_hold_valid_s3[1] = llc_bi_hold_valid_s3[TRAFFIC];
+  assign pipe_llc_hold_s3[1] = llc_bi_hold_s3[TRAFFIC];
+  assign pipe_llc_hold_valid_s3[2] = llc_bi_hold_valid_s3[SECOND];
+  assign pipe_llc_hold_s3[2] = llc_bi_hold_s3[SECOND];
+
+  // S4 DATA OPS AND COUNTS
+  logic          [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_valid_s4_q;
+  llc_data_op_t  [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_s4_q;
+  llc_count_t    [LANES-1:0]                      llc_count_s4_q;
+  llc_pool_cnt_t [LANES-1:0]                      pool_s1_q;
+  llc_pool_cnt_t [LANES-1:0]                      pool_s2_q;
+  llc_pool_cnt_t [LANES-1:0]                      pool_s3_q;
+  llc_pool_cnt_t [LANES-1:0]                      pool_s4_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llc_push_valid_s4_q <= '0;
+      llc_count_s4_q      <= '0;
+      pool_s1_q           <= '0;
+      pool_s2_q           <= '0;
+      pool_s3_q           <= '0;
+      pool_s4_q           <= '0;
+    end else begin
+      llc_push_valid_s4_q <= llc_push_valid_s3;
+      llc_count_s4_q      <= llc_count_s3;
+      pool_s1_q           <= lane_pool_a;
+      pool_s2_q           <= pool_s1_q;
+      pool_s3_q           <= pool_s2_q;
+      pool_s4_q           <= pool_s3_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (valid_s3[lane]) begin
+        llc_push_s4_q[lane] <= llc_push_s3[lane];
+      end
+    end
+  end
+
+  // Each sub-array has at most one op in S4, so its pushes and give-back come from that op's lane.
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      pipe_llc_pool_give_s4[sub]  = '0;
+      pipe_llc_push_valid_s4[sub] = '0;
+      pipe_llc_push_s4[sub]       = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (valid_s4[lane] && (op_s4[lane].line[LINE_SET_LSB] == 1'(sub))) begin
+          pipe_llc_pool_give_s4[sub]  = pool_s4_q[lane];
+          pipe_llc_push_valid_s4[sub] = llc_push_valid_s4_q[lane];
+          pipe_llc_push_s4[sub]       = llc_push_s4_q[lane];
+        end
+      end
+    end
+  end
+
+  assign pipe_reg_llc_count_s4 = llc_count_s4_q;
+
   // S4 OUTCOME REGISTERS
   trk_update_t update_s4_q;
   trk_update_t update2_s4_q;
@@ -474,16 +738,19 @@ module rwz_sf_pipe
 
   always_ff @(posedge clk) begin
     if (valid_s3[TRAFFIC]) begin
-      update_s4_q         <= update_s3;
+      update_s4_q         <= outcome_s3;
       policy_err_s4_q     <= policy_err_valid_s3;
       policy_err_cls_s4_q <= policy_err_cls_s3;
     end
   end
 
+  assign lane_update_s4[TRAFFIC] = update_s4_q;
+  assign lane_update_s4[SECOND]  = update2_s4_q;
+
   always_ff @(posedge clk) begin
     if (valid_s3[SECOND]) begin
-      update2_s4_q <= update2_s3;
-      revisit_s4_q <= revisit_s3;
+      update2_s4_q <= outcome2_s3;
+      revisit_s4_q <= scope_q.llc ? llc_revisit_s3[SECOND] : revisit_s3;
     end
   end
 

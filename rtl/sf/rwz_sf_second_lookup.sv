@@ -154,22 +154,24 @@ module rwz_sf_second_lookup
     end
   end
 
-  assign hit           = |hit_vec;
-  assign any_selected  = |selected;
+  assign hit = |hit_vec;
+  assign any_selected = |selected;
   assign more_selected = (selected & ~first_hot) != '0;
 
   // SWEEP ACTION
   // Clean-invalidate removes the scope's bits (every bit for a range) and snoops them with
   // SnpInvalid. Clean keeps the bits, clears owned and snoops the holders with SnpShared.
-  assign owner_hot     = lowest_core(chosen.presence);
-  assign removed       = scope.by_range ? chosen.presence : (chosen.presence & scope.cores);
-  assign owner_lost    = chosen.owned && ((removed & owner_hot) != '0);
-  assign bi_targets    = scope.clean_only ? chosen.presence : removed;
-  assign needs_bi      = bi_targets != '0;
+  assign owner_hot = lowest_core(chosen.presence);
+  assign removed = scope.by_range ? chosen.presence : (chosen.presence & scope.cores);
+  assign owner_lost = chosen.owned && ((removed & owner_hot) != '0);
+  assign bi_targets = scope.clean_only ? chosen.presence : removed;
+  assign needs_bi = bi_targets != '0;
 
-  // a way that needs a BI entry and finds none is left for a revisit
-  assign sweep_write   = any_selected && (!needs_bi || swp_bi_avail);
-  assign revisit       = (op_kind == OP_SWP) && (more_selected || (any_selected && !sweep_write));
+  // A way that needs a BI entry and finds none is left for a revisit. An LLC maintenance pass
+  // leaves the filter alone and reports its revisit from the slice.
+  assign sweep_write = !scope.llc && any_selected && (!needs_bi || swp_bi_avail);
+  assign revisit       = (op_kind == OP_SWP) && !scope.llc &&
+                         (more_selected || (any_selected && !sweep_write));
 
   // OUTCOME
   always_comb begin

@@ -32,6 +32,12 @@ module rwz_sf_stage_a
     // DOMAIN POLICY
     input logic dec_pipe_strict,
 
+    // LLC POOL
+    input  logic          [SUBARRAYS-1:0] llc_pipe_pool_ready,
+    input  logic                          llc_pass,              // passes are LLC maintenance
+    output llc_pool_cnt_t [SUBARRAYS-1:0] pipe_llc_pool_take_a,
+    output llc_pool_cnt_t [          1:0] lane_pool_a,
+
     // OPS INTO S1
     output logic   [1:0] lane_valid_a,
     output sf_op_t [1:0] lane_op_a
@@ -74,16 +80,27 @@ module rwz_sf_stage_a
   pick_e second_pick;
   logic pass_sub;
 
-  assign rel_offer = init_done && ing_pipe_rel_valid;
+  // An op is offered only while its sub-array's data queue has room for what its S4 may push.
+  // Evicts and filter sweep passes push nothing and never wait for the pool.
+  logic rel_pool_ok;
+  logic replay_sub;
+  logic req_sub;
+
+  assign rel_sub = ing_pipe_rel.line[LINE_SET_LSB];
+  assign replay_sub = trk_pipe_replay.line[LINE_SET_LSB];
+  assign req_sub = ing_pipe_req.line[LINE_SET_LSB];
+  assign rel_pool_ok = (ing_pipe_rel.opcode == REL_EVICT) || llc_pipe_pool_ready[rel_sub];
+
+  assign rel_offer = init_done && ing_pipe_rel_valid && rel_pool_ok;
   assign replay_offer = init_done && trk_pipe_replay_valid;
   assign req_offer = init_done && ing_pipe_req_valid && trk_pipe_credit;
-  assign traffic_offer = replay_offer || req_offer;
-  assign rel_sub = ing_pipe_rel.line[LINE_SET_LSB];
-  assign traffic_sub   = replay_offer ? trk_pipe_replay.line[LINE_SET_LSB] :
-                                        ing_pipe_req.line[LINE_SET_LSB];
+  assign traffic_offer = replay_offer ? llc_pipe_pool_ready[replay_sub] :
+                                        (req_offer && llc_pipe_pool_ready[req_sub]);
+  assign traffic_sub = replay_offer ? replay_sub : req_sub;
 
   // The walker issues at most one set every two cycles, and the gap also bounds a release's wait.
-  assign pass_offer = (init_done && !pass_gap_q) ? swp_pipe_pass_valid : '0;
+  assign pass_offer = (init_done && !pass_gap_q) ?
+      (swp_pipe_pass_valid & (llc_pass ? llc_pipe_pool_ready : '1)) : '0;
   assign any_pass = |pass_offer;
 
   // after two releases in a row in the traffic lane, a waiting replay or request goes next
@@ -217,6 +234,7 @@ module rwz_sf_stage_a
     rel_op.id         = req_id_t'(ing_pipe_rel.id);
     rel_op.line       = ing_pipe_rel.line;
     rel_op.strict     = dec_pipe_strict;
+    rel_op.slot       = ing_pipe_rel.slot;
   end
 
   always_comb begin
@@ -254,6 +272,33 @@ module rwz_sf_stage_a
   assign lane_op_a[TRAFFIC]    = (traffic_pick == PICK_REL) ? rel_op : traffic_op;
   assign lane_valid_a[SECOND]  = (second_pick != PICK_NONE);
   assign lane_op_a[SECOND]     = (second_pick == PICK_REL) ? rel_op : pass_op;
+
+  // POOL RESERVATION
+  // Places for the data ops that the op's S4 may push: a hit read or a victim read for a request or
+  // piece, a victim read and the write for a WriteBack, a victim read for an LLC maintenance pass.
+  llc_pool_cnt_t rel_pool;
+  llc_pool_cnt_t traffic_pool;
+  llc_pool_cnt_t pass_pool;
+
+  assign rel_pool = (ing_pipe_rel.opcode == REL_WRITE_BACK) ? llc_pool_cnt_t'(2) : '0;
+  assign traffic_pool = llc_pool_cnt_t'(1);
+  assign pass_pool = llc_pass ? llc_pool_cnt_t'(1) : '0;
+
+  assign lane_pool_a[TRAFFIC] = (traffic_pick == PICK_REL) ? rel_pool :
+                                (traffic_pick == PICK_OTHER) ? traffic_pool : '0;
+  assign lane_pool_a[SECOND] = (second_pick == PICK_REL) ? rel_pool :
+                               (second_pick == PICK_OTHER) ? pass_pool : '0;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      pipe_llc_pool_take_a[sub] = '0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (lane_op_a[lane].line[LINE_SET_LSB] == 1'(sub)) begin
+          pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | lane_pool_a[lane];
+        end
+      end
+    end
+  end
 
   // ADMISSION
   always_comb begin

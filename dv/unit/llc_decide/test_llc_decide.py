@@ -48,6 +48,9 @@ def drive(dut, op):
     for way in reversed(op.ways):
         word = (word << ENTRY_W) | (way.valid << (ENTRY_W - 1)) | (way.dirty << GEO.tag_w) | way.tag
     dut.entry.value = word
+    # the early tag compare of the lane, by the rule of a held line
+    tag = op.line >> (GEO.set_w + 1)
+    dut.hit_vec.value = sum(1 << w for w, way in enumerate(op.ways) if way.valid and way.tag == tag)
     dut.plru.value = op.plru
     dut.pinned.value = op.pinned
     dut.line_active.value = op.line_active

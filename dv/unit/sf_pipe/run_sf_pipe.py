@@ -18,8 +18,10 @@ UNIT_FILES = [
     "sf/rwz_sf_pkg.sv", "sf/rwz_sf_sharer_count.sv", "sf/rwz_sf_replace.sv", "sf/rwz_sf_lookup.sv",
     "sf/rwz_sf_second_lookup.sv", "sf/rwz_sf_err_capture.sv", "sf/rwz_sf_lane.sv",
     "sf/rwz_sf_stage_a.sv", "sf/rwz_sf_tag_array.sv", "sf/rwz_sf_plru_array.sv",
-    "sf/rwz_sf_pipe.sv", "models/fakeregfile_128x64.sv", "chk/rwz_sf_pipe_chk.sv",
-    "chk/rwz_sf_pipe_bind.sv",
+    "sf/rwz_sf_pipe.sv", "llc/rwz_llc_replace.sv", "llc/rwz_llc_plru_touch.sv",
+    "llc/rwz_llc_decide.sv", "models/fakeregfile_128x64.sv", "chk/rwz_sf_pipe_chk.sv",
+    "chk/rwz_sf_pipe_bind.sv", "chk/rwz_sf_pipe_llc_chk.sv", "chk/rwz_sf_pipe_llc_bind.sv",
+    "chk/rwz_llc_decide_chk.sv", "chk/rwz_llc_decide_bind.sv",
 ]
 
 

@@ -68,6 +68,8 @@ class Struct:
 PAGE_W = 28
 PIECE_W = 4
 ERR_COUNT_W = 5
+WB_SLOT_W = 6
+LLC_UPDATE_W = 13  # LLC part of an update, unused by this bench
 
 
 def structs(cfg):
@@ -75,7 +77,8 @@ def structs(cfg):
     return {
         "ing_req": Struct([("byp", 1), ("byp_write", 1), ("piece", PIECE_W), ("core", c),
                            ("opcode", 2), ("id", 4), ("line", line)]),
-        "ing_rel": Struct([("core", c), ("opcode", 1), ("id", 2), ("line", line)]),
+        "ing_rel": Struct([("core", c), ("opcode", 1), ("id", 2), ("line", line),
+                           ("slot", WB_SLOT_W)]),
         "replay": Struct([("entry", t), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W),
                           ("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
         "alloc": Struct([("entry", t), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W),
@@ -87,12 +90,13 @@ def structs(cfg):
             ("owner_snooped", 1), ("owner", c), ("snp_opcode", 1), ("snp_targets", cfg.cores),
             ("bi_valid", 1), ("bi_line", line), ("bi_targets", cfg.cores), ("bi_owned", 1),
             ("bi_owner", c), ("bi_sweep", 1), ("bi_snp_opcode", 1), ("rel_core", c),
-            ("rel_hit", 1)]),
-        "mem_rd": Struct([("entry", t), ("byp", 1), ("piece", PIECE_W), ("line", line)]),
+            ("rel_hit", 1), ("llc", LLC_UPDATE_W)]),
+        "mem_rd": Struct([("entry", t), ("byp", 1), ("piece", PIECE_W), ("line", line),
+                          ("llc_hit", 1)]),
         "relcomp": Struct([("core", c), ("id", 2)]),
         "err": Struct([("cls", 3), ("count", ERR_COUNT_W), ("bank", 1), ("line", line),
                        ("core", c), ("way", 4), ("syndrome", 7)]),
-        "scope": Struct([("clean_only", 1), ("by_range", 1), ("base", PAGE_W),
+        "scope": Struct([("llc", 1), ("clean_only", 1), ("by_range", 1), ("base", PAGE_W),
                          ("limit", PAGE_W), ("cores", cfg.cores)]),
         "done": Struct([("set", cfg.set_w), ("revisit", 1)]),
     }
@@ -217,7 +221,8 @@ class SnoopFilterModel:
                   "mem_read_s3": int(not hazard and not op["byp_write"])}
         read = None
         if update["mem_read_s3"]:
-            read = {"entry": op["entry"], "byp": 1, "piece": op["piece"], "line": op["line"]}
+            read = {"entry": op["entry"], "byp": 1, "piece": op["piece"], "line": op["line"],
+                    "llc_hit": 0}
         return {"update": update, "mem_read": read, "policy": None}
 
     def in_scope(self, scope, set_index, entry):
@@ -361,5 +366,7 @@ class SnoopFilterModel:
         if targets:
             update["snp_opcode"] = SNP_SHARED if opcode == REQ_READ_SHARED else SNP_INVALID
         policy = ERR_DOMAIN if domain_err else (ERR_PROTOCOL if protocol_err else None)
-        read = {"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"]} if mem_read else None
+        read = None
+        if mem_read:
+            read = {"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"], "llc_hit": 0}
         return {"update": update, "mem_read": read, "policy": policy, "way": touched}

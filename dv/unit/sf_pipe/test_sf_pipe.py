@@ -91,8 +91,13 @@ class Bench:
                      "ing_pipe_rel", "trk_pipe_replay", "trk_pipe_alloc_entry",
                      "swp_pipe_init_row", "dec_pipe_strict", "swp_pipe_pass_valid",
                      "swp_pipe_pass_row", "swp_pipe_pass_force", "reg_pipe_inj_arm",
-                     "reg_pipe_inj_mask"):
+                     "reg_pipe_inj_mask", "trk_pipe_llc_pinned_s3", "trk_pipe_llc_pinned2_s3",
+                     "trk_pipe_llc_active_s3", "trk_pipe_llc_active2_s3", "trk_pipe_bi_entry_s3",
+                     "trk_pipe_swp_bi_entry_s3", "mem_pipe_wb_free", "mem_pipe_wb_slot"):
             getattr(dut, name).value = 0
+        # An idle data unit: the pool always has room and the slice never allocates.
+        dut.llc_pipe_pool_ready.value = 3
+        dut.reg_pipe_llc_alloc_dis.value = 1
         self.drive_masks()
         self.drive_scope()
         for _ in range(4):
@@ -297,12 +302,13 @@ class Bench:
                 self.fail(f"search {got} for {op}")
         valid = int(dut.pipe_trk_search2_valid_s1.value)
         op = lanes.get(SECOND)
-        want = op is not None and op["kind"] == OP_REL
+        # a sweep pass searches too, with its set and tag zero, for the LLC pins of the set
+        want = op is not None
         if valid != want:
             self.fail(f"second search valid {valid} for {op}")
         elif want:
             got = st["search"].unpack(int(dut.pipe_trk_search2_s1.value))
-            if got["kind"] != OP_REL or got["line"] != op["line"]:
+            if got["kind"] != op["kind"] or got["line"] != op["line"]:
                 self.fail(f"second search {got} for {op}")
 
     def check_outputs(self):

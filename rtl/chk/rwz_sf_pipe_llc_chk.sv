@@ -1,0 +1,88 @@
+// Assertions on the LLC ports of the snoop-filter pipeline.
+
+// The checker takes whole port structs and reads only the fields that its properties need.
+/* verilator lint_off UNUSEDSIGNAL */
+module rwz_sf_pipe_llc_chk
+  import rwz_pkg::*;
+#(
+    parameter int unsigned HOLD_PORTS = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input llc_pool_cnt_t  [ SUBARRAYS-1:0]                      pipe_llc_pool_take_a,
+    input logic           [ SUBARRAYS-1:0]                      llc_pipe_pool_ready,
+    input logic           [HOLD_PORTS-1:0]                      pipe_llc_hold_valid_s3,
+    input llc_data_hold_t [HOLD_PORTS-1:0]                      pipe_llc_hold_s3,
+    input llc_pool_cnt_t  [ SUBARRAYS-1:0]                      pipe_llc_pool_give_s4,
+    input logic           [ SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] pipe_llc_push_valid_s4,
+    input llc_data_op_t   [ SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] pipe_llc_push_s4,
+    input logic           [           1:0]                      mem_pipe_wb_free,
+    input logic           [           1:0]                      pipe_mem_wb_take_valid_s3,
+    input logic           [           1:0]                      pipe_mem_wb_join_valid_s3,
+    input logic                                                 pipe_mem_rd_valid_s3,
+    input mem_rd_req_t                                          pipe_mem_rd_s3
+);
+
+  localparam int unsigned TAKE_TO_GIVE = 4;  // stage A to S4, the pipeline never stalls
+
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // POOL BALANCE
+  // Every op gives back at S4 exactly what stage A reserved for it, and pushes no more.
+  llc_pool_cnt_t [TAKE_TO_GIVE-1:0][SUBARRAYS-1:0] take_history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_history_q <= '0;
+    end else begin
+      take_history_q <= {take_history_q[TAKE_TO_GIVE-2:0], pipe_llc_pool_take_a};
+    end
+  end
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
+    a_give_matches_take :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     pipe_llc_pool_give_s4[sub] == take_history_q[TAKE_TO_GIVE-1][sub]);
+
+    a_take_with_ready :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     (pipe_llc_pool_take_a[sub] != '0) |-> llc_pipe_pool_ready[sub]);
+
+    a_push_within_give :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     (2'(pipe_llc_push_valid_s4[sub][0]) + 2'(pipe_llc_push_valid_s4[sub][1])) <=
+                     2'(pipe_llc_pool_give_s4[sub]));
+
+    a_push_first_port :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     pipe_llc_push_valid_s4[sub][1] |-> pipe_llc_push_valid_s4[sub][0]);
+  end
+
+  // WRITEBACK SLOTS
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    a_take_only_free_slot :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     pipe_mem_wb_take_valid_s3[lane] |-> mem_pipe_wb_free[lane]);
+  end
+
+  // ENTRY PLACES
+  a_places_distinct :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[1]) |->
+                   (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[1].way));
+
+  a_flagged_read_is_bypass :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (pipe_mem_rd_valid_s3 && pipe_mem_rd_s3.llc_hit) |-> pipe_mem_rd_s3.byp);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
