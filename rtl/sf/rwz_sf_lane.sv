@@ -21,27 +21,31 @@ module rwz_sf_lane
     output logic   read_s1,   // the op reads its set
 
     // S2 READ AND FORWARDING
-    input sf_codeword_t [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data,
-    input plru_word_t   [SUBARRAYS-1:0]               plru_rd_data,
-    input set_write_t   [SUBARRAYS-1:0]               fwd_s4,
-    input set_write_t   [SUBARRAYS-1:0]               fwd_s5,
-    input sub_slot_t    [SUBARRAYS-1:0]               occupant_s3,
+    input sf_codeword_t      [SUBARRAYS-1:0][NUM_WAYS-1:0] tag_rd_data,
+    input plru_word_t        [SUBARRAYS-1:0]               plru_rd_data,
+    input llc_tag_codeword_t [SUBARRAYS-1:0][LLC_WAYS-1:0] llc_tag_rd_data,
+    input llc_plru_t         [SUBARRAYS-1:0]               llc_plru_rd_data,
+    input set_write_t        [SUBARRAYS-1:0]               fwd_s4,
+    input set_write_t        [SUBARRAYS-1:0]               fwd_s5,
+    input sub_slot_t         [SUBARRAYS-1:0]               occupant_s3,
 
     // S3 MERGE SOURCES
     input set_state_t [LANES-1:0] lane_state_s4,
 
     // S3 DECISION
-    output logic        valid_s3,
-    output sf_op_t      op_s3,
-    output set_state_t  merged_s3,
-    input  logic        way_write_s3,
-    input  way_idx_t    way_s3,
-    input  way_vec_t    way_hot_s3,
-    input  sf_entry_t   way_entry_s3,
-    input  sharer_cnt_t way_sharers_s3,
-    input  logic        plru_write_s3,
-    input  plru_t       plru_next_s3,
-    input  logic        park_s3,
+    output logic                       valid_s3,
+    output sf_op_t                     op_s3,
+    output set_state_t                 merged_s3,
+    input  logic                       way_write_s3,
+    input  way_idx_t                   way_s3,
+    input  way_vec_t                   way_hot_s3,
+    input  sf_entry_t                  way_entry_s3,
+    input  sharer_cnt_t                way_sharers_s3,
+    input  logic                       plru_write_s3,
+    input  plru_t                      plru_next_s3,
+    input  logic                       park_s3,
+    input  llc_entry_t  [LLC_WAYS-1:0] llc_entry_next_s3,
+    input  llc_plru_t                  llc_plru_next_s3,
 
     // S4
     output logic       valid_s4,
@@ -51,9 +55,16 @@ module rwz_sf_lane
     output way_vec_t   wr_mask_s4,
     output way_idx_t   way_s4,
 
+    // LLC WRITE
+    output llc_way_vec_t llc_wr_mask_s4,
+    output logic         llc_plru_write_s4,
+    output llc_way_vec_t llc_alloc_s4,       // written valid from invalid or with a new tag
+
     // ERRORS of ops that did not park
-    output logic       [ECC_ERR_KINDS-1:0] ecc_valid_s4,
-    output err_event_t [ECC_ERR_KINDS-1:0] ecc_s4
+    output logic           [ECC_ERR_KINDS-1:0] ecc_valid_s4,
+    output err_event_t     [ECC_ERR_KINDS-1:0] ecc_s4,
+    output logic           [ECC_ERR_KINDS-1:0] llc_ecc_valid_s4,
+    output llc_err_event_t [ECC_ERR_KINDS-1:0] llc_ecc_s4
 );
 
   // S1
@@ -71,8 +82,9 @@ module rwz_sf_lane
     end
   end
 
-  // no filter read for pieces
-  assign read_s1 = valid_s1 && (op_s1.kind != OP_BYP);
+  // A piece checks only its LLC ways, but it still reads the filter row because its whole set state
+  // is forwarded to the ops behind it.
+  assign read_s1 = valid_s1;
 
   // the requester's domain mask
   sf_op_t op_masked_s1;
@@ -87,7 +99,7 @@ module rwz_sf_lane
   sf_op_t op_s2_q;
   set_idx_t set_s2;
   logic sub_s2;
-  logic read_s2;
+  logic filter_s2;
   sf_codeword_t [NUM_WAYS-1:0] fixed_s2;
   sf_codeword_t [NUM_WAYS-1:0] clean_s2;
   way_vec_t corrected_s2;
@@ -102,6 +114,14 @@ module rwz_sf_lane
   way_vec_t [ECC_ERR_KINDS-1:0] bad_ways_s2;
   logic merge_next_s2;
   logic [PLRU_SLOT_W-1:0] plru_slot_s2;
+  llc_tag_codeword_t [LLC_WAYS-1:0] llc_fixed_s2;
+  llc_tag_codeword_t [LLC_WAYS-1:0] llc_clean_s2;
+  llc_way_vec_t llc_corrected_s2;
+  llc_way_vec_t llc_uncorrectable_s2;
+  logic [LLC_WAYS-1:0][LLC_TAG_ECC_W-1:0] llc_syndrome_s2;
+  llc_way_vec_t llc_scrub_s2;
+  llc_way_vec_t [ECC_ERR_KINDS-1:0] llc_bad_ways_s2;
+  llc_err_capture_t [ECC_ERR_KINDS-1:0] llc_ecc_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,9 +137,9 @@ module rwz_sf_lane
     end
   end
 
-  assign set_s2  = op_s2_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
-  assign sub_s2  = set_s2[0];
-  assign read_s2 = op_s2_q.kind != OP_BYP;
+  assign set_s2 = op_s2_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
+  assign sub_s2 = set_s2[0];
+  assign filter_s2 = op_s2_q.kind != OP_BYP;  // pieces leave the filter part unchecked
 
   // check and correct every way
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_s2
@@ -180,6 +200,27 @@ module rwz_sf_lane
   assign ram_state_s2.sharers = ram_sharers_s2;
   assign ram_state_s2.plru    = plru_rd_data[sub_s2][plru_slot_s2];
 
+  // LLC CHECK
+  // The LLC ways are checked beside the filter ways and join the set state at the same forwarding
+  // select, so they add no level to S2.
+  for (genvar w = 0; w < LLC_WAYS; w++) begin : g_llc_way_s2
+    rwz_secded_dec #(
+        .DATA_W   (LLC_ENTRY_W),
+        .HAMMING_W(LLC_TAG_HAMMING_W)
+    ) u_llc_dec (
+        .codeword_in  (llc_tag_rd_data[sub_s2][w]),
+        .codeword_out (llc_fixed_s2[w]),
+        .corrected    (llc_corrected_s2[w]),
+        .uncorrectable(llc_uncorrectable_s2[w]),
+        .syndrome     (llc_syndrome_s2[w])
+    );
+
+    assign llc_clean_s2[w] = llc_uncorrectable_s2[w] ? '0 : llc_fixed_s2[w];
+    assign ram_state_s2.llc_entry[w] = llc_entry_t'(llc_clean_s2[w][LLC_ENTRY_W-1:0]);
+  end
+
+  assign ram_state_s2.llc_plru = llc_plru_rd_data[sub_s2];
+
   // The RAM misses the writes of the three ops ahead on the sub-array. The op in S4 replaces the
   // whole set, else the op that wrote in the cycle before, and S3 merges the third one.
   always_comb begin
@@ -194,15 +235,16 @@ module rwz_sf_lane
     end
   end
 
-  assign scrub_s2 = (forwarded_s2 || !read_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
+  assign scrub_s2 = (forwarded_s2 || !filter_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
+  assign llc_scrub_s2 = forwarded_s2 ? '0 : (llc_corrected_s2 | llc_uncorrectable_s2);
 
   // The lowest erring way of each kind is captured here. The ways are counted in S3, off the
   // decoders' path.
-  assign bad_ways_s2[0] = (read_s2 && !forwarded_s2) ? corrected_s2 : '0;
-  assign bad_ways_s2[1] = (read_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
+  assign bad_ways_s2[0] = (filter_s2 && !forwarded_s2) ? corrected_s2 : '0;
+  assign bad_ways_s2[1] = (filter_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
 
   rwz_sf_err_capture u_capture_corrected (
-      .enable  (read_s2 && !forwarded_s2),
+      .enable  (filter_s2 && !forwarded_s2),
       .cls     (ERR_ECC_CORRECTED),
       .ways    (corrected_s2),
       .fixed   (fixed_s2),
@@ -211,7 +253,7 @@ module rwz_sf_lane
   );
 
   rwz_sf_err_capture u_capture_uncorrected (
-      .enable  (read_s2 && !forwarded_s2),
+      .enable  (filter_s2 && !forwarded_s2),
       .cls     (ERR_ECC_UNCORRECTED),
       .ways    (uncorrectable_s2),
       .fixed   (fixed_s2),
@@ -219,8 +261,26 @@ module rwz_sf_lane
       .capture (ecc_s2[1])
   );
 
+  // LLC ERROR CAPTURE
+  assign llc_bad_ways_s2[0] = forwarded_s2 ? '0 : llc_corrected_s2;
+  assign llc_bad_ways_s2[1] = forwarded_s2 ? '0 : llc_uncorrectable_s2;
+
+  always_comb begin
+    for (int kind = 0; kind < ECC_ERR_KINDS; kind++) begin
+      llc_ecc_s2[kind].valid = llc_bad_ways_s2[kind] != '0;
+      llc_ecc_s2[kind].way   = '0;
+      for (int w = LLC_WAYS - 1; w >= 0; w--) begin
+        if (llc_bad_ways_s2[kind][w]) begin
+          llc_ecc_s2[kind].way = LLC_WAY_W'(w);
+        end
+      end
+      llc_ecc_s2[kind].tag      = llc_fixed_s2[llc_ecc_s2[kind].way][TAG_W-1:0];
+      llc_ecc_s2[kind].syndrome = llc_syndrome_s2[llc_ecc_s2[kind].way];
+    end
+  end
+
   // the op now in S3 on this sub-array reaches S4 as this op reaches S3, unless it parks
-  assign merge_next_s2 = valid_s2_q && read_s2 && occupant_s3[sub_s2].valid &&
+  assign merge_next_s2 = valid_s2_q && occupant_s3[sub_s2].valid &&
                          (occupant_s3[sub_s2].set == set_s2);
 
   // S3
@@ -235,32 +295,47 @@ module rwz_sf_lane
   logic [LANES-1:0][NUM_WAYS:0] take_s3_q;  // per way, then the pLRU: take that lane's S4 state
   way_vec_t scrub_s3;
   err_capture_t [ECC_ERR_KINDS-1:0] ecc_s3;
+  llc_way_vec_t llc_scrub_s3_q;
+  llc_err_capture_t [ECC_ERR_KINDS-1:0] llc_ecc_s3_q;
+  llc_way_vec_t [ECC_ERR_KINDS-1:0] llc_bad_ways_s3_q;
+  logic [LLC_WAYS:0] llc_keep_s3_q;  // per LLC way, then the LLC pLRU: take the read state
+  logic [LANES-1:0][LLC_WAYS:0] llc_take_s3_q;  // as take_s3_q, LLC ways and LLC pLRU
+  llc_way_vec_t llc_scrub_s3;
+  llc_err_capture_t [ECC_ERR_KINDS-1:0] llc_ecc_s3;
+  logic [ECC_ERR_KINDS-1:0][LLC_ERR_COUNT_W-1:0] llc_bad_count_s3;
   set_state_t state_next_s3;
   way_vec_t wr_mask_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3_q <= 1'b0;
-      merge_s3_q <= 1'b0;
-      keep_s3_q  <= '0;
-      take_s3_q  <= '0;
+      valid_s3_q    <= 1'b0;
+      merge_s3_q    <= 1'b0;
+      keep_s3_q     <= '0;
+      take_s3_q     <= '0;
+      llc_keep_s3_q <= '0;
+      llc_take_s3_q <= '0;
     end else begin
-      valid_s3_q <= valid_s2_q;
-      merge_s3_q <= merge_next_s2;
-      keep_s3_q  <= {(NUM_WAYS + 1) {!merge_next_s2}};
+      valid_s3_q    <= valid_s2_q;
+      merge_s3_q    <= merge_next_s2;
+      keep_s3_q     <= {(NUM_WAYS + 1) {!merge_next_s2}};
+      llc_keep_s3_q <= {(LLC_WAYS + 1) {!merge_next_s2}};
       for (int lane = 0; lane < LANES; lane++) begin
         take_s3_q[lane] <= {(NUM_WAYS + 1) {merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
+        llc_take_s3_q[lane] <= {(LLC_WAYS + 1) {merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
-      op_s3         <= op_s2_q;
-      state_s3_q    <= state_s2;
-      scrub_s3_q    <= scrub_s2;
-      ecc_s3_q      <= ecc_s2;
-      bad_ways_s3_q <= bad_ways_s2;
+      op_s3             <= op_s2_q;
+      state_s3_q        <= state_s2;
+      scrub_s3_q        <= scrub_s2;
+      ecc_s3_q          <= ecc_s2;
+      bad_ways_s3_q     <= bad_ways_s2;
+      llc_scrub_s3_q    <= llc_scrub_s2;
+      llc_ecc_s3_q      <= llc_ecc_s2;
+      llc_bad_ways_s3_q <= llc_bad_ways_s2;
     end
   end
 
@@ -288,6 +363,23 @@ module rwz_sf_lane
     end
   end
 
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      merged_s3.llc_entry[w] = llc_keep_s3_q[w] ? state_s3_q.llc_entry[w] : '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (llc_take_s3_q[lane][w]) begin
+          merged_s3.llc_entry[w] = merged_s3.llc_entry[w] | lane_state_s4[lane].llc_entry[w];
+        end
+      end
+    end
+    merged_s3.llc_plru = llc_keep_s3_q[LLC_WAYS] ? state_s3_q.llc_plru : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (llc_take_s3_q[lane][LLC_WAYS]) begin
+        merged_s3.llc_plru = merged_s3.llc_plru | lane_state_s4[lane].llc_plru;
+      end
+    end
+  end
+
   assign scrub_s3 = merge_s3_q ? '0 : scrub_s3_q;
 
   always_comb begin
@@ -307,6 +399,20 @@ module rwz_sf_lane
     end
   end
 
+  // LLC scrub and errors, dropped where the op ahead wrote the set
+  assign llc_scrub_s3 = merge_s3_q ? '0 : llc_scrub_s3_q;
+
+  always_comb begin
+    for (int kind = 0; kind < ECC_ERR_KINDS; kind++) begin
+      llc_ecc_s3[kind]       = llc_ecc_s3_q[kind];
+      llc_ecc_s3[kind].valid = llc_ecc_s3_q[kind].valid && !merge_s3_q;
+      llc_bad_count_s3[kind] = '0;
+      for (int w = 0; w < LLC_WAYS; w++) begin
+        llc_bad_count_s3[kind] = llc_bad_count_s3[kind] + LLC_ERR_COUNT_W'(llc_bad_ways_s3_q[kind][w]);
+      end
+    end
+  end
+
   // NEW SET STATE
   always_comb begin
     state_next_s3 = merged_s3;
@@ -321,6 +427,8 @@ module rwz_sf_lane
     if (plru_write_s3) begin
       state_next_s3.plru = plru_next_s3;
     end
+    state_next_s3.llc_entry = llc_entry_next_s3;
+    state_next_s3.llc_plru  = llc_plru_next_s3;
   end
 
   // S4
@@ -330,6 +438,12 @@ module rwz_sf_lane
   err_capture_t [ECC_ERR_KINDS-1:0] ecc_s4_q;
   logic [ECC_ERR_KINDS-1:0][ERR_COUNT_W-1:0] bad_count_s4_q;
   set_idx_t set_s4;
+  llc_entry_t [LLC_WAYS-1:0] llc_entry_old_s4_q;  // LLC ways before the S3 decision
+  llc_plru_t llc_plru_old_s4_q;
+  llc_way_vec_t llc_scrub_s4_q;
+  llc_err_capture_t [ECC_ERR_KINDS-1:0] llc_ecc_s4_q;
+  logic [ECC_ERR_KINDS-1:0][LLC_ERR_COUNT_W-1:0] llc_bad_count_s4_q;
+  llc_way_vec_t llc_changed_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,12 +457,17 @@ module rwz_sf_lane
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      op_s4          <= op_s3;
-      state_s4_q     <= state_next_s3;
-      wr_mask_s4     <= wr_mask_s3;
-      way_s4         <= way_s3;
-      ecc_s4_q       <= ecc_s3;
-      bad_count_s4_q <= bad_count_s3;
+      op_s4              <= op_s3;
+      state_s4_q         <= state_next_s3;
+      wr_mask_s4         <= wr_mask_s3;
+      way_s4             <= way_s3;
+      ecc_s4_q           <= ecc_s3;
+      bad_count_s4_q     <= bad_count_s3;
+      llc_entry_old_s4_q <= merged_s3.llc_entry;
+      llc_plru_old_s4_q  <= merged_s3.llc_plru;
+      llc_scrub_s4_q     <= llc_scrub_s3;
+      llc_ecc_s4_q       <= llc_ecc_s3;
+      llc_bad_count_s4_q <= llc_bad_count_s3;
     end
   end
 
@@ -356,10 +475,31 @@ module rwz_sf_lane
   assign park_s4 = park_s4_q;
   assign set_s4 = op_s4.line[LINE_TAG_LSB-1:LINE_SET_LSB];
 
-  // parked ops and bypass pieces write nothing and are never forwarded
-  assign write_s4.valid = valid_s4_q && !park_s4_q && (op_s4.kind != OP_BYP);
+  // Parked ops write nothing and are never forwarded. A piece writes its LLC ways alone, since its
+  // filter write mask stays clear.
+  assign write_s4.valid = valid_s4_q && !park_s4_q;
   assign write_s4.set = set_s4;
   assign write_s4.state = state_s4_q;
+
+  // LLC WRITE
+  // The ways that S3 changed are found here by comparing with the state it started from, which
+  // keeps the compare out of S3.
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      llc_changed_s4[w] = state_s4_q.llc_entry[w] != llc_entry_old_s4_q[w];
+    end
+  end
+
+  assign llc_wr_mask_s4 = llc_scrub_s4_q | llc_changed_s4;
+  assign llc_plru_write_s4 = state_s4_q.llc_plru != llc_plru_old_s4_q;
+
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      llc_alloc_s4[w] = state_s4_q.llc_entry[w].valid &&
+                        (!llc_entry_old_s4_q[w].valid ||
+                         (state_s4_q.llc_entry[w].tag != llc_entry_old_s4_q[w].tag));
+    end
+  end
 
   // ERRORS
   for (genvar kind = 0; kind < ECC_ERR_KINDS; kind++) begin : g_ecc
@@ -371,6 +511,19 @@ module rwz_sf_lane
     assign ecc_s4[kind].core     = '0;
     assign ecc_s4[kind].way      = ecc_s4_q[kind].way;
     assign ecc_s4[kind].syndrome = ecc_s4_q[kind].syndrome;
+  end
+
+  for (genvar kind = 0; kind < ECC_ERR_KINDS; kind++) begin : g_llc_ecc
+    assign llc_ecc_valid_s4[kind] = write_s4.valid && llc_ecc_s4_q[kind].valid;
+    assign llc_ecc_s4[kind].cls = (kind == 0) ? LLC_ERR_TAG_CORRECTED : LLC_ERR_TAG_UNCORRECTED;
+    assign llc_ecc_s4[kind].count = llc_bad_count_s4_q[kind];
+    assign llc_ecc_s4[kind].bank = op_s4.line[LINE_BANK_LSB+:BANK_W];
+    assign llc_ecc_s4[kind].line = {
+      llc_ecc_s4_q[kind].tag, set_s4, op_s4.line[LINE_BANK_LSB+:BANK_W]
+    };
+    assign llc_ecc_s4[kind].way = llc_ecc_s4_q[kind].way;
+    assign llc_ecc_s4[kind].word = '0;
+    assign llc_ecc_s4[kind].syndrome = {1'b0, llc_ecc_s4_q[kind].syndrome};
   end
 
 endmodule

@@ -66,7 +66,16 @@ module rwz_sf_pipe
 
     // ERRORS
     output logic       [PIPE_ERR_SOURCES-1:0] pipe_err_valid,
-    output err_event_t [PIPE_ERR_SOURCES-1:0] pipe_err
+    output err_event_t [PIPE_ERR_SOURCES-1:0] pipe_err,
+
+    // LLC TAG INJECTION
+    input  logic              reg_pipe_llc_inj_arm,
+    input  llc_tag_codeword_t reg_pipe_llc_inj_mask,
+    output logic              pipe_reg_llc_inj_done,
+
+    // LLC TAG ERRORS
+    output logic           [LLC_TAG_ERR_SOURCES-1:0] pipe_llc_err_valid,
+    output llc_err_event_t [LLC_TAG_ERR_SOURCES-1:0] pipe_llc_err
 );
 
   localparam int unsigned LANES = 2;
@@ -160,43 +169,63 @@ module rwz_sf_pipe
   set_write_t   [SUBARRAYS-1:0]               fwd_s5;
   sub_slot_t    [SUBARRAYS-1:0]               occupant_s3;
 
+  // LLC LANE SIGNALS
+  llc_tag_codeword_t [SUBARRAYS-1:0][LLC_WAYS-1:0] llc_tag_rd_data;
+  llc_plru_t         [SUBARRAYS-1:0]               llc_plru_rd_data;
+  llc_entry_t        [    LANES-1:0][LLC_WAYS-1:0] llc_entry_next_s3;
+  llc_plru_t         [    LANES-1:0]               llc_plru_next_s3;
+  llc_way_vec_t      [    LANES-1:0]               llc_wr_mask_s4;
+  logic              [    LANES-1:0]               llc_plru_write_s4;
+  llc_way_vec_t      [    LANES-1:0]               llc_alloc_s4;
+  logic              [    LANES-1:0][ECC_ERR_KINDS-1:0] llc_ecc_valid_s4;
+  llc_err_event_t    [    LANES-1:0][ECC_ERR_KINDS-1:0] llc_ecc_s4;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     rwz_sf_lane #(
         .LANES(LANES)
     ) u_lane (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .valid_a       (lane_valid_a[lane]),
-        .op_a          (lane_op_a[lane]),
-        .core_dmask    (core_dmask_s1_q),
-        .valid_s1      (valid_s1[lane]),
-        .op_s1         (op_s1[lane]),
-        .read_s1       (read_s1[lane]),
-        .tag_rd_data   (tag_rd_data),
-        .plru_rd_data  (plru_rd_data),
-        .fwd_s4        (fwd_s4),
-        .fwd_s5        (fwd_s5),
-        .occupant_s3   (occupant_s3),
-        .lane_state_s4 (lane_state_s4),
-        .valid_s3      (valid_s3[lane]),
-        .op_s3         (op_s3[lane]),
-        .merged_s3     (merged_s3[lane]),
-        .way_write_s3  (way_write_s3[lane]),
-        .way_s3        (way_s3[lane]),
-        .way_hot_s3    (way_hot_s3[lane]),
-        .way_entry_s3  (way_entry_s3[lane]),
-        .way_sharers_s3(way_sharers_s3[lane]),
-        .plru_write_s3 (plru_write_s3[lane]),
-        .plru_next_s3  (plru_next_s3[lane]),
-        .park_s3       (park_s3[lane]),
-        .valid_s4      (valid_s4[lane]),
-        .park_s4       (park_s4[lane]),
-        .op_s4         (op_s4[lane]),
-        .write_s4      (write_s4[lane]),
-        .wr_mask_s4    (wr_mask_s4[lane]),
-        .way_s4        (way_s4[lane]),
-        .ecc_valid_s4  (ecc_valid_s4[lane]),
-        .ecc_s4        (ecc_s4[lane])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .valid_a          (lane_valid_a[lane]),
+        .op_a             (lane_op_a[lane]),
+        .core_dmask       (core_dmask_s1_q),
+        .valid_s1         (valid_s1[lane]),
+        .op_s1            (op_s1[lane]),
+        .read_s1          (read_s1[lane]),
+        .tag_rd_data      (tag_rd_data),
+        .plru_rd_data     (plru_rd_data),
+        .llc_tag_rd_data  (llc_tag_rd_data),
+        .llc_plru_rd_data (llc_plru_rd_data),
+        .fwd_s4           (fwd_s4),
+        .fwd_s5           (fwd_s5),
+        .occupant_s3      (occupant_s3),
+        .lane_state_s4    (lane_state_s4),
+        .valid_s3         (valid_s3[lane]),
+        .op_s3            (op_s3[lane]),
+        .merged_s3        (merged_s3[lane]),
+        .way_write_s3     (way_write_s3[lane]),
+        .way_s3           (way_s3[lane]),
+        .way_hot_s3       (way_hot_s3[lane]),
+        .way_entry_s3     (way_entry_s3[lane]),
+        .way_sharers_s3   (way_sharers_s3[lane]),
+        .plru_write_s3    (plru_write_s3[lane]),
+        .plru_next_s3     (plru_next_s3[lane]),
+        .park_s3          (park_s3[lane]),
+        .llc_entry_next_s3(llc_entry_next_s3[lane]),
+        .llc_plru_next_s3 (llc_plru_next_s3[lane]),
+        .valid_s4         (valid_s4[lane]),
+        .park_s4          (park_s4[lane]),
+        .op_s4            (op_s4[lane]),
+        .write_s4         (write_s4[lane]),
+        .wr_mask_s4       (wr_mask_s4[lane]),
+        .way_s4           (way_s4[lane]),
+        .llc_wr_mask_s4   (llc_wr_mask_s4[lane]),
+        .llc_plru_write_s4(llc_plru_write_s4[lane]),
+        .llc_alloc_s4     (llc_alloc_s4[lane]),
+        .ecc_valid_s4     (ecc_valid_s4[lane]),
+        .ecc_s4           (ecc_s4[lane]),
+        .llc_ecc_valid_s4 (llc_ecc_valid_s4[lane]),
+        .llc_ecc_s4       (llc_ecc_s4[lane])
     );
 
     assign lane_state_s4[lane] = write_s4[lane].state;
@@ -243,7 +272,7 @@ module rwz_sf_pipe
           tag_rd_row[sub] = op_s1[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB+1];
         end
         if (valid_s3[lane] && (op_s3[lane].line[LINE_SET_LSB] == 1'(sub))) begin
-          sub_source_s3[sub] = !park_s3[lane] && (op_s3[lane].kind != OP_BYP);
+          sub_source_s3[sub] = !park_s3[lane];
           sub_lane_s3[sub]   = 1'(lane);
           wr_set_s3[sub]     = op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB];
         end
@@ -349,6 +378,37 @@ module rwz_sf_pipe
       .wr_slots(plru_wr_slots_q),
       .wr_plru (plru_wr_data)
   );
+
+  // LLC TAG ARRAYS
+  // They are read with the filter row by every op, so they share its read enable and row.
+  logic              [SUBARRAYS-1:0]               llc_tag_wr_en;
+  logic              [SUBARRAYS-1:0]               llc_plru_wr_en;
+  row_idx_t          [SUBARRAYS-1:0]               llc_wr_row;
+  llc_tag_codeword_t [SUBARRAYS-1:0][LLC_WAYS-1:0] llc_tag_wr_data;
+  llc_way_vec_t      [SUBARRAYS-1:0]               llc_tag_wr_way_mask;
+  llc_plru_t         [SUBARRAYS-1:0]               llc_plru_wr_data;
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_llc_tags
+    rwz_llc_tag_array u_llc_tag_array (
+        .clk            (clk),
+        .rd_en          (tag_rd_en[sub]),
+        .rd_row         (tag_rd_row[sub]),
+        .tag_rd_data    (llc_tag_rd_data[sub]),
+        .plru_rd_data   (llc_plru_rd_data[sub]),
+        .tag_wr_en      (llc_tag_wr_en[sub]),
+        .plru_wr_en     (llc_plru_wr_en[sub]),
+        .wr_row         (llc_wr_row[sub]),
+        .tag_wr_data    (llc_tag_wr_data[sub]),
+        .tag_wr_way_mask(llc_tag_wr_way_mask[sub]),
+        .plru_wr_data   (llc_plru_wr_data[sub])
+    );
+  end
+
+  // LLC NEXT STATE
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_llc_next
+    assign llc_entry_next_s3[lane] = merged_s3[lane].llc_entry;
+    assign llc_plru_next_s3[lane]  = merged_s3[lane].llc_plru;
+  end
 
   // TRAFFIC LANE DECISION
   logic lookup_way_write_s3;
@@ -597,6 +657,111 @@ module rwz_sf_pipe
           tag_wr_data[sub][way_s4[TRAFFIC]] = codeword_s4[sub][way_s4[TRAFFIC]] ^ inj_mask_q;
         end
       end
+    end
+  end
+
+  // LLC TAG INJECTION
+  // As in the filter, the flip reaches the RAM write alone. Of two lanes allocating together the
+  // traffic lane takes it.
+  logic llc_inj_arm_prev_q;
+  logic llc_inj_armed_q;
+  llc_tag_codeword_t llc_inj_mask_q;
+  logic llc_inj_arm_rise;
+  logic [LANES-1:0] llc_alloc_valid_s4;
+  logic llc_inj_lane_s4;
+  llc_way_idx_t llc_inj_way_s4;
+  logic llc_inj_apply_s4;
+
+  assign llc_inj_arm_rise = reg_pipe_llc_inj_arm && !llc_inj_arm_prev_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_llc_alloc
+    assign llc_alloc_valid_s4[lane] = write_s4[lane].valid && (llc_alloc_s4[lane] != '0);
+  end
+
+  assign llc_inj_lane_s4  = !llc_alloc_valid_s4[TRAFFIC];
+  assign llc_inj_apply_s4 = llc_inj_armed_q && (llc_alloc_valid_s4 != '0);
+
+  always_comb begin
+    llc_inj_way_s4 = '0;
+    for (int w = LLC_WAYS - 1; w >= 0; w--) begin
+      if (llc_alloc_s4[llc_inj_lane_s4][w]) begin
+        llc_inj_way_s4 = LLC_WAY_W'(w);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llc_inj_arm_prev_q <= 1'b0;
+      llc_inj_armed_q    <= 1'b0;
+    end else begin
+      llc_inj_arm_prev_q <= reg_pipe_llc_inj_arm;
+      if (llc_inj_arm_rise) begin
+        llc_inj_armed_q <= 1'b1;
+      end else if (llc_inj_apply_s4) begin
+        llc_inj_armed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llc_inj_arm_rise) begin
+      llc_inj_mask_q <= reg_pipe_llc_inj_mask;
+    end
+  end
+
+  assign pipe_reg_llc_inj_done = llc_inj_apply_s4;
+
+  // LLC CHECK BITS
+  llc_tag_codeword_t [SUBARRAYS-1:0][LLC_WAYS-1:0] llc_codeword_s4;
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_llc_encode
+    for (genvar w = 0; w < LLC_WAYS; w++) begin : g_way
+      logic [LLC_TAG_ECC_W-1:0] check;
+
+      rwz_secded_enc #(
+          .DATA_W   (LLC_ENTRY_W),
+          .HAMMING_W(LLC_TAG_HAMMING_W)
+      ) u_enc (
+          .data (fwd_s4[sub].state.llc_entry[w]),
+          .check(check)
+      );
+
+      assign llc_codeword_s4[sub][w] = {check, fwd_s4[sub].state.llc_entry[w]};
+    end
+  end
+
+  // LLC WRITE PORTS
+  // Init rows are written in the cycles of the filter's, every way invalid.
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      if (init_wr_q) begin
+        llc_tag_wr_en[sub]       = 1'b1;
+        llc_plru_wr_en[sub]      = 1'b1;
+        llc_wr_row[sub]          = init_row_q;
+        llc_tag_wr_data[sub]     = '0;
+        llc_tag_wr_way_mask[sub] = '1;
+        llc_plru_wr_data[sub]    = '0;
+      end else begin
+        llc_tag_wr_en[sub]       = fwd_s4[sub].valid && (llc_wr_mask_s4[sub_write_lane[sub]] != '0);
+        llc_plru_wr_en[sub]      = fwd_s4[sub].valid && llc_plru_write_s4[sub_write_lane[sub]];
+        llc_wr_row[sub]          = wr_set_s4_q[sub][SET_W-1:1];
+        llc_tag_wr_data[sub]     = llc_codeword_s4[sub];
+        llc_tag_wr_way_mask[sub] = llc_wr_mask_s4[sub_write_lane[sub]];
+        llc_plru_wr_data[sub]    = fwd_s4[sub].state.llc_plru;
+        if (llc_inj_apply_s4 && (sub_write_lane[sub] == llc_inj_lane_s4) &&
+            (write_s4[llc_inj_lane_s4].set[0] == 1'(sub))) begin
+          llc_tag_wr_data[sub][llc_inj_way_s4] = llc_codeword_s4[sub][llc_inj_way_s4] ^ llc_inj_mask_q;
+        end
+      end
+    end
+  end
+
+  // LLC TAG ERRORS
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_llc_err
+    for (genvar kind = 0; kind < ECC_ERR_KINDS; kind++) begin : g_kind
+      assign pipe_llc_err_valid[lane*ECC_ERR_KINDS+kind] = llc_ecc_valid_s4[lane][kind];
+      assign pipe_llc_err[lane*ECC_ERR_KINDS+kind]       = llc_ecc_s4[lane][kind];
     end
   end
 

@@ -29,7 +29,7 @@ package rwz_sf_pkg;
 
   // next S4 forwarding source
   typedef struct packed {
-    logic     valid;  // not parked, not a piece
+    logic     valid;  // not parked
     logic     lane;
     set_idx_t set;
   } sub_slot_t;
@@ -42,5 +42,13 @@ package rwz_sf_pkg;
     tag_t                tag;
     logic [SF_ECC_W-1:0] syndrome;
   } err_capture_t;
+
+  // lowest erring LLC way per kind
+  typedef struct packed {
+    logic                     valid;
+    llc_way_idx_t             way;
+    tag_t                     tag;
+    logic [LLC_TAG_ECC_W-1:0] syndrome;
+  } llc_err_capture_t;
 
 endpackage
