@@ -3,6 +3,7 @@ chk/rwz_ingress_chk.sv
 chk/rwz_mem_master_chk.sv
 chk/rwz_rsp_router_chk.sv
 chk/rwz_sf_pipe_chk.sv
+chk/rwz_llc_tag_chk.sv
 chk/rwz_snp_eng_chk.sv
 chk/rwz_sweep_chk.sv
 chk/rwz_sweep_cursor_chk.sv
@@ -24,6 +25,7 @@ chk/rwz_ingress_bind.sv
 chk/rwz_mem_master_bind.sv
 chk/rwz_rsp_router_bind.sv
 chk/rwz_sf_pipe_bind.sv
+chk/rwz_llc_tag_bind.sv
 chk/rwz_snp_eng_bind.sv
 chk/rwz_sweep_bind.sv
 chk/rwz_trk_bind.sv
