@@ -18,8 +18,9 @@ UNIT_FILES = [
     "sf/rwz_sf_pkg.sv", "sf/rwz_sf_sharer_count.sv", "sf/rwz_sf_replace.sv", "sf/rwz_sf_lookup.sv",
     "sf/rwz_sf_second_lookup.sv", "sf/rwz_sf_err_capture.sv", "sf/rwz_sf_lane.sv",
     "sf/rwz_sf_stage_a.sv", "sf/rwz_sf_tag_array.sv", "sf/rwz_sf_plru_array.sv",
-    "sf/rwz_sf_pipe.sv", "models/fakeregfile_128x64.sv", "chk/rwz_sf_pipe_chk.sv",
-    "chk/rwz_sf_pipe_bind.sv",
+    "llc/rwz_llc_tag_array.sv", "sf/rwz_sf_pipe.sv", "models/fakeregfile_128x64.sv",
+    "chk/rwz_sf_pipe_chk.sv", "chk/rwz_sf_pipe_bind.sv", "chk/rwz_llc_tag_chk.sv",
+    "chk/rwz_llc_tag_bind.sv",
 ]
 
 

@@ -9,6 +9,10 @@ BUILDS = {
 LINE_ADDR_W = 34
 WAYS = 16
 HAMMING_W = 6
+LLC_WAYS = 8
+LLC_WAY_W = 3
+LLC_UPDATE_W = 13
+WB_SLOT_W = 6
 
 REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_RESERVED = range(4)
 REL_WRITE_BACK, REL_EVICT = range(2)
@@ -36,6 +40,8 @@ class Config:
         self.trk_w = clog2(self.trk_entries)
         self.entry_w = 2 + self.tag_w + self.cores
         self.codeword_w = self.entry_w + HAMMING_W + 1
+        self.llc_entry_w = 2 + self.tag_w
+        self.llc_codeword_w = self.llc_entry_w + HAMMING_W + 1
 
     def line(self, tag, set_index, bank=0):
         return (tag << (self.set_w + 1)) | (set_index << 1) | bank
@@ -75,7 +81,8 @@ def structs(cfg):
     return {
         "ing_req": Struct([("byp", 1), ("byp_write", 1), ("piece", PIECE_W), ("core", c),
                            ("opcode", 2), ("id", 4), ("line", line)]),
-        "ing_rel": Struct([("core", c), ("opcode", 1), ("id", 2), ("line", line)]),
+        "ing_rel": Struct([("core", c), ("opcode", 1), ("id", 2), ("line", line),
+                           ("slot", WB_SLOT_W)]),
         "replay": Struct([("entry", t), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W),
                           ("core", c), ("opcode", 2), ("id", 4), ("line", line)]),
         "alloc": Struct([("entry", t), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W),
@@ -87,14 +94,17 @@ def structs(cfg):
             ("owner_snooped", 1), ("owner", c), ("snp_opcode", 1), ("snp_targets", cfg.cores),
             ("bi_valid", 1), ("bi_line", line), ("bi_targets", cfg.cores), ("bi_owned", 1),
             ("bi_owner", c), ("bi_sweep", 1), ("bi_snp_opcode", 1), ("rel_core", c),
-            ("rel_hit", 1)]),
-        "mem_rd": Struct([("entry", t), ("byp", 1), ("piece", PIECE_W), ("line", line)]),
+            ("rel_hit", 1), ("llc", LLC_UPDATE_W)]),
+        "mem_rd": Struct([("entry", t), ("byp", 1), ("piece", PIECE_W), ("line", line),
+                          ("llc_hit", 1)]),
         "relcomp": Struct([("core", c), ("id", 2)]),
         "err": Struct([("cls", 3), ("count", ERR_COUNT_W), ("bank", 1), ("line", line),
                        ("core", c), ("way", 4), ("syndrome", 7)]),
-        "scope": Struct([("clean_only", 1), ("by_range", 1), ("base", PAGE_W),
+        "scope": Struct([("llc", 1), ("clean_only", 1), ("by_range", 1), ("base", PAGE_W),
                          ("limit", PAGE_W), ("cores", cfg.cores)]),
         "done": Struct([("set", cfg.set_w), ("revisit", 1)]),
+        "llc_err": Struct([("cls", 2), ("count", 4), ("bank", 1), ("line", line),
+                           ("way", LLC_WAY_W), ("word", LLC_WAY_W), ("syndrome", 8)]),
     }
 
 
@@ -217,7 +227,8 @@ class SnoopFilterModel:
                   "mem_read_s3": int(not hazard and not op["byp_write"])}
         read = None
         if update["mem_read_s3"]:
-            read = {"entry": op["entry"], "byp": 1, "piece": op["piece"], "line": op["line"]}
+            read = {"entry": op["entry"], "byp": 1, "piece": op["piece"], "line": op["line"],
+                    "llc_hit": 0}
         return {"update": update, "mem_read": read, "policy": None}
 
     def in_scope(self, scope, set_index, entry):
@@ -361,5 +372,6 @@ class SnoopFilterModel:
         if targets:
             update["snp_opcode"] = SNP_SHARED if opcode == REQ_READ_SHARED else SNP_INVALID
         policy = ERR_DOMAIN if domain_err else (ERR_PROTOCOL if protocol_err else None)
-        read = {"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"]} if mem_read else None
+        read = ({"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"], "llc_hit": 0}
+                if mem_read else None)
         return {"update": update, "mem_read": read, "policy": policy, "way": touched}

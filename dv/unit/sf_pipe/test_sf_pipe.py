@@ -60,6 +60,8 @@ class Bench:
         self.bi_rate = 0.8
         self.swp_bi_rate = 0.8
         self.ecc_events = []
+        self.llc_events = []
+        self.llc_inj_done = []
         self.read_cycles = []
         self.ecc_expected = False
         self.policy_events = []
@@ -91,7 +93,7 @@ class Bench:
                      "ing_pipe_rel", "trk_pipe_replay", "trk_pipe_alloc_entry",
                      "swp_pipe_init_row", "dec_pipe_strict", "swp_pipe_pass_valid",
                      "swp_pipe_pass_row", "swp_pipe_pass_force", "reg_pipe_inj_arm",
-                     "reg_pipe_inj_mask"):
+                     "reg_pipe_inj_mask", "reg_pipe_llc_inj_arm", "reg_pipe_llc_inj_mask"):
             getattr(dut, name).value = 0
         self.drive_masks()
         self.drive_scope()
@@ -380,6 +382,18 @@ class Bench:
         if int(dut.pipe_reg_inj_done.value):
             self.inj_done.append((self.cycle, traffic))
 
+        # LLC tag errors likewise
+        valid = int(dut.pipe_llc_err_valid.value)
+        llc_err_w = st["llc_err"].width
+        for index in range(4):
+            if valid >> index & 1:
+                event = st["llc_err"].unpack(self.element(dut.pipe_llc_err, index, llc_err_w))
+                event["index"] = index
+                event["cycle"] = self.cycle
+                self.llc_events.append(event)
+        if int(dut.pipe_reg_llc_inj_done.value):
+            self.llc_inj_done.append(self.cycle)
+
     def check_update(self, lane, result, got, relcomp, comp):
         want = result["update"]
         op = result["op"]
@@ -492,6 +506,8 @@ class Bench:
                            f"{max(self.pass_waits, default=0)}")
         if not self.ecc_expected and self.ecc_events:
             self.fail(f"unexpected ECC events {self.ecc_events}")
+        if not self.ecc_expected and self.llc_events:
+            self.fail(f"unexpected LLC tag errors {self.llc_events}")
         if max(self.rel_waits, default=0) > REL_WAIT_MAX:
             self.fail(f"a release waited {max(self.rel_waits)} cycles")
         if max(self.pass_waits, default=0) > PASS_WAIT_MAX:
