@@ -99,7 +99,7 @@ module rwz_sf_lane
   sf_op_t op_s2_q;
   set_idx_t set_s2;
   logic sub_s2;
-  logic filter_s2;
+  logic read_s2;
   sf_codeword_t [NUM_WAYS-1:0] fixed_s2;
   sf_codeword_t [NUM_WAYS-1:0] clean_s2;
   way_vec_t corrected_s2;
@@ -137,9 +137,9 @@ module rwz_sf_lane
     end
   end
 
-  assign set_s2 = op_s2_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
-  assign sub_s2 = set_s2[0];
-  assign filter_s2 = op_s2_q.kind != OP_BYP;  // pieces leave the filter part unchecked
+  assign set_s2  = op_s2_q.line[LINE_TAG_LSB-1:LINE_SET_LSB];
+  assign sub_s2  = set_s2[0];
+  assign read_s2 = op_s2_q.kind != OP_BYP;  // pieces leave the filter part unchecked
 
   // check and correct every way
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_s2
@@ -235,16 +235,16 @@ module rwz_sf_lane
     end
   end
 
-  assign scrub_s2 = (forwarded_s2 || !filter_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
+  assign scrub_s2 = (forwarded_s2 || !read_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
   assign llc_scrub_s2 = forwarded_s2 ? '0 : (llc_corrected_s2 | llc_uncorrectable_s2);
 
   // The lowest erring way of each kind is captured here. The ways are counted in S3, off the
   // decoders' path.
-  assign bad_ways_s2[0] = (filter_s2 && !forwarded_s2) ? corrected_s2 : '0;
-  assign bad_ways_s2[1] = (filter_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
+  assign bad_ways_s2[0] = (read_s2 && !forwarded_s2) ? corrected_s2 : '0;
+  assign bad_ways_s2[1] = (read_s2 && !forwarded_s2) ? uncorrectable_s2 : '0;
 
   rwz_sf_err_capture u_capture_corrected (
-      .enable  (filter_s2 && !forwarded_s2),
+      .enable  (read_s2 && !forwarded_s2),
       .cls     (ERR_ECC_CORRECTED),
       .ways    (corrected_s2),
       .fixed   (fixed_s2),
@@ -253,7 +253,7 @@ module rwz_sf_lane
   );
 
   rwz_sf_err_capture u_capture_uncorrected (
-      .enable  (filter_s2 && !forwarded_s2),
+      .enable  (read_s2 && !forwarded_s2),
       .cls     (ERR_ECC_UNCORRECTED),
       .ways    (uncorrectable_s2),
       .fixed   (fixed_s2),
