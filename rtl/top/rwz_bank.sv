@@ -161,6 +161,14 @@ module rwz_bank
   logic         mem_trk_byp_wr_done_valid;
   trk_idx_t     mem_trk_byp_wr_done_entry;
 
+  // LLC TAG ERRORS AND INJECTION
+  // The register block does not take these yet, so injection stays disarmed and the reports end here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                     llc_inj_done;
+  logic           [LLC_TAG_ERR_SOURCES-1:0] llc_tag_err_valid;
+  llc_err_event_t [LLC_TAG_ERR_SOURCES-1:0] llc_tag_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rwz_sf_pipe #(
       .BANK(BANK)
   ) u_sf_pipe (
@@ -208,6 +216,11 @@ module rwz_bank
       .reg_pipe_inj_arm         (reg_pipe_inj_arm),
       .reg_pipe_inj_mask        (reg_pipe_inj_mask),
       .pipe_reg_inj_done        (pipe_reg_inj_done),
+      .reg_pipe_llc_inj_arm     (1'b0),
+      .reg_pipe_llc_inj_mask    ('0),
+      .pipe_reg_llc_inj_done    (llc_inj_done),
+      .pipe_llc_err_valid       (llc_tag_err_valid),
+      .pipe_llc_err             (llc_tag_err),
       .pipe_err_valid           (bank_err_valid[PIPE_ERR_SOURCES-1:0]),
       .pipe_err                 (bank_err[PIPE_ERR_SOURCES-1:0])
   );
