@@ -32,10 +32,8 @@ module rwz_llc_decide
     input wb_slot_t wb_slot,
 
     // NEW SET STATE
-    output llc_way_vec_t                way_write,
-    output llc_entry_t   [LLC_WAYS-1:0] way_entry,
-    output logic                        plru_write,
-    output llc_plru_t                   plru_next,
+    output llc_entry_t [LLC_WAYS-1:0] way_entry,  // every way, changed or not
+    output llc_plru_t                 plru_next,
 
     // OUTCOME
     output logic        read_hit,  // request or bypass read served by a hit read
@@ -197,6 +195,8 @@ module rwz_llc_decide
   end
 
   // OUTCOME
+  llc_way_vec_t way_write;
+  logic plru_write;
   logic alloc;
   llc_way_idx_t own_way;
   logic own_push;

@@ -67,7 +67,6 @@ def compare(dut, op, expect):
         if got != want:
             errors.append(f"{name}: got {got}, expected {want}")
 
-    check("way_write", int(dut.way_write.value), expect["write"])
     word = int(dut.way_entry.value)
     for w in range(WAYS):
         raw = (word >> (w * ENTRY_W)) & ((1 << ENTRY_W) - 1)
@@ -75,7 +74,6 @@ def compare(dut, op, expect):
         want = expect["ways"][w]
         if got.valid != want.valid or (want.valid and got != want):
             errors.append(f"way {w}: got {got}, expected {want}")
-    check("plru_write", int(dut.plru_write.value), expect["plru_write"])
     check("plru_next", int(dut.plru_next.value), expect["plru"])
     check("read_hit", int(dut.read_hit.value), expect["read_hit"])
     check("count", fields(int(dut.count.value), COUNT), expect["count"])

@@ -9,6 +9,10 @@ BUILDS = {
 LINE_ADDR_W = 34
 WAYS = 16
 HAMMING_W = 6
+LLC_WAYS = 8
+LLC_WAY_W = 3
+LLC_UPDATE_W = 13
+WB_SLOT_W = 6
 
 REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_RESERVED = range(4)
 REL_WRITE_BACK, REL_EVICT = range(2)
@@ -36,6 +40,8 @@ class Config:
         self.trk_w = clog2(self.trk_entries)
         self.entry_w = 2 + self.tag_w + self.cores
         self.codeword_w = self.entry_w + HAMMING_W + 1
+        self.llc_entry_w = 2 + self.tag_w
+        self.llc_codeword_w = self.llc_entry_w + HAMMING_W + 1
 
     def line(self, tag, set_index, bank=0):
         return (tag << (self.set_w + 1)) | (set_index << 1) | bank
@@ -68,8 +74,6 @@ class Struct:
 PAGE_W = 28
 PIECE_W = 4
 ERR_COUNT_W = 5
-WB_SLOT_W = 6
-LLC_UPDATE_W = 13  # LLC part of an update, unused by this bench
 
 
 def structs(cfg):
@@ -99,6 +103,8 @@ def structs(cfg):
         "scope": Struct([("llc", 1), ("clean_only", 1), ("by_range", 1), ("base", PAGE_W),
                          ("limit", PAGE_W), ("cores", cfg.cores)]),
         "done": Struct([("set", cfg.set_w), ("revisit", 1)]),
+        "llc_err": Struct([("cls", 2), ("count", 4), ("bank", 1), ("line", line),
+                           ("way", LLC_WAY_W), ("word", LLC_WAY_W), ("syndrome", 8)]),
     }
 
 
@@ -366,7 +372,6 @@ class SnoopFilterModel:
         if targets:
             update["snp_opcode"] = SNP_SHARED if opcode == REQ_READ_SHARED else SNP_INVALID
         policy = ERR_DOMAIN if domain_err else (ERR_PROTOCOL if protocol_err else None)
-        read = None
-        if mem_read:
-            read = {"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"], "llc_hit": 0}
+        read = ({"entry": op["entry"], "byp": 0, "piece": 0, "line": op["line"], "llc_hit": 0}
+                if mem_read else None)
         return {"update": update, "mem_read": read, "policy": policy, "way": touched}
