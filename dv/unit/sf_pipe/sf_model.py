@@ -160,6 +160,23 @@ class Entry:
 
 
 @dataclass
+class LlcEntry:
+    valid: bool = False
+    dirty: bool = False
+    tag: int = 0
+
+    def pack(self, cfg):
+        width = cfg.llc_entry_w
+        return (int(self.valid) << (width - 1)) | (int(self.dirty) << (width - 2)) | self.tag
+
+    @staticmethod
+    def unpack(cfg, word):
+        width = cfg.llc_entry_w
+        return LlcEntry(bool(word >> (width - 1) & 1), bool(word >> (width - 2) & 1),
+                        word & ((1 << cfg.tag_w) - 1))
+
+
+@dataclass
 class SetState:
     ways: list = field(default_factory=lambda: [Entry() for _ in range(WAYS)])
     plru: list = field(default_factory=lambda: [0] * (WAYS - 1))  # 0: lower child older

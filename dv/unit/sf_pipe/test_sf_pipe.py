@@ -6,10 +6,10 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, OP_BYP,
+from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, LLC_WAYS, OP_BYP,
                       OP_REL, OP_REQ, OP_SWP, REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE,
                       REQ_RESERVED, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
-                      Entry, SnoopFilterModel, secded_check, secded_encode, structs)
+                      Entry, LlcEntry, SnoopFilterModel, secded_check, secded_encode, structs)
 
 BUILD = os.environ.get("RWZ_BUILD", "full")
 SEED_OFFSET = int(os.environ.get("SF_SEED_OFFSET", "0"))
@@ -62,6 +62,9 @@ class Bench:
         self.ecc_events = []
         self.llc_events = []
         self.llc_inj_done = []
+        self.llc_check = False
+        self.llc_expect = {}   # set -> (ways, pLRU) that a lookup accepted now must see in S3
+        self.llc_seen = {}     # cycle of stage A -> [(lane, set, ways, pLRU)]
         self.read_cycles = []
         self.ecc_expected = False
         self.policy_events = []
@@ -83,7 +86,7 @@ class Bench:
         self.errors.append(text)
 
     # RESET AND INIT
-    async def start(self):
+    async def start(self, during_reset=None):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
@@ -98,6 +101,9 @@ class Bench:
         self.drive_masks()
         self.drive_scope()
         for _ in range(4):
+            await RisingEdge(dut.clk)
+        if during_reset is not None:
+            during_reset()
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
@@ -275,6 +281,14 @@ class Bench:
                 op["strict"] = self.strict
                 ops.append((lane, op))
         self.accepted[self.cycle] = ops
+        if self.llc_check:
+            empty = ([LlcEntry()] * LLC_WAYS, 0)
+            seen = []
+            for lane, op in ops:
+                set_index = (op["line"] >> 1) & (self.cfg.sets - 1)
+                ways, plru = self.llc_expect.get(set_index, empty)
+                seen.append((lane, set_index, list(ways), plru))
+            self.llc_seen[self.cycle] = seen
         for lane, op in ops:
             set_index = (op["line"] >> 1) & (self.cfg.sets - 1)
             older = self.last_on_set.get(set_index)
@@ -307,9 +321,23 @@ class Bench:
             if got["kind"] != OP_REL or got["line"] != op["line"]:
                 self.fail(f"second search {got} for {op}")
 
+    def check_llc_state(self):
+        """Compares the LLC ways and pLRU that each lookup in S3 decides on with its expectation."""
+        cfg = self.cfg
+        for lane, set_index, ways, plru in self.llc_seen.pop(self.cycle - 3, []):
+            word = int(self.dut.g_lane[lane].u_lane.merged_s3.value)
+            got_plru = word & ((1 << 7) - 1)
+            got = [LlcEntry.unpack(cfg, (word >> (7 + w * cfg.llc_entry_w))
+                                   & ((1 << cfg.llc_entry_w) - 1)) for w in range(LLC_WAYS)]
+            if got != ways or got_plru != plru:
+                self.fail(f"lane {lane} set {set_index} S3 LLC state {got} pLRU {got_plru:#x}, "
+                          f"expected {ways} pLRU {plru:#x}")
+
     def check_outputs(self):
         dut, st = self.dut, self.st
         self.check_searches()
+        if self.llc_check:
+            self.check_llc_state()
 
         # S3 read
         read = self.expect_read.pop(self.cycle, None)
@@ -1101,4 +1129,296 @@ async def test_lane_capacity(dut):
     requests, releases = bench.counts["req"] / cycles, bench.counts["rel"] / cycles
     bench.dut._log.info(f"requests {requests:.3f} and releases {releases:.3f} per cycle")
     assert requests >= 0.7 and releases >= 0.4, (requests, releases)
+    bench.finish()
+
+
+# LLC TAGS
+def ram_row_read(ram, width, row):
+    if hasattr(ram, "g_macro"):
+        word, cols = 0, (width + 63) // 64
+        for col in reversed(range(cols)):
+            macro = ram.g_macro.g_row[row >> 7].g_col[col].u_macro
+            word = (word << 64) | int(macro.mem_q[row & 127].value)
+        return word & ((1 << width) - 1)
+    return int(ram.g_flops.mem_q[row].value)
+
+
+def ram_row_write(ram, width, row, word):
+    if hasattr(ram, "g_macro"):
+        for col in range((width + 63) // 64):
+            macro = ram.g_macro.g_row[row >> 7].g_col[col].u_macro
+            macro.mem_q[row & 127].value = (word >> (64 * col)) & ((1 << 64) - 1)
+    else:
+        ram.g_flops.mem_q[row].value = word
+
+
+def llc_array(dut, sub):
+    return dut.g_llc_tags[sub].u_llc_tag_array
+
+
+def llc_row_read(dut, cfg, sub, row):
+    return ram_row_read(llc_array(dut, sub).u_tag_ram, LLC_WAYS * cfg.llc_codeword_w, row)
+
+
+def llc_row_write(dut, cfg, sub, row, word):
+    ram_row_write(llc_array(dut, sub).u_tag_ram, LLC_WAYS * cfg.llc_codeword_w, row, word)
+
+
+def llc_plru_read(dut, sub, row):
+    return ram_row_read(llc_array(dut, sub).u_plru_ram, 7, row)
+
+
+def llc_plru_write(dut, sub, row, plru):
+    ram_row_write(llc_array(dut, sub).u_plru_ram, 7, row, plru)
+
+
+def llc_codeword(cfg, entry):
+    return secded_encode(entry.pack(cfg), cfg.llc_entry_w)
+
+
+def llc_codeword_of(cfg, word, way):
+    return (word >> (way * cfg.llc_codeword_w)) & ((1 << cfg.llc_codeword_w) - 1)
+
+
+def llc_ways(bench, count):
+    """Random distinct lines for the first count ways, the rest invalid."""
+    tags = bench.rng.sample(range(1 << bench.cfg.tag_w), count)
+    ways = [LlcEntry(True, bool(bench.rng.randrange(2)), tag) for tag in tags]
+    return ways + [LlcEntry()] * (LLC_WAYS - count)
+
+
+def llc_preload(bench, set_index, ways, plru, flips=None):
+    """Writes a set's LLC row through the back door, with the given bits flipped per way. Returns
+    the codewords as written."""
+    cfg = bench.cfg
+    sub, row = set_index & 1, set_index >> 1
+    codewords = [llc_codeword(cfg, entry) ^ (flips or {}).get(way, 0)
+                 for way, entry in enumerate(ways)]
+    word = 0
+    for codeword in reversed(codewords):
+        word = (word << cfg.llc_codeword_w) | codeword
+    llc_row_write(bench.dut, cfg, sub, row, word)
+    llc_plru_write(bench.dut, sub, row, plru)
+    return codewords
+
+
+@cocotb.test()
+async def test_llc_init_invalid(dut):
+    """The init walk leaves every LLC tag invalid and every LLC pLRU clear, whatever the RAMs held."""
+    bench = Bench(dut, seed=40)
+    cfg = bench.cfg
+    width = LLC_WAYS * cfg.llc_codeword_w
+
+    def scramble():
+        for sub in range(2):
+            for row in range(cfg.rows):
+                llc_row_write(dut, cfg, sub, row, bench.rng.getrandbits(width))
+                llc_plru_write(dut, sub, row, bench.rng.getrandbits(7))
+
+    await bench.start(during_reset=scramble)
+    await bench.drain(2)
+    for sub in range(2):
+        for row in range(cfg.rows):
+            assert llc_row_read(dut, cfg, sub, row) == 0, (sub, row)
+            assert llc_plru_read(dut, sub, row) == 0, (sub, row)
+
+    # every kind of lookup then finds empty sets with good check bits
+    bench.llc_check = True
+    tags = list(range(12))
+    await bench.random_traffic(800, sets=pick_sets(cfg, 6), tags=tags, pass_rate=0.2,
+                               byp_rate=0.2)
+    assert bench.counts["pass"] and bench.counts["byp"], bench.counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_tag_corrected(dut):
+    """Single-bit LLC tag errors are corrected, scrubbed and reported by requests, releases in the
+    second lane and bypass pieces, with the count and the lowest way."""
+    bench = Bench(dut, seed=41)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    cfg = bench.cfg
+    bench.llc_check = True
+    set_index, other = 6 % cfg.sets, 7 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    ways = llc_ways(bench, 7)
+    plru = 0x5a
+    bench.llc_expect[set_index] = (ways, plru)
+
+    cases = [
+        ("request", {2: 1 << 4, 5: 1 << (cfg.llc_entry_w + 2)}, 0),
+        ("release", {6: 1 << (cfg.llc_entry_w - 1)}, 2),
+        ("piece", {0: 1 << (cfg.llc_codeword_w - 1), 3: 1}, 0),
+    ]
+    for kind, flips, index in cases:
+        clean = [llc_codeword(cfg, entry) for entry in ways]
+        flipped = llc_preload(bench, set_index, ways, plru, flips)
+        filter_before = tag_row_read(dut, cfg, sub, row)
+        first = len(bench.llc_events)
+        if kind == "request":
+            await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
+                                          line=cfg.line(200, set_index)))
+        elif kind == "release":
+            await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=1,
+                                          line=cfg.line(201, other)),
+                             release=dict(core=3, opcode=1, id=0, line=cfg.line(202, set_index)))
+        else:
+            await bench.tick(request=dict(byp=1, byp_write=0, piece=3, core=0, opcode=0, id=0,
+                                          line=cfg.line(203, set_index)))
+        await bench.drain()
+        events = bench.llc_events[first:]
+        lowest = min(flips)
+        want = dict(index=index, cls=0, count=len(flips), bank=0, way=lowest, word=0,
+                    line=cfg.line(ways[lowest].tag, set_index),
+                    syndrome=secded_check(flipped[lowest], cfg.llc_entry_w)[2])
+        assert len(events) == 1, (kind, events)
+        assert {k: events[0][k] for k in want} == want, (kind, events[0], want)
+        word = llc_row_read(dut, cfg, sub, row)
+        assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == clean, kind
+        assert llc_plru_read(dut, sub, row) == plru, kind
+        if kind == "piece":
+            assert tag_row_read(dut, cfg, sub, row) == filter_before
+
+    # an LLC and a filter error of one lookup are reported in the same cycle
+    llc_preload(bench, set_index, ways, plru, {1: 1 << 9})
+    tag_row_write(dut, cfg, sub, row, tag_row_read(dut, cfg, sub, row) ^ (1 << 3))
+    first_llc, first_filter = len(bench.llc_events), len(bench.ecc_events)
+    await bench.tick(request=dict(core=4, opcode=REQ_READ_SHARED, id=2,
+                                  line=cfg.line(204, set_index)))
+    await bench.drain()
+    llc_events, filter_events = bench.llc_events[first_llc:], bench.ecc_events[first_filter:]
+    assert len(llc_events) == 1 and len(filter_events) == 1, (llc_events, filter_events)
+    assert llc_events[0]["cycle"] == filter_events[0]["cycle"], (llc_events, filter_events)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_tag_uncorrectable(dut):
+    """Double-bit LLC tag errors drop their ways, which the lookup writes invalid. A parked lookup
+    reports and writes nothing. A sweep pass reports in the second lane."""
+    bench = Bench(dut, seed=42)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    cfg = bench.cfg
+    bench.llc_check = True
+    set_index = 12 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    ways = llc_ways(bench, 8)
+    plru = 0x33
+    clean = llc_preload(bench, set_index, ways, plru)
+    flips = {1: 3 << 5, 4: 1 << 7, 6: (1 << 2) | (1 << (cfg.llc_entry_w + 1))}
+    flipped = llc_preload(bench, set_index, ways, plru, flips)
+    kept = [LlcEntry() if way in (1, 6) else entry for way, entry in enumerate(ways)]
+    bench.llc_expect[set_index] = (kept, plru)
+    line = cfg.line(300, set_index)
+
+    # parked: the lookup sees the dropped ways but changes and reports nothing
+    bench.hazard_rate = 1.0
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0, line=line))
+    await bench.drain()
+    bench.hazard_rate = 0.0
+    assert bench.s4_results[-1]["update"]["park"]
+    assert not bench.llc_events, bench.llc_events
+    word = llc_row_read(dut, cfg, sub, row)
+    assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == flipped
+
+    # the replay stands: one report of each kind in the same cycle
+    await bench.tick(replay=bench.parked[0])
+    await bench.drain()
+    events = sorted(bench.llc_events, key=lambda e: e["index"])
+    assert [e["index"] for e in events] == [0, 1], events
+    corrected, uncorrected = events
+    assert corrected["cycle"] == uncorrected["cycle"], events
+    assert (corrected["cls"], corrected["count"], corrected["way"]) == (0, 1, 4), corrected
+    assert corrected["line"] == cfg.line(ways[4].tag, set_index), corrected
+    assert corrected["syndrome"] == secded_check(flipped[4], cfg.llc_entry_w)[2], corrected
+    assert (uncorrected["cls"], uncorrected["count"], uncorrected["way"]) == (1, 2, 1), uncorrected
+    assert uncorrected["line"] & ((1 << (cfg.set_w + 1)) - 1) == set_index << 1, uncorrected
+    assert uncorrected["syndrome"] == secded_check(flipped[1], cfg.llc_entry_w)[2], uncorrected
+    word = llc_row_read(dut, cfg, sub, row)
+    want = [0 if way in (1, 6) else clean[way] for way in range(LLC_WAYS)]
+    assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == want
+
+    # the set now reads clean
+    await bench.tick(release=dict(core=2, opcode=0, id=0, line=line))
+    await bench.drain()
+    assert len(bench.llc_events) == 2, bench.llc_events
+
+    # a sweep pass drops a way in the second lane
+    llc_preload(bench, set_index, kept, plru, {0: 5})
+    bench.llc_expect[set_index] = ([LlcEntry()] + kept[1:], plru)
+    bench.set_scope(cores=0)
+    await bench.tick(passes={sub: row})
+    await bench.drain()
+    event = bench.llc_events[-1]
+    assert len(bench.llc_events) == 3, bench.llc_events
+    assert (event["index"], event["cls"], event["count"], event["way"]) == (3, 1, 1, 0), event
+    assert llc_codeword_of(cfg, llc_row_read(dut, cfg, sub, row), 0) == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_forwarding(dut):
+    """Back-to-back lookups of one set in either lane take the LLC state of the ops ahead. A tag
+    that goes bad after the first read stays valid for the three ops behind it, which report
+    nothing, and is dropped by the first lookup that reads it from the RAM."""
+    bench = Bench(dut, seed=43)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    cfg = bench.cfg
+    bench.llc_check = True
+    set_index, other = 16 % cfg.sets, 17 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    ways = llc_ways(bench, 6)
+    codewords = llc_preload(bench, set_index, ways, 0x41)
+    bench.llc_expect[set_index] = (ways, 0x41)
+    other_ways = llc_ways(bench, 8)
+    llc_preload(bench, other, other_ways, 0x17)
+    bench.llc_expect[other] = (other_ways, 0x17)
+
+    def line(tag, index=set_index):
+        return cfg.line(tag, index)
+
+    await bench.tick(request=dict(core=0, opcode=REQ_READ_SHARED, id=0, line=line(400)))
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0, line=line(401, other)),
+                     release=dict(core=2, opcode=1, id=0, line=line(402)))
+    # the first lookup has read the row: way 3 goes bad under the two ops behind it
+    bad = codewords[3] ^ (3 << 8)
+    word = llc_row_read(dut, cfg, sub, row) ^ ((codewords[3] ^ bad) << (3 * cfg.llc_codeword_w))
+    llc_row_write(dut, cfg, sub, row, word)
+    await bench.tick(request=dict(core=3, opcode=REQ_READ_SHARED, id=0, line=line(403)))
+    await bench.tick(request=dict(core=4, opcode=REQ_READ_SHARED, id=0, line=line(404, other)),
+                     release=dict(core=5, opcode=1, id=0, line=line(405)))
+    await bench.drain(3)
+    assert bench.counts["rel2"] == 2, bench.counts
+    assert not bench.llc_events, bench.llc_events
+    assert llc_codeword_of(cfg, llc_row_read(dut, cfg, sub, row), 3) == bad
+
+    dropped = list(ways)
+    dropped[3] = LlcEntry()
+    bench.llc_expect[set_index] = (dropped, 0x41)
+    await bench.tick(request=dict(core=6, opcode=REQ_READ_SHARED, id=0, line=line(406)))
+    await bench.tick(request=dict(core=7, opcode=REQ_READ_SHARED, id=0, line=line(407)))
+    await bench.drain()
+    assert len(bench.llc_events) == 1, bench.llc_events
+    event = bench.llc_events[0]
+    assert (event["index"], event["cls"], event["count"], event["way"]) == (1, 1, 1, 3), event
+    assert llc_codeword_of(cfg, llc_row_read(dut, cfg, sub, row), 3) == 0
+
+    # random same-set traffic of every kind, parks and pieces included, on preloaded sets
+    sets = pick_sets(cfg, 4)
+    for index in sets:
+        contents = llc_ways(bench, bench.rng.randrange(LLC_WAYS + 1))
+        plru = bench.rng.getrandbits(7)
+        llc_preload(bench, index, contents, plru)
+        bench.llc_expect[index] = (contents, plru)
+    bench.hazard_rate = 0.15
+    await bench.random_traffic(1500, sets=sets, tags=list(range(16)), pass_rate=0.15,
+                               byp_rate=0.2)
+    assert len(bench.llc_events) == 1, bench.llc_events
+    assert bench.counts["park"] and bench.counts["byp"] and bench.counts["pass"], bench.counts
     bench.finish()
