@@ -169,6 +169,23 @@ module rwz_bank
   llc_err_event_t [LLC_TAG_ERR_SOURCES-1:0] llc_tag_err;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // LLC DECISION AND DATA PORTS
+  // The data unit, the pins and the writeback slots are not connected yet, so the pipeline sees an
+  // idle data unit with allocation disabled and its LLC outputs end here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  llc_count_t     [           1:0]                      llc_count;
+  llc_pool_cnt_t  [ SUBARRAYS-1:0]                      llc_pool_take;
+  logic           [           2:0]                      llc_hold_valid;
+  llc_data_hold_t [           2:0]                      llc_hold;
+  llc_pool_cnt_t  [ SUBARRAYS-1:0]                      llc_pool_give;
+  logic           [ SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] llc_push_valid;
+  llc_data_op_t   [ SUBARRAYS-1:0][LLC_POOL_OP_MAX-1:0] llc_push;
+  logic           [           1:0]                      wb_take_valid;
+  wb_take_t       [           1:0]                      wb_take;
+  logic           [           1:0]                      wb_join_valid;
+  wb_join_t       [           1:0]                      wb_join;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   rwz_sf_pipe #(
       .BANK(BANK)
   ) u_sf_pipe (
@@ -221,6 +238,27 @@ module rwz_bank
       .pipe_reg_llc_inj_done    (llc_inj_done),
       .pipe_llc_err_valid       (llc_tag_err_valid),
       .pipe_llc_err             (llc_tag_err),
+      .reg_pipe_llc_alloc_dis   (1'b1),
+      .trk_pipe_llc_pinned_s3   ('0),
+      .trk_pipe_llc_pinned2_s3  ('0),
+      .trk_pipe_llc_active_s3   (1'b0),
+      .trk_pipe_llc_active2_s3  (1'b0),
+      .trk_pipe_bi_entry_s3     ('0),
+      .trk_pipe_swp_bi_entry_s3 ('0),
+      .pipe_reg_llc_count_s4    (llc_count),
+      .pipe_llc_pool_take_a     (llc_pool_take),
+      .llc_pipe_pool_ready      ('1),
+      .pipe_llc_hold_valid_s3   (llc_hold_valid),
+      .pipe_llc_hold_s3         (llc_hold),
+      .pipe_llc_pool_give_s4    (llc_pool_give),
+      .pipe_llc_push_valid_s4   (llc_push_valid),
+      .pipe_llc_push_s4         (llc_push),
+      .mem_pipe_wb_free         ('0),
+      .mem_pipe_wb_slot         ('0),
+      .pipe_mem_wb_take_valid_s3(wb_take_valid),
+      .pipe_mem_wb_take_s3      (wb_take),
+      .pipe_mem_wb_join_valid_s3(wb_join_valid),
+      .pipe_mem_wb_join_s3      (wb_join),
       .pipe_err_valid           (bank_err_valid[PIPE_ERR_SOURCES-1:0]),
       .pipe_err                 (bank_err[PIPE_ERR_SOURCES-1:0])
   );
