@@ -125,9 +125,11 @@ module rwz_sf_second_lookup
       in_scope = scope.by_range ?
           (page_at_least(way_page, scope.base) && page_at_least(scope.limit, way_page)) :
           ((entry[w].presence & scope.cores) != '0);
-      selected[w] = entry[w].valid && in_scope && (!scope.clean_only || entry[w].owned);
-      core_selected[w] = entry[w].valid && ((entry[w].presence & scope.cores) != '0) &&
-                         !scope.clean_only;
+      // an LLC maintenance pass selects no filter way
+      selected[w] = !scope.llc && entry[w].valid && in_scope &&
+                    (!scope.clean_only || entry[w].owned);
+      core_selected[w] = !scope.llc && entry[w].valid &&
+                         ((entry[w].presence & scope.cores) != '0) && !scope.clean_only;
     end
   end
 
@@ -167,11 +169,9 @@ module rwz_sf_second_lookup
   assign bi_targets = scope.clean_only ? chosen.presence : removed;
   assign needs_bi = bi_targets != '0;
 
-  // A way that needs a BI entry and finds none is left for a revisit. An LLC maintenance pass
-  // leaves the filter alone and reports its revisit from the slice.
-  assign sweep_write = !scope.llc && any_selected && (!needs_bi || swp_bi_avail);
-  assign revisit       = (op_kind == OP_SWP) && !scope.llc &&
-                         (more_selected || (any_selected && !sweep_write));
+  // a way that needs a BI entry and finds none is left for a revisit
+  assign sweep_write   = any_selected && (!needs_bi || swp_bi_avail);
+  assign revisit       = (op_kind == OP_SWP) && (more_selected || (any_selected && !sweep_write));
 
   // OUTCOME
   always_comb begin

@@ -249,7 +249,8 @@ class SnoopFilterModel:
         return {"update": update, "mem_read": read, "policy": None}
 
     def in_scope(self, scope, set_index, entry):
-        if not entry.valid:
+        # an LLC maintenance pass leaves the filter alone
+        if not entry.valid or scope.get("llc"):
             return False
         if scope["by_range"]:
             page = self.cfg.line(entry.tag, set_index, self.bank) >> 6
