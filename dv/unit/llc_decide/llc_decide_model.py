@@ -6,6 +6,7 @@ WAYS = 8
 WAY_W = 3
 PLRU_W = 7
 LINE_ADDR_W = 34
+WB_SLOT_W = 6
 PAGE_IN_LINE = 6  # line address bits below the 4 KiB page
 
 # op classes

@@ -1,6 +1,8 @@
 import os
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
@@ -8,8 +10,11 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, LLC_WAYS, OP_BYP,
                       OP_REL, OP_REQ, OP_SWP, REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE,
-                      REQ_RESERVED, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
+                      REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
                       Entry, LlcEntry, SnoopFilterModel, secded_check, secded_encode, structs)
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "llc_decide"))
+import llc_decide_model as llc  # noqa: E402
 
 BUILD = os.environ.get("RWZ_BUILD", "full")
 SEED_OFFSET = int(os.environ.get("SF_SEED_OFFSET", "0"))
@@ -66,6 +71,16 @@ class Bench:
         self.llc_expect = {}   # set -> (ways, pLRU) that a lookup accepted now must see in S3
         self.llc_seen = {}     # cycle of stage A -> [(lane, set, ways, pLRU)]
         self.read_cycles = []
+        self.llc_on = False  # allocation enabled and writeback slots offered
+        self.llc_geo = llc.Geometry(self.cfg.sets, self.cfg.trk_entries)
+        self.llc_sets = {}  # set -> (ways, pLRU) in lookup order
+        self.llc_ahead = {}  # sub-array -> the last lookup's pins and line
+        self.llc_s3 = {}  # cycle -> [(lane, decision)]
+        self.wb_free_rate = 1.0
+        self.pool_ready = 3
+        self.wb_free_now = 0
+        self.llc_counts = {"hit": 0, "miss": 0, "dirty_evict": 0, "take": 0, "join": 0,
+                           "hold": 0, "push": 0}
         self.ecc_expected = False
         self.policy_events = []
         self.done_reports = []
@@ -164,6 +179,13 @@ class Bench:
         dut.trk_pipe_hazard_s3.value = int(hazard_now)
         dut.trk_pipe_bi_avail_s3.value = int(bi_now)
         dut.trk_pipe_swp_bi_avail_s3.value = int(swp_bi_now)
+        dut.llc_pipe_pool_ready.value = self.pool_ready
+        dut.reg_pipe_llc_alloc_dis.value = int(not self.llc_on)
+        if self.llc_on:
+            self.wb_free_now = sum(1 << lane for lane in range(2)
+                                   if self.rng.random() < self.wb_free_rate)
+            dut.mem_pipe_wb_free.value = self.wb_free_now
+            dut.mem_pipe_wb_slot.value = self.wb_slot(0) | (self.wb_slot(1) << llc.WB_SLOT_W)
         results = []
         for lane, op in self.accepted.get(self.cycle - 3, []):
             if lane == TRAFFIC:
@@ -173,12 +195,14 @@ class Bench:
                 result = self.model.lookup(op, bi_avail=swp_bi_now, scope=dict(self.scope))
             result["op"] = op
             result["lane"] = lane
+            self.llc_decide(lane, op, result)
             results.append(result)
         self.expect_s4[self.cycle + 1] = results
 
         # stage A offers
         if release is not None and self.release is None:
-            self.release = release
+            self.release = dict(release)
+            self.release.setdefault("slot", self.cycle % 64)
             self.release_since = self.cycle
         dut.ing_pipe_rel_valid.value = int(self.release is not None)
         if self.release is not None:
@@ -208,6 +232,7 @@ class Bench:
 
         await ReadOnly()
         self.check_outputs()
+        self.check_llc_s3()
 
         # transfers
         traffic = None
@@ -264,7 +289,8 @@ class Bench:
             self.pass_since = None
         if self.release is not None and int(dut.pipe_ing_rel_ready.value):
             op = dict(kind=OP_REL, core=self.release["core"], id=self.release["id"],
-                      line=self.release["line"], opcode=self.release["opcode"])
+                      line=self.release["line"], opcode=self.release["opcode"],
+                      slot=self.release["slot"])
             self.rel_waits.append(self.cycle - self.release_since)
             self.release = None
             self.counts["rel"] += 1
@@ -280,6 +306,7 @@ class Bench:
             self.lane_pairs += 1
             if subarray(traffic["line"]) == subarray(second["line"]):
                 self.fail(f"both lanes on one sub-array: {traffic} {second}")
+        self.check_pool_take(traffic, second)
         ops = []
         for lane, op in ((TRAFFIC, traffic), (SECOND, second)):
             if op is not None:
@@ -379,6 +406,8 @@ class Bench:
                               st["relcomp"].unpack(self.element(dut.pipe_rtr_relcomp_s4, lane,
                                                                 relcomp_w)))
 
+        self.check_llc_s4(results)
+
         second = results.get(SECOND)
         done_valid = int(dut.pipe_swp_done_valid_s4.value)
         want_done = second is not None and second["op"]["kind"] == OP_SWP
@@ -428,6 +457,191 @@ class Bench:
                 self.llc_events.append(event)
         if int(dut.pipe_reg_llc_inj_done.value):
             self.llc_inj_done.append(self.cycle)
+
+    # LLC DECISIONS
+    def wb_slot(self, lane):
+        return (2 * self.cycle + lane) % 64
+
+    def llc_decide(self, lane, op, result):
+        """The slice's decision of a lookup in S3, from the outcome tables, on the set as the
+        lookups ahead of it left it. The bench's tracker pins nothing, so the only pins are those
+        of the op directly ahead on the sub-array, which the pipeline adds itself."""
+        cfg, geo = self.cfg, self.llc_geo
+        update = result["update"]
+        set_index = (op["line"] >> 1) & (cfg.sets - 1)
+        sub = set_index & 1
+        kind = op["kind"]
+        if kind == OP_REQ:
+            if update.get("rsp_opcode") == RSP_COMP_E:
+                cls = llc.CLS_COMP
+            elif update.get("owner_snooped"):
+                cls = llc.CLS_OWNER
+            else:
+                cls = llc.CLS_READ
+        elif kind == OP_BYP:
+            cls = llc.CLS_BYP_WRITE if op.get("byp_write") else llc.CLS_BYP_READ
+        elif kind == OP_REL:
+            cls = llc.CLS_WRITEBACK if op["opcode"] == 0 else llc.CLS_EVICT
+        else:
+            cls = llc.CLS_MAINT if self.scope.get("llc") else llc.CLS_NONE
+        stands = not update.get("park")
+        bi_line = update.get("bi_line", 0) if update.get("bi_valid") and stands else None
+
+        pinned, active = 0, 0
+        ahead = self.llc_ahead.get(sub)
+        if ahead and ahead["cycle"] == self.cycle - 1 and ahead["set"] == set_index:
+            pinned = ahead["pins"]
+            active = int(ahead["line"] == op["line"] or ahead["bi_line"] == op["line"])
+
+        ways, plru = self.llc_sets.get(set_index, ([llc.Way() for _ in range(llc.WAYS)], 0))
+        lookup = llc.Lookup(
+            valid=int(stands), cls=cls, entry=op.get("entry", 0), line=op["line"],
+            slot=op.get("slot", 0), clean_only=self.scope.get("clean_only", 0),
+            base=self.scope.get("base", 0), limit=self.scope.get("limit", 0),
+            bi_valid=int(bi_line is not None),
+            bi_tag=(bi_line or 0) >> (cfg.set_w + 1), bi_entry=0, ways=ways, plru=plru,
+            pinned=pinned, line_active=active, alloc_dis=int(not self.llc_on),
+            wb_free=(self.wb_free_now >> lane) & 1, wb_slot=self.wb_slot(lane))
+        out = llc.decide(geo, lookup)
+        if stands:
+            self.llc_sets[set_index] = (out["ways"], out["plru"])
+        pins = 0
+        if out["update"]["pin"]:
+            pins |= 1 << out["update"]["way"]
+        if out["update"]["bi_pin"]:
+            pins |= 1 << out["update"]["bi_way"]
+        activates = stands and kind in (OP_REQ, OP_BYP)
+        self.llc_ahead[sub] = dict(cycle=self.cycle, set=set_index, pins=pins if stands else 0,
+                                   line=op["line"] if activates else None, bi_line=bi_line)
+
+        # a request read that hits leaves no memory read, a bypass read that hits is flagged
+        if lane == TRAFFIC and out["read_hit"]:
+            if kind == OP_REQ:
+                self.expect_read[self.cycle] = None
+                update["mem_read_s3"] = 0
+            elif self.expect_read.get(self.cycle):
+                self.expect_read[self.cycle]["llc_hit"] = 1
+        if cls == llc.CLS_MAINT:
+            result["done"]["revisit"] = out["revisit"]
+        result["llc"] = out
+        self.llc_s3.setdefault(self.cycle, []).append((lane, out))
+
+    def check_llc_s3(self):
+        dut, geo = self.dut, self.llc_geo
+        hold_w = geo.trk_w + geo.set_w + llc.WAY_W + 1
+        slot_line_w = llc.WB_SLOT_W + llc.LINE_ADDR_W
+        want_holds = {}
+        want_take, want_join = {}, {}
+        for lane, out in self.llc_s3.pop(self.cycle, []):
+            if out["hold"] is not None:
+                want_holds[0] = out["hold"]
+            if out["bi_hold"] is not None:
+                want_holds[1 + lane] = out["bi_hold"]
+            if out["take"] is not None:
+                want_take[lane] = out["take"]
+            if out["join"] is not None:
+                want_join[lane] = out["join"]
+        hold_valid = int(dut.pipe_llc_hold_valid_s3.value)
+        for port in range(3):
+            want = want_holds.get(port)
+            if (hold_valid >> port & 1) != (want is not None):
+                self.fail(f"LLC hold {port} valid {hold_valid >> port & 1}, expected {want}")
+            elif want is not None:
+                self.llc_counts["hold"] += 1
+                word = self.element(dut.pipe_llc_hold_s3, port, hold_w)
+                got = dict(entry=word >> (hold_w - geo.trk_w),
+                           set=(word >> (llc.WAY_W + 1)) & ((1 << geo.set_w) - 1),
+                           way=(word >> 1) & 7, fill=word & 1)
+                if got != want:
+                    self.fail(f"LLC hold {port} {got}, expected {want}")
+        for name, valid_port, port, wants in (
+                ("take", "pipe_mem_wb_take_valid_s3", "pipe_mem_wb_take_s3", want_take),
+                ("join", "pipe_mem_wb_join_valid_s3", "pipe_mem_wb_join_s3", want_join)):
+            valid = int(getattr(dut, valid_port).value)
+            for lane in range(2):
+                want = wants.get(lane)
+                if (valid >> lane & 1) != (want is not None):
+                    self.fail(f"LLC {name} {lane} valid {valid >> lane & 1}, expected {want}")
+                elif want is not None:
+                    self.llc_counts[name] += 1
+                    word = self.element(getattr(dut, port), lane, slot_line_w)
+                    got = dict(slot=word >> llc.LINE_ADDR_W,
+                               line=word & ((1 << llc.LINE_ADDR_W) - 1))
+                    if got != want:
+                        self.fail(f"LLC {name} {lane} {got}, expected {want}")
+
+    def pool_places(self, op):
+        if op is None:
+            return 0
+        if op["kind"] in (OP_REQ, OP_BYP):
+            return 1
+        if op["kind"] == OP_REL:
+            return 2 if op["opcode"] == 0 else 0
+        return 1 if self.scope.get("llc") else 0
+
+    def check_pool_take(self, traffic, second):
+        want = [0, 0]
+        for op in (traffic, second):
+            if op is not None:
+                want[subarray(op["line"])] += self.pool_places(op)
+        take = int(self.dut.pipe_llc_pool_take_a.value)
+        got = [take & 3, take >> 2 & 3]
+        if got != want:
+            self.fail(f"pool take {got}, expected {want} for {traffic} {second}")
+
+    def check_llc_s4(self, results):
+        """Pool give-back, data ops in order, the LLC part of each update and the counts."""
+        dut, geo = self.dut, self.llc_geo
+        op_w = 3 + geo.row_w + llc.WAY_W + geo.trk_w + llc.WB_SLOT_W
+        update_w = 13
+        give = int(dut.pipe_llc_pool_give_s4.value)
+        push_valid = int(dut.pipe_llc_push_valid_s4.value)
+        want_give, want_push = [0, 0], [[], []]
+        for lane, result in results.items():
+            sub = subarray(result["op"]["line"])
+            want_give[sub] = self.pool_places(result["op"])
+            out = result.get("llc")
+            if out is not None:
+                want_push[sub] = out["pushes"]
+        for sub in range(2):
+            if (give >> (2 * sub) & 3) != want_give[sub]:
+                self.fail(f"pool give {sub} {give >> (2 * sub) & 3}, expected {want_give[sub]}")
+            got = []
+            for port in range(2):
+                if push_valid >> (2 * sub + port) & 1:
+                    word = self.element(dut.pipe_llc_push_s4, 2 * sub + port, op_w)
+                    got.append(dict(kind=word >> (op_w - 3),
+                                    line=(word >> (geo.trk_w + llc.WB_SLOT_W))
+                                    & ((1 << (geo.row_w + llc.WAY_W)) - 1),
+                                    entry=(word >> llc.WB_SLOT_W) & ((1 << geo.trk_w) - 1),
+                                    slot=word & ((1 << llc.WB_SLOT_W) - 1)))
+            want = want_push[sub]
+            self.llc_counts["push"] += len(got)
+            if len(got) != len(want) or any(
+                    any(have[k] != v for k, v in exp.items()) for have, exp in zip(got, want)):
+                self.fail(f"LLC pushes {sub} {got}, expected {want}")
+        counts = int(dut.pipe_reg_llc_count_s4.value)
+        for lane in range(2):
+            result = results.get(lane)
+            out = result.get("llc") if result is not None else None
+            want = out["count"] if out is not None else {"hit": 0, "miss": 0, "dirty_evict": 0}
+            word = counts >> (3 * lane) & 7
+            got = {"hit": word >> 2, "miss": word >> 1 & 1, "dirty_evict": word & 1}
+            if got != want:
+                self.fail(f"LLC count {lane} {got}, expected {want}")
+            for name, value in got.items():
+                self.llc_counts[name] += value
+            if out is None:
+                continue
+            word = self.element(dut.pipe_trk_update_s4 if lane == TRAFFIC
+                                else dut.pipe_trk_update2_s4, 0, update_w)
+            got = dict(hit=word >> 12, way=word >> 9 & 7, read_hit=word >> 8 & 1,
+                       pin=word >> 7 & 1, fill=word >> 6 & 1, later=word >> 5 & 1,
+                       bi_pin=word >> 4 & 1, bi_way=word >> 1 & 7, rel_keep=word & 1)
+            for name, value in out["update"].items():
+                if got[name] != value:
+                    self.fail(f"lane {lane} update.llc.{name} {got[name]}, expected {value} "
+                              f"for {OP_NAMES[result['op']['kind']]} {result['op']}")
 
     def check_update(self, lane, result, got, relcomp, comp):
         want = result["update"]
@@ -1429,3 +1643,104 @@ async def test_llc_forwarding(dut):
     assert len(bench.llc_events) == 1, bench.llc_events
     assert bench.counts["park"] and bench.counts["byp"] and bench.counts["pass"], bench.counts
     bench.finish()
+
+
+# LLC DECISIONS
+async def llc_maintenance(bench, sets, clean_only, base, limit):
+    """Passes over the given sets with an LLC maintenance scope until no pass asks for a revisit."""
+    await bench.quiet_sweep()
+    bench.set_scope(llc=1, by_range=1, clean_only=clean_only, base=base, limit=limit)
+    pending = list(sets)
+    for _ in range(40):
+        if not pending:
+            break
+        first = len(bench.done_reports)
+        for set_index in pending:
+            await bench.tick(passes={set_index & 1: set_index >> 1})
+            await bench.tick()
+        await bench.drain()
+        pending = [done["set"] for done in bench.done_reports[first:] if done["revisit"]]
+    assert not pending, f"sets {pending} still ask for a revisit"
+    await bench.quiet_sweep()
+    bench.set_scope()
+
+
+def llc_held(bench, set_index, in_range=None):
+    ways, _ = bench.llc_sets.get(set_index, ([], 0))
+    return [way for way in ways if way.valid and (in_range is None or in_range(way))]
+
+
+@cocotb.test()
+async def test_llc_decisions(dut):
+    """Random requests, pieces and releases with the slice allocating, writeback slots offered at
+    random and every S3 and S4 LLC output checked against the outcome tables, then an LLC clean
+    and an LLC clean-invalidate over part of the sets."""
+    bench = Bench(dut, seed=50)
+    bench.llc_on = True
+    bench.wb_free_rate = 0.7
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 3)
+    tags = list(range(20))
+    await bench.random_traffic(3000, sets=sets, tags=tags, byp_rate=0.15, domain_changes=False)
+    counts = dict(bench.llc_counts)
+    dut._log.info(f"LLC {counts}")
+    for name in ("hit", "miss", "dirty_evict", "take", "join", "hold", "push"):
+        assert counts[name], counts
+
+    # clean half the pages, then clean-invalidate all of them
+    pages = sorted({cfg.line(tag, 0) >> 6 for tag in tags})
+    middle = pages[len(pages) // 2]
+    bench.wb_free_rate = 0.5
+
+    def page_of(set_index):
+        return lambda way: (cfg.line(way.tag, set_index) >> 6)
+
+    await llc_maintenance(bench, sets, clean_only=1, base=pages[0], limit=middle)
+    for set_index in sets:
+        page = page_of(set_index)
+        assert not [w for w in llc_held(bench, set_index) if page(w) <= middle and w.dirty]
+    await llc_maintenance(bench, sets, clean_only=0, base=pages[0], limit=pages[-1])
+    for set_index in sets:
+        assert not llc_held(bench, set_index), (set_index, llc_held(bench, set_index))
+    assert bench.llc_counts["take"] > counts["take"], bench.llc_counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_pool_admission(dut):
+    """Stage A admits an op onto a sub-array only while its data pool has room for what the op's S4
+    may push. Evicts and filter sweep passes need no room."""
+    bench = Bench(dut, seed=51)
+    bench.hazard_rate = 0.0
+    await bench.start()
+    cfg = bench.cfg
+    even, odd = 4 % cfg.sets, 5 % cfg.sets
+    bench.pool_ready = 0b10  # the even pool is full
+
+    async def offered(**offer):
+        await bench.tick(**offer)
+        return bench.accepted.get(bench.cycle - 1, [])
+
+    taken = await offered(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
+                                       line=cfg.line(300, even)))
+    assert not taken, taken
+    taken = await offered(release=dict(core=2, opcode=0, id=0, line=cfg.line(301, even)))
+    assert not taken, taken
+    bench.release = None
+    taken = await offered(release=dict(core=2, opcode=1, id=0, line=cfg.line(302, even)))
+    assert [op["opcode"] for _, op in taken] == [1], taken
+    taken = await offered(request=dict(core=1, opcode=REQ_READ_SHARED, id=1,
+                                       line=cfg.line(303, odd)))
+    assert [op["line"] for _, op in taken] == [cfg.line(303, odd)], taken
+    taken = await offered(passes={0: even >> 1})
+    assert [op["kind"] for _, op in taken] == [OP_SWP], taken
+    await bench.drain()
+    bench.set_scope(llc=1, by_range=1, base=0, limit=0)
+    taken = await offered(passes={0: even >> 1})
+    assert not taken, taken
+    bench.pool_ready = 0b11
+    taken = await offered()
+    assert [op["kind"] for _, op in taken] == [OP_SWP], taken
+    await bench.drain()
+    assert not bench.errors, bench.errors[:3]
