@@ -82,8 +82,8 @@ module rwz_sf_lane
     end
   end
 
-  // A piece checks only its LLC ways, but it still reads the filter row because its whole set state
-  // is forwarded to the ops behind it.
+  // A piece checks only its LLC ways. It still reads the filter row, so its set state stays whole
+  // for the checker and the LLC decision.
   assign read_s1 = valid_s1;
 
   // the requester's domain mask
@@ -109,10 +109,12 @@ module rwz_sf_lane
   set_state_t ram_state_s2;
   set_state_t state_s2;
   logic forwarded_s2;
+  logic llc_forwarded_s2;
   way_vec_t scrub_s2;
   err_capture_t [ECC_ERR_KINDS-1:0] ecc_s2;
   way_vec_t [ECC_ERR_KINDS-1:0] bad_ways_s2;
   logic merge_next_s2;
+  logic llc_merge_next_s2;
   logic [PLRU_SLOT_W-1:0] plru_slot_s2;
   llc_tag_codeword_t [LLC_WAYS-1:0] llc_fixed_s2;
   llc_tag_codeword_t [LLC_WAYS-1:0] llc_clean_s2;
@@ -222,21 +224,36 @@ module rwz_sf_lane
   assign ram_state_s2.llc_plru = llc_plru_rd_data[sub_s2];
 
   // The RAM misses the writes of the three ops ahead on the sub-array. The op in S4 replaces the
-  // whole set, else the op that wrote in the cycle before, and S3 merges the third one.
+  // whole set, else the op that wrote in the cycle before, and S3 merges the third one. A piece is a
+  // source for the LLC part alone, so the ops behind it still check the filter ways it left unchecked.
   always_comb begin
-    state_s2     = ram_state_s2;
-    forwarded_s2 = 1'b0;
+    state_s2         = ram_state_s2;
+    forwarded_s2     = 1'b0;
+    llc_forwarded_s2 = 1'b0;
+    if (fwd_s4[sub_s2].valid && fwd_s4[sub_s2].filter && (fwd_s4[sub_s2].set == set_s2)) begin
+      state_s2.entry   = fwd_s4[sub_s2].state.entry;
+      state_s2.sharers = fwd_s4[sub_s2].state.sharers;
+      state_s2.plru    = fwd_s4[sub_s2].state.plru;
+      forwarded_s2     = 1'b1;
+    end else if (fwd_s5[sub_s2].valid && fwd_s5[sub_s2].filter && (fwd_s5[sub_s2].set == set_s2)) begin
+      state_s2.entry   = fwd_s5[sub_s2].state.entry;
+      state_s2.sharers = fwd_s5[sub_s2].state.sharers;
+      state_s2.plru    = fwd_s5[sub_s2].state.plru;
+      forwarded_s2     = 1'b1;
+    end
     if (fwd_s4[sub_s2].valid && (fwd_s4[sub_s2].set == set_s2)) begin
-      state_s2     = fwd_s4[sub_s2].state;
-      forwarded_s2 = 1'b1;
+      state_s2.llc_entry = fwd_s4[sub_s2].state.llc_entry;
+      state_s2.llc_plru  = fwd_s4[sub_s2].state.llc_plru;
+      llc_forwarded_s2   = 1'b1;
     end else if (fwd_s5[sub_s2].valid && (fwd_s5[sub_s2].set == set_s2)) begin
-      state_s2     = fwd_s5[sub_s2].state;
-      forwarded_s2 = 1'b1;
+      state_s2.llc_entry = fwd_s5[sub_s2].state.llc_entry;
+      state_s2.llc_plru  = fwd_s5[sub_s2].state.llc_plru;
+      llc_forwarded_s2   = 1'b1;
     end
   end
 
   assign scrub_s2 = (forwarded_s2 || !read_s2) ? '0 : (corrected_s2 | uncorrectable_s2);
-  assign llc_scrub_s2 = forwarded_s2 ? '0 : (llc_corrected_s2 | llc_uncorrectable_s2);
+  assign llc_scrub_s2 = llc_forwarded_s2 ? '0 : (llc_corrected_s2 | llc_uncorrectable_s2);
 
   // The lowest erring way of each kind is captured here. The ways are counted in S3, off the
   // decoders' path.
@@ -262,8 +279,8 @@ module rwz_sf_lane
   );
 
   // LLC ERROR CAPTURE
-  assign llc_bad_ways_s2[0] = forwarded_s2 ? '0 : llc_corrected_s2;
-  assign llc_bad_ways_s2[1] = forwarded_s2 ? '0 : llc_uncorrectable_s2;
+  assign llc_bad_ways_s2[0] = llc_forwarded_s2 ? '0 : llc_corrected_s2;
+  assign llc_bad_ways_s2[1] = llc_forwarded_s2 ? '0 : llc_uncorrectable_s2;
 
   always_comb begin
     for (int kind = 0; kind < ECC_ERR_KINDS; kind++) begin
@@ -280,8 +297,9 @@ module rwz_sf_lane
   end
 
   // the op now in S3 on this sub-array reaches S4 as this op reaches S3, unless it parks
-  assign merge_next_s2 = valid_s2_q && occupant_s3[sub_s2].valid &&
-                         (occupant_s3[sub_s2].set == set_s2);
+  assign llc_merge_next_s2 = valid_s2_q && occupant_s3[sub_s2].valid &&
+                             (occupant_s3[sub_s2].set == set_s2);
+  assign merge_next_s2 = llc_merge_next_s2 && occupant_s3[sub_s2].filter;
 
   // S3
   logic valid_s3_q;
@@ -291,6 +309,7 @@ module rwz_sf_lane
   way_vec_t [ECC_ERR_KINDS-1:0] bad_ways_s3_q;
   logic [ECC_ERR_KINDS-1:0][ERR_COUNT_W-1:0] bad_count_s3;
   logic merge_s3_q;  // the S4 state of a lane replaces the read one
+  logic llc_merge_s3_q;  // the same for the LLC part, also from a piece
   logic [NUM_WAYS:0] keep_s3_q;  // per way, then the pLRU: take the read state
   logic [LANES-1:0][NUM_WAYS:0] take_s3_q;  // per way, then the pLRU: take that lane's S4 state
   way_vec_t scrub_s3;
@@ -308,20 +327,22 @@ module rwz_sf_lane
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3_q    <= 1'b0;
-      merge_s3_q    <= 1'b0;
-      keep_s3_q     <= '0;
-      take_s3_q     <= '0;
-      llc_keep_s3_q <= '0;
-      llc_take_s3_q <= '0;
+      valid_s3_q     <= 1'b0;
+      merge_s3_q     <= 1'b0;
+      llc_merge_s3_q <= 1'b0;
+      keep_s3_q      <= '0;
+      take_s3_q      <= '0;
+      llc_keep_s3_q  <= '0;
+      llc_take_s3_q  <= '0;
     end else begin
-      valid_s3_q    <= valid_s2_q;
-      merge_s3_q    <= merge_next_s2;
-      keep_s3_q     <= {(NUM_WAYS + 1) {!merge_next_s2}};
-      llc_keep_s3_q <= {(LLC_WAYS + 1) {!merge_next_s2}};
+      valid_s3_q     <= valid_s2_q;
+      merge_s3_q     <= merge_next_s2;
+      llc_merge_s3_q <= llc_merge_next_s2;
+      keep_s3_q      <= {(NUM_WAYS + 1) {!merge_next_s2}};
+      llc_keep_s3_q  <= {(LLC_WAYS + 1) {!llc_merge_next_s2}};
       for (int lane = 0; lane < LANES; lane++) begin
         take_s3_q[lane] <= {(NUM_WAYS + 1) {merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
-        llc_take_s3_q[lane] <= {(LLC_WAYS + 1) {merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
+        llc_take_s3_q[lane] <= {(LLC_WAYS + 1) {llc_merge_next_s2 && (occupant_s3[sub_s2].lane == 1'(lane))}};
       end
     end
   end
@@ -400,12 +421,12 @@ module rwz_sf_lane
   end
 
   // LLC scrub and errors, dropped where the op ahead wrote the set
-  assign llc_scrub_s3 = merge_s3_q ? '0 : llc_scrub_s3_q;
+  assign llc_scrub_s3 = llc_merge_s3_q ? '0 : llc_scrub_s3_q;
 
   always_comb begin
     for (int kind = 0; kind < ECC_ERR_KINDS; kind++) begin
       llc_ecc_s3[kind]       = llc_ecc_s3_q[kind];
-      llc_ecc_s3[kind].valid = llc_ecc_s3_q[kind].valid && !merge_s3_q;
+      llc_ecc_s3[kind].valid = llc_ecc_s3_q[kind].valid && !llc_merge_s3_q;
       llc_bad_count_s3[kind] = '0;
       for (int w = 0; w < LLC_WAYS; w++) begin
         llc_bad_count_s3[kind] = llc_bad_count_s3[kind] + LLC_ERR_COUNT_W'(llc_bad_ways_s3_q[kind][w]);
@@ -478,6 +499,7 @@ module rwz_sf_lane
   // Parked ops write nothing and are never forwarded. A piece writes its LLC ways alone, since its
   // filter write mask stays clear.
   assign write_s4.valid = valid_s4_q && !park_s4_q;
+  assign write_s4.filter = op_s4.kind != OP_BYP;
   assign write_s4.set = set_s4;
   assign write_s4.state = state_s4_q;
 

@@ -252,6 +252,9 @@ module rwz_sf_pipe
   set_idx_t   [SUBARRAYS-1:0] fwd_set_s5_q;
   set_state_t [SUBARRAYS-1:0] fwd_state_s5_q;
   logic       [SUBARRAYS-1:0] sub_source_s3;  // source leaving S3
+  logic       [SUBARRAYS-1:0] sub_filter_s3;  // and its filter part too
+  logic       [SUBARRAYS-1:0] fwd_filter_s4_q;
+  logic       [SUBARRAYS-1:0] fwd_filter_s5_q;
   logic       [SUBARRAYS-1:0] sub_lane_s3;
   logic       [SUBARRAYS-1:0] fwd_valid_s4_q;
   logic       [SUBARRAYS-1:0] sub_write_lane;  // lane of the S4 source
@@ -264,6 +267,7 @@ module rwz_sf_pipe
       tag_rd_en[sub]     = 1'b0;
       tag_rd_row[sub]    = '0;
       sub_source_s3[sub] = 1'b0;
+      sub_filter_s3[sub] = 1'b0;
       sub_lane_s3[sub]   = 1'b0;
       wr_set_s3[sub]     = '0;
       for (int lane = LANES - 1; lane >= 0; lane--) begin
@@ -273,6 +277,7 @@ module rwz_sf_pipe
         end
         if (valid_s3[lane] && (op_s3[lane].line[LINE_SET_LSB] == 1'(sub))) begin
           sub_source_s3[sub] = !park_s3[lane];
+          sub_filter_s3[sub] = !park_s3[lane] && (op_s3[lane].kind != OP_BYP);
           sub_lane_s3[sub]   = 1'(lane);
           wr_set_s3[sub]     = op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB];
         end
@@ -283,8 +288,9 @@ module rwz_sf_pipe
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       occupant_s3[sub].valid = sub_source_s3[sub];
-      occupant_s3[sub].lane  = sub_lane_s3[sub];
-      occupant_s3[sub].set   = wr_set_s3[sub];
+      occupant_s3[sub].filter = sub_filter_s3[sub];
+      occupant_s3[sub].lane = sub_lane_s3[sub];
+      occupant_s3[sub].set = wr_set_s3[sub];
     end
   end
 
@@ -292,11 +298,13 @@ module rwz_sf_pipe
   // two-way select driven by flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fwd_valid_s4_q <= '0;
-      sub_write_lane <= '0;
+      fwd_valid_s4_q  <= '0;
+      fwd_filter_s4_q <= '0;
+      sub_write_lane  <= '0;
     end else begin
-      fwd_valid_s4_q <= sub_source_s3;
-      sub_write_lane <= sub_lane_s3;
+      fwd_valid_s4_q  <= sub_source_s3;
+      fwd_filter_s4_q <= sub_filter_s3;
+      sub_write_lane  <= sub_lane_s3;
     end
   end
 
@@ -321,7 +329,8 @@ module rwz_sf_pipe
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       fwd_s4[sub].valid = fwd_valid_s4_q[sub];
-      fwd_s4[sub].set   = write_s4[sub_write_lane[sub]].set;
+      fwd_s4[sub].filter = fwd_filter_s4_q[sub];
+      fwd_s4[sub].set = write_s4[sub_write_lane[sub]].set;
       fwd_s4[sub].state = write_s4[sub_write_lane[sub]].state;
     end
   end
@@ -329,9 +338,11 @@ module rwz_sf_pipe
   for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_fwd
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        fwd_valid_s5_q[sub] <= 1'b0;
+        fwd_valid_s5_q[sub]  <= 1'b0;
+        fwd_filter_s5_q[sub] <= 1'b0;
       end else begin
-        fwd_valid_s5_q[sub] <= fwd_s4[sub].valid;
+        fwd_valid_s5_q[sub]  <= fwd_s4[sub].valid;
+        fwd_filter_s5_q[sub] <= fwd_s4[sub].filter;
       end
     end
 
@@ -343,7 +354,8 @@ module rwz_sf_pipe
     end
 
     assign fwd_s5[sub].valid = fwd_valid_s5_q[sub];
-    assign fwd_s5[sub].set   = fwd_set_s5_q[sub];
+    assign fwd_s5[sub].filter = fwd_filter_s5_q[sub];
+    assign fwd_s5[sub].set = fwd_set_s5_q[sub];
     assign fwd_s5[sub].state = fwd_state_s5_q[sub];
   end
 

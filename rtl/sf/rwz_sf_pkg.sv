@@ -22,14 +22,16 @@ package rwz_sf_pkg;
 
   // older write to a set
   typedef struct packed {
-    logic       valid;  // written by an unparked op
+    logic       valid;   // written by an unparked op
+    logic       filter;  // the filter part is a source too, not a piece
     set_idx_t   set;
     set_state_t state;
   } set_write_t;
 
   // next S4 forwarding source
   typedef struct packed {
-    logic     valid;  // not parked
+    logic     valid;   // not parked
+    logic     filter;  // not a piece
     logic     lane;
     set_idx_t set;
   } sub_slot_t;
