@@ -1422,3 +1422,45 @@ async def test_llc_forwarding(dut):
     assert len(bench.llc_events) == 1, bench.llc_events
     assert bench.counts["park"] and bench.counts["byp"] and bench.counts["pass"], bench.counts
     bench.finish()
+
+
+@cocotb.test()
+async def test_llc_piece_forwards_llc_only(dut):
+    """A piece checks and forwards the LLC ways alone. A request one to three cycles behind it takes
+    the piece's LLC state, so it does not report the LLC error again, and still finds the filter
+    error that the piece left unchecked."""
+    bench = Bench(dut, seed=44)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    cfg = bench.cfg
+    bench.llc_check = True
+    set_index = 20 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
+                                  line=cfg.line(500, set_index)))
+    await bench.drain()
+    ways = llc_ways(bench, 5)
+    llc_preload(bench, set_index, ways, 0x09, {2: 1 << 6})
+    bench.llc_expect[set_index] = (ways, 0x09)
+    filter_word = tag_row_read(dut, cfg, sub, row)
+    tag_row_write(dut, cfg, sub, row, filter_word ^ (1 << 5))
+
+    for distance in (1, 2, 3):
+        first_llc, first_filter = len(bench.llc_events), len(bench.ecc_events)
+        await bench.tick(request=dict(byp=1, byp_write=1, piece=distance, core=0, opcode=0, id=0,
+                                      line=cfg.line(501, set_index)))
+        await bench.drain(distance - 1)
+        await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=distance,
+                                      line=cfg.line(502 + distance, set_index)))
+        await bench.drain()
+        llc_events = bench.llc_events[first_llc:]
+        filter_events = bench.ecc_events[first_filter:]
+        assert [e["index"] for e in llc_events] == [0], (distance, llc_events)
+        assert llc_events[0]["way"] == 2, llc_events
+        assert [e["index"] for e in filter_events] == [0], (distance, filter_events)
+        assert filter_events[0]["cycle"] == llc_events[0]["cycle"] + distance, filter_events
+        # the error stays put for the next round
+        llc_preload(bench, set_index, ways, 0x09, {2: 1 << 6})
+        tag_row_write(dut, cfg, sub, row, filter_word ^ (1 << 5))
+    bench.finish()
