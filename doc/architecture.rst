@@ -227,11 +227,15 @@ reads stale data for k = 1, 2 and 3:
      - S1 (reads old data)
      - S2 forwards from a copy of the write kept for one more cycle
 
-Forwarding covers tag, presence, owned, sharer counts and pLRU. Since each
-sub-array takes at most one op per cycle, the sources are kept per sub-array
-and can come from either lane. The S4 source for each sub-array is chosen a
-cycle early. Parked ops and bypass pieces write nothing, so they are never
-sources. Only the traffic lane writes pLRU.
+Forwarding covers tag, presence, owned, sharer counts and pLRU, and the LLC
+ways and LLC pLRU. Since each sub-array takes at most one op per cycle, the
+sources are kept per sub-array and can come from either lane. The S4 source
+for each sub-array is chosen a cycle early. Parked ops write nothing, so they
+are never sources. A bypass piece reads the filter row but checks and writes
+only its LLC ways, so it is a source for the LLC part alone. The ops behind it
+take the filter part from the next older source or the RAM and still check the
+filter ways that the piece left unchecked. Only the traffic lane writes the
+filter's pLRU.
 
 The set state that moves down the pipeline and is forwarded holds entries
 without check bits. S2 drops the check bits after correction, and S4 makes
@@ -644,9 +648,9 @@ SECDED). The stages do the same work as for the filter state:
        to the sub-array's data queue.
 
 Requests, replays, bypass pieces, releases and sweep passes all read the LLC
-tags. A bypass piece still skips the filter part. A parked op writes nothing
-and pushes nothing, so, as for the filter, its write is never a forwarding
-source. A lookup that makes a BI (a miss with a filter victim, or a sweep
+tags. A bypass piece still skips the filter part, and forwards only its LLC
+part (see `Forwarding windows`_). A parked op writes nothing and pushes
+nothing, so, as for the filter, its write is never a forwarding source. A lookup that makes a BI (a miss with a filter victim, or a sweep
 pass) looks two lines up in the same S3: its own line and the victim's, which
 lies in the same set. The BI's way is pinned before the own line's victim is
 chosen, so the two never take one way.
@@ -654,8 +658,17 @@ chosen, so the two never take one way.
 The LLC pLRU is a 7-bit tree per set. A request, bypass piece or WriteBack
 that hits or allocates makes its way most recent, from either lane. BIs,
 Evicts and sweep passes leave it alone. The filter's own pLRU stays written by
-the traffic lane only, and the write mask lets the second lane write the LLC
-bits of a set alone.
+the traffic lane only. The LLC pLRU has its own array beside the LLC tags, so
+either lane writes it without touching the filter's.
+
+S3 hands S4 the new LLC ways and pLRU of the set, and S4 finds what to write
+by comparing them with the state that S3 started from. The way mask of the
+write takes the ways that differ and the ways that S2 corrected or dropped,
+and the pLRU is written when it differs. The compare sits in S4 so that S3
+ends at the new state. A way that turns valid, from invalid or with another
+tag, is an allocation, which is what the LLC tag injection looks for. The init
+walk writes every LLC way invalid and the LLC pLRU clear in the cycles of the
+filter rows.
 
 S2 and S3 are the long stages, with +39.6 ps left in bank 1 before repair,
 and the LLC compare, pin correction and victim choice add to S3. We plan to
@@ -801,10 +814,34 @@ before its set was passed is therefore in memory at CMD_DONE as well.
 Errors
 ~~~~~~
 
-The LLC tags are checked in S2 like the filter's. A corrected way is written
-back in S4, and an uncorrectable one is left out of the hit check and written
-invalid. Each lane reports its LLC corrected and uncorrected ways as separate
-error sources with the count and the fields of the lowest bad way.
+The LLC tags are checked in S2 like the filter's, beside them, and the
+corrected ways join the set state at the same forwarding select. A corrected
+way is written back in S4, and an uncorrectable one is left out of the hit
+check and written invalid. Each lane reports its LLC corrected and
+uncorrected ways as separate error sources with the count and the fields of
+the lowest bad way, at S4 with the filter's reports and only for a lookup
+that does not park. A state taken from forwarding or from the merge is not
+checked again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - ``pipe_llc_err``
+     - Report
+   * - 0
+     - Traffic lane, corrected LLC ways (class 8)
+   * - 1
+     - Traffic lane, uncorrected LLC ways (class 9)
+   * - 2
+     - Second lane, corrected LLC ways (class 8)
+   * - 3
+     - Second lane, uncorrected LLC ways (class 9)
+
+An armed LLC tag injection flips the mask bits in the RAM write of the first
+way that the next allocating lookup writes valid. When both lanes allocate in
+one cycle, the traffic lane takes it. As in the filter, the forwarded copy
+stays clean.
 
 The data unit checks all 8 words of every line that it reads. The rules for
 scrubs and errored fills close DR19 and DR22:
@@ -845,10 +882,15 @@ RAMs
      - 32 fakeregfile_128x64
      - 128 x 272 each (8 x 34)
      - 10
-   * - pLRU of the filter and the slice, 4 sets a row, 2 sub-arrays
-     - 128 x 88 each
-     - 4 fakeregfile_128x64 (2 more)
-     - 32 x 88 each
+   * - pLRU of the filter, 4 sets a row, 2 sub-arrays
+     - 128 x 60 each
+     - 2 fakeregfile_128x64
+     - 32 x 60 each
+     - flops
+   * - LLC pLRU, 2 sub-arrays
+     - 512 x 7 each
+     - flops
+     - 128 x 7 each
      - flops
    * - LLC data, 2 sub-arrays, one-port
      - 4,096 lines x 576 each
@@ -868,10 +910,10 @@ layout build. These macros are one-port with no write mask, so a partial write
 is a read, a merge and a full write, and the LLC tag array keeps the write
 mask of its register-file macros to write one way alone.
 
-With the slice a bank has 278 macros in the full build (167 more) and 86 in
-the layout build (47 more), so the full build has 569 and the layout build
-185. The 32 data macros of a layout bank are the largest change to its
-floorplan.
+With the slice a bank has 276 macros in the full build (165 more) and 86 in
+the layout build (47 more), so the full build has 565 and the layout build
+185. The LLC pLRU is built from flops (see `LLC replacement`_). The 32 data
+macros of a layout bank are the largest change to its floorplan.
 
 LLC budgets
 ~~~~~~~~~~~
