@@ -6,20 +6,22 @@ module rwz_llc_tag_chk
   import rwz_pkg::*;
   import rwz_sf_pkg::*;
 (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic              [          1:0]               valid_s4,
-    input logic              [          1:0]               park_s4,
-    input sf_op_t            [          1:0]               op_s4,
-    input set_write_t        [          1:0]               write_s4,
-    input set_write_t        [SUBARRAYS-1:0]               fwd_s4,
-    input logic              [SUBARRAYS-1:0]               sub_write_lane,
-    input logic                                            init_wr_q,
-    input logic              [SUBARRAYS-1:0]               llc_tag_wr_en,
-    input logic              [SUBARRAYS-1:0]               llc_plru_wr_en,
-    input row_idx_t          [SUBARRAYS-1:0]               llc_wr_row,
-    input llc_tag_codeword_t [SUBARRAYS-1:0][LLC_WAYS-1:0] llc_tag_wr_data,
-    input llc_way_vec_t      [SUBARRAYS-1:0]               llc_tag_wr_way_mask
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic              [                    1:0]               valid_s4,
+    input logic              [                    1:0]               park_s4,
+    input sf_op_t            [                    1:0]               op_s4,
+    input set_write_t        [                    1:0]               write_s4,
+    input set_write_t        [          SUBARRAYS-1:0]               fwd_s4,
+    input logic              [          SUBARRAYS-1:0]               sub_write_lane,
+    input logic                                                      init_wr_q,
+    input logic              [          SUBARRAYS-1:0]               llc_tag_wr_en,
+    input logic              [          SUBARRAYS-1:0]               llc_plru_wr_en,
+    input row_idx_t          [          SUBARRAYS-1:0]               llc_wr_row,
+    input llc_tag_codeword_t [          SUBARRAYS-1:0][LLC_WAYS-1:0] llc_tag_wr_data,
+    input llc_way_vec_t      [          SUBARRAYS-1:0]               llc_tag_wr_way_mask,
+    input logic              [LLC_TAG_ERR_SOURCES-1:0]               pipe_llc_err_valid,
+    input llc_err_event_t    [LLC_TAG_ERR_SOURCES-1:0]               pipe_llc_err
 );
 
   // ARMING AFTER A RANDOM START
@@ -76,6 +78,22 @@ module rwz_llc_tag_chk
                      valid_s4[lane] && park_s4[lane] |->
                      !llc_tag_wr_en[op_s4[lane].line[LINE_SET_LSB]] &&
                      !llc_plru_wr_en[op_s4[lane].line[LINE_SET_LSB]]);
+
+    a_llc_parked_logs_nothing :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     valid_s4[lane] && park_s4[lane] |-> pipe_llc_err_valid[2*lane+:2] == '0);
+  end
+
+  // REPORTS
+  for (genvar source = 0; source < LLC_TAG_ERR_SOURCES; source++) begin : g_report
+    a_llc_report_fields :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     pipe_llc_err_valid[source] |->
+                     (pipe_llc_err[source].count != '0) &&
+                     (pipe_llc_err[source].count <= LLC_ERR_COUNT_W'(LLC_WAYS)) &&
+                     (pipe_llc_err[source].cls ==
+                      ((source % 2 == 0) ? LLC_ERR_TAG_CORRECTED : LLC_ERR_TAG_UNCORRECTED)) &&
+                     valid_s4[source/2] && !park_s4[source/2]);
   end
 
   /* verilator lint_on SYNCASYNCNET */
