@@ -1204,7 +1204,8 @@ def llc_preload(bench, set_index, ways, plru, flips=None):
 
 @cocotb.test()
 async def test_llc_init_invalid(dut):
-    """The init walk leaves every LLC tag invalid and every LLC pLRU clear, whatever the RAMs held."""
+    """The init walk leaves every LLC tag invalid and every LLC pLRU clear, whatever the RAMs
+    held."""
     bench = Bench(dut, seed=40)
     cfg = bench.cfg
     width = LLC_WAYS * cfg.llc_codeword_w
@@ -1239,7 +1240,9 @@ async def test_llc_tag_corrected(dut):
     bench.hazard_rate = 0.0
     bench.ecc_expected = True
     await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
     cfg = bench.cfg
+    cores = cfg.cores
     bench.llc_check = True
     set_index, other = 6 % cfg.sets, 7 % cfg.sets
     sub, row = set_index & 1, set_index >> 1
@@ -1261,9 +1264,10 @@ async def test_llc_tag_corrected(dut):
             await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
                                           line=cfg.line(200, set_index)))
         elif kind == "release":
-            await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=1,
+            await bench.tick(request=dict(core=2 % cores, opcode=REQ_READ_SHARED, id=1,
                                           line=cfg.line(201, other)),
-                             release=dict(core=3, opcode=1, id=0, line=cfg.line(202, set_index)))
+                             release=dict(core=3 % cores, opcode=1, id=0,
+                                          line=cfg.line(202, set_index)))
         else:
             await bench.tick(request=dict(byp=1, byp_write=0, piece=3, core=0, opcode=0, id=0,
                                           line=cfg.line(203, set_index)))
@@ -1285,7 +1289,7 @@ async def test_llc_tag_corrected(dut):
     llc_preload(bench, set_index, ways, plru, {1: 1 << 9})
     tag_row_write(dut, cfg, sub, row, tag_row_read(dut, cfg, sub, row) ^ (1 << 3))
     first_llc, first_filter = len(bench.llc_events), len(bench.ecc_events)
-    await bench.tick(request=dict(core=4, opcode=REQ_READ_SHARED, id=2,
+    await bench.tick(request=dict(core=4 % cores, opcode=REQ_READ_SHARED, id=2,
                                   line=cfg.line(204, set_index)))
     await bench.drain()
     llc_events, filter_events = bench.llc_events[first_llc:], bench.ecc_events[first_filter:]
@@ -1302,7 +1306,9 @@ async def test_llc_tag_uncorrectable(dut):
     bench.hazard_rate = 0.0
     bench.ecc_expected = True
     await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
     cfg = bench.cfg
+    cores = cfg.cores
     bench.llc_check = True
     set_index = 12 % cfg.sets
     sub, row = set_index & 1, set_index >> 1
@@ -1343,7 +1349,7 @@ async def test_llc_tag_uncorrectable(dut):
     assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == want
 
     # the set now reads clean
-    await bench.tick(release=dict(core=2, opcode=0, id=0, line=line))
+    await bench.tick(release=dict(core=2 % cores, opcode=0, id=0, line=line))
     await bench.drain()
     assert len(bench.llc_events) == 2, bench.llc_events
 
@@ -1369,7 +1375,9 @@ async def test_llc_forwarding(dut):
     bench.hazard_rate = 0.0
     bench.ecc_expected = True
     await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
     cfg = bench.cfg
+    cores = cfg.cores
     bench.llc_check = True
     set_index, other = 16 % cfg.sets, 17 % cfg.sets
     sub, row = set_index & 1, set_index >> 1
@@ -1385,14 +1393,15 @@ async def test_llc_forwarding(dut):
 
     await bench.tick(request=dict(core=0, opcode=REQ_READ_SHARED, id=0, line=line(400)))
     await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0, line=line(401, other)),
-                     release=dict(core=2, opcode=1, id=0, line=line(402)))
+                     release=dict(core=2 % cores, opcode=1, id=0, line=line(402)))
     # the first lookup has read the row: way 3 goes bad under the two ops behind it
     bad = codewords[3] ^ (3 << 8)
     word = llc_row_read(dut, cfg, sub, row) ^ ((codewords[3] ^ bad) << (3 * cfg.llc_codeword_w))
     llc_row_write(dut, cfg, sub, row, word)
-    await bench.tick(request=dict(core=3, opcode=REQ_READ_SHARED, id=0, line=line(403)))
-    await bench.tick(request=dict(core=4, opcode=REQ_READ_SHARED, id=0, line=line(404, other)),
-                     release=dict(core=5, opcode=1, id=0, line=line(405)))
+    await bench.tick(request=dict(core=3 % cores, opcode=REQ_READ_SHARED, id=0, line=line(403)))
+    await bench.tick(request=dict(core=4 % cores, opcode=REQ_READ_SHARED, id=0,
+                                  line=line(404, other)),
+                     release=dict(core=5 % cores, opcode=1, id=0, line=line(405)))
     await bench.drain(3)
     assert bench.counts["rel2"] == 2, bench.counts
     assert not bench.llc_events, bench.llc_events
@@ -1401,8 +1410,8 @@ async def test_llc_forwarding(dut):
     dropped = list(ways)
     dropped[3] = LlcEntry()
     bench.llc_expect[set_index] = (dropped, 0x41)
-    await bench.tick(request=dict(core=6, opcode=REQ_READ_SHARED, id=0, line=line(406)))
-    await bench.tick(request=dict(core=7, opcode=REQ_READ_SHARED, id=0, line=line(407)))
+    await bench.tick(request=dict(core=6 % cores, opcode=REQ_READ_SHARED, id=0, line=line(406)))
+    await bench.tick(request=dict(core=7 % cores, opcode=REQ_READ_SHARED, id=0, line=line(407)))
     await bench.drain()
     assert len(bench.llc_events) == 1, bench.llc_events
     event = bench.llc_events[0]
@@ -1433,7 +1442,9 @@ async def test_llc_piece_forwards_llc_only(dut):
     bench.hazard_rate = 0.0
     bench.ecc_expected = True
     await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
     cfg = bench.cfg
+    cores = cfg.cores
     bench.llc_check = True
     set_index = 20 % cfg.sets
     sub, row = set_index & 1, set_index >> 1
@@ -1451,7 +1462,7 @@ async def test_llc_piece_forwards_llc_only(dut):
         await bench.tick(request=dict(byp=1, byp_write=1, piece=distance, core=0, opcode=0, id=0,
                                       line=cfg.line(501, set_index)))
         await bench.drain(distance - 1)
-        await bench.tick(request=dict(core=2, opcode=REQ_READ_SHARED, id=distance,
+        await bench.tick(request=dict(core=2 % cores, opcode=REQ_READ_SHARED, id=distance,
                                       line=cfg.line(502 + distance, set_index)))
         await bench.drain()
         llc_events = bench.llc_events[first_llc:]
