@@ -125,9 +125,11 @@ module rwz_sf_second_lookup
       in_scope = scope.by_range ?
           (page_at_least(way_page, scope.base) && page_at_least(scope.limit, way_page)) :
           ((entry[w].presence & scope.cores) != '0);
-      selected[w] = entry[w].valid && in_scope && (!scope.clean_only || entry[w].owned);
-      core_selected[w] = entry[w].valid && ((entry[w].presence & scope.cores) != '0) &&
-                         !scope.clean_only;
+      // an LLC maintenance pass selects no filter way
+      selected[w] = !scope.llc && entry[w].valid && in_scope &&
+                    (!scope.clean_only || entry[w].owned);
+      core_selected[w] = !scope.llc && entry[w].valid &&
+                         ((entry[w].presence & scope.cores) != '0) && !scope.clean_only;
     end
   end
 
@@ -154,18 +156,18 @@ module rwz_sf_second_lookup
     end
   end
 
-  assign hit           = |hit_vec;
-  assign any_selected  = |selected;
+  assign hit = |hit_vec;
+  assign any_selected = |selected;
   assign more_selected = (selected & ~first_hot) != '0;
 
   // SWEEP ACTION
   // Clean-invalidate removes the scope's bits (every bit for a range) and snoops them with
   // SnpInvalid. Clean keeps the bits, clears owned and snoops the holders with SnpShared.
-  assign owner_hot     = lowest_core(chosen.presence);
-  assign removed       = scope.by_range ? chosen.presence : (chosen.presence & scope.cores);
-  assign owner_lost    = chosen.owned && ((removed & owner_hot) != '0);
-  assign bi_targets    = scope.clean_only ? chosen.presence : removed;
-  assign needs_bi      = bi_targets != '0;
+  assign owner_hot = lowest_core(chosen.presence);
+  assign removed = scope.by_range ? chosen.presence : (chosen.presence & scope.cores);
+  assign owner_lost = chosen.owned && ((removed & owner_hot) != '0);
+  assign bi_targets = scope.clean_only ? chosen.presence : removed;
+  assign needs_bi = bi_targets != '0;
 
   // a way that needs a BI entry and finds none is left for a revisit
   assign sweep_write   = any_selected && (!needs_bi || swp_bi_avail);

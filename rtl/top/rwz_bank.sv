@@ -179,6 +179,10 @@ module rwz_bank
   // SLICE
   llc_way_vec_t   trk_pipe_llc_pinned_s3;
   llc_way_vec_t   trk_pipe_llc_pinned2_s3;
+  logic           trk_pipe_llc_active_s3;
+  logic           trk_pipe_llc_active2_s3;
+  trk_idx_t       trk_pipe_bi_entry_s3;
+  trk_idx_t       trk_pipe_swp_bi_entry_s3;
   llc_pool_cnt_t  [SUBARRAYS-1:0] pipe_llc_pool_take_a;
   logic           [SUBARRAYS-1:0] llc_pipe_pool_ready;
   logic           [LLC_HOLD_PORTS-1:0] pipe_llc_hold_valid_s3;
@@ -268,6 +272,10 @@ module rwz_bank
       .pipe_err                 (bank_err[PIPE_ERR_SOURCES-1:0]),
       .trk_pipe_llc_pinned_s3   (trk_pipe_llc_pinned_s3),
       .trk_pipe_llc_pinned2_s3  (trk_pipe_llc_pinned2_s3),
+      .trk_pipe_llc_active_s3   (trk_pipe_llc_active_s3),
+      .trk_pipe_llc_active2_s3  (trk_pipe_llc_active2_s3),
+      .trk_pipe_bi_entry_s3     (trk_pipe_bi_entry_s3),
+      .trk_pipe_swp_bi_entry_s3 (trk_pipe_swp_bi_entry_s3),
       .pipe_llc_pool_take_a     (pipe_llc_pool_take_a),
       .llc_pipe_pool_ready      (llc_pipe_pool_ready),
       .pipe_llc_hold_valid_s3   (pipe_llc_hold_valid_s3),
@@ -342,6 +350,10 @@ module rwz_bank
       .trk_rcfg_snp_cores      (trk_rcfg_snp_cores),
       .trk_pipe_llc_pinned_s3  (trk_pipe_llc_pinned_s3),
       .trk_pipe_llc_pinned2_s3 (trk_pipe_llc_pinned2_s3),
+      .trk_pipe_llc_active_s3  (trk_pipe_llc_active_s3),
+      .trk_pipe_llc_active2_s3 (trk_pipe_llc_active2_s3),
+      .trk_pipe_bi_entry_s3    (trk_pipe_bi_entry_s3),
+      .trk_pipe_swp_bi_entry_s3(trk_pipe_swp_bi_entry_s3),
       .llc_trk_rd_done_valid   (llc_trk_rd_done_valid),
       .llc_trk_rd_done         (llc_trk_rd_done),
       .llc_trk_wr_done_valid   (llc_trk_wr_done_valid),
