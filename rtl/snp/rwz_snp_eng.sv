@@ -74,6 +74,7 @@ module rwz_snp_eng
   trk_vec_t owner_snooped_q;
   core_idx_t [TRK_ENTRIES-1:0] owner_q;
   trk_vec_t want_data_q;
+  trk_vec_t llc_keep_q;  // dirty data kept for the slice
 
   // alloc and start per entry
   trk_vec_t entry_alloc;
@@ -219,7 +220,7 @@ module rwz_snp_eng
           beat: '{
               line: line_q[srsp_entry],
               entry: srsp_entry,
-              llc_keep: 1'b0,
+              llc_keep: llc_keep_q[srsp_entry],
               last: ing_snp_srsp.srsp.last,
               data: ing_snp_srsp.srsp.data
           }
@@ -391,6 +392,7 @@ module rwz_snp_eng
       owner_snooped_q[start_q.entry] <= start_q.owner_snooped;
       owner_q[start_q.entry]         <= start_q.owner;
       want_data_q[start_q.entry]     <= start_q.want_data && !start_q.is_bi;
+      llc_keep_q[start_q.entry]      <= start_q.llc_keep;
     end
   end
 

@@ -21,14 +21,15 @@ def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
-def pack_start(entry, is_bi, line, opcode, targets, owner_snooped, owner, want_data):
+def pack_start(entry, is_bi, line, opcode, targets, owner_snooped, owner, want_data, llc_keep=0):
     value = (entry << 1) | is_bi
     value = (value << LINE_W) | line
     value = (value << 1) | opcode
     value = (value << NUM_CORES) | targets
     value = (value << 1) | owner_snooped
     value = (value << 4) | owner
-    return (value << 1) | want_data
+    value = (value << 1) | want_data
+    return (value << 1) | llc_keep
 
 
 def pack_ing_srsp(core, kind, dirty, tag, last, data):
@@ -48,7 +49,7 @@ class Bench:
         self.relseen_now = [None, None]  # (entries, core) per lane
         self.answers = []  # beats to send: (core, kind, dirty, tag, last, data)
         self.snoops = []  # (cycle, core, opcode, entry, line)
-        self.wb = []  # (cycle, line, last, data)
+        self.wb = []  # (cycle, line, last, data, entry, llc_keep)
         self.ldb = []  # (cycle, entry, beat, data)
         self.done = []  # (cycle, entry, data_in_slot, dirty)
         self.errors = []
@@ -68,8 +69,10 @@ class Bench:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
-    def start(self, entry, is_bi, line, opcode, targets, owner_snooped=0, owner=0, want_data=0):
-        self.start_now = (entry, is_bi, line, opcode, targets, owner_snooped, owner, want_data)
+    def start(self, entry, is_bi, line, opcode, targets, owner_snooped=0, owner=0, want_data=0,
+              llc_keep=0):
+        self.start_now = (entry, is_bi, line, opcode, targets, owner_snooped, owner, want_data,
+                          llc_keep)
 
     async def step(self):
         dut = self.dut
@@ -123,7 +126,9 @@ class Bench:
             self.answers.pop(0)
         if int(dut.snp_mem_wb_valid.value) and wb_ready:
             beat = int(dut.snp_mem_wb.value)
-            self.wb.append((self.cycle, beat >> (BEAT_W + 1), field(beat, BEAT_W, 1), field(beat, 0, BEAT_W)))
+            self.wb.append((self.cycle, beat >> (BEAT_W + 2 + TRK_W), field(beat, BEAT_W, 1),
+                            field(beat, 0, BEAT_W), field(beat, BEAT_W + 2, TRK_W),
+                            field(beat, BEAT_W + 1, 1)))
         if int(dut.snp_mem_ldb_valid.value):
             write = int(dut.snp_mem_ldb.value)
             self.ldb.append((self.cycle, write >> (BEAT_W + 1), field(write, BEAT_W, 1), field(write, 0, BEAT_W)))
@@ -233,9 +238,11 @@ async def random_snoops_and_answers(dut):
                     rng.choice([NO_COPY, SHARED])
                 plan[(entry, c)] = (kind, int(kind in (DATA_SHARED, DATA_INVALID) and rng.random() < 0.5))
             line = rng.getrandbits(LINE_W) & ~1
+            keep = rng.getrandbits(1)
             bench.start(entry, int(is_bi), line, opcode, targets, owner_snooped=1, owner=owner,
-                        want_data=int(not is_bi))
-            live[entry] = {"line": line, "cores": cores, "is_bi": is_bi, "opcode": opcode}
+                        want_data=int(not is_bi), llc_keep=keep)
+            live[entry] = {"line": line, "cores": cores, "is_bi": is_bi, "opcode": opcode,
+                           "keep": keep}
             started += 1
         done_before = len(bench.done)
         await bench.step()
@@ -260,6 +267,9 @@ async def random_snoops_and_answers(dut):
             lines = [w for w in bench.wb if w[1] == info["line"]]
             if len(lines) != 2 * sum(d for _, d in data):
                 bench.errors.append(f"entry {entry}: {len(lines)} writeback beats")
+            # dirty beats name their entry and whether the slice keeps them
+            if any(w[4] != entry or w[5] != info["keep"] for w in lines):
+                bench.errors.append(f"entry {entry}: writeback beats with a wrong entry or keep flag")
     assert started > 200, f"only {started} entries started"
     assert not live, f"{len(live)} entries never reported done"
     wb_lines = len(bench.wb) // 2
