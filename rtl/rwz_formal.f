@@ -43,6 +43,8 @@ trk/rwz_trk_offer.sv
 trk/rwz_trk_replay.sv
 trk/rwz_trk_status.sv
 trk/rwz_trk_sweep_bi.sv
+trk/rwz_trk_pins.sv
+trk/rwz_trk_llc.sv
 trk/rwz_trk.sv
 snp/rwz_snp_send.sv
 snp/rwz_snp_eng.sv

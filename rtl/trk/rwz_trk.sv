@@ -15,19 +15,21 @@ module rwz_trk
     input  logic        pipe_trk_replay_ready,
 
     // TRAFFIC LANE
-    input  logic        pipe_trk_search_valid_s1,
-    input  trk_search_t pipe_trk_search_s1,
-    output logic        trk_pipe_hazard_s3,
-    output logic        trk_pipe_bi_avail_s3,
-    input  logic        pipe_trk_update_valid_s4,
-    input  trk_update_t pipe_trk_update_s4,
+    input  logic         pipe_trk_search_valid_s1,
+    input  trk_search_t  pipe_trk_search_s1,
+    output logic         trk_pipe_hazard_s3,
+    output logic         trk_pipe_bi_avail_s3,
+    output llc_way_vec_t trk_pipe_llc_pinned_s3,
+    input  logic         pipe_trk_update_valid_s4,
+    input  trk_update_t  pipe_trk_update_s4,
 
     // SECOND LANE
-    input  logic        pipe_trk_search2_valid_s1,
-    input  trk_search_t pipe_trk_search2_s1,
-    input  logic        pipe_trk_update2_valid_s4,
-    input  trk_update_t pipe_trk_update2_s4,
-    output logic        trk_pipe_swp_bi_avail_s3,
+    input  logic         pipe_trk_search2_valid_s1,
+    input  trk_search_t  pipe_trk_search2_s1,
+    input  logic         pipe_trk_update2_valid_s4,
+    input  trk_update_t  pipe_trk_update2_s4,
+    output logic         trk_pipe_swp_bi_avail_s3,
+    output llc_way_vec_t trk_pipe_llc_pinned2_s3,
 
     // SNOOP ENGINE
     output logic             trk_snp_alloc_valid,
@@ -38,19 +40,26 @@ module rwz_trk
     output trk_vec_t   [1:0] trk_snp_relseen_entries,
     output core_idx_t  [1:0] trk_snp_relseen_core,
     input  logic             snp_trk_done_valid,
-    // The dirty flag only matters to the writeback buffer, which the snoop engine already fed.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  snp_done_t        snp_trk_done,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // MEMORY MASTER
-    output logic         trk_mem_rd_valid,
-    output mem_rd_req_t  trk_mem_rd,
-    input  logic         mem_trk_rd_ready,
-    input  logic         mem_trk_rd_done_valid,
-    input  mem_rd_done_t mem_trk_rd_done,
-    input  logic         mem_trk_byp_wr_done_valid,
-    input  trk_idx_t     mem_trk_byp_wr_done_entry,
+    output logic               trk_mem_rd_valid,
+    output mem_rd_req_t        trk_mem_rd,
+    input  logic               mem_trk_rd_ready,
+    input  logic               mem_trk_rd_done_valid,
+    input  mem_rd_done_t       mem_trk_rd_done,
+    input  logic               mem_trk_byp_wr_done_valid,
+    input  trk_idx_t           mem_trk_byp_wr_done_entry,
+    input  logic         [1:0] mem_trk_wb_kept_valid,
+    input  wb_kept_t     [1:0] mem_trk_wb_kept,
+
+    // LLC DATA UNIT
+    output logic                           trk_llc_join_valid,
+    output llc_data_join_t                 trk_llc_join,
+    input  logic           [SUBARRAYS-1:0] llc_trk_rd_done_valid,
+    input  llc_data_done_t [SUBARRAYS-1:0] llc_trk_rd_done,
+    input  logic           [SUBARRAYS-1:0] llc_trk_wr_done_valid,
+    input  llc_data_done_t [SUBARRAYS-1:0] llc_trk_wr_done,
 
     // BYPASS
     output logic    trk_byp_wr_go_valid,
@@ -157,6 +166,8 @@ module rwz_trk
   gen_vec_t rsp_taken_q;  // loaded into the response offer
   gen_vec_t byp_q;
   gen_vec_t byp_write_q;
+  gen_vec_t merge_q;  // write piece that hit, completes on its merge
+  gen_vec_t finished_q;  // complete, later op still running
   core_idx_t core_q[GENERAL];  // requester or sweep BI owner
   req_opcode_e opcode_q[GENERAL];
   req_id_t id_q[GENERAL];
@@ -202,8 +213,29 @@ module rwz_trk
   gen_vec_t read_load_onehot;
   gen_vec_t rsp_load_onehot;
 
+  // LLC LATER OPS AND PINS
+  trk_vec_t snoop_done_all;
+  trk_vec_t later_busy;
+  // The pins and pending joins are read by the checker, and the reserved entries' bits of the
+  // request flags are never set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_vec_t join_pending;
+  trk_vec_t pinned;
+  llc_way_idx_t pinned_way[TRK_ENTRIES];
+  trk_vec_t owner_hit;
+  trk_vec_t read_join_now;
+  trk_vec_t later_done;
+  trk_vec_t hit_read_done;
+  trk_vec_t hit_read_err;
+  /* verilator lint_on UNUSEDSIGNAL */
+  gen_vec_t llc_read_onehot;
+  gen_vec_t base_done;
+  logic piece_write_activate;
+  bi_vec_t bi_ended;
+
   // FREES AND SWEEP BIS
   gen_vec_t free_events;
+  gen_vec_t finished_d;
   gen_vec_t free_onehot;
   logic free_valid;
   logic kept_want;
@@ -315,6 +347,10 @@ module rwz_trk
   assign park_onehot = decode(update_park, update.entry);
   assign snoop_done_onehot = decode(snp_trk_done_valid, snp_trk_done.entry);
   assign read_done_onehot = decode(mem_trk_rd_done_valid, mem_trk_rd_done.entry);
+  assign snoop_done_all = snp_trk_done_valid ? (trk_vec_t'(1) << snp_trk_done.entry) : '0;
+  assign piece_write_activate = piece_activate && ((activate_onehot & byp_write_q) != '0);
+  // a bypass read that hit still completes on the memory master's report, once its beats are sent
+  assign llc_read_onehot = hit_read_done[GENERAL-1:0] & ~byp_q;
 
   // ADMISSION
   // An admission from stage A is registered and written into the entry a cycle later, which keeps
@@ -384,11 +420,17 @@ module rwz_trk
   assign trk_pipe_credit = kept_want ? credit_two_q : credit_one_q;
 
   // FREE PICK AND THE ENTRY KEPT FOR SWEEP BIS
-  assign free_events = decode(
+  // An entry with a later LLC op waits for that op's done before it frees, so no op of the slice
+  // can run on its way after the pin ends.
+  assign base_done = decode(
       rtr_trk_done_valid, rtr_trk_done_entry
-  ) | decode(
+  ) | (decode(
       mem_trk_byp_wr_done_valid, mem_trk_byp_wr_done_entry
-  ) | (read_done_onehot & byp_q) | (snoop_done_onehot & sweep_bi_entries) | sweep_empty_onehot;
+  ) & ~merge_q) | (later_done[GENERAL-1:0] & merge_q) | (read_done_onehot & byp_q) |
+      (snoop_done_onehot & sweep_bi_entries) | sweep_empty_onehot;
+
+  assign free_events = (base_done | finished_q) & ~later_busy[GENERAL-1:0];
+  assign finished_d = (base_done | finished_q) & later_busy[GENERAL-1:0];
 
   rwz_trk_free u_free (
       .clk             (clk),
@@ -486,6 +528,7 @@ module rwz_trk
       .birth_owned  (update.bi_owned),
       .birth_owner  (update.bi_owner),
       .birth_opcode (update.bi_snp_opcode),
+      .birth_keep   (update.llc.bi_pin),
       .birth_entry  (birth_entry),
       .birth_onehot (birth_onehot),
       .free_clean   (bi_free_clean),
@@ -499,6 +542,8 @@ module rwz_trk
       .start        (bi_start),
       .done_valid   (snp_trk_done_valid),
       .done_entry   (snp_trk_done.entry),
+      .ended        (bi_ended),
+      .later_busy   (later_busy[TRK_ENTRIES-1:GENERAL]),
       .active       (bi_active),
       .targets      (bi_targets),
       .free_valid   (bi_free_valid),
@@ -525,6 +570,7 @@ module rwz_trk
       .birth_holders(birth_holders[1]),
       .birth_owned  (update2.bi_owned),
       .birth_opcode (update2.bi_snp_opcode),
+      .birth_keep   (update2.llc.bi_pin),
       .sweep_bi     (sweep_bi_entries),
       .unblock      (free_match[GENERAL-1:0]),
       .entry_line   (entry_line),
@@ -613,25 +659,30 @@ module rwz_trk
               | (park_onehot & {GENERAL{update.park_for_bi}});
 
     snp_busy_d = snp_busy_q & ~snoop_done_onehot;
-    mem_busy_d = (mem_busy_q | read_load_onehot) & ~read_done_onehot;
-    data_ok_d = data_ok_q | read_done_onehot
+    // an owner that hit in the slice and answers without data is read from its way
+    mem_busy_d = (mem_busy_q | read_load_onehot | read_join_now[GENERAL-1:0])
+               & ~read_done_onehot & ~llc_read_onehot;
+    data_ok_d = data_ok_q | read_done_onehot | llc_read_onehot
               | (snoop_done_onehot & {GENERAL{snp_trk_done.data_in_slot}});
     read_wanted_d = (read_wanted_q
                   | (snoop_done_onehot & request_active & need_data_q & ~read_s3_q
-                     & {GENERAL{!snp_trk_done.data_in_slot}})) & ~read_load_onehot;
-    read_err_d = read_err_q | (read_done_onehot & {GENERAL{mem_trk_rd_done.err}});
+                     & ~owner_hit[GENERAL-1:0] & {GENERAL{!snp_trk_done.data_in_slot}}))
+                  & ~read_load_onehot;
+    read_err_d = read_err_q | (read_done_onehot & {GENERAL{mem_trk_rd_done.err}})
+               | (llc_read_onehot & hit_read_err[GENERAL-1:0]);
     rsp_taken_d = rsp_taken_q | rsp_load_onehot;
 
     // a lookup that proceeds starts its completion afresh
     for (int i = 0; i < GENERAL; i++) begin
       if (activate_onehot[i]) begin
         snp_busy_d[i] = request_activate && (update.snp_targets != '0);
-        mem_busy_d[i] = update.mem_read_s3;
+        mem_busy_d[i] = update.mem_read_s3 || update.llc.read_hit;
         data_ok_d[i]  = 1'b0;
         if (piece_activate) begin
-          read_wanted_d[i] = !byp_write_q[i] && !update.mem_read_s3;
+          read_wanted_d[i] = !byp_write_q[i] && !update.mem_read_s3 && !update.llc.read_hit;
         end else begin
-          read_wanted_d[i] = update.need_data && !update.mem_read_s3 && (update.snp_targets == '0);
+          read_wanted_d[i] = update.need_data && !update.mem_read_s3 && !update.llc.read_hit
+                          && (update.snp_targets == '0);
         end
         read_err_d[i]  = 1'b0;
         rsp_taken_d[i] = 1'b0;
@@ -656,6 +707,8 @@ module rwz_trk
       rsp_taken_q <= '0;
       byp_q <= '0;
       byp_write_q <= '0;
+      merge_q <= '0;
+      finished_q <= '0;
     end else begin
       for (int i = 0; i < GENERAL; i++) begin
         state_q[i] <= state_d[i];
@@ -668,9 +721,13 @@ module rwz_trk
         end
         if (activate_onehot[i]) begin
           need_data_q[i] <= update.need_data && request_activate;
-          read_s3_q[i]   <= update.mem_read_s3;
+          read_s3_q[i]   <= update.mem_read_s3 || update.llc.read_hit;
+          merge_q[i]     <= piece_write_activate && update.llc.pin;
+        end else if (sweep_birth && kept_entries[i]) begin
+          merge_q[i] <= 1'b0;
         end
       end
+      finished_q <= finished_d;
       ready_q <= ready_d;
       bi_wait_q <= bi_wait_d;
       snp_busy_q <= snp_busy_d;
@@ -726,7 +783,8 @@ module rwz_trk
       trk_snp_start.targets = update.snp_targets;
       trk_snp_start.owner_snooped = update.owner_snooped;
       trk_snp_start.owner = update.owner;
-      trk_snp_start.want_data = update.need_data && !update.mem_read_s3;
+      trk_snp_start.want_data = update.need_data && !update.mem_read_s3 && !update.llc.read_hit;
+      trk_snp_start.llc_keep = update.llc.pin && !update.llc.fill;
     end else if (bi_start_valid) begin
       trk_snp_start = bi_start;
     end else begin
@@ -747,7 +805,7 @@ module rwz_trk
     if (!rst_n) begin
       trk_byp_wr_go_valid <= 1'b0;
     end else begin
-      trk_byp_wr_go_valid <= piece_activate && ((activate_onehot & byp_write_q) != '0);
+      trk_byp_wr_go_valid <= piece_write_activate;
     end
   end
 
@@ -760,8 +818,62 @@ module rwz_trk
       end
       trk_byp_wr_go.piece <= piece;
       trk_byp_wr_go.entry <= update.entry;
+      trk_byp_wr_go.llc_keep <= update.llc.pin;
     end
   end
+
+  // LLC PINS
+  rwz_trk_pins u_pins (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pin_valid({
+        sweep_birth && update2.llc.bi_pin,
+        birth_valid && update.llc.bi_pin,
+        update_activate && update.llc.pin
+      }),
+      .pin_entry({kept_entry, birth_entry, update.entry}),
+      .pin_line({update2.bi_line, update.bi_line, update.line}),
+      .pin_way({update2.llc.bi_way, update.llc.bi_way, update.llc.way}),
+      .freed_entries(freed_entries),
+      .entry_line(entry_line),
+      .pinned(pinned),
+      .pinned_way(pinned_way),
+      .search_valid_s1({pipe_trk_search2_valid_s1, pipe_trk_search_valid_s1}),
+      .search_s1({pipe_trk_search2_s1, pipe_trk_search_s1}),
+      .pinned_s3({trk_pipe_llc_pinned2_s3, trk_pipe_llc_pinned_s3})
+  );
+
+  // LLC LATER OPS
+  rwz_trk_llc u_llc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    ({sweep_birth, birth_valid, update_activate}),
+      .start_entry    ({kept_entry, birth_entry, update.entry}),
+      .start_later    (update.llc.later),
+      .start_fill     (update.llc.fill),
+      .start_merge    (piece_write_activate && update.llc.pin),
+      .start_need_data(update.need_data && request_activate),
+      .start_bi_keep  ({update2.llc.bi_pin, update.llc.bi_pin}),
+      .snoop_end      ({bi_ended, snoop_done_onehot | sweep_empty_onehot}),
+      .snoop_data     (snoop_done_all & {TRK_ENTRIES{snp_trk_done.data_in_slot}}),
+      .snoop_dirty    (snoop_done_all & {TRK_ENTRIES{snp_trk_done.dirty}}),
+      .kept_valid     (mem_trk_wb_kept_valid),
+      .kept           (mem_trk_wb_kept),
+      .join_valid     (trk_llc_join_valid),
+      .join_op        (trk_llc_join),
+      .rd_done_valid  (llc_trk_rd_done_valid),
+      .rd_done        (llc_trk_rd_done),
+      .wr_done_valid  (llc_trk_wr_done_valid),
+      .wr_done        (llc_trk_wr_done),
+      .freed_entries  (freed_entries),
+      .later_busy     (later_busy),
+      .join_pending   (join_pending),
+      .owner_hit      (owner_hit),
+      .read_join_now  (read_join_now),
+      .later_done     (later_done),
+      .hit_read_done  (hit_read_done),
+      .hit_read_err   (hit_read_err)
+  );
 
   // RESPONSE OFFER AND DEFERRED READS
   gen_vec_t rsp_ready;

@@ -14,6 +14,7 @@ module rwz_trk_bi
     input logic birth_owned,
     input core_idx_t birth_owner,
     input snp_opcode_e birth_opcode,
+    input logic birth_keep,  // dirty data kept for the slice
     output trk_idx_t birth_entry,
     output logic [TRK_BI_RESERVED-1:0] birth_onehot,
     output logic [TRK_BI_RESERVED-1:0] free_clean,  // ready to be handed out
@@ -23,14 +24,18 @@ module rwz_trk_bi
     input logic [TRK_BI_RESERVED-1:0] unblock,  // line entry freed
 
     // SNOOP ENGINE
-    input  logic       alloc_busy,
-    input  logic       start_busy,
-    output logic       clean_valid,
-    output trk_idx_t   clean_entry,
-    output logic       start_valid,
-    output snp_start_t start,
-    input  logic       done_valid,
-    input  trk_idx_t   done_entry,
+    input  logic                             alloc_busy,
+    input  logic                             start_busy,
+    output logic                             clean_valid,
+    output trk_idx_t                         clean_entry,
+    output logic                             start_valid,
+    output snp_start_t                       start,
+    input  logic                             done_valid,
+    input  trk_idx_t                         done_entry,
+    output logic       [TRK_BI_RESERVED-1:0] ended,        // answers in, or nothing to snoop
+
+    // LATER OP
+    input logic [TRK_BI_RESERVED-1:0] later_busy,
 
     // STATE
     output logic      [TRK_BI_RESERVED-1:0] active,
@@ -46,6 +51,8 @@ module rwz_trk_bi
   bi_vec_t active_q;
   bi_vec_t clean_q;  // clear in the snoop engine
   bi_vec_t start_q;  // snoop still to start
+  bi_vec_t ended_q;  // snoop over, later op still running
+  bi_vec_t keep_q;
   logic [HOLDERS_W-1:0] holders_q[RESERVED];  // line holders still to finish
   bi_vec_t blocked;
   core_vec_t targets_q[RESERVED];
@@ -58,8 +65,10 @@ module rwz_trk_bi
   bi_vec_t start_pick;
   bi_vec_t clean_candidates;
   bi_vec_t clean_pick;
+  bi_vec_t end_onehot;
   bi_vec_t free_onehot;
   logic pick_empty;
+  logic pick_keep;
   logic start_fire;
   logic empty_fire;
   core_vec_t pick_targets;
@@ -95,8 +104,7 @@ module rwz_trk_bi
   assign birth_entry  = entry_of(lowest_bi(free_clean));
 
   // SNOOP START
-  // A BI with no target has nothing to snoop and frees at once, but never in a cycle where
-  // another BI frees, so the free compare sees one line per cycle.
+  // A BI with no target has nothing to snoop and ends at once.
   always_comb begin
     for (int i = 0; i < RESERVED; i++) begin
       done_onehot[i] = done_valid && (done_entry == TRK_W'(TRK_GENERAL + i));
@@ -118,7 +126,9 @@ module rwz_trk_bi
     pick_opcode = 1'b0;
     pick_owner = '0;
     pick_line = '0;
+    pick_keep = 1'b0;
     for (int i = 0; i < RESERVED; i++) begin
+      pick_keep |= keep_q[i] && start_pick[i];
       pick_targets |= targets_q[i] & {NUM_CORES{start_pick[i]}};
       pick_owned |= owned_q[i] && start_pick[i];
       pick_opcode |= (opcode_q[i] == SNP_INVALID) && start_pick[i];
@@ -129,7 +139,7 @@ module rwz_trk_bi
 
   assign pick_empty  = (pick_targets == '0);
   assign start_fire  = (start_candidates != '0) && !start_busy && !pick_empty;
-  assign empty_fire  = (start_candidates != '0) && !start_busy && pick_empty && (done_onehot == '0);
+  assign empty_fire  = (start_candidates != '0) && !start_busy && pick_empty;
 
   assign start_valid = start_fire;
   always_comb begin
@@ -142,10 +152,15 @@ module rwz_trk_bi
     start.owner_snooped = pick_owned;
     start.owner = pick_owner;
     start.want_data = 1'b0;
+    start.llc_keep = pick_keep;
   end
 
   // FREE
-  assign free_onehot = done_onehot | (empty_fire ? start_pick : '0);
+  // A BI that hit the slice frees only once its kept data is written into the way. One BI frees
+  // per cycle, so the free compare sees one line per cycle.
+  assign end_onehot = done_onehot | (empty_fire ? start_pick : '0);
+  assign ended = end_onehot;
+  assign free_onehot = lowest_bi((ended_q | end_onehot) & active_q & ~later_busy);
   assign free_valid = (free_onehot != '0);
   assign free_entry = entry_of(free_onehot);
 
@@ -163,14 +178,17 @@ module rwz_trk_bi
       active_q  <= '0;
       clean_q   <= '1;
       start_q   <= '0;
+      ended_q   <= '0;
       holders_q <= '{default: '0};
     end else begin
       for (int i = 0; i < RESERVED; i++) begin
         if (birth_onehot[i]) begin
           active_q[i]  <= 1'b1;
           start_q[i]   <= 1'b1;
+          ended_q[i]   <= 1'b0;
           holders_q[i] <= birth_holders;
         end else begin
+          ended_q[i] <= (ended_q[i] || end_onehot[i]) && !free_onehot[i];
           if (free_onehot[i]) begin
             active_q[i] <= 1'b0;
             clean_q[i]  <= 1'b0;
@@ -195,6 +213,7 @@ module rwz_trk_bi
         owned_q[i]   <= birth_owned;
         owner_q[i]   <= birth_owner;
         opcode_q[i]  <= birth_opcode;
+        keep_q[i]    <= birth_keep;
       end
     end
   end

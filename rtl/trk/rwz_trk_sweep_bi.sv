@@ -13,6 +13,7 @@ module rwz_trk_sweep_bi
     input logic [HOLDERS_W-1:0] birth_holders,  // active holders of the line
     input logic birth_owned,
     input snp_opcode_e birth_opcode,
+    input logic birth_keep,  // dirty data kept for the slice
 
     // ENTRIES
     input logic [TRK_GENERAL-1:0] sweep_bi,  // entries holding sweep BIs
@@ -38,6 +39,7 @@ module rwz_trk_sweep_bi
   gen_vec_t owned_q;
   gen_vec_t invalid_q;  // snoop with SnpInvalid
   gen_vec_t empty_q;
+  gen_vec_t keep_q;
 
   gen_vec_t start_candidates;
   gen_vec_t start_pick;
@@ -103,6 +105,7 @@ module rwz_trk_sweep_bi
     start.owner_snooped = (owned_q & start_pick) != '0;
     start.owner = pick_owner;
     start.want_data = 1'b0;
+    start.llc_keep = (keep_q & start_pick) != '0;
   end
 
   // ENTRY STATE
@@ -112,6 +115,7 @@ module rwz_trk_sweep_bi
       holders_q <= '{default: '0};
       owned_q   <= '0;
       invalid_q <= '0;
+      keep_q    <= '0;
     end else begin
       for (int i = 0; i < GENERAL; i++) begin
         if (birth_valid && birth_onehot[i]) begin
@@ -119,6 +123,7 @@ module rwz_trk_sweep_bi
           holders_q[i] <= birth_holders;
           owned_q[i]   <= birth_owned;
           invalid_q[i] <= birth_opcode == SNP_INVALID;
+          keep_q[i]    <= birth_keep;
         end else begin
           if (start_pick[i] && (start_fire || pick_empty)) begin
             start_q[i] <= 1'b0;
