@@ -41,6 +41,10 @@ bind rwz_trk rwz_trk_chk u_chk (
     .rtr_trk_rsp_ready        (rtr_trk_rsp_ready),
     .rtr_trk_done_valid       (rtr_trk_done_valid),
     .rtr_trk_done_entry       (rtr_trk_done_entry),
+    .trk_pipe_llc_pinned_s3   (trk_pipe_llc_pinned_s3),
+    .trk_pipe_llc_pinned2_s3  (trk_pipe_llc_pinned2_s3),
+    .trk_llc_join_valid       (trk_llc_join_valid),
+    .trk_llc_join             (trk_llc_join),
     .free_entries             (free_entries),
     .kept_entries             (kept_entries),
     .waiting_entries          (waiting_entries),
@@ -66,5 +70,11 @@ bind rwz_trk rwz_trk_chk u_chk (
     .sweep_birth              (sweep_birth),
     .kept_ready               (kept_ready),
     .admit_valid_q            (admit_valid_q),
-    .entry_line               (entry_line)
+    .entry_line               (entry_line),
+    .later_busy               (later_busy),
+    .join_pending             (join_pending),
+    .pinned                   (pinned),
+    .pinned_way               (pinned_way),
+    .bi_free_valid            (bi_free_valid),
+    .bi_free_entry            (bi_free_entry)
 );

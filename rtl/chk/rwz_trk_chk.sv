@@ -8,45 +8,49 @@ module rwz_trk_chk
     // PORTS
     // The checker reads only the fields that its properties need.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic               trk_pipe_credit,
-    input trk_idx_t           trk_pipe_alloc_entry,
-    input logic               pipe_trk_alloc_valid,
-    input trk_alloc_t         pipe_trk_alloc,
-    input logic               trk_pipe_replay_valid,
-    input trk_replay_t        trk_pipe_replay,
-    input logic               pipe_trk_replay_ready,
-    input logic               pipe_trk_search_valid_s1,
-    input trk_search_t        pipe_trk_search_s1,
-    input logic               pipe_trk_update_valid_s4,
-    input trk_update_t        pipe_trk_update_s4,
-    input logic               pipe_trk_search2_valid_s1,
-    input trk_search_t        pipe_trk_search2_s1,
-    input logic               pipe_trk_update2_valid_s4,
-    input trk_update_t        pipe_trk_update2_s4,
-    input logic               trk_pipe_swp_bi_avail_s3,
-    input logic               swp_trk_sweep_active,
-    input logic               trk_snp_alloc_valid,
-    input trk_idx_t           trk_snp_alloc_entry,
-    input logic               trk_snp_start_valid,
-    input snp_start_t         trk_snp_start,
-    input logic         [1:0] trk_snp_relseen_valid,
-    input trk_vec_t     [1:0] trk_snp_relseen_entries,
-    input logic               snp_trk_done_valid,
-    input snp_done_t          snp_trk_done,
-    input logic               trk_mem_rd_valid,
-    input mem_rd_req_t        trk_mem_rd,
-    input logic               mem_trk_rd_ready,
-    input logic               mem_trk_rd_done_valid,
-    input mem_rd_done_t       mem_trk_rd_done,
-    input logic               mem_trk_byp_wr_done_valid,
-    input trk_idx_t           mem_trk_byp_wr_done_entry,
-    input logic               trk_byp_wr_go_valid,
-    input byp_go_t            trk_byp_wr_go,
-    input logic               trk_rtr_rsp_valid,
-    input rtr_rsp_req_t       trk_rtr_rsp,
-    input logic               rtr_trk_rsp_ready,
-    input logic               rtr_trk_done_valid,
-    input trk_idx_t           rtr_trk_done_entry,
+    input logic                 trk_pipe_credit,
+    input trk_idx_t             trk_pipe_alloc_entry,
+    input logic                 pipe_trk_alloc_valid,
+    input trk_alloc_t           pipe_trk_alloc,
+    input logic                 trk_pipe_replay_valid,
+    input trk_replay_t          trk_pipe_replay,
+    input logic                 pipe_trk_replay_ready,
+    input logic                 pipe_trk_search_valid_s1,
+    input trk_search_t          pipe_trk_search_s1,
+    input logic                 pipe_trk_update_valid_s4,
+    input trk_update_t          pipe_trk_update_s4,
+    input logic                 pipe_trk_search2_valid_s1,
+    input trk_search_t          pipe_trk_search2_s1,
+    input logic                 pipe_trk_update2_valid_s4,
+    input trk_update_t          pipe_trk_update2_s4,
+    input logic                 trk_pipe_swp_bi_avail_s3,
+    input logic                 swp_trk_sweep_active,
+    input logic                 trk_snp_alloc_valid,
+    input trk_idx_t             trk_snp_alloc_entry,
+    input logic                 trk_snp_start_valid,
+    input snp_start_t           trk_snp_start,
+    input logic           [1:0] trk_snp_relseen_valid,
+    input trk_vec_t       [1:0] trk_snp_relseen_entries,
+    input logic                 snp_trk_done_valid,
+    input snp_done_t            snp_trk_done,
+    input logic                 trk_mem_rd_valid,
+    input mem_rd_req_t          trk_mem_rd,
+    input logic                 mem_trk_rd_ready,
+    input logic                 mem_trk_rd_done_valid,
+    input mem_rd_done_t         mem_trk_rd_done,
+    input logic                 mem_trk_byp_wr_done_valid,
+    input trk_idx_t             mem_trk_byp_wr_done_entry,
+    input logic                 trk_byp_wr_go_valid,
+    input byp_go_t              trk_byp_wr_go,
+    input logic                 trk_rtr_rsp_valid,
+    input rtr_rsp_req_t         trk_rtr_rsp,
+    input logic                 rtr_trk_rsp_ready,
+    input logic                 rtr_trk_done_valid,
+    input trk_idx_t             rtr_trk_done_entry,
+    input llc_way_vec_t         trk_pipe_llc_pinned_s3,
+    input llc_way_vec_t         trk_pipe_llc_pinned2_s3,
+    input logic                 trk_llc_join_valid,
+    input llc_data_join_t       trk_llc_join,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ENTRY STATE
@@ -75,7 +79,15 @@ module rwz_trk_chk
     input logic                             sweep_birth,
     input logic                             kept_ready,
     input logic                             admit_valid_q,
-    input line_addr_t                       entry_line      [TRK_ENTRIES]
+    input line_addr_t                       entry_line      [TRK_ENTRIES],
+
+    // LLC
+    input trk_vec_t     later_busy,
+    input trk_vec_t     join_pending,
+    input trk_vec_t     pinned,
+    input llc_way_idx_t pinned_way   [TRK_ENTRIES],
+    input logic         bi_free_valid,
+    input trk_idx_t     bi_free_entry
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
@@ -511,6 +523,136 @@ module rwz_trk_chk
   read_load_needs_room :
   assert property (@(posedge clk) disable iff (checks_off)
     (read_load_onehot != '0) |-> (read_queued_q != 2'd2));
+
+  // LLC LATER OPS
+  trk_vec_t live_entries;
+  trk_vec_t freed_now;
+  trk_vec_t joined_q;  // later op joined, entry not yet freed
+  logic join_of_live;
+
+  assign live_entries = {bi_active, request_active | sweep_bi_entries};
+  assign freed_now = {
+    bi_free_valid ? (TRK_BI_RESERVED'(1) << BI_W'(bi_free_entry - TRK_W'(GENERAL)))
+                                    : TRK_BI_RESERVED'(0),
+    free_onehot
+  };
+  assign join_of_live = live_entries[trk_llc_join.entry] && later_busy[trk_llc_join.entry];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joined_q <= '0;
+    end else begin
+      joined_q <= (joined_q & ~freed_now)
+                | (trk_llc_join_valid ? (trk_vec_t'(1) << trk_llc_join.entry) : trk_vec_t'('0));
+    end
+  end
+
+  free_after_later_op :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (freed_now & (later_busy | join_pending)) == '0);
+
+  later_op_only_on_live_entries :
+  assert property (@(posedge clk) disable iff (checks_off)
+    ((later_busy | join_pending | pinned) & ~live_entries) == '0);
+
+  one_later_op_per_lookup :
+  assert property (@(posedge clk) disable iff (checks_off)
+    update_activate && pipe_trk_update_s4.llc.later |-> !later_busy[pipe_trk_update_s4.entry]);
+
+  join_names_entry_with_place :
+  assert property (@(posedge clk) disable iff (checks_off)
+    trk_llc_join_valid |-> join_of_live && !joined_q[trk_llc_join.entry]);
+
+  // An owner snooped on a hit decides its later op from the snoop's done, so it must snoop.
+  owner_hit_snoops :
+  assert property (@(posedge clk) disable iff (checks_off)
+    update_activate && (pipe_trk_update_s4.kind == OP_REQ) && pipe_trk_update_s4.llc.pin
+        && !pipe_trk_update_s4.llc.fill |-> pipe_trk_update_s4.snp_targets != '0);
+
+  later_op_of_piece_is_merge :
+  assert property (@(posedge clk) disable iff (checks_off)
+    update_activate && (pipe_trk_update_s4.kind == OP_BYP) && pipe_trk_update_s4.llc.later
+        |-> pipe_trk_update_s4.llc.pin && byp_write_q[pipe_trk_update_s4.entry]);
+
+  // PINNED WAYS OF A SEARCH
+  // Every pin registered at the start of S3 on the searched set is answered, and every answered
+  // way was pinned on that set by some entry since the search.
+  localparam int unsigned PIN_HISTORY = 3;
+
+  logic [1:0] search_valid_s2;
+  logic [1:0] search_valid_s3;
+  set_idx_t [1:0] search_set_s2;
+  set_idx_t [1:0] search_set_s3;
+  trk_vec_t pinned_history[PIN_HISTORY];
+  set_idx_t pinned_set_history[PIN_HISTORY][TRK_ENTRIES];
+  llc_way_idx_t pinned_way_history[PIN_HISTORY][TRK_ENTRIES];
+  llc_way_vec_t [1:0] pinned_answer;
+  llc_way_vec_t [1:0] pins_required;
+  llc_way_vec_t [1:0] pins_allowed;
+
+  always_comb begin
+    pinned_history[0] = pinned;
+    for (int i = 0; i < TRK_ENTRIES; i++) begin
+      pinned_set_history[0][i] = entry_line[i][LINE_SET_LSB+:SET_W];
+      pinned_way_history[0][i] = pinned_way[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      search_valid_s2 <= '0;
+      search_valid_s3 <= '0;
+      for (int k = 1; k < PIN_HISTORY; k++) begin
+        pinned_history[k] <= '0;
+      end
+    end else begin
+      search_valid_s2 <= {pipe_trk_search2_valid_s1, pipe_trk_search_valid_s1};
+      search_valid_s3 <= search_valid_s2;
+      for (int k = 1; k < PIN_HISTORY; k++) begin
+        pinned_history[k] <= pinned_history[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    search_set_s2 <= {
+      pipe_trk_search2_s1.line[LINE_SET_LSB+:SET_W], pipe_trk_search_s1.line[LINE_SET_LSB+:SET_W]
+    };
+    search_set_s3 <= search_set_s2;
+    for (int k = 1; k < PIN_HISTORY; k++) begin
+      pinned_set_history[k] <= pinned_set_history[k-1];
+      pinned_way_history[k] <= pinned_way_history[k-1];
+    end
+  end
+
+  assign pinned_answer = {trk_pipe_llc_pinned2_s3, trk_pipe_llc_pinned_s3};
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      pins_required[lane] = '0;
+      pins_allowed[lane]  = '0;
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        if (pinned[i] && (pinned_set_history[0][i] == search_set_s3[lane])) begin
+          pins_required[lane] |= llc_way_vec_t'(1) << pinned_way[i];
+        end
+        for (int k = 0; k < PIN_HISTORY; k++) begin
+          if (pinned_history[k][i] && (pinned_set_history[k][i] == search_set_s3[lane])) begin
+            pins_allowed[lane] |= llc_way_vec_t'(1) << pinned_way_history[k][i];
+          end
+        end
+      end
+    end
+  end
+
+  pinned_answer_complete :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (search_valid_s3[0] |-> (pins_required[0] & ~pinned_answer[0]) == '0)
+        and (search_valid_s3[1] |-> (pins_required[1] & ~pinned_answer[1]) == '0));
+
+  pinned_answer_only_pins_of_the_set :
+  assert property (@(posedge clk) disable iff (checks_off)
+    (search_valid_s3[0] |-> (pinned_answer[0] & ~pins_allowed[0]) == '0)
+        and (search_valid_s3[1] |-> (pinned_answer[1] & ~pins_allowed[1]) == '0));
 
   // HANDSHAKES
   replay_held :
