@@ -7,8 +7,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from trk_model import (
-    CONFIGS, OP_BYP, OP_REL, OP_REQ, OP_SWP, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, SWEEP_BI_MAX,
-    TrackerModel, layouts, pack, page_of, unpack,
+    CONFIGS, JOIN_MERGE, JOIN_READ, JOIN_WRITE, LLC_OP_FILL, LLC_OP_HIT_READ, LLC_OP_MERGE,
+    LLC_OP_WRITE, OP_BYP, OP_REL, OP_REQ, OP_SWP, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S,
+    SWEEP_BI_MAX, TrackerModel, layouts, pack, page_of, unpack,
 )
 
 REQ_CLEAN_UNIQUE = 2
@@ -22,7 +23,7 @@ def sub_array(line):
 class Bench:
     def __init__(self, dut, cfg, seed, lines, requests, release_rate, victim_rate, piece_rate=0.0,
                  release2_rate=0.0, sweep_rate=0.0, sweep_bi_rate=0.0, range_period=0,
-                 sweep_snoop_delay=(2, 30)):
+                 sweep_snoop_delay=(2, 30), llc_rate=0.0, llc_delay=(2, 16)):
         self.dut = dut
         self.cfg = cfg
         self.layout = layouts(cfg)
@@ -39,6 +40,12 @@ class Bench:
         self.sweep_bi_rate = sweep_bi_rate
         self.range_period = range_period
         self.sweep_snoop_delay = sweep_snoop_delay
+        self.llc_rate = llc_rate
+        self.llc_delay = llc_delay
+        self.llc_rd_queue = []  # (cycle, sub-array, done fields)
+        self.llc_wr_queue = []
+        self.kept_queue = []  # (cycle, index, entry, slot)
+        self.freed_pins = []  # (cycle, set, way) of pins that ended lately
         self.cycle = 0
         self.stages = {"s1": None, "s2": None, "s3": None, "s4": None}
         self.stages2 = {"s1": None, "s2": None, "s3": None, "s4": None}
@@ -70,7 +77,10 @@ class Bench:
              "releases", "releases2", "relseen2", "release_misses", "responses", "read_errors",
              "hazards", "hazards_from_birth_ahead", "pieces", "piece_writes", "sweep_passes",
              "sweep_births", "sweep_blocked", "sweep_full", "sweep_avail", "range_busy",
-             "range_checks", "late_frees", "sweeps", "kept_at_start", "bi_behind_sweep"], 0)
+             "range_checks", "late_frees", "sweeps", "kept_at_start", "bi_behind_sweep",
+             "pin_checks", "pinned_seen", "hit_reads", "fills", "owner_hits", "bi_pins",
+             "piece_hits", "piece_merges", "join_cancel", "join_read", "join_write", "join_merge",
+             "free_behind_later"], 0)
 
     def get(self, name):
         return int(getattr(self.dut, name).value)
@@ -141,9 +151,10 @@ class Bench:
                 break
         self.put("snp_trk_done_valid", int(self.snoop_done is not None))
         if self.snoop_done is not None:
-            _, entry, data = self.snoop_done
+            _, entry, data, dirty = self.snoop_done
             self.put("snp_trk_done", pack(self.layout["snp_done"],
-                                          {"entry": entry, "data_in_slot": data}))
+                                          {"entry": entry, "data_in_slot": data, "dirty": dirty}))
+        self.drive_llc()
         self.read_done = self.pop_due(self.memory_queue)
         self.put("mem_trk_rd_done_valid", int(self.read_done is not None))
         if self.read_done is not None:
@@ -168,6 +179,55 @@ class Bench:
         word = (pack(self.layout["range"], self.ranges[1]) << RANGE_W) | pack(
             self.layout["range"], self.ranges[0])
         self.put("rcfg_trk_range", word)
+
+    def drive_llc(self):
+        self.llc_rd_done = []
+        self.llc_wr_done = []
+        for name, queue, seen in (("rd", self.llc_rd_queue, self.llc_rd_done),
+                                  ("wr", self.llc_wr_queue, self.llc_wr_done)):
+            valid = 0
+            word = 0
+            for sub in range(2):
+                due = [x for x in queue if x[0] <= self.cycle and x[1] == sub]
+                if due:
+                    item = min(due, key=lambda x: x[0])
+                    queue.remove(item)
+                    seen.append(item[2])
+                    valid |= 1 << sub
+                    word |= pack(self.layout["llc_done"], item[2]) << (sub * self.done_w)
+            self.put(f"llc_trk_{name}_done_valid", valid)
+            self.put(f"llc_trk_{name}_done", word)
+        self.kept_done = []
+        valid = 0
+        word = 0
+        for index in range(2):
+            due = [x for x in self.kept_queue if x[0] <= self.cycle and x[1] == index]
+            if due:
+                item = min(due, key=lambda x: x[0])
+                self.kept_queue.remove(item)
+                self.kept_done.append(item)
+                valid |= 1 << index
+                word |= pack(self.layout["kept"], {"entry": item[2], "slot": item[3]}) << (
+                    index * self.kept_w)
+        self.put("mem_trk_wb_kept_valid", valid)
+        self.put("mem_trk_wb_kept", word)
+
+    @property
+    def done_w(self):
+        return sum(width for _, width in self.layout["llc_done"])
+
+    @property
+    def kept_w(self):
+        return sum(width for _, width in self.layout["kept"])
+
+    def llc_done_later(self, queue, line, kind, entry, pool, err=0, delay=None):
+        low, high = delay or self.llc_delay
+        queue.append((self.cycle + self.rng.randrange(low, high), sub_array(line),
+                      {"kind": kind, "pool": pool, "entry": entry, "slot": self.rng.randrange(64),
+                       "line": self.rng.getrandbits(4), "err": err}))
+
+    def llc_hit(self):
+        return self.rng.random() < self.llc_rate
 
     def new_ranges(self):
         for r in range(2):
@@ -208,6 +268,19 @@ class Bench:
             update.update(park=1)
             return update
         if op["kind"] == OP_BYP:
+            if self.llc_hit():
+                # a read that hit is read from the way and sent on by the memory master, which
+                # reports it as for R; a write that hit pins its way for the merge
+                update.update(llc_hit=1, llc_way=self.rng.randrange(8))
+                self.count["piece_hits"] += 1
+                if op["byp_write"]:
+                    update.update(llc_pin=1, llc_later=1)
+                else:
+                    update.update(llc_read_hit=1)
+                    self.llc_done_later(self.llc_rd_queue, op["line"], LLC_OP_HIT_READ,
+                                        op["entry"], 1, delay=(2, 6))
+                    self.memory_queue.append((self.cycle + self.rng.randrange(7, 25), op["entry"], 0))
+                return update
             read_s3 = int(not op["byp_write"] and self.rng.random() < 0.7)
             update.update(mem_read_s3=read_s3)
             if read_s3:
@@ -228,6 +301,22 @@ class Bench:
             rsp_opcode=rsp, need_data=need_data, mem_read_s3=int(need_data and not owner_snooped),
             owner_snooped=owner_snooped, owner=self.rng.randrange(self.cfg.cores),
             snp_opcode=self.rng.getrandbits(1), snp_targets=targets)
+        fill_from = None
+        if need_data and self.llc_hit():
+            update.update(llc_hit=1, llc_way=self.rng.randrange(8))
+            if owner_snooped:
+                update.update(llc_pin=1, llc_later=1)
+                self.count["owner_hits"] += 1
+            else:
+                update.update(llc_read_hit=1, mem_read_s3=0)
+                self.count["hit_reads"] += 1
+                self.llc_done_later(self.llc_rd_queue, op["line"], LLC_OP_HIT_READ, op["entry"],
+                                    1, err=int(self.rng.random() < 0.1))
+        elif need_data and not owner_snooped and self.llc_hit():
+            # a miss that allocates fills its way once R is in
+            update.update(llc_way=self.rng.randrange(8), llc_pin=1, llc_fill=1, llc_later=1)
+            self.count["fills"] += 1
+            fill_from = op["entry"]
         if need_victim:
             victim = self.victim_line(op)
             if victim is not None:
@@ -235,9 +324,17 @@ class Bench:
                               bi_targets=self.rng.randrange(1, 1 << self.cfg.cores),
                               bi_owned=self.rng.getrandbits(1),
                               bi_owner=self.rng.randrange(self.cfg.cores), bi_snp_opcode=1)
+        if need_victim and update.get("bi_valid") and self.llc_hit():
+            update.update(llc_bi_pin=1, llc_bi_way=self.rng.randrange(8))
+            self.count["bi_pins"] += 1
         if update["mem_read_s3"]:
-            self.memory_queue.append((self.cycle + self.rng.randrange(3, 25), op["entry"],
-                                      int(self.rng.random() < 0.1)))
+            due = self.cycle + self.rng.randrange(3, 25)
+            self.memory_queue.append((due, op["entry"], int(self.rng.random() < 0.1)))
+            if fill_from is not None:
+                low, high = self.llc_delay
+                self.llc_wr_queue.append((due + self.rng.randrange(low, high), sub_array(op["line"]),
+                                          {"kind": LLC_OP_FILL, "pool": 0, "entry": fill_from,
+                                           "slot": 0, "line": 0, "err": 0}))
         return update
 
     # S3 OUTCOME OF THE EMULATED SECOND LANE
@@ -261,6 +358,9 @@ class Bench:
                       bi_targets=self.rng.randrange(1, 1 << self.cfg.cores),
                       bi_owned=self.rng.getrandbits(1), bi_owner=self.rng.randrange(self.cfg.cores),
                       bi_sweep=1, bi_snp_opcode=self.rng.getrandbits(1))
+        if self.llc_hit():
+            update.update(llc_bi_pin=1, llc_bi_way=self.rng.randrange(8))
+            self.count["bi_pins"] += 1
         return update
 
     # STAGE A OF THE EMULATED PIPELINE
@@ -356,6 +456,9 @@ class Bench:
             self.count["hazards"] += hazard
             if bi_avail:
                 assert model.bi_allowed(op["entry"], update), f"cycle {self.cycle}: BI handed out"
+        self.check_pins(0, op)
+        if self.stages2["s3"] is not None and self.stages2["s3"]["kind"] == OP_REL:
+            self.check_pins(1, self.stages2["s3"])
         sweep_birth = update2 is not None and update2.get("bi_valid", 0) == 1
         if swp_avail:
             assert self.sweep_active, f"cycle {self.cycle}: sweep BI offered with no sweep active"
@@ -402,11 +505,21 @@ class Bench:
             assert self.snoop_clean[start["entry"]], f"cycle {self.cycle}: start without alloc"
             self.snoop_clean[start["entry"]] = False
             starts.append(start)
+            if not start["is_bi"]:
+                assert update is not None and update["entry"] == start["entry"]
+                keep = int(update["llc_pin"] and not update["llc_fill"])
+                assert start["llc_keep"] == keep, f"cycle {self.cycle}: request start keep flag"
             data = int(bool(start["want_data"]) and self.rng.random() < 0.6)
+            dirty = int((data or start["is_bi"]) and self.rng.random() < 0.5)
             delay = (2, 30)
             if start["is_bi"] and start["entry"] < self.cfg.general:
                 delay = self.sweep_snoop_delay
-            self.snoop_queue.append((self.cycle + self.rng.randrange(*delay), start["entry"], data))
+            due = self.cycle + self.rng.randrange(*delay)
+            self.snoop_queue.append((due, start["entry"], data, dirty))
+            if start["llc_keep"] and dirty:
+                # the memory master names the kept slot before or after the snoop's done
+                self.kept_queue.append((max(self.cycle + 1, due + self.rng.randrange(-6, 6)), 0,
+                                        start["entry"], self.rng.randrange(64)))
         read = None
         if self.get("trk_mem_rd_valid") and self.get("mem_trk_rd_ready"):
             read = unpack(self.layout["mem_rd"], self.get("trk_mem_rd"))
@@ -416,7 +529,17 @@ class Bench:
         go = None
         if self.get("trk_byp_wr_go_valid"):
             go = unpack(self.layout["go"], self.get("trk_byp_wr_go"))
-            self.write_queue.append((self.cycle + self.rng.randrange(2, 20), go["entry"]))
+            due = self.cycle + self.rng.randrange(2, 20)
+            if go["llc_keep"]:
+                # the memory master may still report both beats in, never after the kept slot
+                self.kept_queue.append((due, 1, go["entry"], self.rng.randrange(64)))
+                due -= self.rng.randrange(0, 2)
+            if not go["llc_keep"] or self.rng.random() < 0.5:
+                self.write_queue.append((due, go["entry"]))
+        join = None
+        if self.get("trk_llc_join_valid"):
+            join = unpack(self.layout["join"], self.get("trk_llc_join"))
+        bi_freed = self.get("bi_free_entry") if self.get("bi_free_valid") else None
         # an offer is chosen only for a core that could take it in the cycle it was chosen
         if self.get("trk_rtr_rsp_valid") and self.offer_open:
             core = unpack(self.layout["rsp"], self.get("trk_rtr_rsp"))["core"]
@@ -449,7 +572,7 @@ class Bench:
         if self.router_done is not None:
             model.router_done(self.router_done[1], self.cycle)
         if self.snoop_done is not None:
-            model.snoop_done(self.snoop_done[1], self.snoop_done[2], self.cycle)
+            model.snoop_done(*self.snoop_done[1:], self.cycle)
         if self.read_done is not None:
             model.read_done(self.read_done[1], self.read_done[2], self.cycle)
         if self.write_done is not None:
@@ -462,9 +585,20 @@ class Bench:
             model.response(rsp)
         for i in range(self.cfg.general):
             if freed >> i & 1:
-                if self.cycle > model.entries[i].done:
+                e = model.entries[i]
+                if self.cycle > e.done:
                     self.count["late_frees"] += 1
+                if e.later is not None and e.later.base_pending:
+                    self.count["free_behind_later"] += 1
+                if e.pin:
+                    self.freed_pins.append((self.cycle, self.cfg.set_of(e.line), e.pin_way))
                 model.free(i, self.cycle)
+        if bi_freed is not None:
+            b = model.bi_free(bi_freed, self.cycle)
+            if b.pin:
+                self.freed_pins.append((self.cycle, self.cfg.set_of(b.line), b.way))
+        # later ops end after the frees of this cycle, so a free ahead of its op's done fails
+        self.apply_llc(join)
         model.check_frees(self.cycle)
         if update is not None and update["kind"] in (OP_REQ, OP_BYP):
             if update.get("park"):
@@ -487,6 +621,51 @@ class Bench:
         if alloc is not None:
             model.alloc(alloc["entry"], alloc["core"], alloc["opcode"], alloc["id"], alloc["line"],
                         alloc["byp"], alloc["byp_write"], alloc["piece"])
+
+    def check_pins(self, lane, op):
+        """Pinned ways of the op's set: every pin registered now, and no way that was never pinned
+        apart from pins that ended since the op's search."""
+        if op is None:
+            return
+        name = "trk_pipe_llc_pinned_s3" if lane == 0 else "trk_pipe_llc_pinned2_s3"
+        seen = {w for w in range(8) if self.get(name) >> w & 1}
+        entry_set = self.cfg.set_of(op["line"])
+        expected = self.model.pins(entry_set)
+        self.freed_pins = [x for x in self.freed_pins if x[0] >= self.cycle - 3]
+        ended = {w for _, pin_set, w in self.freed_pins if pin_set == entry_set}
+        assert expected <= seen, f"cycle {self.cycle}: lane {lane} pins {seen}, model {expected}"
+        assert seen <= expected | ended, \
+            f"cycle {self.cycle}: lane {lane} pins {seen}, model {expected}, ended {ended}"
+        self.count["pin_checks"] += 1
+        self.count["pinned_seen"] += bool(expected)
+
+    def apply_llc(self, join):
+        model = self.model
+        for item in self.kept_done:
+            model.kept(item[2], item[3])
+        if join is not None:
+            model.join(join, self.cycle)
+            holder = model.holder(join["entry"])
+            line = holder.line
+            kind = join["kind"]
+            self.count[["join_cancel", "join_read", "join_write", "join_merge"][kind]] += 1
+            if kind == JOIN_WRITE:
+                self.llc_done_later(self.llc_wr_queue, line, LLC_OP_WRITE, join["entry"], 0)
+            elif kind == JOIN_READ:
+                self.llc_done_later(self.llc_rd_queue, line, LLC_OP_HIT_READ, join["entry"], 0,
+                                    err=int(self.rng.random() < 0.1))
+            elif kind == JOIN_MERGE:
+                # the data unit reports a merge on its read bus
+                queue = self.llc_rd_queue if self.rng.random() < 0.7 else self.llc_wr_queue
+                self.llc_done_later(queue, line, LLC_OP_MERGE, join["entry"], 0)
+                self.count["piece_merges"] += 1
+        for done in self.llc_rd_done:
+            if done["kind"] == LLC_OP_HIT_READ:
+                model.llc_read_done(done["entry"], done["pool"], done["err"], self.cycle)
+            else:
+                model.llc_write_done(done["entry"], done["kind"], self.cycle)
+        for done in self.llc_wr_done:
+            model.llc_write_done(done["entry"], done["kind"], self.cycle)
 
     def check_status(self):
         """Registered statuses reflect the model state of the cycle before."""
@@ -546,6 +725,7 @@ class Bench:
 def model_busy(bench):
     pending = any(bench.stages.values()) or bench.chosen is not None
     pending = pending or any(bench.stages2.values()) or bench.chosen2 is not None
+    pending = pending or bool(bench.llc_rd_queue or bench.llc_wr_queue or bench.kept_queue)
     return pending or bench.model.busy()
 
 
@@ -558,7 +738,9 @@ def quiet_inputs(dut):
         getattr(dut, name).value = 0
     for name in ["pipe_trk_alloc", "pipe_trk_search_s1", "pipe_trk_update_s4",
                  "pipe_trk_search2_s1", "pipe_trk_update2_s4", "snp_trk_done", "mem_trk_rd_done",
-                 "mem_trk_byp_wr_done_entry", "rtr_trk_done_entry", "rcfg_trk_range"]:
+                 "mem_trk_byp_wr_done_entry", "rtr_trk_done_entry", "rcfg_trk_range",
+                 "mem_trk_wb_kept_valid", "mem_trk_wb_kept", "llc_trk_rd_done_valid",
+                 "llc_trk_rd_done", "llc_trk_wr_done_valid", "llc_trk_wr_done"]:
         getattr(dut, name).value = 0
 
 
@@ -668,6 +850,43 @@ async def everything_mixed(dut):
 
 
 @cocotb.test()
+async def llc_requests(dut):
+    """Hit reads, fills and owner snoops on a hit pin ways of few sets, and join their later ops."""
+    await reset(dut)
+    bench = make_bench(dut, seed=21, line_count=6, requests=2500, release_rate=0.1,
+                       victim_rate=0.2, release2_rate=0.3, llc_rate=0.6)
+    await bench.run(limit=80000)
+    count = bench.count
+    assert count["hit_reads"] > 100 and count["fills"] > 100 and count["owner_hits"] > 100
+    assert count["join_read"] > 20 and count["join_write"] > 20 and count["join_cancel"] > 20
+    assert count["pinned_seen"] > 500, "searches seldom found a pinned way"
+
+
+@cocotb.test()
+async def llc_bis_and_pieces(dut):
+    """BIs and sweep BIs that hit keep their dirty data, and bypass pieces that hit merge."""
+    await reset(dut)
+    bench = make_bench(dut, seed=22, line_count=8, requests=2500, release_rate=0.05,
+                       victim_rate=0.5, piece_rate=0.4, release2_rate=0.2, sweep_rate=0.4,
+                       sweep_bi_rate=0.6, llc_rate=0.5)
+    await bench.run(limit=100000)
+    count = bench.count
+    assert count["bi_pins"] > 100 and count["piece_hits"] > 100
+    assert count["join_merge"] > 50 and count["join_write"] > 50 and count["join_cancel"] > 50
+
+
+@cocotb.test()
+async def llc_slow_later_ops(dut):
+    """Later ops that finish long after the response: entries free only after their done."""
+    await reset(dut)
+    bench = make_bench(dut, seed=23, line_count=5, requests=1500, release_rate=0.1,
+                       victim_rate=0.4, piece_rate=0.3, release2_rate=0.2, sweep_rate=0.3,
+                       sweep_bi_rate=0.5, range_period=97, llc_rate=0.7, llc_delay=(20, 80))
+    await bench.run(limit=120000)
+    assert bench.count["free_behind_later"] > 50, "few entries waited for their later op"
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset with entries in every state, then a request in the first cycle after reset."""
     await reset(dut)
@@ -686,7 +905,8 @@ async def reset_mid_traffic(dut):
         for name in ["trk_pipe_replay_valid", "trk_snp_alloc_valid", "trk_snp_start_valid",
                      "trk_snp_relseen_valid", "trk_mem_rd_valid", "trk_rtr_rsp_valid",
                      "trk_pipe_hazard_s3", "trk_byp_wr_go_valid", "trk_pipe_swp_bi_avail_s3",
-                     "trk_rcfg_range_busy", "trk_rcfg_req_cores", "trk_rcfg_snp_cores"]:
+                     "trk_rcfg_range_busy", "trk_rcfg_req_cores", "trk_rcfg_snp_cores",
+                     "trk_llc_join_valid"]:
             assert int(getattr(dut, name).value) == 0, f"{name} raised during reset"
         assert dut.u_chk.trk_idle.value, "tracker busy during reset"
         await FallingEdge(dut.clk)

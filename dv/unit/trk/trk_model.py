@@ -11,12 +11,24 @@ RSP_DATA_E, RSP_DATA_S, RSP_COMP_E = 0, 1, 2
 SNP_SHARED, SNP_INVALID = 0, 1
 FREE, WAITING, PARKED, ACTIVE, SWEEP = "free", "waiting", "parked", "active", "sweep"
 BI_RESERVED = 4
+WB_SLOT_W = 6
+LLC_WAY_W = 3
+LLC_OP_HIT_READ, LLC_OP_VICTIM_READ, LLC_OP_WRITE, LLC_OP_FILL, LLC_OP_MERGE = range(5)
+JOIN_CANCEL, JOIN_READ, JOIN_WRITE, JOIN_MERGE = range(4)
 
 
 @dataclass
 class Config:
     cores: int
     entries: int
+    sets: int
+
+    @property
+    def set_w(self):
+        return (self.sets - 1).bit_length()
+
+    def set_of(self, line):
+        return (line >> 1) & (self.sets - 1)
 
     @property
     def core_w(self):
@@ -31,13 +43,15 @@ class Config:
         return self.entries - BI_RESERVED
 
 
-CONFIGS = {"formal": Config(cores=4, entries=16), "full": Config(cores=16, entries=64),
-           "layout": Config(cores=16, entries=64)}
+CONFIGS = {"formal": Config(cores=4, entries=16, sets=4),
+           "full": Config(cores=16, entries=64, sets=1024),
+           "layout": Config(cores=16, entries=64, sets=256)}
 
 
 def layouts(cfg):
     """Packed struct layouts, most significant field first."""
     tw, cw, nc = cfg.trk_w, cfg.core_w, cfg.cores
+    llc_line_w = cfg.set_w - 1 + LLC_WAY_W
     return {
         "alloc": [("entry", tw), ("byp", 1), ("byp_write", 1), ("piece", PIECE_W), ("core", cw),
                   ("opcode", 2), ("id", REQ_ID_W), ("line", LINE_W)],
@@ -48,17 +62,24 @@ def layouts(cfg):
             ("owner_snooped", 1), ("owner", cw), ("snp_opcode", 1), ("snp_targets", nc),
             ("bi_valid", 1), ("bi_line", LINE_W), ("bi_targets", nc), ("bi_owned", 1),
             ("bi_owner", cw), ("bi_sweep", 1), ("bi_snp_opcode", 1), ("rel_core", cw),
-            ("rel_hit", 1),
+            ("rel_hit", 1), ("llc_hit", 1), ("llc_way", LLC_WAY_W), ("llc_read_hit", 1),
+            ("llc_pin", 1), ("llc_fill", 1), ("llc_later", 1), ("llc_bi_pin", 1),
+            ("llc_bi_way", LLC_WAY_W), ("llc_rel_keep", 1),
         ],
         "snp_start": [
             ("entry", tw), ("is_bi", 1), ("line", LINE_W), ("opcode", 1), ("targets", nc),
-            ("owner_snooped", 1), ("owner", cw), ("want_data", 1),
+            ("owner_snooped", 1), ("owner", cw), ("want_data", 1), ("llc_keep", 1),
         ],
         "snp_done": [("entry", tw), ("data_in_slot", 1), ("dirty", 1)],
-        "mem_rd": [("entry", tw), ("byp", 1), ("piece", PIECE_W), ("line", LINE_W)],
+        "mem_rd": [("entry", tw), ("byp", 1), ("piece", PIECE_W), ("line", LINE_W),
+                   ("llc_hit", 1)],
         "mem_done": [("entry", tw), ("err", 1)],
         "rsp": [("entry", tw), ("core", cw), ("opcode", 2), ("id", REQ_ID_W), ("err", 1)],
-        "go": [("piece", PIECE_W), ("entry", tw)],
+        "go": [("piece", PIECE_W), ("entry", tw), ("llc_keep", 1)],
+        "llc_done": [("kind", 3), ("pool", 1), ("entry", tw), ("slot", WB_SLOT_W),
+                     ("line", llc_line_w), ("err", 1)],
+        "kept": [("entry", tw), ("slot", WB_SLOT_W)],
+        "join": [("entry", tw), ("kind", 2), ("slot", WB_SLOT_W)],
         "range": [("valid", 1), ("base", 28), ("limit", 28)],
     }
 
@@ -111,6 +132,21 @@ class Entry:
     started: bool = False
     parks: int = 0
     replays: int = 0
+    pin: bool = False
+    pin_way: int = 0
+    merge: bool = False  # write piece that hit, completes on its merge
+    later: "Later" = None
+
+
+@dataclass
+class Later:
+    """An entry's one later LLC op: what it is, what it joins as, and whether it is over."""
+    kind: str  # fill, owner, merge or bi
+    open: bool = True
+    join: int = -1  # join kind once the data or answer is in
+    slot: int = -1  # kept slot once the memory master names it
+    joined: bool = False
+    base_pending: bool = False  # the entry's own completion came first
 
 
 @dataclass
@@ -119,6 +155,17 @@ class Bi:
     targets: int = 0
     opcode: int = SNP_INVALID
     entry: int = -1  # learned when its snoop starts
+    pin: bool = False
+    way: int = 0
+    ended: bool = False
+    later: Later = None
+    done: int = -1
+
+
+@dataclass
+class Pin:
+    entry_set: int
+    way: int
 
 
 @dataclass
@@ -182,6 +229,21 @@ class TrackerModel:
         general |= set(self.sweep_bis(line))
         return general, len([b for b in self.bis if b.line == line])
 
+    def pins(self, entry_set):
+        """Ways of a set pinned by entries, as registered now."""
+        ways = {e.pin_way for e in self.entries.values()
+                if e.state in (ACTIVE, SWEEP) and e.pin and self.cfg.set_of(e.line) == entry_set}
+        ways |= {b.way for b in self.bis if b.pin and self.cfg.set_of(b.line) == entry_set}
+        return ways
+
+    def holder(self, entry):
+        """The entry or BI that a tracker entry number names."""
+        if entry < self.cfg.general:
+            return self.entries[entry]
+        bis = [b for b in self.bis if b.entry == entry]
+        assert len(bis) == 1, f"entry {entry} names no BI"
+        return bis[0]
+
     def live_lines(self):
         lines = [e.line for e in self.entries.values() if e.state != FREE]
         return lines + [b.line for b in self.bis]
@@ -238,19 +300,35 @@ class TrackerModel:
         e.read_s3 = bool(u["mem_read_s3"])
         e.snp_busy = u["snp_targets"] != 0
         e.targets = u["snp_targets"]
+        # a hit read takes the place of the memory read
+        e.read_s3 = e.read_s3 or bool(u["llc_read_hit"])
         e.mem_busy = e.read_s3
+        e.pin = bool(u["llc_pin"])
+        e.pin_way = u["llc_way"]
+        e.merge = bool(e.byp and e.byp_write and u["llc_pin"])
+        if u["llc_later"]:
+            kind = "fill" if u["llc_fill"] else "merge" if e.merge else "owner"
+            e.later = Later(kind, join=JOIN_MERGE if e.merge else -1)
+        else:
+            e.later = None
         if e.byp:
             e.read_wanted = not e.byp_write and not e.read_s3
             e.go_due = e.byp_write
         if u["bi_valid"]:
-            self.bis.append(Bi(u["bi_line"], u["bi_targets"], u["bi_snp_opcode"]))
+            pin = bool(u["llc_bi_pin"])
+            self.bis.append(Bi(u["bi_line"], u["bi_targets"], u["bi_snp_opcode"], pin=pin,
+                               way=u["llc_bi_way"], later=Later("bi") if pin else None))
 
     def sweep_birth(self, entry, u):
         e = self.entries[entry]
         assert e.state == FREE, f"sweep BI born in entry {entry} ({e.state})"
         assert self.sweep_count() < SWEEP_BI_MAX, "too many sweep BIs"
         self.entries[entry] = Entry(SWEEP, u["bi_line"], u["bi_owner"], targets=u["bi_targets"])
-        self.entries[entry].opcode = u["bi_snp_opcode"]
+        e = self.entries[entry]
+        e.opcode = u["bi_snp_opcode"]
+        e.pin = bool(u["llc_bi_pin"])
+        e.pin_way = u["llc_bi_way"]
+        e.later = Later("bi") if e.pin else None
 
     def bi_started(self, start):
         entry, line = start["entry"], start["line"]
@@ -262,30 +340,117 @@ class TrackerModel:
             e = self.entries[entry]
             assert e.state == SWEEP and not e.started and e.line == line, f"sweep start {entry}"
             assert start["opcode"] == e.opcode and start["targets"] == e.targets
+            assert start["llc_keep"] == int(e.later is not None), f"sweep start {entry} keep flag"
             e.started = True
             return
         bis = [b for b in self.bis if b.line == line and b.entry < 0]
         assert len(bis) == 1, f"BI start for line {line:#x} without a BI"
         assert start["opcode"] == bis[0].opcode, "BI snoop opcode"
+        assert start["llc_keep"] == int(bis[0].pin), f"BI start {entry} keep flag"
         bis[0].entry = entry
 
-    def snoop_done(self, entry, data_in_slot, cycle):
+    def snoop_done(self, entry, data_in_slot, dirty, cycle):
         if entry >= self.cfg.general:
             bis = [b for b in self.bis if b.entry == entry]
             assert len(bis) == 1, f"snoop done of unknown BI entry {entry}"
-            self.bis.remove(bis[0])
+            b = bis[0]
+            assert not b.ended
+            b.ended = True
+            if b.later is not None:
+                b.later.join = JOIN_WRITE if dirty else JOIN_CANCEL
+            else:
+                b.done = cycle
             return
         e = self.entries[entry]
         if e.state == SWEEP:
             assert e.started and e.done < 0
-            e.done = cycle
+            if e.later is not None:
+                e.later.join = JOIN_WRITE if dirty else JOIN_CANCEL
+            self.complete_base(e, cycle)
             return
         assert e.state == ACTIVE and e.snp_busy
         e.snp_busy = False
         if data_in_slot:
             e.data_ok = True
-        elif e.need_data and not e.read_s3:
+        if e.later is not None and e.later.kind == "owner":
+            # an owner snooped on a hit: its dirty data goes into the way, and without data the
+            # line is read from the way
+            if dirty:
+                e.later.join = JOIN_WRITE
+            elif e.need_data and not data_in_slot:
+                e.later.join = JOIN_READ
+                e.mem_busy = True
+            else:
+                e.later.join = JOIN_CANCEL
+        elif not data_in_slot and e.need_data and not e.read_s3:
             e.read_wanted = True
+
+    # LLC EVENTS
+    def complete_base(self, e, cycle):
+        if e.later is not None and e.later.open:
+            e.later.base_pending = True
+        else:
+            e.done = cycle
+
+    def complete_later(self, holder, cycle):
+        later = holder.later
+        assert later.open, "later op done twice"
+        later.open = False
+        if isinstance(holder, Bi):
+            if holder.ended:
+                holder.done = cycle
+        elif later.base_pending or later.kind == "merge":
+            holder.done = cycle
+
+    def kept(self, entry, slot):
+        holder = self.holder(entry)
+        assert holder.later is not None and holder.later.slot < 0, f"kept slot for entry {entry}"
+        holder.later.slot = slot
+
+    def join(self, j, cycle):
+        holder = self.holder(j["entry"])
+        later = holder.later
+        assert later is not None and later.open and not later.joined, \
+            f"cycle {cycle}: join of entry {j['entry']} with no later op waiting"
+        assert later.join >= 0, f"cycle {cycle}: join of entry {j['entry']} before its answer"
+        assert j["kind"] == later.join, f"cycle {cycle}: join kind {j['kind']}, model {later.join}"
+        if later.join in (JOIN_WRITE, JOIN_MERGE):
+            assert later.slot >= 0, f"cycle {cycle}: join of entry {j['entry']} before its slot"
+            assert j["slot"] == later.slot, f"cycle {cycle}: join slot {j['slot']}, model {later.slot}"
+        later.joined = True
+        if later.join == JOIN_CANCEL:
+            self.complete_later(holder, cycle)
+
+    def llc_read_done(self, entry, pool, err, cycle):
+        if entry >= self.cfg.general:
+            raise AssertionError(f"hit read of BI entry {entry}")
+        e = self.entries[entry]
+        assert e.state == ACTIVE and e.mem_busy, f"hit read of entry {entry} not waiting"
+        if e.byp:
+            return
+        e.mem_busy = False
+        e.data_ok = True
+        e.err |= bool(err)
+        if not pool:
+            assert e.later is not None and e.later.joined and e.later.join == JOIN_READ
+            self.complete_later(e, cycle)
+
+    def llc_write_done(self, entry, kind, cycle):
+        holder = self.holder(entry)
+        later = holder.later
+        assert later is not None and later.open, f"write done of entry {entry} with no later op"
+        if kind == LLC_OP_FILL:
+            assert later.kind == "fill"
+        else:
+            expected = JOIN_MERGE if kind == LLC_OP_MERGE else JOIN_WRITE
+            assert later.joined and later.join == expected, f"write done {kind} of entry {entry}"
+        self.complete_later(holder, cycle)
+
+    def bi_free(self, entry, cycle):
+        b = self.holder(entry)
+        assert b.ended and (b.later is None or not b.later.open), f"BI entry {entry} freed early"
+        self.bis.remove(b)
+        return b
 
     def read_issued(self, read):
         e = self.entries[read["entry"]]
@@ -303,19 +468,22 @@ class TrackerModel:
         e.data_ok = True
         e.err |= bool(err)
         if e.byp:
-            e.done = cycle
+            self.complete_base(e, cycle)
 
     def write_go(self, go):
         e = self.entries[go["entry"]]
         assert e.state == ACTIVE and e.byp_write and e.go_due, f"write go of entry {go['entry']}"
         assert go["piece"] == e.piece
+        assert go["llc_keep"] == int(e.merge), f"write go keep flag of entry {go['entry']}"
         e.go_due = False
         e.go_seen = True
 
     def write_done(self, entry, cycle):
         e = self.entries[entry]
         assert e.state == ACTIVE and e.go_seen and e.done < 0
-        e.done = cycle
+        # a piece that hit completes on its merge, whatever the memory master reports
+        if not e.merge:
+            self.complete_base(e, cycle)
 
     def response(self, rsp):
         e = self.entries[rsp["entry"]]
@@ -330,11 +498,12 @@ class TrackerModel:
     def router_done(self, entry, cycle):
         e = self.entries[entry]
         assert e.state == ACTIVE and e.rsp_sent and e.done < 0
-        e.done = cycle
+        self.complete_base(e, cycle)
 
     def free(self, entry, cycle):
         e = self.entries[entry]
         assert e.state in (ACTIVE, SWEEP) and e.done >= 0, f"free of entry {entry} not complete"
+        assert e.later is None or not e.later.open, f"free of entry {entry} with its later op open"
         e.state = FREE
         e.done = -1
 
@@ -342,6 +511,9 @@ class TrackerModel:
         for i, e in self.entries.items():
             if e.done >= 0:
                 assert cycle - e.done < bound, f"entry {i} complete at {e.done}, not freed"
+        for b in self.bis:
+            if b.done >= 0:
+                assert cycle - b.done < bound, f"BI entry {b.entry} complete at {b.done}, not freed"
 
     def busy(self):
         return any(e.state != FREE for e in self.entries.values()) or bool(self.bis)
