@@ -488,6 +488,73 @@ the 60 entries' flags. It offers the response to the router only for a core
 whose output buffer can take it, and frees the entry when the core accepts the
 last beat.
 
+LLC pins and later ops
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every entry, the reserved BI entries included, has an LLC pin bit and way. The
+S4 update writes them for the entry that activates (``llc.pin``), for the BI
+that it creates (``llc.bi_pin``) and for a sweep BI of the second lane. The
+pinned set is the set of the entry's line, and the pin ends when the entry
+frees.
+
+Each lane's search also returns the pinned ways of its set
+(``trk_pipe_llc_pinned_s3`` and ``trk_pipe_llc_pinned2_s3``), with the same
+timing as the hazard answer. S1 compares the set of every pinned entry, as the
+CAM compares lines. S2 collects the ways of the matching entries, adds the
+pins written by the S4 updates of the S1 and S2 cycles, and registers the
+answer for S3. The answer therefore holds every pin of the set as registered
+at the start of S3, and a pin that ended since the search may still show. The
+pipeline adds the pins of the op directly ahead and those made in its own S3.
+
+An entry whose update sets ``llc.later`` has exactly one later op, which it
+joins to the data unit on ``trk_llc_join`` once its data or answer is in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Entry
+     - Join
+     - Ends on
+   * - Request that fills
+     - None, the fill buffer joins the fill
+     - Write done of the fill
+   * - Request that snoops an owner on a hit
+     - WRITE with the kept slot after a done with dirty data, READ after a
+       done without data when the line is needed, otherwise CANCEL
+     - Write done, the hit read's done, or the cancel
+   * - BI that hit
+     - WRITE with the kept slot after a done with dirty data, otherwise
+       CANCEL
+     - Write done or the cancel
+   * - Bypass write piece that hit
+     - MERGE with the kept slot
+     - Merge done
+
+The snoop's done and the memory master's note of the kept slot
+(``mem_trk_wb_kept``) come in either order, and a WRITE or MERGE waits for
+both. Joins leave from a register, one per cycle, lowest entry first. A done
+ends the later op only when it names the entry and comes from the entry's own
+place (``pool`` clear). The data unit reports a merge with its read done, and
+the tracker takes a merge done from either bus.
+
+An entry frees only after its later op has ended, and a cancel ends it in the
+cycle in which the join leaves. A request therefore frees once the requester
+has taken its response and its later op has ended, a BI once its snoops and
+its later op are done, and a write piece that hit on its merge done alone (a
+``mem_trk_byp_wr_done`` for it is ignored). While a BI waits for its write,
+its targets still count in ``trk_rcfg_snp_cores``.
+
+A request with ``llc.read_hit`` takes the hit read's done
+(``llc_trk_rd_done``, kind HIT_READ) as it would take ``mem_trk_rd_done``,
+and its error flag goes into the response. Its snoop start asks for no data,
+and an answer without data starts no memory read. A bypass read piece that hit
+still completes on ``mem_trk_rd_done``, which the memory master sends once it
+has passed the line on. The snoop start of a request that snoops an owner on a
+hit, and of a BI that hit, carries ``llc_keep``, and the snoop engine marks
+the entry's dirty beats with it. ``trk_byp_wr_go.llc_keep`` marks a write
+piece that hit.
+
 Reconfiguration status
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1183,6 +1250,11 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - trk, pipe
      - level
      - A general entry may be taken by a sweep BI this cycle
+   * - ``trk_pipe_llc_pinned_s3``, ``trk_pipe_llc_pinned2_s3``
+     - trk, pipe
+     - level
+     - LLC ways of the searched set pinned by entries, for the op of each
+       lane in S3
    * - ``pipe_trk_update_s4``
      - pipe, trk
      - always taken
@@ -1280,6 +1352,11 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - mem, trk
      - always taken
      - Both beats of a write piece are in the writeback buffer
+   * - ``mem_trk_wb_kept[1:0]``
+     - mem, trk
+     - always taken
+     - A kept slot holds its whole line, with its entry (index 0 snoop data,
+       1 bypass data)
    * - ``mem_byp_b``
      - mem, bypass
      - always taken
