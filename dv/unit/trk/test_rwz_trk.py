@@ -80,7 +80,7 @@ class Bench:
              "range_checks", "late_frees", "sweeps", "kept_at_start", "bi_behind_sweep",
              "pin_checks", "pinned_seen", "hit_reads", "fills", "owner_hits", "bi_pins",
              "piece_hits", "piece_merges", "join_cancel", "join_read", "join_write", "join_merge",
-             "free_behind_later"], 0)
+             "free_behind_later", "empty_bis"], 0)
 
     def get(self, name):
         return int(getattr(self.dut, name).value)
@@ -226,6 +226,13 @@ class Bench:
                       {"kind": kind, "pool": pool, "entry": entry, "slot": self.rng.randrange(64),
                        "line": self.rng.getrandbits(4), "err": err}))
 
+    def bi_targets(self):
+        # with the slice on, a few BIs have nothing to snoop and give their place back at once
+        if self.llc_rate and self.rng.random() < 0.1:
+            self.count["empty_bis"] += 1
+            return 0
+        return self.rng.randrange(1, 1 << self.cfg.cores)
+
     def llc_hit(self):
         return self.rng.random() < self.llc_rate
 
@@ -320,8 +327,7 @@ class Bench:
         if need_victim:
             victim = self.victim_line(op)
             if victim is not None:
-                update.update(bi_valid=1, bi_line=victim,
-                              bi_targets=self.rng.randrange(1, 1 << self.cfg.cores),
+                update.update(bi_valid=1, bi_line=victim, bi_targets=self.bi_targets(),
                               bi_owned=self.rng.getrandbits(1),
                               bi_owner=self.rng.randrange(self.cfg.cores), bi_snp_opcode=1)
         if need_victim and update.get("bi_valid") and self.llc_hit():
@@ -354,8 +360,7 @@ class Bench:
                  and not (s4 is not None and s4.get("bi_valid") and s4["bi_line"] == line)]
         if not lines:
             return update
-        update.update(bi_valid=1, bi_line=self.rng.choice(lines),
-                      bi_targets=self.rng.randrange(1, 1 << self.cfg.cores),
+        update.update(bi_valid=1, bi_line=self.rng.choice(lines), bi_targets=self.bi_targets(),
                       bi_owned=self.rng.getrandbits(1), bi_owner=self.rng.randrange(self.cfg.cores),
                       bi_sweep=1, bi_snp_opcode=self.rng.getrandbits(1))
         if self.llc_hit():
@@ -540,6 +545,11 @@ class Bench:
         if self.get("trk_llc_join_valid"):
             join = unpack(self.layout["join"], self.get("trk_llc_join"))
         bi_freed = self.get("bi_free_entry") if self.get("bi_free_valid") else None
+        birth_entry = self.get("birth_entry")
+        # BIs that end without a snoop, seen inside the tracker since no port shows them
+        empty = [self.cfg.general + i for i in range(4) if self.get("bi_ended") >> i & 1
+                 and not (self.snoop_done is not None and self.snoop_done[1] == self.cfg.general + i)]
+        empty += [i for i in range(self.cfg.general) if self.get("sweep_empty_onehot") >> i & 1]
         # an offer is chosen only for a core that could take it in the cycle it was chosen
         if self.get("trk_rtr_rsp_valid") and self.offer_open:
             core = unpack(self.layout["rsp"], self.get("trk_rtr_rsp"))["core"]
@@ -573,6 +583,8 @@ class Bench:
             model.router_done(self.router_done[1], self.cycle)
         if self.snoop_done is not None:
             model.snoop_done(*self.snoop_done[1:], self.cycle)
+        for entry in empty:
+            model.bi_empty(entry, self.cycle)
         if self.read_done is not None:
             model.read_done(self.read_done[1], self.read_done[2], self.cycle)
         if self.write_done is not None:
@@ -608,7 +620,8 @@ class Bench:
                 self.count["births"] += 1
                 self.count["bi_blocked"] += bool(model.line_holders(update["bi_line"]))
                 self.count["bi_behind_sweep"] += bool(model.sweep_bis(update["bi_line"]))
-            model.update({k: update.get(k, 0) for k in self.layout["update_names"]}, self.cycle)
+            model.update({k: update.get(k, 0) for k in self.layout["update_names"]}, self.cycle,
+                         birth_entry)
         if sweep_birth:
             assert bin(kept).count("1") == 1, f"cycle {self.cycle}: sweep birth without kept entry"
             entry = kept.bit_length() - 1
@@ -873,6 +886,7 @@ async def llc_bis_and_pieces(dut):
     count = bench.count
     assert count["bi_pins"] > 100 and count["piece_hits"] > 100
     assert count["join_merge"] > 50 and count["join_write"] > 50 and count["join_cancel"] > 50
+    assert count["empty_bis"] > 20, "too few BIs with nothing to snoop"
 
 
 @cocotb.test()

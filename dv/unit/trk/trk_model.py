@@ -154,7 +154,8 @@ class Bi:
     line: int
     targets: int = 0
     opcode: int = SNP_INVALID
-    entry: int = -1  # learned when its snoop starts
+    entry: int = -1  # reserved entry that the tracker gave it
+    started: bool = False
     pin: bool = False
     way: int = 0
     ended: bool = False
@@ -282,7 +283,7 @@ class TrackerModel:
         assert e.replays == e.parks, f"entry {entry} replayed {e.replays} times for {e.parks} parks"
         e.state = WAITING
 
-    def update(self, u, cycle):
+    def update(self, u, cycle, bi_entry=-1):
         e = self.entries[u["entry"]]
         assert e.state == WAITING
         assert (u["kind"] == OP_BYP) == e.byp, f"update kind {u['kind']} for entry {u['entry']}"
@@ -316,8 +317,10 @@ class TrackerModel:
             e.go_due = e.byp_write
         if u["bi_valid"]:
             pin = bool(u["llc_bi_pin"])
-            self.bis.append(Bi(u["bi_line"], u["bi_targets"], u["bi_snp_opcode"], pin=pin,
-                               way=u["llc_bi_way"], later=Later("bi") if pin else None))
+            assert bi_entry >= self.cfg.general, f"BI born in entry {bi_entry}"
+            assert not any(b.entry == bi_entry for b in self.bis), f"BI entry {bi_entry} in use"
+            self.bis.append(Bi(u["bi_line"], u["bi_targets"], u["bi_snp_opcode"], entry=bi_entry,
+                               pin=pin, way=u["llc_bi_way"], later=Later("bi") if pin else None))
 
     def sweep_birth(self, entry, u):
         e = self.entries[entry]
@@ -334,7 +337,7 @@ class TrackerModel:
         entry, line = start["entry"], start["line"]
         assert not self.line_holders(line), f"BI on line {line:#x} snooped before its request freed"
         snooping = [i for i in self.sweep_bis(line) if i != entry and self.entries[i].started]
-        snooping += [b.entry for b in self.bis if b.line == line and b.entry >= 0]
+        snooping += [b.entry for b in self.bis if b.line == line and b.started]
         assert not snooping, f"BI on line {line:#x} snooped while BI entry {snooping[0]} of the line still snoops"
         if entry < self.cfg.general:
             e = self.entries[entry]
@@ -343,11 +346,32 @@ class TrackerModel:
             assert start["llc_keep"] == int(e.later is not None), f"sweep start {entry} keep flag"
             e.started = True
             return
-        bis = [b for b in self.bis if b.line == line and b.entry < 0]
-        assert len(bis) == 1, f"BI start for line {line:#x} without a BI"
+        bis = [b for b in self.bis if b.entry == entry]
+        assert len(bis) == 1 and bis[0].line == line and not bis[0].started, \
+            f"BI start for line {line:#x} in entry {entry} without its BI"
         assert start["opcode"] == bis[0].opcode, "BI snoop opcode"
+        assert start["targets"] == bis[0].targets, "BI snoop targets"
         assert start["llc_keep"] == int(bis[0].pin), f"BI start {entry} keep flag"
-        bis[0].entry = entry
+        bis[0].started = True
+
+    def bi_empty(self, entry, cycle):
+        """A BI with no target ends without a snoop, once no request holds its line."""
+        if entry < self.cfg.general:
+            e = self.entries[entry]
+            assert e.state == SWEEP and e.targets == 0 and e.done < 0, f"empty sweep BI {entry}"
+            assert not self.line_holders(e.line), f"empty sweep BI {entry} ended before its request"
+            if e.later is not None:
+                e.later.join = JOIN_CANCEL
+            self.complete_base(e, cycle)
+            return
+        b = self.holder(entry)
+        assert b.targets == 0 and not b.ended, f"empty BI {entry}"
+        assert not self.line_holders(b.line), f"empty BI {entry} ended before its request"
+        b.ended = True
+        if b.later is not None:
+            b.later.join = JOIN_CANCEL
+        else:
+            b.done = cycle
 
     def snoop_done(self, entry, data_in_slot, dirty, cycle):
         if entry >= self.cfg.general:
