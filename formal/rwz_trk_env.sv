@@ -92,6 +92,7 @@ module rwz_trk_env
       .pipe_trk_search_s1       (search_s1),
       .trk_pipe_hazard_s3       (trk_pipe_hazard_s3),
       .trk_pipe_bi_avail_s3     (trk_pipe_bi_avail_s3),
+      .trk_pipe_llc_pinned_s3   (),
       .pipe_trk_update_valid_s4 (update_valid_s4),
       .pipe_trk_update_s4       (update_s4),
       .pipe_trk_search2_valid_s1(1'b0),
@@ -99,6 +100,7 @@ module rwz_trk_env
       .pipe_trk_update2_valid_s4(1'b0),
       .pipe_trk_update2_s4      ('0),
       .trk_pipe_swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3),
+      .trk_pipe_llc_pinned2_s3  (),
       .trk_snp_alloc_valid      (trk_snp_alloc_valid),
       .trk_snp_alloc_entry      (trk_snp_alloc_entry),
       .trk_snp_start_valid      (trk_snp_start_valid),
@@ -115,6 +117,14 @@ module rwz_trk_env
       .mem_trk_rd_done          (read_done),
       .mem_trk_byp_wr_done_valid(write_done_valid),
       .mem_trk_byp_wr_done_entry(write_done_entry),
+      .mem_trk_wb_kept_valid    ('0),
+      .mem_trk_wb_kept          ('0),
+      .trk_llc_join_valid       (),
+      .trk_llc_join             (),
+      .llc_trk_rd_done_valid    ('0),
+      .llc_trk_rd_done          ('0),
+      .llc_trk_wr_done_valid    ('0),
+      .llc_trk_wr_done          ('0),
       .trk_byp_wr_go_valid      (trk_byp_wr_go_valid),
       .trk_byp_wr_go            (trk_byp_wr_go),
       .trk_rtr_rsp_valid        (trk_rtr_rsp_valid),
@@ -212,6 +222,8 @@ module rwz_trk_env
     update_s4.bi_valid = lookup_s4 && !park_s4 && (op_s4.kind == OP_REQ) && op_s4.victim;
     update_s4.bi_sweep = 1'b0;
     update_s4.bi_line = line_addr_t'(outcome.bi_line[LINE_BITS-1:0]);
+    // the proofs cover the tracker without the slice, so no lookup hits or pins a way
+    update_s4.llc = '0;
     if (op_s4.kind == OP_BYP) begin
       update_s4.snp_targets = '0;
       update_s4.need_data = 1'b0;
@@ -341,6 +353,15 @@ module rwz_trk_env
       || (((write_out_q & ~(u_trk.request_active & u_trk.byp_q & u_trk.byp_write_q
                             & ~u_trk.u_free.done_q)) == '0)
           && ((u_trk.byp_q & u_trk.byp_write_q & (u_trk.mem_busy_q | u_trk.read_wanted_q)) == '0)));
+
+  // The slice is tied off, so its state in the tracker stays empty. A BI whose snoop ended in the
+  // cycle of another BI's free waits a cycle for its own, with no snoop out.
+  p_slice_idle :
+  assert property (@(posedge clk) !rst_n
+      || ((u_trk.u_llc.later_q == '0) && (u_trk.u_llc.pend_q == '0) && (u_trk.u_llc.kept_q == '0)
+          && (u_trk.finished_q == '0) && (u_trk.merge_q == '0) && (u_trk.u_pins.pin_q == '0)
+          && ((u_trk.u_bi.ended_q & ~(u_trk.u_bi.active_q & ~u_trk.u_bi.start_q)) == '0)
+          && ((u_trk.u_bi.ended_q & snoop_out_q[TRK_ENTRIES-1:GENERAL]) == '0)));
 
   logic [GENERAL-1:0] queued_reads;
 
@@ -656,8 +677,9 @@ module rwz_trk_env
     end
   end
 
-  // A BI waits for the ACTIVE request of its line, or for its snoop. The harness has no sweep BI, so
-  // a BI counts at most one holder, and only while that holder is still to free.
+  // A BI waits for the ACTIVE request of its line, for its snoop, or for its free once its snoop has
+  // ended. The harness has no sweep BI, so a BI counts at most one holder, and only while that
+  // holder is still to free.
   always_comb begin
     for (int r = 0; r < RESERVED; r++) begin
       logic holder;
@@ -669,7 +691,7 @@ module rwz_trk_env
       end
       bi_stuck[r] = u_trk.u_bi.active_q[r]
                  && ((u_trk.u_bi.start_q[r] && !u_trk.u_bi.start_candidates[r] && !holder)
-                     || (!u_trk.u_bi.start_q[r] && !snoop_out_q[GENERAL+r])
+                     || (!u_trk.u_bi.start_q[r] && !snoop_out_q[GENERAL+r] && !u_trk.u_bi.ended_q[r])
                      || (u_trk.u_bi.holders_q[r] > (holder ? 2'd1 : 2'd0)));
     end
   end

@@ -32,10 +32,10 @@ quiesce_inv_d2: smtbmc yices
 quiesce_d2: smtbmc bitwuzla
 
 [script]
-safety: read_slang --top rwz_trk_env -G CLOSE=0 rwz_cfg_trk_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
-safety_bmc: read_slang --top rwz_trk_env -G CLOSE=0 rwz_cfg_formal_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
-progress: read_slang --top rwz_trk_env -G CLOSE=1 -G BOUND=40 -G DELAY=1 -G LINE_BITS=1 rwz_cfg_quiesce_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
-progress_d2: read_slang --top rwz_trk_env -G CLOSE=1 -G BOUND=64 -G DELAY=2 -G LINE_BITS=1 rwz_cfg_quiesce_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
+safety: read_slang --top rwz_trk_env -G CLOSE=0 rwz_cfg_trk_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk_pins.sv rwz_trk_llc.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
+safety_bmc: read_slang --top rwz_trk_env -G CLOSE=0 rwz_cfg_formal_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk_pins.sv rwz_trk_llc.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
+progress: read_slang --top rwz_trk_env -G CLOSE=1 -G BOUND=40 -G DELAY=1 -G LINE_BITS=1 rwz_cfg_quiesce_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk_pins.sv rwz_trk_llc.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
+progress_d2: read_slang --top rwz_trk_env -G CLOSE=1 -G BOUND=64 -G DELAY=2 -G LINE_BITS=1 rwz_cfg_quiesce_pkg.sv rwz_pkg.sv rwz_rr_arb.sv rwz_trk_age.sv rwz_trk_oldest.sv rwz_trk_bi.sv rwz_trk_cam.sv rwz_trk_search.sv rwz_trk_free.sv rwz_trk_offer.sv rwz_trk_replay.sv rwz_trk_status.sv rwz_trk_sweep_bi.sv rwz_trk_pins.sv rwz_trk_llc.sv rwz_trk.sv rwz_trk_env.sv rwz_trk_prop.sv rwz_trk_prop_bind.sv
 prep -top rwz_trk_env
 safety_bmc: chformal -remove rwz_trk_env/u_trk.u_prop.p_age* rwz_trk_env/u_trk.u_prop.p_go_entry rwz_trk_env/u_trk.u_prop.p_offer_* rwz_trk_env/u_trk.u_prop.p_taken_* rwz_trk_env/u_trk.u_prop.p_answered_taken rwz_trk_env/u_trk.u_prop.p_pending_unanswered rwz_trk_env/u_trk.u_prop.p_free_pending* rwz_trk_env/u_trk.u_prop.p_snoop_busy rwz_trk_env/u_trk.u_prop.p_read_*
 safety_bmc: chformal -remove rwz_trk_env/p_*_out_entry rwz_trk_env/p_no_sweep_bi rwz_trk_env/p_pipe_entries rwz_trk_env/p_search_follows rwz_trk_env/p_bi_one_per_line
@@ -62,6 +62,8 @@ rwz_cfg_quiesce_pkg.sv
 ../rtl/trk/rwz_trk_replay.sv
 ../rtl/trk/rwz_trk_status.sv
 ../rtl/trk/rwz_trk_sweep_bi.sv
+../rtl/trk/rwz_trk_pins.sv
+../rtl/trk/rwz_trk_llc.sv
 ../rtl/trk/rwz_trk.sv
 rwz_trk_env.sv
 rwz_trk_prop.sv
