@@ -48,6 +48,9 @@ snp/rwz_snp_send.sv
 snp/rwz_snp_eng.sv
 mem/rwz_mem_rd_queue.sv
 mem/rwz_mem_line_buf.sv
+mem/rwz_mem_wb_reserve.sv
+mem/rwz_mem_wb_order.sv
+mem/rwz_mem_wb_data.sv
 mem/rwz_mem_wb_buf.sv
 mem/rwz_mem_master.sv
 llc/rwz_llc_line_enc.sv

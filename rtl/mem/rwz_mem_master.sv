@@ -20,6 +20,7 @@ module rwz_mem_master
     input  logic     ing_mem_wb_valid,
     input  wb_beat_t ing_mem_wb,
     output logic     mem_ing_wb_ready,
+    output wb_slot_t mem_ing_wb_slot,   // slot of a beat 0 taken in this cycle
     input  logic     snp_mem_wb_valid,
     input  wb_beat_t snp_mem_wb,
     output logic     mem_snp_wb_ready,
@@ -34,6 +35,40 @@ module rwz_mem_master
     output byp_bresp_t   mem_byp_b,
     output logic         mem_byp_r_valid,
     output byp_rbeat_t   mem_byp_r,
+
+    // SLICE SLOTS
+    output logic     [1:0] mem_pipe_wb_free,
+    output wb_slot_t [1:0] mem_pipe_wb_slot,
+    input  logic     [1:0] pipe_mem_wb_take_valid_s3,
+    input  wb_take_t [1:0] pipe_mem_wb_take_s3,
+    input  logic     [1:0] pipe_mem_wb_join_valid_s3,
+    input  wb_join_t [1:0] pipe_mem_wb_join_s3,
+    output logic     [1:0] mem_trk_wb_kept_valid,      // snoop data, then bypass data
+    output wb_kept_t [1:0] mem_trk_wb_kept,
+
+    // DATA UNIT
+    output logic mem_llc_r_valid,
+    output llc_r_beat_t mem_llc_r,
+    input logic llc_mem_r_ready,
+    input logic llc_mem_ldb_valid,
+    input llc_ldb_wr_t llc_mem_ldb,
+    output logic mem_llc_ldb_ready,
+    input logic llc_mem_wb_rd_valid,
+    input wb_slot_t llc_mem_wb_rd_slot,
+    output logic mem_llc_wb_rd_ready,
+    output beat_t [BEATS_PER_LINE-1:0] mem_llc_wb_rd_data,  // LLC_WB_RD_LATENCY after the read
+    output line_strb_t mem_llc_wb_rd_strb,
+    input logic llc_mem_wb_wr_valid,
+    input llc_wb_wr_t llc_mem_wb_wr,
+    output logic mem_llc_wb_wr_ready,
+    input logic [SUBARRAYS-1:0] llc_mem_rd_done_valid,
+    input llc_data_done_t [SUBARRAYS-1:0] llc_mem_rd_done,
+    input logic [SUBARRAYS-1:0] llc_mem_wr_done_valid,
+    input llc_data_done_t [SUBARRAYS-1:0] llc_mem_wr_done,
+
+    // CMD_DONE SNAPSHOT
+    input  logic rcfg_mem_wb_snap,
+    output logic mem_rcfg_wb_snap_busy,
 
     // LINE-DATA BUFFER
     input  logic       snp_mem_ldb_valid,
@@ -79,31 +114,35 @@ module rwz_mem_master
 );
 
   // OUT OF RESET
-  logic         live_q;
+  logic live_q;
+
+  localparam int unsigned DEP_PORTS = 3;
 
   // READ QUEUE TO WRITEBACK BUFFER
-  line_addr_t   s3_check_line;
-  logic         s3_check_hit;
-  wb_slot_t     s3_check_slot;
-  line_addr_t   trk_check_line;
-  logic         trk_check_hit;
-  wb_slot_t     trk_check_slot;
-  logic         wb_free_valid;
-  wb_slot_t     wb_free_slot;
-  line_addr_t   wb_dep_line;
-  logic         wb_dep_rd_hit;
-  trk_idx_t     wb_dep_rd_entry;
-  logic         rd_arrive_valid;
-  mem_rd_req_t  rd_arrive;
+  logic                         rd_valid_s3;
+  line_addr_t                   s3_check_line;
+  logic                         s3_check_hit;
+  wb_slot_t                     s3_check_slot;
+  line_addr_t                   trk_check_line;
+  logic                         trk_check_hit;
+  wb_slot_t                     trk_check_slot;
+  logic                         wb_free_valid;
+  wb_slot_t                     wb_free_slot;
+  line_addr_t   [DEP_PORTS-1:0] wb_dep_line;
+  logic         [DEP_PORTS-1:0] wb_dep_rd_hit;
+  trk_idx_t     [DEP_PORTS-1:0] wb_dep_rd_entry;
+  logic                         rd_arrive_valid;
+  mem_rd_req_t                  rd_arrive;
 
   // COMPLETION AND ERRORS
-  logic         rd_done_valid;
-  mem_rd_done_t rd_done;
-  line_addr_t   rd_done_line;
-  logic         wb_err_valid;
-  line_addr_t   wb_err_line;
-  logic         rd_err_valid_q;
-  line_addr_t   rd_err_line_q;
+  logic                         rd_done_valid;
+  mem_rd_done_t                 rd_done;
+  logic                         rd_done_mem;
+  line_addr_t                   rd_done_line;
+  logic                         wb_err_valid;
+  line_addr_t                   wb_err_line;
+  logic                         rd_err_valid_q;
+  line_addr_t                   rd_err_line_q;
 
   // No ready is raised before the first clock edge after reset.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -115,11 +154,16 @@ module rwz_mem_master
   end
 
   // READS
-  rwz_mem_rd_queue u_rd_queue (
+  // A bypass read that hit in the slice makes no AR, and its line comes from the data unit.
+  assign rd_valid_s3 = pipe_mem_rd_valid_s3 && !pipe_mem_rd_s3.llc_hit;
+
+  rwz_mem_rd_queue #(
+      .DEP_PORTS(DEP_PORTS)
+  ) u_rd_queue (
       .clk                 (clk),
       .rst_n               (rst_n),
       .live                (live_q),
-      .pipe_mem_rd_valid_s3(pipe_mem_rd_valid_s3),
+      .pipe_mem_rd_valid_s3(rd_valid_s3),
       .pipe_mem_rd_s3      (pipe_mem_rd_s3),
       .trk_mem_rd_valid    (trk_mem_rd_valid),
       .trk_mem_rd          (trk_mem_rd),
@@ -159,6 +203,12 @@ module rwz_mem_master
       .m_axi_rlast         (m_axi_rlast),
       .m_axi_rvalid        (m_axi_rvalid),
       .m_axi_rready        (m_axi_rready),
+      .mem_llc_r_valid     (mem_llc_r_valid),
+      .mem_llc_r           (mem_llc_r),
+      .llc_mem_r_ready     (llc_mem_r_ready),
+      .llc_mem_ldb_valid   (llc_mem_ldb_valid),
+      .llc_mem_ldb         (llc_mem_ldb),
+      .mem_llc_ldb_ready   (mem_llc_ldb_ready),
       .snp_mem_ldb_valid   (snp_mem_ldb_valid),
       .snp_mem_ldb         (snp_mem_ldb),
       .rtr_mem_ldb_rd_valid(rtr_mem_ldb_rd_valid),
@@ -166,10 +216,13 @@ module rwz_mem_master
       .mem_rtr_ldb_rdata   (mem_rtr_ldb_rdata),
       .rd_arrive_valid     (rd_arrive_valid),
       .rd_arrive           (rd_arrive),
+      .hit_arrive_valid    (pipe_mem_rd_valid_s3 && pipe_mem_rd_s3.llc_hit),
+      .hit_arrive          (pipe_mem_rd_s3),
       .mem_byp_r_valid     (mem_byp_r_valid),
       .mem_byp_r           (mem_byp_r),
       .rd_done_valid       (rd_done_valid),
-      .rd_done             (rd_done)
+      .rd_done             (rd_done),
+      .rd_done_mem         (rd_done_mem)
   );
 
   assign mem_trk_rd_done_valid = rd_done_valid;
@@ -183,12 +236,33 @@ module rwz_mem_master
       .ing_mem_wb_valid         (ing_mem_wb_valid),
       .ing_mem_wb               (ing_mem_wb),
       .mem_ing_wb_ready         (mem_ing_wb_ready),
+      .mem_ing_wb_slot          (mem_ing_wb_slot),
       .snp_mem_wb_valid         (snp_mem_wb_valid),
       .snp_mem_wb               (snp_mem_wb),
       .mem_snp_wb_ready         (mem_snp_wb_ready),
       .byp_mem_wb_valid         (byp_mem_wb_valid),
       .byp_mem_wb               (byp_mem_wb),
       .mem_byp_wb_ready         (mem_byp_wb_ready),
+      .mem_pipe_wb_free         (mem_pipe_wb_free),
+      .mem_pipe_wb_slot         (mem_pipe_wb_slot),
+      .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
+      .pipe_mem_wb_take_s3      (pipe_mem_wb_take_s3),
+      .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),
+      .pipe_mem_wb_join_s3      (pipe_mem_wb_join_s3),
+      .mem_trk_wb_kept_valid    (mem_trk_wb_kept_valid),
+      .mem_trk_wb_kept          (mem_trk_wb_kept),
+      .llc_mem_wb_rd_valid      (llc_mem_wb_rd_valid),
+      .llc_mem_wb_rd_slot       (llc_mem_wb_rd_slot),
+      .mem_llc_wb_rd_ready      (mem_llc_wb_rd_ready),
+      .mem_llc_wb_rd_data       (mem_llc_wb_rd_data),
+      .mem_llc_wb_rd_strb       (mem_llc_wb_rd_strb),
+      .llc_mem_wb_wr_valid      (llc_mem_wb_wr_valid),
+      .llc_mem_wb_wr            (llc_mem_wb_wr),
+      .mem_llc_wb_wr_ready      (mem_llc_wb_wr_ready),
+      .llc_mem_rd_done_valid    (llc_mem_rd_done_valid),
+      .llc_mem_rd_done          (llc_mem_rd_done),
+      .llc_mem_wr_done_valid    (llc_mem_wr_done_valid),
+      .llc_mem_wr_done          (llc_mem_wr_done),
       .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
       .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
       .mem_byp_b_valid          (mem_byp_b_valid),
@@ -206,6 +280,8 @@ module rwz_mem_master
       .wb_dep_rd_entry          (wb_dep_rd_entry),
       .rd_done_valid            (rd_done_valid),
       .rd_done_entry            (rd_done.entry),
+      .rcfg_mem_wb_snap         (rcfg_mem_wb_snap),
+      .mem_rcfg_wb_snap_busy    (mem_rcfg_wb_snap_busy),
       .m_axi_awid               (m_axi_awid),
       .m_axi_awaddr             (m_axi_awaddr),
       .m_axi_awlen              (m_axi_awlen),
@@ -227,16 +303,17 @@ module rwz_mem_master
   );
 
   // ERROR EVENTS
+  // A slice line with an error was logged by the data unit, so only R errors are logged here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_err_valid_q <= 1'b0;
     end else begin
-      rd_err_valid_q <= rd_done_valid && rd_done.err;
+      rd_err_valid_q <= rd_done_valid && rd_done_mem && rd_done.err;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rd_done_valid && rd_done.err) begin
+    if (rd_done_valid && rd_done_mem && rd_done.err) begin
       rd_err_line_q <= rd_done_line;
     end
   end

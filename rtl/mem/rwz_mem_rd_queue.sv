@@ -1,7 +1,9 @@
 // Read queue and AR channel of one bank.
 module rwz_mem_rd_queue
   import rwz_pkg::*;
-(
+#(
+    parameter int unsigned DEP_PORTS = 3  // writes joining in one cycle
+) (
     input logic clk,
     input logic rst_n,
     input logic live,   // live after first edge
@@ -29,9 +31,9 @@ module rwz_mem_rd_queue
     output line_addr_t rd_done_line,
 
     // READS AHEAD OF A NEW WRITE
-    input  line_addr_t wb_dep_line,     // line of the new write
-    output logic       wb_dep_rd_hit,   // earlier read still busy
-    output trk_idx_t   wb_dep_rd_entry,
+    input  line_addr_t [DEP_PORTS-1:0] wb_dep_line,     // line of each new write
+    output logic       [DEP_PORTS-1:0] wb_dep_rd_hit,   // earlier read still busy
+    output trk_idx_t   [DEP_PORTS-1:0] wb_dep_rd_entry,
 
     // ARRIVAL TO THE LINE-DATA BUFFER
     output logic        rd_arrive_valid,
@@ -202,33 +204,42 @@ module rwz_mem_rd_queue
   assign rd_done_line = line_q[rd_done_entry];
 
   // WRITE AFTER READ
-  // The write was taken by the buffer in the previous cycle, so every read that arrived up to that cycle
-  // is older and sits in busy_q or in the arrival stage now. A read completing in this cycle is left out,
-  // because its completion would not be seen by the new write.
-  trk_vec_t dep_match;
-  logic     arrived_match;
+  // The write joined in the previous cycle, so every read that arrived up to that cycle is older and
+  // sits in busy_q or in the arrival stage now. A read completing in this cycle is left out, because its
+  // completion would not be seen by the new write.
+  trk_vec_t busy_open;
 
   always_comb begin
-    dep_match = '0;
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
-      dep_match[i] = busy_q[i] && !(rd_done_valid && (rd_done_entry == trk_idx_t'(i))) &&
-          (line_q[i] == wb_dep_line);
+    busy_open = busy_q;
+    if (rd_done_valid) begin
+      busy_open[rd_done_entry] = 1'b0;
     end
   end
 
-  assign arrived_match = arr_valid_q && (arrived.line == wb_dep_line);
+  for (genvar port = 0; port < DEP_PORTS; port++) begin : g_dep
+    trk_vec_t dep_match;
+    logic     arrived_match;
 
-  // At most one busy read holds a line, because the tracker orders same-line reads.
-  always_comb begin
-    wb_dep_rd_entry = arrived_match ? arrived.entry : '0;
-    for (int i = 0; i < TRK_ENTRIES; i++) begin
-      if (dep_match[i]) begin
-        wb_dep_rd_entry |= trk_idx_t'(i);
+    always_comb begin
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        dep_match[i] = busy_open[i] && (line_q[i] == wb_dep_line[port]);
       end
     end
-  end
 
-  assign wb_dep_rd_hit = (dep_match != '0) || arrived_match;
+    assign arrived_match = arr_valid_q && (arrived.line == wb_dep_line[port]);
+
+    // At most one busy read holds a line, because the tracker orders same-line reads.
+    always_comb begin
+      wb_dep_rd_entry[port] = arrived_match ? arrived.entry : '0;
+      for (int i = 0; i < TRK_ENTRIES; i++) begin
+        if (dep_match[i]) begin
+          wb_dep_rd_entry[port] |= trk_idx_t'(i);
+        end
+      end
+    end
+
+    assign wb_dep_rd_hit[port] = (dep_match != '0) || arrived_match;
+  end
   assign rd_arrive_valid = arr_valid_q;
   assign rd_arrive = arrived;
 

@@ -1,0 +1,104 @@
+// Free writeback slots held ready for the beat writers and the two S3 lanes.
+module rwz_mem_wb_reserve
+  import rwz_pkg::*;
+#(
+    localparam int unsigned RESERVES = 3  // beat writers, then one offer per lane
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic live,   // live after first edge
+
+    input  logic     [WB_SLOTS-1:0] slot_taken,
+    input  logic     [RESERVES-1:0] reserve_used,   // the register's slot is taken in this cycle
+    output logic     [RESERVES-1:0] reserve_valid,
+    output wb_slot_t [RESERVES-1:0] reserve_slot
+);
+
+  localparam int unsigned RANK_W = $clog2(RESERVES);
+
+  typedef logic [WB_SLOTS-1:0] slot_vec_t;
+
+  function automatic wb_slot_t encode_slot(input slot_vec_t onehot);
+    encode_slot = '0;
+    for (int i = 0; i < WB_SLOTS; i++) begin
+      if (onehot[i]) begin
+        encode_slot |= wb_slot_t'(i);
+      end
+    end
+  endfunction
+
+  function automatic slot_vec_t lowest(input slot_vec_t vec);
+    lowest = vec & (~vec + slot_vec_t'(1));
+  endfunction
+
+  logic [RESERVES-1:0] valid_q;
+  wb_slot_t [RESERVES-1:0] slot_q;
+  logic [RESERVES-1:0] load;
+  logic [RESERVES-1:0][RANK_W-1:0] rank;
+  slot_vec_t reserved;
+  slot_vec_t avail;
+  slot_vec_t pick_first;
+  slot_vec_t pick_second;
+  slot_vec_t pick_third;
+  logic [RESERVES-1:0] pick_valid;
+  wb_slot_t [RESERVES-1:0] pick_slot;
+
+  // PICKS
+  // Slots are picked a cycle ahead from those neither taken nor held here, so no slot is handed out twice
+  // and the late S3 take valid only decides which register reloads. The lowest and highest free slots
+  // are found side by side, and the third pick is the second lowest.
+  always_comb begin
+    reserved = '0;
+    for (int r = 0; r < RESERVES; r++) begin
+      if (valid_q[r]) begin
+        reserved[slot_q[r]] = 1'b1;
+      end
+    end
+  end
+
+  assign avail = ~slot_taken & ~reserved;
+  assign pick_first = lowest(avail);
+  assign pick_second = {<<{lowest({<<{avail}})}};
+  assign pick_third = lowest(avail & ~pick_first);
+  assign pick_valid = {
+    (pick_third != '0) && (pick_third != pick_second), pick_second != pick_first, avail != '0
+  };
+  assign pick_slot = {encode_slot(pick_third), encode_slot(pick_second), encode_slot(pick_first)};
+
+  // REGISTERS
+  // Each reloading register takes the next pick in order, so two never load the same slot.
+  assign load = ~valid_q | reserve_used;
+
+  always_comb begin
+    for (int r = 0; r < RESERVES; r++) begin
+      rank[r] = '0;
+      for (int older = 0; older < r; older++) begin
+        rank[r] += RANK_W'(load[older]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      for (int r = 0; r < RESERVES; r++) begin
+        if (load[r]) begin
+          valid_q[r] <= live && pick_valid[rank[r]];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < RESERVES; r++) begin
+      if (load[r]) begin
+        slot_q[r] <= pick_slot[rank[r]];
+      end
+    end
+  end
+
+  assign reserve_valid = valid_q;
+  assign reserve_slot  = slot_q;
+
+endmodule
