@@ -18,6 +18,7 @@ module rwz_mem_master_chk
     input logic     ing_mem_wb_valid,
     input wb_beat_t ing_mem_wb,
     input logic     mem_ing_wb_ready,
+    input wb_slot_t mem_ing_wb_slot,
     input logic     snp_mem_wb_valid,
     input wb_beat_t snp_mem_wb,
     input logic     mem_snp_wb_ready,
@@ -32,6 +33,38 @@ module rwz_mem_master_chk
     input byp_bresp_t   mem_byp_b,
     input logic         mem_byp_r_valid,
     input byp_rbeat_t   mem_byp_r,
+
+    // SLICE SLOTS
+    input logic     [1:0] mem_pipe_wb_free,
+    input wb_slot_t [1:0] mem_pipe_wb_slot,
+    input logic     [1:0] pipe_mem_wb_take_valid_s3,
+    input wb_take_t [1:0] pipe_mem_wb_take_s3,
+    input logic     [1:0] pipe_mem_wb_join_valid_s3,
+    input wb_join_t [1:0] pipe_mem_wb_join_s3,
+    input logic     [1:0] mem_trk_wb_kept_valid,
+    input wb_kept_t [1:0] mem_trk_wb_kept,
+
+    // DATA UNIT
+    input logic                           mem_llc_r_valid,
+    input llc_r_beat_t                    mem_llc_r,
+    input logic                           llc_mem_r_ready,
+    input logic                           llc_mem_ldb_valid,
+    input llc_ldb_wr_t                    llc_mem_ldb,
+    input logic                           mem_llc_ldb_ready,
+    input logic                           llc_mem_wb_rd_valid,
+    input wb_slot_t                       llc_mem_wb_rd_slot,
+    input logic                           mem_llc_wb_rd_ready,
+    input logic                           llc_mem_wb_wr_valid,
+    input llc_wb_wr_t                     llc_mem_wb_wr,
+    input logic                           mem_llc_wb_wr_ready,
+    input logic           [SUBARRAYS-1:0] llc_mem_rd_done_valid,
+    input llc_data_done_t [SUBARRAYS-1:0] llc_mem_rd_done,
+    input logic           [SUBARRAYS-1:0] llc_mem_wr_done_valid,
+    input llc_data_done_t [SUBARRAYS-1:0] llc_mem_wr_done,
+
+    // CMD_DONE SNAPSHOT
+    input logic rcfg_mem_wb_snap,
+    input logic mem_rcfg_wb_snap_busy,
 
     // AXI4 MASTER
     input logic [   MEM_ID_W-1:0] m_axi_awid,
@@ -90,14 +123,18 @@ module rwz_mem_master_chk
 
   typedef logic [SEQ_W-1:0] seq_t;
 
-  // Data, the read error flag and the upper ID bits of a small build are not checked here.
+  // Data, the read error flag and the upper ID bits of a small build are not checked here, nor the fields
+  // of slice ports that other checks cover.
   logic unused_data;
 
   assign unused_data = ^{mem_trk_rd_done.err, ing_mem_wb.data, snp_mem_wb.data, m_axi_rid, byp_mem_wb.data,
-      byp_mem_wb.strb, mem_byp_r.err, mem_byp_r.data, m_axi_rdata, m_axi_rresp};
+      byp_mem_wb.strb, mem_byp_r.err, mem_byp_r.data, m_axi_rdata, m_axi_rresp, ing_mem_wb.entry,
+      snp_mem_wb.entry, trk_mem_rd.llc_hit, mem_llc_r.err, mem_llc_r.beat, mem_llc_r.data, llc_mem_ldb.data,
+      llc_mem_wb_wr.err, llc_mem_wb_wr.data, mem_trk_wb_kept, llc_mem_rd_done, llc_mem_wr_done};
 
   // HANDSHAKES
   logic s3_arrive;
+  logic s3_slice;  // bypass read served by the slice
   logic trk_arrive;
   logic ar_hs;
   logic r_hs;
@@ -109,6 +146,7 @@ module rwz_mem_master_chk
   logic byp_hs;
 
   assign s3_arrive = pipe_mem_rd_valid_s3;
+  assign s3_slice = pipe_mem_rd_valid_s3 && pipe_mem_rd_s3.llc_hit;
   assign trk_arrive = trk_mem_rd_valid && mem_trk_rd_ready;
   assign ar_hs = m_axi_arvalid && m_axi_arready;
   assign r_hs = m_axi_rvalid && m_axi_rready;
@@ -157,6 +195,7 @@ module rwz_mem_master_chk
   trk_vec_t rd_pending_q;  // arrived, not yet done
   trk_vec_t rd_issued_q;  // AR taken, last R pending
   trk_vec_t rd_sent_q;  // AR accepted since arrival
+  trk_vec_t rd_slice_q;  // served by the slice, no AR
 
   // PER-ENTRY FIELDS
   seq_t rd_seq_q[TRK_ENTRIES];
@@ -169,7 +208,8 @@ module rwz_mem_master_chk
   assign r_entry  = m_axi_rid[TRK_W-1:0];
 
   s3_never_waits :
-  assert property (@(posedge clk) disable iff (!checks_on) pipe_mem_rd_valid_s3 |-> !mem_trk_rd_ready);
+  assert property (@(posedge clk) disable iff (!checks_on)
+      pipe_mem_rd_valid_s3 && !pipe_mem_rd_s3.llc_hit |-> !mem_trk_rd_ready);
   read_queue_no_overflow_s3 :
   assert property (@(posedge clk) disable iff (!checks_on)
       s3_arrive |-> !rd_pending_q[pipe_mem_rd_s3.entry]);
@@ -177,7 +217,7 @@ module rwz_mem_master_chk
   assert property (@(posedge clk) disable iff (!checks_on) trk_arrive |-> !rd_pending_q[trk_mem_rd.entry]);
   ar_for_queued_read :
   assert property (@(posedge clk) disable iff (!checks_on)
-      ar_hs |-> rd_pending_q[ar_entry] && !rd_issued_q[ar_entry] &&
+      ar_hs |-> rd_pending_q[ar_entry] && !rd_issued_q[ar_entry] && !rd_slice_q[ar_entry] &&
       (m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W] == rd_line_q[ar_entry]));
   one_read_per_id :
   assert property (@(posedge clk) disable iff (!checks_on) ar_hs |-> !rd_issued_q[ar_entry]);
@@ -195,6 +235,7 @@ module rwz_mem_master_chk
       rd_pending_q <= '0;
       rd_issued_q  <= '0;
       rd_sent_q    <= '0;
+      rd_slice_q   <= '0;
     end else begin
       if (mem_trk_rd_done_valid) begin
         rd_pending_q[mem_trk_rd_done.entry] <= 1'b0;
@@ -214,6 +255,10 @@ module rwz_mem_master_chk
       end
       if (s3_arrive) begin
         rd_sent_q[pipe_mem_rd_s3.entry] <= 1'b0;
+        rd_slice_q[pipe_mem_rd_s3.entry] <= s3_slice;
+      end
+      if (trk_arrive) begin
+        rd_slice_q[trk_mem_rd.entry] <= 1'b0;
       end
       if (trk_arrive) begin
         rd_sent_q[trk_mem_rd.entry] <= 1'b0;
@@ -222,9 +267,17 @@ module rwz_mem_master_chk
   end
 
   // WRITE RECORDS
-  // Writes are numbered in arrival order, and a read arriving in the same cycle as a write counts as older.
+  // Writes are numbered in the order they join their line's memory order: on arrival for a beat that
+  // is not kept, else at the S3 join or take, the arrival first and then lane 0 and lane 1. A read
+  // arriving in the same cycle as a join counts as older.
+  localparam int unsigned JOINS = 3;
+  localparam int unsigned REC_W = $clog2(RECORDS);
+
   logic                                 wr_arrive;
-  line_addr_t                           wr_arrive_line;
+  logic           [        JOINS-1:0]   join_valid;
+  line_addr_t     [        JOINS-1:0]   join_line;
+  seq_t           [        JOINS-1:0]   join_seq;
+  logic           [        JOINS-1:0]   join_byp;
   seq_t                                 wr_seq_q;
   logic                                 rec_valid_q    [RECORDS];
   logic                                 rec_issued_q   [RECORDS];
@@ -248,8 +301,26 @@ module rwz_mem_master_chk
 
   assign wr_arrive = (ing_hs && !ing_open_q) || (snp_hs && !snp_open_q) || (byp_hs && !byp_open_q);
   assign wr_arrive_byp = byp_hs && !byp_open_q;
-  assign wr_arrive_line = (ing_hs && !ing_open_q) ? ing_mem_wb.line :
+  assign join_valid[0] = (ing_hs && !ing_open_q && !ing_mem_wb.llc_keep) ||
+      (snp_hs && !snp_open_q && !snp_mem_wb.llc_keep) || (byp_hs && !byp_open_q && !byp_mem_wb.llc_keep);
+  assign join_line[0] = (ing_hs && !ing_open_q) ? ing_mem_wb.line :
       (snp_hs && !snp_open_q) ? snp_mem_wb.line : byp_mem_wb.line;
+  assign join_byp[0] = wr_arrive_byp;
+  for (genvar lane = 0; lane < 2; lane++) begin : g_join
+    assign join_valid[lane+1] = pipe_mem_wb_take_valid_s3[lane] || pipe_mem_wb_join_valid_s3[lane];
+    assign join_line[lane+1] = pipe_mem_wb_take_valid_s3[lane] ? pipe_mem_wb_take_s3[lane].line :
+        pipe_mem_wb_join_s3[lane].line;
+    assign join_byp[lane+1] = 1'b0;
+  end
+
+  always_comb begin
+    seq_t next;
+    next = wr_seq_q;
+    for (int unsigned j = 0; j < JOINS; j++) begin
+      join_seq[j] = next;
+      next += seq_t'(join_valid[j]);
+    end
+  end
   assign aw_line = m_axi_awaddr[AXI_ADDR_W-1:LINE_OFFSET_W];
   assign ar_line = m_axi_araddr[AXI_ADDR_W-1:LINE_OFFSET_W];
 
@@ -284,22 +355,25 @@ module rwz_mem_master_chk
     end
   end
 
-  // A read counts as older than a write that arrives in the same cycle.
+  // A read counts as older than a write that arrives in the same cycle. A read served by the slice does
+  // not reach memory, so writes need not wait for it.
   logic aw_behind_read;
 
   always_comb begin
     aw_behind_read = 1'b0;
     for (int unsigned e = 0; e < TRK_ENTRIES; e++) begin
-      if (rd_pending_q[e] && (rd_line_q[e] == aw_line) && (rd_seq_q[e] <= rec_seq_q[aw_rec])) begin
+      if (rd_pending_q[e] && !rd_slice_q[e] && (rd_line_q[e] == aw_line) &&
+          (rd_seq_q[e] <= rec_seq_q[aw_rec])) begin
         aw_behind_read = 1'b1;
       end
     end
   end
 
-  write_record_free :
-  assert property (@(posedge clk) disable iff (!checks_on) wr_arrive |-> !rec_valid_q[wr_seq_q[$clog2(
-      RECORDS
-  )-1:0]]);
+  for (genvar j = 0; j < JOINS; j++) begin : g_record_free
+    write_record_free :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        join_valid[j] |-> !rec_valid_q[join_seq[j][REC_W-1:0]]);
+  end
   aw_for_buffered_write :
   assert property (@(posedge clk) disable iff (!checks_on) aw_hs |-> aw_rec_found);
   write_after_write_order :
@@ -337,20 +411,24 @@ module rwz_mem_master_chk
       if (aw_hs && aw_rec_found) begin
         rec_issued_q[aw_rec] <= 1'b1;
       end
-      if (wr_arrive) begin
-        wr_seq_q <= wr_seq_q + 1'b1;
-        rec_valid_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= 1'b1;
-        rec_issued_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= 1'b0;
+      wr_seq_q <= wr_seq_q + seq_t'($countones(join_valid));
+      for (int unsigned j = 0; j < JOINS; j++) begin
+        if (join_valid[j]) begin
+          rec_valid_q[join_seq[j][REC_W-1:0]]  <= 1'b1;
+          rec_issued_q[join_seq[j][REC_W-1:0]] <= 1'b0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (wr_arrive) begin
-      rec_line_q[wr_seq_q[$clog2(RECORDS)-1:0]]  <= wr_arrive_line;
-      rec_seq_q[wr_seq_q[$clog2(RECORDS)-1:0]]   <= wr_seq_q;
-      rec_byp_q[wr_seq_q[$clog2(RECORDS)-1:0]]   <= wr_arrive_byp;
-      rec_piece_q[wr_seq_q[$clog2(RECORDS)-1:0]] <= byp_mem_wb.piece;
+    for (int unsigned j = 0; j < JOINS; j++) begin
+      if (join_valid[j]) begin
+        rec_line_q[join_seq[j][REC_W-1:0]]  <= join_line[j];
+        rec_seq_q[join_seq[j][REC_W-1:0]]   <= join_seq[j];
+        rec_byp_q[join_seq[j][REC_W-1:0]]   <= join_byp[j];
+        rec_piece_q[join_seq[j][REC_W-1:0]] <= byp_mem_wb.piece;
+      end
     end
     if (aw_hs) begin
       rec_slot_q[aw_rec] <= m_axi_awid[WB_SLOT_W-1:0];
@@ -383,7 +461,7 @@ module rwz_mem_master_chk
           read_blocked[e] = 1'b1;
         end
       end
-      if (rd_pending_q[e] && !rd_sent_q[e] && !read_blocked[e]) begin
+      if (rd_pending_q[e] && !rd_sent_q[e] && !rd_slice_q[e] && !read_blocked[e]) begin
         read_stranded = 1'b1;
       end
     end
@@ -451,15 +529,30 @@ module rwz_mem_master_chk
   end
 
   // SLOT CONSERVATION
+  // Every writer's beat 0 takes the slot shown on mem_ing_wb_slot in its cycle.
   logic [WB_SLOTS-1:0] aw_outstanding_q;
   int                  slots_used_q;
+  logic [1:0]          take_s3;
+  logic [SUBARRAYS-1:0][1:0] done_frees;  // read done, then write done, of each sub-array
+  int                  done_count;
+
+  assign take_s3 = pipe_mem_wb_take_valid_s3;
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_done_frees
+    assign done_frees[sub][0] = llc_mem_rd_done_valid[sub] &&
+        ((llc_mem_rd_done[sub].kind == LLC_OP_WRITE) || (llc_mem_rd_done[sub].kind == LLC_OP_MERGE));
+    assign done_frees[sub][1] = llc_mem_wr_done_valid[sub] &&
+        ((llc_mem_wr_done[sub].kind == LLC_OP_WRITE) || (llc_mem_wr_done[sub].kind == LLC_OP_MERGE));
+  end
+
+  assign done_count = $countones(done_frees);
 
   slots_bounded :
   assert property (@(posedge clk) disable iff (!checks_on)
       (slots_used_q >= 0) && (slots_used_q <= int'(WB_SLOTS)));
   no_alloc_when_full :
   assert property (@(posedge clk) disable iff (!checks_on)
-      (slots_used_q == int'(WB_SLOTS)) |-> !wr_arrive);
+      (slots_used_q == int'(WB_SLOTS)) |-> !wr_arrive && (take_s3 == '0));
   slot_not_reissued :
   assert property (@(posedge clk) disable iff (!checks_on)
       aw_hs |-> !aw_outstanding_q[m_axi_awid[WB_SLOT_W-1:0]]);
@@ -480,7 +573,143 @@ module rwz_mem_master_chk
       if (aw_hs) begin
         aw_outstanding_q[m_axi_awid[WB_SLOT_W-1:0]] <= 1'b1;
       end
-      slots_used_q <= slots_used_q + (wr_arrive ? 1 : 0) - (b_hs ? 1 : 0);
+      slots_used_q <= slots_used_q + (wr_arrive ? 1 : 0) + $countones(take_s3) - (b_hs ? 1 : 0) -
+          done_count;
+    end
+  end
+
+  // SLOT LIFE
+  // A slot is taken, then either joins its line's memory order and frees on B, or is kept, read once by
+  // the data unit and freed at the done of that op.
+  logic [WB_SLOTS-1:0] slot_taken_q;
+  logic [WB_SLOTS-1:0] slot_joined_q;
+  logic [WB_SLOTS-1:0] slot_full_q;
+  logic [WB_SLOTS-1:0] slot_read_q;
+  logic [WB_SLOTS-1:0] slot_snap_q;
+  wb_slot_t            line_slot_q;
+  logic                beat_first;
+  logic                beat_keep;
+  logic                wb_rd_hs;
+  logic                wb_wr_hs;
+
+  assign beat_first = wr_arrive;
+  assign beat_keep = (ing_hs && ing_mem_wb.llc_keep) || (snp_hs && snp_mem_wb.llc_keep) ||
+      (byp_hs && byp_mem_wb.llc_keep);
+  assign wb_rd_hs = llc_mem_wb_rd_valid && mem_llc_wb_rd_ready;
+  assign wb_wr_hs = llc_mem_wb_wr_valid && mem_llc_wb_wr_ready;
+
+  beat_takes_free_slot :
+  assert property (@(posedge clk) disable iff (!checks_on) beat_first |-> !slot_taken_q[mem_ing_wb_slot]);
+  offers_distinct :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (mem_pipe_wb_free == 2'b11) |-> (mem_pipe_wb_slot[0] != mem_pipe_wb_slot[1]));
+  data_unit_read_kept_full :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      wb_rd_hs |-> slot_taken_q[llc_mem_wb_rd_slot] && !slot_joined_q[llc_mem_wb_rd_slot] &&
+      slot_full_q[llc_mem_wb_rd_slot] && !slot_read_q[llc_mem_wb_rd_slot]);
+  victim_line_into_taken_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      wb_wr_hs |-> slot_taken_q[llc_mem_wb_wr.slot] && slot_joined_q[llc_mem_wb_wr.slot] &&
+      !slot_full_q[llc_mem_wb_wr.slot]);
+  aw_of_joined_full_slot :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      aw_hs |-> slot_joined_q[m_axi_awid[WB_SLOT_W-1:0]] && slot_full_q[m_axi_awid[WB_SLOT_W-1:0]]);
+  b_of_joined_slot :
+  assert property (@(posedge clk) disable iff (!checks_on) b_hs |-> slot_joined_q[m_axi_bid[WB_SLOT_W-1:0]]);
+  snapshot_not_early :
+  assert property (@(posedge clk) disable iff (!checks_on) !mem_rcfg_wb_snap_busy |-> (slot_snap_q == '0));
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+    offer_free :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        mem_pipe_wb_free[lane] |-> !slot_taken_q[mem_pipe_wb_slot[lane]]);
+    offer_not_beat_slot :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        mem_pipe_wb_free[lane] && beat_first |-> (mem_pipe_wb_slot[lane] != mem_ing_wb_slot));
+    take_of_offer :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        take_s3[lane] |-> mem_pipe_wb_free[lane] && (pipe_mem_wb_take_s3[lane].slot == mem_pipe_wb_slot[lane]));
+    take_or_join :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        !(take_s3[lane] && pipe_mem_wb_join_valid_s3[lane]));
+    join_once :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        pipe_mem_wb_join_valid_s3[lane] |-> slot_taken_q[pipe_mem_wb_join_s3[lane].slot] &&
+        !slot_joined_q[pipe_mem_wb_join_s3[lane].slot] && !slot_read_q[pipe_mem_wb_join_s3[lane].slot]);
+    kept_line_whole :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        mem_trk_wb_kept_valid[lane] |-> slot_taken_q[mem_trk_wb_kept[lane].slot] &&
+        !slot_joined_q[mem_trk_wb_kept[lane].slot] && slot_full_q[mem_trk_wb_kept[lane].slot]);
+  end
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_done
+    rd_done_frees_read_slot :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        done_frees[sub][0] |-> slot_taken_q[llc_mem_rd_done[sub].slot] &&
+        !slot_joined_q[llc_mem_rd_done[sub].slot] && slot_read_q[llc_mem_rd_done[sub].slot]);
+    wr_done_frees_read_slot :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        done_frees[sub][1] |-> slot_taken_q[llc_mem_wr_done[sub].slot] &&
+        !slot_joined_q[llc_mem_wr_done[sub].slot] && slot_read_q[llc_mem_wr_done[sub].slot]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_taken_q  <= '0;
+      slot_joined_q <= '0;
+      slot_full_q   <= '0;
+      slot_read_q   <= '0;
+      slot_snap_q   <= '0;
+    end else begin
+      if (rcfg_mem_wb_snap) begin
+        slot_snap_q <= slot_joined_q;
+      end
+      if (b_hs) begin
+        slot_taken_q[m_axi_bid[WB_SLOT_W-1:0]]  <= 1'b0;
+        slot_joined_q[m_axi_bid[WB_SLOT_W-1:0]] <= 1'b0;
+        slot_full_q[m_axi_bid[WB_SLOT_W-1:0]]   <= 1'b0;
+        slot_snap_q[m_axi_bid[WB_SLOT_W-1:0]]   <= 1'b0;
+      end
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        if (done_frees[sub][0]) begin
+          slot_taken_q[llc_mem_rd_done[sub].slot] <= 1'b0;
+          slot_full_q[llc_mem_rd_done[sub].slot]  <= 1'b0;
+          slot_read_q[llc_mem_rd_done[sub].slot]  <= 1'b0;
+        end
+        if (done_frees[sub][1]) begin
+          slot_taken_q[llc_mem_wr_done[sub].slot] <= 1'b0;
+          slot_full_q[llc_mem_wr_done[sub].slot]  <= 1'b0;
+          slot_read_q[llc_mem_wr_done[sub].slot]  <= 1'b0;
+        end
+      end
+      if (beat_first) begin
+        slot_taken_q[mem_ing_wb_slot]  <= 1'b1;
+        slot_joined_q[mem_ing_wb_slot] <= !beat_keep;
+      end
+      if ((ing_hs && ing_open_q) || (snp_hs && snp_open_q) || (byp_hs && byp_open_q)) begin
+        slot_full_q[line_slot_q] <= 1'b1;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (take_s3[lane]) begin
+          slot_taken_q[pipe_mem_wb_take_s3[lane].slot]  <= 1'b1;
+          slot_joined_q[pipe_mem_wb_take_s3[lane].slot] <= 1'b1;
+        end
+        if (pipe_mem_wb_join_valid_s3[lane]) begin
+          slot_joined_q[pipe_mem_wb_join_s3[lane].slot] <= 1'b1;
+        end
+      end
+      if (wb_wr_hs) begin
+        slot_full_q[llc_mem_wb_wr.slot] <= 1'b1;
+      end
+      if (wb_rd_hs) begin
+        slot_read_q[llc_mem_wb_rd_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_first) begin
+      line_slot_q <= mem_ing_wb_slot;
     end
   end
 
@@ -540,9 +769,57 @@ module rwz_mem_master_chk
   assert property (@(posedge clk) disable iff (!checks_on)
       m_axi_wvalid && (aw_count_q > w_line_count_q) && !w_src_byp_q[w_src_rd_q] |-> (m_axi_wstrb == '1));
   byp_b_follows_b :
-  assert property (@(posedge clk) disable iff (!checks_on) mem_byp_b_valid == b_byp_due_q[1]);
+  assert property (@(posedge clk) disable iff (!checks_on) b_byp_due_q[1] |-> mem_byp_b_valid);
   byp_b_payload :
-  assert property (@(posedge clk) disable iff (!checks_on) mem_byp_b_valid |-> (mem_byp_b == b_byp_want_q[1]));
+  assert property (@(posedge clk) disable iff (!checks_on)
+      b_byp_due_q[1] |-> (mem_byp_b == b_byp_want_q[1]));
+
+  // A kept bypass slot's B follows the done of the data op on it, with the done's error flag.
+  logic [WB_SLOTS-1:0] slot_byp_kept_q;
+  byp_piece_idx_t slot_kept_piece_q[WB_SLOTS];
+  logic [BYP_PIECES-1:0] kept_b_due_q;
+  logic [BYP_PIECES-1:0] kept_b_err_q;
+
+  byp_b_of_done :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      mem_byp_b_valid && !b_byp_due_q[1] |-> kept_b_due_q[mem_byp_b.piece] &&
+      (mem_byp_b.err == kept_b_err_q[mem_byp_b.piece]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_byp_kept_q <= '0;
+      kept_b_due_q <= '0;
+      kept_b_err_q <= '0;
+    end else begin
+      if (mem_byp_b_valid && !b_byp_due_q[1]) begin
+        kept_b_due_q[mem_byp_b.piece] <= 1'b0;
+      end
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        if (done_frees[sub][0] && slot_byp_kept_q[llc_mem_rd_done[sub].slot]) begin
+          kept_b_due_q[slot_kept_piece_q[llc_mem_rd_done[sub].slot]] <= 1'b1;
+          kept_b_err_q[slot_kept_piece_q[llc_mem_rd_done[sub].slot]] <= llc_mem_rd_done[sub].err;
+        end
+        if (done_frees[sub][1] && slot_byp_kept_q[llc_mem_wr_done[sub].slot]) begin
+          kept_b_due_q[slot_kept_piece_q[llc_mem_wr_done[sub].slot]] <= 1'b1;
+          kept_b_err_q[slot_kept_piece_q[llc_mem_wr_done[sub].slot]] <= llc_mem_wr_done[sub].err;
+        end
+      end
+      if (beat_first) begin
+        slot_byp_kept_q[mem_ing_wb_slot] <= byp_hs && byp_mem_wb.llc_keep;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (take_s3[lane]) begin
+          slot_byp_kept_q[pipe_mem_wb_take_s3[lane].slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_first) begin
+      slot_kept_piece_q[mem_ing_wb_slot] <= byp_mem_wb.piece;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -594,11 +871,51 @@ module rwz_mem_master_chk
 
   assign r_seen_push = r_hs && rd_byp_q[r_entry];
 
+  // A bypass line from the slice leaves as two beats in the two cycles after its handshake.
+  logic           slice_due0_q;
+  logic           slice_due1_q;
+  logic           slice_beat_due;
+  byp_piece_idx_t slice_piece_q;
+  logic           slice_err_q;
+  logic           ldb_hs;
+  logic           ldb_slice_hs;
+
+  assign ldb_hs = llc_mem_ldb_valid && mem_llc_ldb_ready;
+  assign ldb_slice_hs = ldb_hs && rd_slice_q[llc_mem_ldb.entry] && rd_pending_q[llc_mem_ldb.entry];
+  assign slice_beat_due = slice_due0_q || slice_due1_q;
+
+  slice_line_beats :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      slice_beat_due |-> mem_byp_r_valid && (mem_byp_r.piece == slice_piece_q) &&
+      (mem_byp_r.beat == slice_due1_q) && (mem_byp_r.err == slice_err_q));
+  slice_read_done :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      ldb_slice_hs |=> mem_trk_rd_done_valid && (mem_trk_rd_done.entry == $past(llc_mem_ldb.entry)) &&
+      (mem_trk_rd_done.err == $past(llc_mem_ldb.err)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_due0_q <= 1'b0;
+      slice_due1_q <= 1'b0;
+    end else begin
+      slice_due0_q <= ldb_slice_hs;
+      slice_due1_q <= slice_due0_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ldb_slice_hs) begin
+      slice_piece_q <= rd_piece_q[llc_mem_ldb.entry];
+      slice_err_q   <= llc_mem_ldb.err;
+    end
+  end
+
   byp_r_after_r :
-  assert property (@(posedge clk) disable iff (!checks_on) mem_byp_r_valid |-> (r_seen_count_q != '0));
+  assert property (@(posedge clk) disable iff (!checks_on)
+      mem_byp_r_valid && !slice_beat_due |-> (r_seen_count_q != '0));
   byp_r_in_order :
   assert property (@(posedge clk) disable iff (!checks_on)
-      mem_byp_r_valid |-> (mem_byp_r.piece == r_seen_q[r_seen_rd_q].piece) &&
+      mem_byp_r_valid && !slice_beat_due |-> (mem_byp_r.piece == r_seen_q[r_seen_rd_q].piece) &&
       (mem_byp_r.beat == r_seen_q[r_seen_rd_q].beat));
   byp_r_not_held :
   assert property (@(posedge clk) disable iff (!checks_on) r_seen_count_q < (R_SEEN_PTR_W + 1)'(R_SEEN_DEPTH));
@@ -612,11 +929,11 @@ module rwz_mem_master_chk
       if (r_seen_push) begin
         r_seen_wr_q <= r_seen_wr_q + 1'b1;
       end
-      if (mem_byp_r_valid) begin
+      if (mem_byp_r_valid && !slice_beat_due) begin
         r_seen_rd_q <= r_seen_rd_q + 1'b1;
       end
       r_seen_count_q <= r_seen_count_q + (R_SEEN_PTR_W + 1)'(r_seen_push) -
-          (R_SEEN_PTR_W + 1)'(mem_byp_r_valid);
+          (R_SEEN_PTR_W + 1)'(mem_byp_r_valid && !slice_beat_due);
     end
   end
 
@@ -631,6 +948,25 @@ module rwz_mem_master_chk
     end
     if (r_seen_push) begin
       r_seen_q[r_seen_wr_q] <= '{piece: rd_piece_q[r_entry], beat: m_axi_rlast};
+    end
+  end
+
+  // FILL TAP
+  // Every coherent R beat passes the data unit once, and no bypass beat does.
+  int r_coherent_q;
+
+  tap_coherent_only :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      mem_llc_r_valid |-> !rd_byp_q[mem_llc_r.entry]);
+  tap_no_beat_lost :
+  assert property (@(posedge clk) disable iff (!checks_on) (r_coherent_q >= 0) && (!mem_idle || (r_coherent_q == 0)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_coherent_q <= 0;
+    end else begin
+      r_coherent_q <= r_coherent_q + ((r_hs && !rd_byp_q[r_entry]) ? 1 : 0) -
+          ((mem_llc_r_valid && llc_mem_r_ready) ? 1 : 0);
     end
   end
 
