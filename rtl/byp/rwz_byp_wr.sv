@@ -77,6 +77,7 @@ module rwz_byp_wr
   line_addr_t slot_line_q[NUM_BANKS][BYP_PIECES];
   byp_burst_idx_t slot_tag_q[NUM_BANKS][BYP_PIECES];
   trk_idx_t slot_entry_q[NUM_BANKS][BYP_PIECES];
+  logic slot_keep_q[NUM_BANKS][BYP_PIECES];  // the piece hit, its data goes into the slice
 
   // W WALK
   logic walk_load;
@@ -324,7 +325,7 @@ module rwz_byp_wr
           piece: rd_slot_q,
           line: slot_line_q[rd_bank_q][rd_slot_q],
           last: rd_beat_q,
-          llc_keep: 1'b0,
+          llc_keep: slot_keep_q[rd_bank_q][rd_slot_q],
           strb: rd_strb,
           data: ram_rd_data[BEAT_W-1:0]
       };
@@ -388,6 +389,7 @@ module rwz_byp_wr
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (trk_byp_wr_go_valid[b]) begin
         slot_entry_q[b][trk_byp_wr_go[b].piece] <= trk_byp_wr_go[b].entry;
+        slot_keep_q[b][trk_byp_wr_go[b].piece]  <= trk_byp_wr_go[b].llc_keep;
       end
     end
   end

@@ -17,7 +17,9 @@ module rwz_ing_rel_stage
     output logic     wb_valid,
     output wb_beat_t wb_beat,
     input  logic     wb_taken,
-    input  logic     wb_landed, // beat 1 sent to buffer
+    input  logic     wb_landed,      // beat 1 sent to buffer
+    input  logic     wb_slot_valid,  // beat 0 sent to buffer
+    input  wb_slot_t wb_slot,
 
     // STAGE A OFFER
     output logic     rel_valid,
@@ -47,6 +49,7 @@ module rwz_ing_rel_stage
   line_addr_t  line_q;
   beat_t       beat0_q;
   beat_t       beat1_q;
+  wb_slot_t    slot_q;
   logic        take_first;
   logic        take_second;
 
@@ -115,6 +118,9 @@ module rwz_ing_rel_stage
     if (take_second) begin
       beat1_q <= core_rel.data;
     end
+    if (wb_slot_valid) begin
+      slot_q <= wb_slot;
+    end
   end
 
   // OUTPUTS
@@ -122,13 +128,14 @@ module rwz_ing_rel_stage
   assign wb_beat = '{
           line: line_q,
           entry: '0,
-          llc_keep: 1'b0,
+          llc_keep: 1'b1,
           last: (state_q == REL_WRITE1),
           data: (state_q == REL_WRITE1) ? beat1_q : beat0_q
       };
 
   assign rel_valid = (state_q == REL_OFFER);
-  assign rel = '{core: CORE, opcode: opcode_q, id: id_q, line: line_q, slot: '0};
+  // The slot of a WriteBack waits unjoined until its release's lookup decides where the line goes.
+  assign rel = '{core: CORE, opcode: opcode_q, id: id_q, line: line_q, slot: slot_q};
 
   // PROTOCOL CHECKS
   // The opcode of the first transfer sets the length of the message, so a bad last flag or a

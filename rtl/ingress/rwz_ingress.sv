@@ -47,6 +47,7 @@ module rwz_ingress
     output logic     [NUM_BANKS-1:0] ing_mem_wb_valid,
     output wb_beat_t [NUM_BANKS-1:0] ing_mem_wb,
     input  logic     [NUM_BANKS-1:0] mem_ing_wb_ready,
+    input  wb_slot_t [NUM_BANKS-1:0] mem_ing_wb_slot,   // slot of a beat 0 taken in this cycle
 
     // SNOOP RESPONSES TO THE SNOOP ENGINES, routed by tag
     output logic      [NUM_BANKS-1:0] ing_snp_srsp_valid,
@@ -199,6 +200,8 @@ module rwz_ingress
   wb_beat_t   [NUM_CORES-1:0]             rel_wb_beat;
   logic       [NUM_CORES-1:0]             rel_wb_taken;
   logic       [NUM_CORES-1:0]             rel_wb_landed;
+  logic       [NUM_CORES-1:0]             rel_wb_slot_valid;
+  wb_slot_t   [NUM_CORES-1:0]             rel_wb_slot;
   logic       [NUM_CORES-1:0]             rel_offer_valid;
   ing_rel_t   [NUM_CORES-1:0]             rel_offer;
   logic       [NUM_CORES-1:0]             rel_taken;
@@ -226,6 +229,8 @@ module rwz_ingress
         .wb_beat      (rel_wb_beat[c]),
         .wb_taken     (rel_wb_taken[c]),
         .wb_landed    (rel_wb_landed[c]),
+        .wb_slot_valid(rel_wb_slot_valid[c]),
+        .wb_slot      (rel_wb_slot[c]),
         .rel_valid    (rel_offer_valid[c]),
         .rel          (rel_offer[c]),
         .rel_taken    (rel_taken[c]),
@@ -339,14 +344,30 @@ module rwz_ingress
   end
 
   always_comb begin
-    rel_wb_taken  = '0;
-    rel_wb_landed = '0;
-    rel_taken     = '0;
+    rel_wb_taken      = '0;
+    rel_wb_landed     = '0;
+    rel_taken         = '0;
+    rel_wb_slot_valid = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       rel_wb_taken |= wb_grant[b] & {NUM_CORES{wb_pushed[b]}};
       rel_taken |= rel_grant[b] & {NUM_CORES{rel_moved[b]}};
       if (wb_taken[b] && ing_mem_wb[b].last) begin
         rel_wb_landed[wb_core[b]] = 1'b1;
+      end
+      if (wb_taken[b] && !ing_mem_wb[b].last) begin
+        rel_wb_slot_valid[wb_core[b]] = 1'b1;
+      end
+    end
+  end
+
+  // A core has one release staged, so its WriteBack beats go to one bank at a time.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_rel_slot
+    always_comb begin
+      rel_wb_slot[c] = mem_ing_wb_slot[0];
+      for (int b = 1; b < NUM_BANKS; b++) begin
+        if (wb_taken[b] && (wb_core[b] == core_idx_t'(c))) begin
+          rel_wb_slot[c] = mem_ing_wb_slot[b];
+        end
       end
     end
   end
