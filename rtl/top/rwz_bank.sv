@@ -17,6 +17,7 @@ module rwz_bank
     input  logic      ing_mem_wb_valid,
     input  wb_beat_t  ing_mem_wb,
     output logic      mem_ing_wb_ready,
+    output wb_slot_t  mem_ing_wb_slot,
     input  logic      ing_snp_srsp_valid,
     input  ing_srsp_t ing_snp_srsp,
     output logic      snp_ing_srsp_ready,
@@ -160,6 +161,22 @@ module rwz_bank
   logic         mem_snp_wb_ready;
   logic         mem_trk_byp_wr_done_valid;
   trk_idx_t     mem_trk_byp_wr_done_entry;
+
+  // SLICE PORTS OF THE MEMORY MASTER
+  logic           [          1:0] pipe_mem_wb_join_valid_s3;
+  wb_join_t       [          1:0] pipe_mem_wb_join_s3;
+  logic           [          1:0] mem_pipe_wb_free;
+  wb_slot_t       [          1:0] mem_pipe_wb_slot;
+  logic           [          1:0] mem_trk_wb_kept_valid;
+  wb_kept_t       [          1:0] mem_trk_wb_kept;
+  logic                           mem_llc_r_valid;
+  llc_r_beat_t                    mem_llc_r;
+  logic                           mem_llc_ldb_ready;
+  logic                           mem_llc_wb_rd_ready;
+  beat_t          [BEATS_PER_LINE-1:0] mem_llc_wb_rd_data;
+  line_strb_t                     mem_llc_wb_rd_strb;
+  logic                           mem_llc_wb_wr_ready;
+  logic                           mem_rcfg_wb_snap_busy;
 
   rwz_sf_pipe #(
       .BANK(BANK)
@@ -308,6 +325,7 @@ module rwz_bank
       .ing_mem_wb_valid     (ing_mem_wb_valid),
       .ing_mem_wb           (ing_mem_wb),
       .mem_ing_wb_ready     (mem_ing_wb_ready),
+      .mem_ing_wb_slot      (mem_ing_wb_slot),
       .snp_mem_wb_valid     (snp_mem_wb_valid),
       .snp_mem_wb           (snp_mem_wb),
       .mem_snp_wb_ready     (mem_snp_wb_ready),
@@ -320,6 +338,34 @@ module rwz_bank
       .mem_byp_b            (mem_byp_b),
       .mem_byp_r_valid      (mem_byp_r_valid),
       .mem_byp_r            (mem_byp_r),
+      .mem_pipe_wb_free     (mem_pipe_wb_free),
+      .mem_pipe_wb_slot     (mem_pipe_wb_slot),
+      .pipe_mem_wb_take_valid_s3('0),
+      .pipe_mem_wb_take_s3  ('0),
+      .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),
+      .pipe_mem_wb_join_s3  (pipe_mem_wb_join_s3),
+      .mem_trk_wb_kept_valid(mem_trk_wb_kept_valid),
+      .mem_trk_wb_kept      (mem_trk_wb_kept),
+      .mem_llc_r_valid      (mem_llc_r_valid),
+      .mem_llc_r            (mem_llc_r),
+      .llc_mem_r_ready      (1'b1),
+      .llc_mem_ldb_valid    (1'b0),
+      .llc_mem_ldb          ('0),
+      .mem_llc_ldb_ready    (mem_llc_ldb_ready),
+      .llc_mem_wb_rd_valid  (1'b0),
+      .llc_mem_wb_rd_slot   ('0),
+      .mem_llc_wb_rd_ready  (mem_llc_wb_rd_ready),
+      .mem_llc_wb_rd_data   (mem_llc_wb_rd_data),
+      .mem_llc_wb_rd_strb   (mem_llc_wb_rd_strb),
+      .llc_mem_wb_wr_valid  (1'b0),
+      .llc_mem_wb_wr        ('0),
+      .mem_llc_wb_wr_ready  (mem_llc_wb_wr_ready),
+      .llc_mem_rd_done_valid('0),
+      .llc_mem_rd_done      ('0),
+      .llc_mem_wr_done_valid('0),
+      .llc_mem_wr_done      ('0),
+      .rcfg_mem_wb_snap     (1'b0),
+      .mem_rcfg_wb_snap_busy(mem_rcfg_wb_snap_busy),
       .snp_mem_ldb_valid    (snp_mem_ldb_valid),
       .snp_mem_ldb          (snp_mem_ldb),
       .rtr_mem_ldb_rd_valid (rtr_mem_ldb_rd_valid),
@@ -357,5 +403,20 @@ module rwz_bank
       .mem_err_valid        (bank_err_valid[ERR_MEM+:MEM_ERR_SOURCES]),
       .mem_err              (bank_err[ERR_MEM+:MEM_ERR_SOURCES])
   );
+
+  // SLICE STAND-IN
+  // Until the pipeline and the data unit take the slice ports, every WriteBack joins its line's memory
+  // order when stage A takes its release, and nothing is kept for the slice.
+  assign pipe_mem_wb_join_valid_s3[0] = ing_pipe_rel_valid && pipe_ing_rel_ready &&
+      (ing_pipe_rel.opcode == REL_WRITE_BACK);
+  assign pipe_mem_wb_join_s3[0] = '{slot: ing_pipe_rel.slot, line: ing_pipe_rel.line};
+  assign pipe_mem_wb_join_valid_s3[1] = 1'b0;
+  assign pipe_mem_wb_join_s3[1] = '0;
+
+  logic unused_slice_ports;
+
+  assign unused_slice_ports = ^{mem_pipe_wb_free, mem_pipe_wb_slot, mem_trk_wb_kept_valid, mem_trk_wb_kept,
+      mem_llc_r_valid, mem_llc_r, mem_llc_ldb_ready, mem_llc_wb_rd_ready, mem_llc_wb_rd_data,
+      mem_llc_wb_rd_strb, mem_llc_wb_wr_ready, mem_rcfg_wb_snap_busy};
 
 endmodule

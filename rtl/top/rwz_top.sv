@@ -195,6 +195,7 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 ing_mem_wb_valid;
   wb_beat_t     [  NUM_BANKS-1:0]                 ing_mem_wb;
   logic         [  NUM_BANKS-1:0]                 mem_ing_wb_ready;
+  wb_slot_t     [  NUM_BANKS-1:0]                 mem_ing_wb_slot;
   logic         [  NUM_BANKS-1:0]                 ing_snp_srsp_valid;
   ing_srsp_t    [  NUM_BANKS-1:0]                 ing_snp_srsp;
   logic         [  NUM_BANKS-1:0]                 snp_ing_srsp_ready;
@@ -426,6 +427,7 @@ module rwz_top
       .ing_mem_wb_valid     (ing_mem_wb_valid),
       .ing_mem_wb           (ing_mem_wb),
       .mem_ing_wb_ready     (mem_ing_wb_ready),
+      .mem_ing_wb_slot      (mem_ing_wb_slot),
       .ing_snp_srsp_valid   (ing_snp_srsp_valid),
       .ing_snp_srsp         (ing_snp_srsp),
       .snp_ing_srsp_ready   (snp_ing_srsp_ready),
@@ -512,6 +514,7 @@ module rwz_top
         .ing_mem_wb_valid         (ing_mem_wb_valid[bank]),
         .ing_mem_wb               (ing_mem_wb[bank]),
         .mem_ing_wb_ready         (mem_ing_wb_ready[bank]),
+        .mem_ing_wb_slot          (mem_ing_wb_slot[bank]),
         .ing_snp_srsp_valid       (ing_snp_srsp_valid[bank]),
         .ing_snp_srsp             (ing_snp_srsp[bank]),
         .snp_ing_srsp_ready       (snp_ing_srsp_ready[bank]),
