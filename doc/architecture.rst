@@ -570,11 +570,35 @@ one response per cycle.
 The writeback buffer has three writers: WriteBack data from ingress, dirty
 snoop data and bypass write beats. Every writer's beat is registered in a
 beat stage before it enters the buffer, and the per-line dependency logic
-works from that registered state, so a write takes one more cycle. Each entry
-of the buffer RAM holds a beat and its 32 strobes (128 x 288 bits). A slot is
-taken on beat 0, a full line leaves as one AW and two W beats with AWID = slot,
-and the slot frees on B. WriteBack and snoop data carry all strobes set, and
-bypass beats carry theirs to the AXI write as they are.
+works from that registered state, so a write takes one more cycle. The buffer
+has one RAM per beat, each entry a beat and its 32 strobes (2 x 64 x 288
+bits), so the data unit reads or writes a whole line in one cycle while W and
+the writers move one beat per cycle. A slot is taken on beat 0, a full line
+leaves as one AW and two W beats with AWID = slot, and a slot that went to
+memory frees on B. WriteBack and snoop data carry all strobes set, and bypass
+beats carry theirs to the AXI write as they are.
+
+Free slots are picked a cycle ahead into three registers: one for the beat
+writers (its slot is ``mem_ing_wb_slot``) and one offer per S3 lane
+(``mem_pipe_wb_free``, ``mem_pipe_wb_slot``). A register reloads only when its
+slot is taken, so no slot is handed out twice and the late S3 take valid only
+selects which register loads. The writers therefore use at most 62 slots at a
+time, and the two offers stay for victims and LLC maintenance writes.
+
+A slot joins its line's memory write order in one of three ways:
+
+- on arrival, for snoop and bypass data that is not kept for the slice,
+- at the S3 of its release (``pipe_mem_wb_join_s3``), for a WriteBack, whose
+  beats always arrive kept,
+- at the S3 that takes it (``pipe_mem_wb_take_s3``), for a dirty victim or
+  an LLC maintenance write, whose line follows on ``llc_mem_wb_wr``.
+
+S3 joins and takes pass a join stage register, as beats pass the beat stage,
+and up to three slots join in a cycle in the order beat stage, lane 0, lane 1.
+A slot that never joins is kept. The data unit reads it once through
+``llc_mem_wb_rd`` when it holds its whole line, and the slot frees at the
+data unit's done of the write or merge that read it. A kept snoop or bypass
+line is named to the tracker on ``mem_trk_wb_kept`` once both beats are in.
 
 The slot for the next AW is picked one cycle ahead, round robin over groups of
 eight slots and then within the group, and held in a register until AW is
@@ -584,22 +608,44 @@ picked slot stays ready, since only its own AW clears that, and it is left out
 of the next pick. Writes of different lines may leave in any order, because a
 write of a line still waits for the B of the line's earlier write.
 
-A read or write of a line waits for the B of any earlier write of that line
-still in the buffer, so one line's accesses leave in arrival order and
-different IDs need no ordering at the memory. A read is checked where it
-arrives, at the read queue or in S3's cycle on the direct AR path, against
-every slot then held and against the beat in the beat stage. A BI whose dirty
-beats reach the buffer after the read's S1 is therefore still seen (DR12). A
-write that meets a read in the read queue's arrival stage waits for that read,
-as for any earlier read of its line.
+A read or a joining write of a line waits for the B of any earlier joined
+write of that line still in the buffer, so one line's accesses leave in the
+order they arrived or joined, and different IDs need no ordering at the
+memory. A read is checked where it arrives, at the read queue or in S3's cycle
+on the direct AR path, against every joined slot then held and against the
+beat and join stages. A BI whose dirty beats reach the buffer after the read's
+S1 is therefore still seen (DR12), and so is a victim taken in the S3 just
+ahead. A write that meets a read in the read queue's arrival stage when it
+joins waits for that read, as for any earlier read of its line. Kept slots
+take no part in either check.
+
+The data unit's read of a kept slot takes both beat RAMs, so the W read waits
+a cycle, and after a W read was refused the data unit waits one cycle. A
+victim line is written in a cycle with no staged beat, and after a refused
+victim line no new writer line starts until it is in. When
+``rcfg_mem_wb_snap`` pulses, the joined slots are copied to a snapshot, each
+bit clears on its slot's B, and ``mem_rcfg_wb_snap_busy`` is high while any
+bit remains.
 
 Bypass pieces use the same ports. The memory master reports
 ``mem_trk_byp_wr_done`` two cycles after the handshake of a write piece's
-second beat, and ``mem_byp_b`` two cycles after that write's AXI B. R beats of
-a read piece skip the line-data buffer and go to the bypass unit on
+second beat, and ``mem_byp_b`` two cycles after that write's AXI B. A kept
+piece sends ``mem_byp_b`` after the data unit's done of the op on its slot,
+with that done's error flag, and a B from memory goes first when both are due.
+R beats of a read piece skip the line-data buffer and go to the bypass unit on
 ``mem_byp_r``, which has no ready because the bypass unit reserves space
 before it issues the piece. R errors and B errors are reported on two error
 ports (classes 4 and 5).
+
+Every coherent R beat passes the data unit on ``mem_llc_r`` as it goes into
+its slot, and waits for ``llc_mem_r_ready``. A whole line from the data unit
+(``llc_mem_ldb``) is written into both beat RAMs of its entry's slot in a
+cycle with no snoop beat and no R beat. When it is refused, R yields in the
+next cycle. A bypass read that hit in the slice (``pipe_mem_rd_s3`` with
+``llc_hit``) makes no AR. Its line goes to the bypass unit as two
+``mem_byp_r`` beats in consecutive cycles with the line's error flag, and
+``mem_trk_rd_done`` follows as for R. Such a line is not logged as a memory
+error, because the data unit logs its own.
 
 Last-level cache slice
 ----------------------
@@ -1288,6 +1334,35 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - mem, bypass
      - always taken
      - R beat of a read piece
+   * - ``mem_ing_wb_slot``
+     - mem, ingress
+     - level
+     - Slot that a beat 0 taken in this cycle fills, carried in the release
+   * - ``mem_pipe_wb_free``, ``mem_pipe_wb_slot``
+     - mem, pipe
+     - level, per lane
+     - A free slot that the lane's S3 may take, from a register
+   * - ``pipe_mem_wb_take_s3``
+     - pipe, mem
+     - always taken, per lane
+     - Victim or maintenance slot taken and joined, with its line
+   * - ``pipe_mem_wb_join_s3``
+     - pipe, mem
+     - always taken, per lane
+     - WriteBack slot sent to memory by its release
+   * - ``mem_trk_wb_kept``
+     - mem, trk
+     - always taken
+     - Kept snoop line (index 0) or bypass line (index 1) in, with entry
+       and slot
+   * - ``llc_mem_rd_done``, ``llc_mem_wr_done``
+     - llc, mem
+     - always taken, per sub-array
+     - The data unit's done buses, which free kept slots
+   * - ``rcfg_mem_wb_snap``, ``mem_rcfg_wb_snap_busy``
+     - rcfg, mem
+     - pulse, level
+     - Snapshot of the joined slots, busy until each has its B
    * - ``swp_pipe_init_valid``, ``swp_pipe_init_row``
      - sweep, pipe
      - always taken
