@@ -163,6 +163,8 @@ module rwz_bank
   trk_idx_t     mem_trk_byp_wr_done_entry;
 
   // SLICE PORTS OF THE MEMORY MASTER
+  byp_go_t                        trk_byp_wr_go_trk;
+  mem_rd_req_t                    pipe_mem_rd_s3_mem;
   logic           [          1:0] pipe_mem_wb_join_valid_s3;
   wb_join_t       [          1:0] pipe_mem_wb_join_s3;
   logic           [          1:0] mem_pipe_wb_free;
@@ -271,7 +273,7 @@ module rwz_bank
       .rtr_trk_done_valid      (rtr_trk_done_valid),
       .rtr_trk_done_entry      (rtr_trk_done_entry),
       .trk_byp_wr_go_valid     (trk_byp_wr_go_valid),
-      .trk_byp_wr_go           (trk_byp_wr_go),
+      .trk_byp_wr_go           (trk_byp_wr_go_trk),
       .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
       .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
       .swp_trk_sweep_active    (swp_trk_sweep_active),
@@ -316,7 +318,7 @@ module rwz_bank
       .clk                  (clk),
       .rst_n                (rst_n),
       .pipe_mem_rd_valid_s3 (pipe_mem_rd_valid_s3),
-      .pipe_mem_rd_s3       (pipe_mem_rd_s3),
+      .pipe_mem_rd_s3       (pipe_mem_rd_s3_mem),
       .trk_mem_rd_valid     (trk_mem_rd_valid),
       .trk_mem_rd           (trk_mem_rd),
       .mem_trk_rd_ready     (mem_trk_rd_ready),
@@ -406,17 +408,24 @@ module rwz_bank
 
   // SLICE STAND-IN
   // Until the pipeline and the data unit take the slice ports, every WriteBack joins its line's memory
-  // order when stage A takes its release, and nothing is kept for the slice.
+  // order when stage A takes its release, no bypass piece is kept for the slice and every bypass read
+  // goes to memory.
   assign pipe_mem_wb_join_valid_s3[0] = ing_pipe_rel_valid && pipe_ing_rel_ready &&
       (ing_pipe_rel.opcode == REL_WRITE_BACK);
   assign pipe_mem_wb_join_s3[0] = '{slot: ing_pipe_rel.slot, line: ing_pipe_rel.line};
   assign pipe_mem_wb_join_valid_s3[1] = 1'b0;
   assign pipe_mem_wb_join_s3[1] = '0;
+  assign trk_byp_wr_go = '{piece: trk_byp_wr_go_trk.piece, entry: trk_byp_wr_go_trk.entry, llc_keep: 1'b0};
+
+  always_comb begin
+    pipe_mem_rd_s3_mem = pipe_mem_rd_s3;
+    pipe_mem_rd_s3_mem.llc_hit = 1'b0;
+  end
 
   logic unused_slice_ports;
 
-  assign unused_slice_ports = ^{mem_pipe_wb_free, mem_pipe_wb_slot, mem_trk_wb_kept_valid, mem_trk_wb_kept,
-      mem_llc_r_valid, mem_llc_r, mem_llc_ldb_ready, mem_llc_wb_rd_ready, mem_llc_wb_rd_data,
-      mem_llc_wb_rd_strb, mem_llc_wb_wr_ready, mem_rcfg_wb_snap_busy};
+  assign unused_slice_ports = ^{trk_byp_wr_go_trk.llc_keep, pipe_mem_rd_s3.llc_hit, mem_pipe_wb_free,
+      mem_pipe_wb_slot, mem_trk_wb_kept_valid, mem_trk_wb_kept, mem_llc_r_valid, mem_llc_r, mem_llc_ldb_ready,
+      mem_llc_wb_rd_ready, mem_llc_wb_rd_data, mem_llc_wb_rd_strb, mem_llc_wb_wr_ready, mem_rcfg_wb_snap_busy};
 
 endmodule
