@@ -1825,3 +1825,48 @@ async def kept_bypass_b_on_done(dut):
         assert not seen["aw"]
     await wait_idle(dut)
     assert ram_line(ram, 0x3706) == [0, 0]
+
+
+@cocotb.test()
+async def llc_slot_joins_at_s3(dut):
+    """DR21: a WriteBack of line Z waits kept in its slot while a victim of Z, with older data, is taken in S3.
+    The WriteBack joins at its release's S3 behind the victim, so memory ends with the WriteBack's data, and a
+    read after the join waits for both writes and returns it."""
+    ram = await setup(dut, seed=27)
+    rng = random.Random(27)
+    newer = [rng.getrandbits(BEAT_W), rng.getrandbits(BEAT_W)]
+    older = [rng.getrandbits(BEAT_W), rng.getrandbits(BEAT_W)]
+    aw_seen = []
+
+    async def watch_aw():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.m_axi_awvalid.value) and int(dut.m_axi_awready.value):
+                aw_seen.append(int(dut.m_axi_awid.value))
+
+    cocotb.start_soon(watch_aw())
+    # W held back, so both writes wait in the buffer and only their order decides memory
+    ram.write_if.w_channel.set_pause_generator(itertools.cycle([1] * 60 + [0] * 4))
+    wb_slot = await send_line(dut, "ing", 0x3800, newer, keep=1)
+    await FallingEdge(dut.clk)
+    victim_slot = lane_field(dut.mem_pipe_wb_slot, 0, SLOT_W)
+    await s3_slot_op(dut, "take", 0, victim_slot, 0x3800)
+    await ClockCycles(dut.clk, 3)
+    await s3_slot_op(dut, "join", 1, wb_slot, 0x3800)
+    dut.pipe_mem_rd_s3.value = pack_rd(4, 0x3800)
+    dut.pipe_mem_rd_valid_s3.value = 1
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_rd_valid_s3.value = 0
+    await ClockCycles(dut.clk, 6)
+    await FallingEdge(dut.clk)
+    dut.llc_mem_wb_wr.value = pack_llc_line(victim_slot, 0, older)
+    dut.llc_mem_wb_wr_valid.value = 1
+    await wait_for(dut, lambda: int(dut.mem_llc_wb_wr_ready.value))
+    await FallingEdge(dut.clk)
+    dut.llc_mem_wb_wr_valid.value = 0
+    await wait_for(dut, lambda: int(dut.mem_trk_rd_done_valid.value), limit=1000)
+    assert aw_seen == [victim_slot, wb_slot], f"AW order {aw_seen}"
+    assert await router_line(dut, 4) == newer
+    await wait_idle(dut)
+    assert ram_line(ram, 0x3800) == newer
