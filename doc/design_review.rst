@@ -300,8 +300,10 @@ named.
        memory, not when its data arrives. The filter lists the releaser until
        then, so coherent reads snoop it and wait.
      - planned: ``test_dr21_writeback_behind_victim``,
-       ``test_random_llc_small_footprint_writebacks``
-     - not run
+       ``test_random_llc_small_footprint_writebacks``; in the memory master's
+       testbench ``llc_slot_joins_at_s3`` (a kept WriteBack joins behind a
+       victim of its line taken earlier)
+     - unit test passes (make unit-mem); top level not run
    * - DR22
      - medium
      - A fill from an R with SLVERR writes undefined data under good check
@@ -328,9 +330,10 @@ named.
        port run at 0.86 to 0.9 beats per cycle at 0.45 lines per cycle.
      - The writeback buffer gets one RAM per beat, so a whole line moves
        between it and the data arrays in one cycle.
-     - planned: ``test_llc_memory_port_throughput``; the writeback buffer
-       still has one 256-bit RAM
-     - not built
+     - planned: ``test_llc_memory_port_throughput``; in the memory
+       master's testbench ``kept_lines_whole_line_ports`` (whole-line reads
+       and writes of the beat RAMs)
+     - unit test passes (make unit-mem); throughput not measured
    * - DR25
      - high
      - Random traffic held on the even sub-array. The odd cursor finishes in
