@@ -15,6 +15,7 @@ module rwz_mem_wb_reserve
 );
 
   localparam int unsigned RANK_W = $clog2(RESERVES);
+  localparam int unsigned RANKS = 1 << RANK_W;  // picks padded, so a rank never reads past the end
 
   typedef logic [WB_SLOTS-1:0] slot_vec_t;
 
@@ -40,8 +41,8 @@ module rwz_mem_wb_reserve
   slot_vec_t pick_first;
   slot_vec_t pick_second;
   slot_vec_t pick_third;
-  logic [RESERVES-1:0] pick_valid;
-  wb_slot_t [RESERVES-1:0] pick_slot;
+  logic [RANKS-1:0] pick_valid;
+  wb_slot_t [RANKS-1:0] pick_slot;
 
   // PICKS
   // Slots are picked a cycle ahead from those neither taken nor held here, so no slot is handed out twice
@@ -60,10 +61,16 @@ module rwz_mem_wb_reserve
   assign pick_first = lowest(avail);
   assign pick_second = {<<{lowest({<<{avail}})}};
   assign pick_third = lowest(avail & ~pick_first);
-  assign pick_valid = {
-    (pick_third != '0) && (pick_third != pick_second), pick_second != pick_first, avail != '0
-  };
-  assign pick_slot = {encode_slot(pick_third), encode_slot(pick_second), encode_slot(pick_first)};
+  always_comb begin
+    pick_valid = '0;
+    pick_slot = '0;
+    pick_valid[0] = (avail != '0);
+    pick_valid[1] = (pick_second != pick_first);
+    pick_valid[2] = (pick_third != '0) && (pick_third != pick_second);
+    pick_slot[0] = encode_slot(pick_first);
+    pick_slot[1] = encode_slot(pick_second);
+    pick_slot[2] = encode_slot(pick_third);
+  end
 
   // REGISTERS
   // Each reloading register takes the next pick in order, so two never load the same slot.
