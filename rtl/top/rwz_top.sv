@@ -198,7 +198,6 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 llc_reg_inj_done;
   logic                                           rcfg_mem_wb_snap;
   logic         [  NUM_BANKS-1:0]                 mem_rcfg_wb_snap_busy;
-  wb_slot_t     [  NUM_BANKS-1:0]                 mem_ing_wb_slot;
 
   // INGRESS TO BANKS
   logic         [  NUM_BANKS-1:0]                 ing_pipe_req_valid;
@@ -210,6 +209,7 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 ing_mem_wb_valid;
   wb_beat_t     [  NUM_BANKS-1:0]                 ing_mem_wb;
   logic         [  NUM_BANKS-1:0]                 mem_ing_wb_ready;
+  wb_slot_t     [  NUM_BANKS-1:0]                 mem_ing_wb_slot;
   logic         [  NUM_BANKS-1:0]                 ing_snp_srsp_valid;
   ing_srsp_t    [  NUM_BANKS-1:0]                 ing_snp_srsp;
   logic         [  NUM_BANKS-1:0]                 snp_ing_srsp_ready;
@@ -453,6 +453,7 @@ module rwz_top
       .ing_mem_wb_valid     (ing_mem_wb_valid),
       .ing_mem_wb           (ing_mem_wb),
       .mem_ing_wb_ready     (mem_ing_wb_ready),
+      .mem_ing_wb_slot      (mem_ing_wb_slot),
       .ing_snp_srsp_valid   (ing_snp_srsp_valid),
       .ing_snp_srsp         (ing_snp_srsp),
       .snp_ing_srsp_ready   (snp_ing_srsp_ready),
@@ -539,6 +540,7 @@ module rwz_top
         .ing_mem_wb_valid         (ing_mem_wb_valid[bank]),
         .ing_mem_wb               (ing_mem_wb[bank]),
         .mem_ing_wb_ready         (mem_ing_wb_ready[bank]),
+        .mem_ing_wb_slot          (mem_ing_wb_slot[bank]),
         .ing_snp_srsp_valid       (ing_snp_srsp_valid[bank]),
         .ing_snp_srsp             (ing_snp_srsp[bank]),
         .snp_ing_srsp_ready       (snp_ing_srsp_ready[bank]),
@@ -571,7 +573,6 @@ module rwz_top
         .pipe_reg_llc_count_s4    (pipe_reg_llc_count_s4[bank]),
         .rcfg_mem_wb_snap         (rcfg_mem_wb_snap),
         .mem_rcfg_wb_snap_busy    (mem_rcfg_wb_snap_busy[bank]),
-        .mem_ing_wb_slot          (mem_ing_wb_slot[bank]),
         .bank_llc_err_valid       (bank_llc_err_valid[bank]),
         .bank_llc_err             (bank_llc_err[bank]),
         .trk_byp_wr_go_valid      (trk_byp_wr_go_valid[bank]),
