@@ -218,6 +218,7 @@ module rwz_llc_decide
     own_push      = 1'b0;
     own_op        = '0;
     own_op.line   = {row, own_way};
+    own_op.tag    = op_tag;
     own_op.entry  = op_entry;
     own_op.slot   = op_slot;
     hold_valid    = 1'b0;
@@ -373,6 +374,7 @@ module rwz_llc_decide
     victim_op       = '0;
     victim_op.kind  = LLC_OP_VICTIM_READ;
     victim_op.line  = {row, alloc ? alloc_way : maint_way};
+    victim_op.tag   = alloc ? victim_tag : maint_tag;
     victim_op.entry = op_entry;
     victim_op.slot  = wb_slot;
   end
@@ -402,12 +404,14 @@ module rwz_llc_decide
   assign hold.entry    = op_entry;
   assign hold.set      = set;
   assign hold.way      = own_way;
+  assign hold.tag      = op_tag;
   assign hold.fill     = alloc;
 
   assign bi_hold_valid = bi_hit;
   assign bi_hold.entry = bi_entry;
   assign bi_hold.set   = set;
   assign bi_hold.way   = bi_way;
+  assign bi_hold.tag   = bi_tag;
   assign bi_hold.fill  = 1'b0;
 
 endmodule

@@ -84,8 +84,8 @@ module rwz_sf_pipe
     input  llc_way_vec_t       trk_pipe_llc_pinned2_s3,
     input  logic               trk_pipe_llc_active_s3,    // an ACTIVE entry holds the line
     input  logic               trk_pipe_llc_active2_s3,
-    input  trk_idx_t           trk_pipe_bi_entry_s3,      // entry of a traffic BI born next
-    input  trk_idx_t           trk_pipe_swp_bi_entry_s3,  // entry of a sweep BI born next
+    input  trk_idx_t           trk_pipe_bi_entry_s4,      // entry of the traffic BI born in S4
+    input  trk_idx_t           trk_pipe_swp_bi_entry_s4,  // entry of the sweep BI born in S4
     output llc_count_t   [1:0] pipe_reg_llc_count_s4,
 
     // LLC DATA UNIT
@@ -623,8 +623,8 @@ module rwz_sf_pipe
   assign llc_bi_valid_s3[SECOND] = update2_s3.bi_valid;
   assign llc_bi_tag_s3[TRAFFIC] = update_s3.bi_line[LINE_ADDR_W-1:LINE_TAG_LSB];
   assign llc_bi_tag_s3[SECOND] = update2_s3.bi_line[LINE_ADDR_W-1:LINE_TAG_LSB];
-  assign llc_bi_entry_s3[TRAFFIC] = trk_pipe_bi_entry_s3;
-  assign llc_bi_entry_s3[SECOND] = trk_pipe_swp_bi_entry_s3;
+  // A BI's entry is known only at its birth in S4, so its place goes to the data unit from S4.
+  assign llc_bi_entry_s3 = '0;
 
   // The tracker's answers hold every S4 update of earlier cycles. The op directly ahead on the
   // sub-array is in S4 now, so its pins, its activation and the BI that it makes are added here.
@@ -727,10 +727,36 @@ module rwz_sf_pipe
   // The second lane carries no request, so it places only sweep BIs.
   assign pipe_llc_hold_valid_s3[0] = llc_hold_valid_s3[TRAFFIC];
   assign pipe_llc_hold_s3[0] = llc_hold_s3[TRAFFIC];
-  assign pipe_llc_hold_valid_s3[1] = llc_bi_hold_valid_s3[TRAFFIC];
-  assign pipe_llc_hold_s3[1] = llc_bi_hold_s3[TRAFFIC];
-  assign pipe_llc_hold_valid_s3[2] = llc_bi_hold_valid_s3[SECOND];
-  assign pipe_llc_hold_s3[2] = llc_bi_hold_s3[SECOND];
+  // BI places are registered into S4, where the tracker names the entry that the BI takes. Their
+  // later ops join only after the BI's snoops end, so the cycle's delay costs nothing.
+  logic           [LANES-1:0] llc_bi_hold_valid_s4_q;
+  llc_data_hold_t [LANES-1:0] llc_bi_hold_s4_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llc_bi_hold_valid_s4_q <= '0;
+    end else begin
+      llc_bi_hold_valid_s4_q <= llc_bi_hold_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (llc_bi_hold_valid_s3[lane]) begin
+        llc_bi_hold_s4_q[lane] <= llc_bi_hold_s3[lane];
+      end
+    end
+  end
+
+  assign pipe_llc_hold_valid_s3[1] = llc_bi_hold_valid_s4_q[TRAFFIC];
+  assign pipe_llc_hold_valid_s3[2] = llc_bi_hold_valid_s4_q[SECOND];
+
+  always_comb begin
+    pipe_llc_hold_s3[1] = llc_bi_hold_s4_q[TRAFFIC];
+    pipe_llc_hold_s3[1].entry = trk_pipe_bi_entry_s4;
+    pipe_llc_hold_s3[2] = llc_bi_hold_s4_q[SECOND];
+    pipe_llc_hold_s3[2].entry = trk_pipe_swp_bi_entry_s4;
+  end
 
   // S4 DATA OPS AND COUNTS
   logic          [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_valid_s4_q;

@@ -20,6 +20,8 @@ module rwz_trk
     output logic         trk_pipe_hazard_s3,
     output logic         trk_pipe_bi_avail_s3,
     output llc_way_vec_t trk_pipe_llc_pinned_s3,
+    output logic         trk_pipe_llc_active_s3,    // an ACTIVE entry holds the searched line
+    output trk_idx_t     trk_pipe_bi_entry_s4,      // entry of the traffic BI born in this S4
     input  logic         pipe_trk_update_valid_s4,
     input  trk_update_t  pipe_trk_update_s4,
 
@@ -30,6 +32,8 @@ module rwz_trk
     input  trk_update_t  pipe_trk_update2_s4,
     output logic         trk_pipe_swp_bi_avail_s3,
     output llc_way_vec_t trk_pipe_llc_pinned2_s3,
+    output logic         trk_pipe_llc_active2_s3,
+    output trk_idx_t     trk_pipe_swp_bi_entry_s4,  // entry of the sweep BI born in this S4
 
     // SNOOP ENGINE
     output logic             trk_snp_alloc_valid,
@@ -477,6 +481,8 @@ module rwz_trk
       .search_valid_s1 (pipe_trk_search_valid_s1),
       .search_s1       (pipe_trk_search_s1),
       .hazard_s3       (trk_pipe_hazard_s3),
+      .active_s3       (trk_pipe_llc_active_s3),
+      .active2_s3      (trk_pipe_llc_active2_s3),
       .older_s3        (older_s3),
       .note_s4         (note_s4),
       .match_s4        (match_s4),
@@ -549,6 +555,9 @@ module rwz_trk
       .free_valid   (bi_free_valid),
       .free_entry   (bi_free_entry)
   );
+
+  assign trk_pipe_bi_entry_s4 = birth_entry;
+  assign trk_pipe_swp_bi_entry_s4 = kept_entry;
 
   // BI entries go out in age order, so a lookup gets one only when no older entry is in line.
   assign bi_available = (bi_free_clean & ~birth_onehot) != '0;

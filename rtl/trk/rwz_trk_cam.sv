@@ -29,6 +29,7 @@ module rwz_trk_cam
     input  logic                          search_valid_s1,
     input  trk_search_t                   search_s1,
     output logic                          hazard_s3,
+    output logic                          active_s3,  // an ACTIVE entry holds the line
     output logic        [TRK_GENERAL-1:0] older_s3,
     output logic                          note_s4,
     output trk_vec_t                      match_s4,
@@ -37,6 +38,7 @@ module rwz_trk_cam
     input  logic        search2_valid_s1,
     input  trk_search_t search2_s1,
     output trk_vec_t    match2_s4,
+    output logic        active2_s3,
 
     // FREE AND BIRTH COMPARES
     output trk_vec_t free_match,  // matches last general free
@@ -110,15 +112,15 @@ module rwz_trk_cam
   );
 
   // The second lane carries releases and sweep passes, which never park, so only its S4 match
-  // is used.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // and its ACTIVE holder are used.
   logic valid2_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
   op_kind_e kind2_s3;
-  line_addr_t line2_s3;
-  trk_vec_t match2_s3;
   logic [TRK_GENERAL-1:0] older2_s3;
   logic note2_s4;
   /* verilator lint_on UNUSEDSIGNAL */
+  line_addr_t line2_s3;
+  trk_vec_t match2_s3;
 
   rwz_trk_search u_search2 (
       .clk            (clk),
@@ -157,6 +159,17 @@ module rwz_trk_cam
          || (birth_valid[1] && (birth_line[1] == line_s3));
     hazard_s3 = valid_s3 && (kind_s3 != OP_REL) && (kind_s3 != OP_SWP)
              && (holder || older_pending || ahead);
+    active_s3 = valid_s3 && (holder || ahead);
+  end
+
+  // ACTIVE HOLDER OF THE SECOND LANE'S LINE
+  always_comb begin
+    logic holder;
+    logic ahead;
+    holder = (match2_s3 & active_entries) != '0;
+    ahead = (birth_valid[0] && (birth_line[0] == line2_s3))
+         || (birth_valid[1] && (birth_line[1] == line2_s3));
+    active2_s3 = valid2_s3 && (holder || ahead);
   end
 
   // FREE COMPARES

@@ -113,7 +113,7 @@ class Bench:
                      "swp_pipe_pass_row", "swp_pipe_pass_force", "reg_pipe_inj_arm",
                      "reg_pipe_inj_mask", "reg_pipe_llc_inj_arm", "reg_pipe_llc_inj_mask",
                      "trk_pipe_llc_pinned_s3", "trk_pipe_llc_pinned2_s3", "trk_pipe_llc_active_s3",
-                     "trk_pipe_llc_active2_s3", "trk_pipe_bi_entry_s3", "trk_pipe_swp_bi_entry_s3",
+                     "trk_pipe_llc_active2_s3", "trk_pipe_bi_entry_s4", "trk_pipe_swp_bi_entry_s4",
                      "mem_pipe_wb_free", "mem_pipe_wb_slot"):
             getattr(dut, name).value = 0
         # An idle data unit: the pool always has room and the slice never allocates.
