@@ -4,7 +4,11 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module rwz_llc_decide_chk
   import rwz_pkg::*;
-(
+#(
+    parameter bit ARMED = 1'b0  // check from time zero, for a testbench without a reset
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
     input logic                                 valid,
     input llc_cls_e                             cls,
     input line_addr_t                           op_line,
@@ -19,6 +23,13 @@ module rwz_llc_decide_chk
     input llc_data_hold_t                       hold,
     input logic           [LLC_POOL_OP_MAX-1:0] push_valid
 );
+
+  // ASSERTION ARMING
+  // The start state is random, so no assertion samples before the first reset.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = ARMED || (rst_n && reset_seen);
 
   function automatic logic distinct_lines(llc_entry_t [LLC_WAYS-1:0] ways);
     logic distinct;
@@ -49,7 +60,7 @@ module rwz_llc_decide_chk
 
   // PINS
   always_comb begin
-    if (valid) begin
+    if (checks_on && valid) begin
       a_pinned_way_untouched :
       assert ((way_write & pinned & ~pinned_allowed) == '0)
       else $error("LLC decision changes pinned ways %b", way_write & pinned & ~pinned_allowed);
@@ -74,7 +85,7 @@ module rwz_llc_decide_chk
   end
 
   always_comb begin
-    if (valid && (cls != LLC_CLS_MAINT) && (cls != LLC_CLS_NONE)) begin
+    if (checks_on && valid && (cls != LLC_CLS_MAINT) && (cls != LLC_CLS_NONE)) begin
       a_early_compare :
       assert (hit_vec == holds)
       else $error("LLC hit ways %b, merged ways hold the line in %b", hit_vec, holds);
@@ -82,7 +93,7 @@ module rwz_llc_decide_chk
   end
 
   always_comb begin
-    if (valid && distinct_lines(entry)) begin
+    if (checks_on && valid && distinct_lines(entry)) begin
       a_one_way_per_line :
       assert (distinct_lines(way_entry))
       else $error("LLC decision leaves one line in two ways");
@@ -91,6 +102,7 @@ module rwz_llc_decide_chk
 
   // PUSHES AND SLOTS
   always_comb begin
+    if (checks_on) begin
     a_push_first_port :
     assert (push_valid != 2'b10)
     else $error("LLC data op on the second push port alone");
@@ -100,6 +112,7 @@ module rwz_llc_decide_chk
     a_maintenance_no_place :
     assert (!(valid && (cls == LLC_CLS_MAINT)) || !hold_valid)
     else $error("LLC maintenance pass takes an entry place");
+    end
   end
 
 endmodule

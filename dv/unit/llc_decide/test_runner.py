@@ -11,7 +11,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
 
-CHECKERS = [RTL / "chk" / "rwz_llc_decide_chk.sv", RTL / "chk" / "rwz_llc_decide_bind.sv"]
+CHECKERS = [RTL / "chk" / "rwz_llc_decide_chk.sv", Path(__file__).resolve().parent / "rwz_llc_decide_unit_bind.sv"]
 
 
 def sources():
