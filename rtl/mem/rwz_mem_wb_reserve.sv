@@ -15,6 +15,9 @@ module rwz_mem_wb_reserve
 );
 
   localparam int unsigned RANK_W = $clog2(RESERVES);
+  localparam int unsigned GROUP_SIZE = 8;
+  localparam int unsigned GROUPS = WB_SLOTS / GROUP_SIZE;
+  localparam logic [WB_SLOTS-1:0] UPPER_HALF = {{(WB_SLOTS / 2) {1'b1}}, {(WB_SLOTS / 2) {1'b0}}};
   localparam int unsigned RANKS = 1 << RANK_W;  // picks padded, so a rank never reads past the end
 
   typedef logic [WB_SLOTS-1:0] slot_vec_t;
@@ -28,8 +31,20 @@ module rwz_mem_wb_reserve
     end
   endfunction
 
+  // Lowest set bit, found per group of eight and across the groups with constant masks, so every output
+  // is a shallow tree rather than a ripple through all slots.
   function automatic slot_vec_t lowest(input slot_vec_t vec);
-    lowest = vec & (~vec + slot_vec_t'(1));
+    logic [GROUPS-1:0] group_any;
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group] = (vec[group*GROUP_SIZE+:GROUP_SIZE] != '0);
+    end
+    for (int group = 0; group < GROUPS; group++) begin
+      for (int member = 0; member < GROUP_SIZE; member++) begin
+        lowest[group*GROUP_SIZE+member] = vec[group*GROUP_SIZE+member] &&
+            ((group_any & ((GROUPS'(1) << group) - GROUPS'(1))) == '0) &&
+            ((vec[group*GROUP_SIZE+:GROUP_SIZE] & ((GROUP_SIZE'(1) << member) - GROUP_SIZE'(1))) == '0);
+      end
+    end
   endfunction
 
   logic [RESERVES-1:0] valid_q;
@@ -46,8 +61,9 @@ module rwz_mem_wb_reserve
 
   // PICKS
   // Slots are picked a cycle ahead from those neither taken nor held here, so no slot is handed out twice
-  // and the late S3 take valid only decides which register reloads. The lowest and highest free slots
-  // are found side by side, and the third pick is the second lowest.
+  // and the late S3 take valid only decides which register reloads. The three picks are found side by
+  // side: the lowest free slot, the highest, and the lowest of the upper half. The third counts only when
+  // it differs from both, which may leave a register empty for a cycle while few slots are free.
   always_comb begin
     reserved = '0;
     for (int r = 0; r < RESERVES; r++) begin
@@ -60,13 +76,13 @@ module rwz_mem_wb_reserve
   assign avail = ~slot_taken & ~reserved;
   assign pick_first = lowest(avail);
   assign pick_second = {<<{lowest({<<{avail}})}};
-  assign pick_third = lowest(avail & ~pick_first);
+  assign pick_third = lowest(avail & UPPER_HALF);
   always_comb begin
     pick_valid = '0;
     pick_slot = '0;
     pick_valid[0] = (avail != '0);
     pick_valid[1] = (pick_second != pick_first);
-    pick_valid[2] = (pick_third != '0) && (pick_third != pick_second);
+    pick_valid[2] = (pick_third != '0) && (pick_third != pick_first) && (pick_third != pick_second);
     pick_slot[0] = encode_slot(pick_first);
     pick_slot[1] = encode_slot(pick_second);
     pick_slot[2] = encode_slot(pick_third);
