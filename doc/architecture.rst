@@ -583,7 +583,12 @@ writers (its slot is ``mem_ing_wb_slot``) and one offer per S3 lane
 (``mem_pipe_wb_free``, ``mem_pipe_wb_slot``). A register reloads only when its
 slot is taken, so no slot is handed out twice and the late S3 take valid only
 selects which register loads. The writers therefore use at most 62 slots at a
-time, and the two offers stay for victims and LLC maintenance writes.
+time, and the two offers stay for victims and LLC maintenance writes. The
+three picks are the lowest free slot, the highest and the lowest of the upper
+half, each found by groups of eight and side by side. With a second-lowest
+pick behind the lowest, a synthesis of the layout bank missed the clock by
+266 ps on this reload. With the parallel picks the memory master had 75 ps to
+spare before repair.
 
 A slot joins its line's memory write order in one of three ways:
 
