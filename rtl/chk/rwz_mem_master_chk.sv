@@ -989,6 +989,16 @@ module rwz_mem_master_chk
   cover property (@(posedge clk) disable iff (!checks_on) s3_arrive && s3_behind_write);
   cover_w_before_aw :
   cover property (@(posedge clk) disable iff (!checks_on) w_line_count_q > aw_count_q);
+  cover_join_beside_arrival :
+  cover property (@(posedge clk) disable iff (!checks_on) join_valid[0] && (join_valid[2:1] != '0));
+  cover_both_lanes_join :
+  cover property (@(posedge clk) disable iff (!checks_on) join_valid[2:1] == 2'b11);
+  cover_slice_read_beside_w :
+  cover property (@(posedge clk) disable iff (!checks_on) wb_rd_hs && m_axi_wvalid);
+  cover_snapshot_drains :
+  cover property (@(posedge clk) disable iff (!checks_on) mem_rcfg_wb_snap_busy ##1 !mem_rcfg_wb_snap_busy);
+  cover_slice_line_refused :
+  cover property (@(posedge clk) disable iff (!checks_on) llc_mem_ldb_valid && !mem_llc_ldb_ready);
 
   /* verilator lint_on SYNCASYNCNET */
 
