@@ -4,6 +4,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module rwz_sf_pipe_llc_chk
   import rwz_pkg::*;
+  import rwz_sf_pkg::*;
 #(
     parameter int unsigned HOLD_PORTS = 3
 ) (
@@ -21,7 +22,14 @@ module rwz_sf_pipe_llc_chk
     input logic           [           1:0]                      pipe_mem_wb_take_valid_s3,
     input logic           [           1:0]                      pipe_mem_wb_join_valid_s3,
     input logic                                                 pipe_mem_rd_valid_s3,
-    input mem_rd_req_t                                          pipe_mem_rd_s3
+    input mem_rd_req_t                                          pipe_mem_rd_s3,
+
+    // INTERNALS
+    input logic         [1:0] valid_s3,
+    input sf_op_t       [1:0] op_s3,
+    input set_state_t   [1:0] merged_s3,
+    input swp_scope_t         scope_q,
+    input llc_way_vec_t [1:0] llc_range_vec_s3
 );
 
   localparam int unsigned TAKE_TO_GIVE = 4;  // stage A to S4, the pipeline never stalls
@@ -72,6 +80,28 @@ module rwz_sf_pipe_llc_chk
     a_take_only_free_slot :
     assert property (@(posedge clk) disable iff (!checks_on)
                      pipe_mem_wb_take_valid_s3[lane] |-> mem_pipe_wb_free[lane]);
+  end
+
+  // EARLY RANGE COMPARE
+  // The range vector that the lane hands to the decision must match the merged ways.
+  llc_way_vec_t [1:0] range_expected;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int w = 0; w < LLC_WAYS; w++) begin
+        page_t page;
+        page = page_t'(line_addr_t'({merged_s3[lane].llc_entry[w].tag,
+                                     op_s3[lane].line[LINE_TAG_LSB-1:0]}) >> (PAGE_LSB - LINE_OFFSET_W));
+        range_expected[lane][w] = merged_s3[lane].llc_entry[w].valid && (page >= scope_q.base) &&
+                                  (page <= scope_q.limit);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_range
+    a_range_matches_merged :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     valid_s3[lane] |-> (llc_range_vec_s3[lane] == range_expected[lane]));
   end
 
   // ENTRY PLACES

@@ -5,14 +5,12 @@ module rwz_llc_decide
     parameter logic [BANK_W-1:0] BANK = '0
 ) (
     // OP
-    input logic       valid,       // the lookup stands
+    input logic       valid,      // the lookup stands
     input llc_cls_e   cls,
     input trk_idx_t   op_entry,
     input line_addr_t op_line,
-    input wb_slot_t   op_slot,     // WriteBack data
-    input logic       clean_only,  // maintenance clean, else clean-invalidate
-    input page_t      range_base,
-    input page_t      range_limit,
+    input wb_slot_t   op_slot,    // WriteBack data
+    input logic       clean_only, // maintenance clean, else clean-invalidate
 
     // BI MADE IN THIS S3
     input logic     bi_valid,
@@ -21,6 +19,7 @@ module rwz_llc_decide
 
     // SET STATE
     input llc_way_vec_t                hit_vec,     // ways that hold the op's line
+    input llc_way_vec_t                in_range,    // valid ways in the maintenance range
     input llc_entry_t   [LLC_WAYS-1:0] entry,
     input llc_plru_t                   plru,
     input llc_way_vec_t                pinned,      // tracker pins and those of the op ahead
@@ -55,25 +54,6 @@ module rwz_llc_decide
     output logic           [LLC_POOL_OP_MAX-1:0] push_valid,
     output llc_data_op_t   [LLC_POOL_OP_MAX-1:0] push
 );
-
-  localparam int unsigned PAGE_IN_LINE_LSB = PAGE_LSB - LINE_OFFSET_W;
-  localparam int unsigned COMPARE_W = 1 << $clog2(PAGE_W);
-
-  function automatic logic page_at_least(page_t value, page_t bound);
-    logic [COMPARE_W-1:0] greater;
-    logic [COMPARE_W-1:0] equal;
-    greater = '0;
-    equal = '1;
-    greater[PAGE_W-1:0] = value & ~bound;
-    equal[PAGE_W-1:0] = ~(value ^ bound);
-    for (int width = COMPARE_W; width > 1; width = width / 2) begin
-      for (int pair = 0; pair < width / 2; pair++) begin
-        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
-        equal[pair]   = equal[2*pair+1] && equal[2*pair];
-      end
-    end
-    return greater[0] || equal[0];
-  endfunction
 
   function automatic llc_way_vec_t lowest_way(llc_way_vec_t ways);
     llc_way_vec_t found;
@@ -125,27 +105,56 @@ module rwz_llc_decide
   assign bi_hit  = valid && bi_valid && (|bi_hit_vec);
 
   // VICTIM CHOICE
-  // The BI's way is pinned first, so the own line never takes it.
-  llc_way_vec_t alloc_pinned;
-  logic alloc_ok;
-  llc_way_idx_t alloc_way;
-  llc_way_vec_t alloc_hot;
-  logic victim_valid;
-  logic victim_dirty;
-  tag_t victim_tag;
-  logic may_alloc;
+  // The BI's way is pinned first, so the own line never takes it. The BI's tag comes late from the
+  // filter's victim choice, so a way is chosen ahead for each way that the BI could hold, and for
+  // none, and the BI's compare only selects among them.
+  localparam int unsigned CHOICES = LLC_WAYS + 1;  // BI in way 0 to 7, then no BI
 
-  assign alloc_pinned = pinned | (bi_hit ? bi_hit_vec : '0);
+  logic         [CHOICES-1:0] choice_ok;
+  llc_way_idx_t [CHOICES-1:0] choice_way;
+  llc_way_vec_t [CHOICES-1:0] choice_hot;
+  logic         [CHOICES-1:0] choice_victim;
+  logic         [CHOICES-1:0] choice_select;
+  logic                       alloc_ok;
+  llc_way_idx_t               alloc_way;
+  llc_way_vec_t               alloc_hot;
+  logic                       victim_valid;
+  logic                       victim_dirty;
+  tag_t                       victim_tag;
+  logic                       may_alloc;
 
-  rwz_llc_replace u_replace (
-      .way_valid   (way_valid),
-      .way_pinned  (alloc_pinned),
-      .plru        (plru),
-      .alloc_ok    (alloc_ok),
-      .alloc_way   (alloc_way),
-      .alloc_hot   (alloc_hot),
-      .victim_valid(victim_valid)
-  );
+  for (genvar choice = 0; choice < CHOICES; choice++) begin : g_choice
+    llc_way_vec_t choice_pinned;
+
+    assign choice_pinned = pinned | llc_way_vec_t'((choice < LLC_WAYS) ? (1 << choice) : 0);
+
+    rwz_llc_replace u_replace (
+        .way_valid   (way_valid),
+        .way_pinned  (choice_pinned),
+        .plru        (plru),
+        .alloc_ok    (choice_ok[choice]),
+        .alloc_way   (choice_way[choice]),
+        .alloc_hot   (choice_hot[choice]),
+        .victim_valid(choice_victim[choice])
+    );
+  end
+
+  assign choice_select = bi_hit ? {1'b0, bi_hit_vec} : {1'b1, llc_way_vec_t'(0)};
+
+  always_comb begin
+    alloc_ok     = 1'b0;
+    alloc_way    = '0;
+    alloc_hot    = '0;
+    victim_valid = 1'b0;
+    for (int choice = 0; choice < CHOICES; choice++) begin
+      if (choice_select[choice]) begin
+        alloc_ok     = alloc_ok | choice_ok[choice];
+        alloc_way    = alloc_way | choice_way[choice];
+        alloc_hot    = alloc_hot | choice_hot[choice];
+        victim_valid = victim_valid | choice_victim[choice];
+      end
+    end
+  end
 
   always_comb begin
     victim_tag = '0;
@@ -160,7 +169,6 @@ module rwz_llc_decide
   assign may_alloc    = alloc_ok && !alloc_dis && (!victim_dirty || wb_free);
 
   // MAINTENANCE SELECTION
-  llc_way_vec_t in_range;
   llc_way_vec_t dirty_open;
   llc_way_vec_t clean_open;
   llc_way_vec_t maint_hot;
@@ -168,15 +176,6 @@ module rwz_llc_decide
   llc_way_idx_t maint_way;
   tag_t maint_tag;
   logic maint_write;
-
-  always_comb begin
-    for (int w = 0; w < LLC_WAYS; w++) begin
-      page_t way_page;
-      way_page = page_t'(line_addr_t'({entry[w].tag, set, BANK}) >> PAGE_IN_LINE_LSB);
-      in_range[w] = entry[w].valid && page_at_least(way_page, range_base) &&
-          page_at_least(range_limit, way_page);
-    end
-  end
 
   assign dirty_open  = in_range & way_dirty & ~pinned;
   assign clean_open  = (clean_only ? '0 : (in_range & ~way_dirty)) & ~pinned;

@@ -48,7 +48,13 @@ module rwz_sf_lane
     input  llc_plru_t                  llc_plru_next_s3,
 
     // S3 LLC COMPARE
+    input page_t llc_range_base,  // LLC maintenance range, stable during a sweep
+    input page_t llc_range_limit,
     output llc_way_vec_t llc_hit_vec_s3,  // ways that hold the op's line
+    output llc_way_vec_t llc_range_vec_s3,  // valid ways in the maintenance range
+    input llc_way_vec_t llc_alloc_hot_s3,  // way that the decision gives the op's line
+    input llc_way_vec_t [LANES-1:0] llc_range_ahead_s4,
+    output llc_way_vec_t llc_range_next_s4,  // the range vector of the state this op writes
 
     // S4
     output logic       valid_s4,
@@ -369,6 +375,12 @@ module rwz_sf_lane
   // The own line is compared in S2 on the corrected and forwarded ways, beside the sharer counts.
   // A merge in S3 compares again on the S4 state of the op directly ahead, which comes from flops,
   // so the S3 decision never waits for a compare behind the merge.
+  // The maintenance range takes two page compares per way, too long to follow the merge, so the op
+  // ahead hands on its own range vector instead. Its ways keep their lines, apart from the way that
+  // it allocates to its own line, whose page it compared in S2.
+  localparam int unsigned PAGE_IN_LINE_LSB = PAGE_LSB - LINE_OFFSET_W;
+  localparam int unsigned COMPARE_W = 1 << $clog2(PAGE_W);
+
   function automatic llc_way_vec_t llc_holds(llc_entry_t [LLC_WAYS-1:0] ways, tag_t tag);
     llc_way_vec_t found;
     for (int w = 0; w < LLC_WAYS; w++) begin
@@ -377,18 +389,62 @@ module rwz_sf_lane
     return found;
   endfunction
 
+  // page order as a balanced tree of greater and equal pairs
+  function automatic logic page_at_least(page_t value, page_t bound);
+    logic [COMPARE_W-1:0] greater;
+    logic [COMPARE_W-1:0] equal;
+    greater = '0;
+    equal = '1;
+    greater[PAGE_W-1:0] = value & ~bound;
+    equal[PAGE_W-1:0] = ~(value ^ bound);
+    for (int width = COMPARE_W; width > 1; width = width / 2) begin
+      for (int pair = 0; pair < width / 2; pair++) begin
+        greater[pair] = greater[2*pair+1] || (equal[2*pair+1] && greater[2*pair]);
+        equal[pair]   = equal[2*pair+1] && equal[2*pair];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
+  function automatic llc_way_vec_t llc_in_range(llc_entry_t [LLC_WAYS-1:0] ways,
+                                                logic [LINE_TAG_LSB-1:0] set_bank, page_t base,
+                                                page_t limit);
+    llc_way_vec_t found;
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      page_t page;
+      page = page_t'(line_addr_t'({ways[w].tag, set_bank}) >> PAGE_IN_LINE_LSB);
+      found[w] = ways[w].valid && page_at_least(page, base) && page_at_least(limit, page);
+    end
+    return found;
+  endfunction
+
   llc_way_vec_t llc_hit_s3_q;
+  llc_way_vec_t llc_range_s3_q;
+  logic llc_own_range_s3_q;  // the op's own line is in the range
+  page_t own_page_s2;
+
+  assign own_page_s2 = page_t'(op_s2_q.line >> PAGE_IN_LINE_LSB);
 
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
       llc_hit_s3_q <= llc_holds(state_s2.llc_entry, op_s2_q.line[LINE_ADDR_W-1:LINE_TAG_LSB]);
+      llc_range_s3_q <= llc_in_range(
+          state_s2.llc_entry, op_s2_q.line[LINE_TAG_LSB-1:0], llc_range_base, llc_range_limit
+      );
+      llc_own_range_s3_q <= page_at_least(
+          own_page_s2, llc_range_base
+      ) && page_at_least(
+          llc_range_limit, own_page_s2
+      );
     end
   end
 
   always_comb begin
-    llc_hit_vec_s3 = llc_keep_s3_q[0] ? llc_hit_s3_q : '0;
+    llc_hit_vec_s3   = llc_keep_s3_q[0] ? llc_hit_s3_q : '0;
+    llc_range_vec_s3 = llc_keep_s3_q[0] ? llc_range_s3_q : '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (llc_take_s3_q[lane][0]) begin
+        llc_range_vec_s3 = llc_range_vec_s3 | llc_range_ahead_s4[lane];
         llc_hit_vec_s3 = llc_hit_vec_s3 |
             llc_holds(lane_state_s4[lane].llc_entry, op_s3.line[LINE_ADDR_W-1:LINE_TAG_LSB]);
       end
@@ -579,6 +635,27 @@ module rwz_sf_lane
     assign llc_ecc_s4[kind].way = llc_ecc_s4_q[kind].way;
     assign llc_ecc_s4[kind].word = '0;
     assign llc_ecc_s4[kind].syndrome = {1'b0, llc_ecc_s4_q[kind].syndrome};
+  end
+
+  // LLC RANGE OF THE WRITTEN STATE
+  // The vector goes to the op behind when it merges this op's state.
+  llc_way_vec_t llc_range_s4_q;
+  llc_way_vec_t llc_alloc_hot_s4_q;
+  logic llc_own_range_s4_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_s3_q) begin
+      llc_range_s4_q     <= llc_range_vec_s3;
+      llc_alloc_hot_s4_q <= llc_alloc_hot_s3;
+      llc_own_range_s4_q <= llc_own_range_s3_q;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < LLC_WAYS; w++) begin
+      llc_range_next_s4[w] = state_s4_q.llc_entry[w].valid &&
+          (llc_alloc_hot_s4_q[w] ? llc_own_range_s4_q : llc_range_s4_q[w]);
+    end
   end
 
 endmodule

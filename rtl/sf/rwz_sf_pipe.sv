@@ -213,6 +213,10 @@ module rwz_sf_pipe
   logic              [    LANES-1:0][ECC_ERR_KINDS-1:0] llc_ecc_valid_s4;
   llc_err_event_t    [    LANES-1:0][ECC_ERR_KINDS-1:0] llc_ecc_s4;
   llc_way_vec_t      [    LANES-1:0]                    llc_hit_vec_s3;
+  llc_way_vec_t      [    LANES-1:0]               llc_range_vec_s3;
+  swp_scope_t                                      scope_q;  // sweep scope, registered
+  llc_way_vec_t      [    LANES-1:0]               llc_alloc_hot_s3;
+  llc_way_vec_t      [    LANES-1:0]               llc_range_next_s4;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     rwz_sf_lane #(
@@ -245,7 +249,13 @@ module rwz_sf_pipe
         .plru_write_s3    (plru_write_s3[lane]),
         .plru_next_s3     (plru_next_s3[lane]),
         .park_s3          (park_s3[lane]),
+        .llc_range_base   (scope_q.base),
+        .llc_range_limit  (scope_q.limit),
         .llc_hit_vec_s3   (llc_hit_vec_s3[lane]),
+        .llc_range_vec_s3 (llc_range_vec_s3[lane]),
+        .llc_alloc_hot_s3 (llc_alloc_hot_s3[lane]),
+        .llc_range_ahead_s4(llc_range_next_s4),
+        .llc_range_next_s4(llc_range_next_s4[lane]),
         .llc_entry_next_s3(llc_entry_next_s3[lane]),
         .llc_plru_next_s3 (llc_plru_next_s3[lane]),
         .valid_s4         (valid_s4[lane]),
@@ -524,7 +534,6 @@ module rwz_sf_pipe
   // SECOND LANE DECISION
   trk_update_t update2_s3;
   logic revisit_s3;
-  swp_scope_t scope_q;
 
   // The scope is stable during a sweep and a pass needs three cycles to reach S3, so a registered
   // copy is current for every pass and keeps the input off the S3 path.
@@ -658,6 +667,11 @@ module rwz_sf_pipe
   for (genvar lane = 0; lane < LANES; lane++) begin : g_llc
     assign llc_stand_s3[lane] = valid_s3[lane] && !park_s3[lane];
 
+    // a way filled or written with the op's own line
+    assign llc_alloc_hot_s3[lane] = (llc_update_s3[lane].fill ||
+        (llc_update_s3[lane].rel_keep && !llc_update_s3[lane].hit)) ?
+        llc_way_vec_t'(1 << llc_update_s3[lane].way) : '0;
+
     rwz_llc_decide #(
         .BANK(BANK)
     ) u_decide (
@@ -667,12 +681,11 @@ module rwz_sf_pipe
         .op_line      (op_s3[lane].line),
         .op_slot      (op_s3[lane].slot),
         .clean_only   (scope_q.clean_only),
-        .range_base   (scope_q.base),
-        .range_limit  (scope_q.limit),
         .bi_valid     (llc_bi_valid_s3[lane]),
         .bi_tag       (llc_bi_tag_s3[lane]),
         .bi_entry     (llc_bi_entry_s3[lane]),
         .hit_vec      (llc_hit_vec_s3[lane]),
+        .in_range     (llc_range_vec_s3[lane]),
         .entry        (merged_s3[lane].llc_entry),
         .plru         (merged_s3[lane].llc_plru),
         .pinned       (llc_pinned_s3[lane]),

@@ -39,8 +39,6 @@ def drive(dut, op):
     dut.op_line.value = op.line
     dut.op_slot.value = op.slot
     dut.clean_only.value = op.clean_only
-    dut.range_base.value = op.base
-    dut.range_limit.value = op.limit
     dut.bi_valid.value = op.bi_valid
     dut.bi_tag.value = op.bi_tag
     dut.bi_entry.value = op.bi_entry
@@ -51,6 +49,10 @@ def drive(dut, op):
     # the early tag compare of the lane, by the rule of a held line
     tag = op.line >> (GEO.set_w + 1)
     dut.hit_vec.value = sum(1 << w for w, way in enumerate(op.ways) if way.valid and way.tag == tag)
+    # and its early compare of the maintenance range, by the rule of a line in range
+    set_index = (op.line >> 1) & (GEO.sets - 1)
+    dut.in_range.value = sum(1 << w for w, way in enumerate(op.ways) if way.valid and
+                             op.base <= GEO.page(GEO.line(way.tag, set_index)) <= op.limit)
     dut.plru.value = op.plru
     dut.pinned.value = op.pinned
     dut.line_active.value = op.line_active
