@@ -670,11 +670,26 @@ tag, is an allocation, which is what the LLC tag injection looks for. The init
 walk writes every LLC way invalid and the LLC pLRU clear in the cycles of the
 filter rows.
 
-S2 and S3 are the long stages, with +39.6 ps left in bank 1 before repair,
-and the LLC compare, pin correction and victim choice add to S3. We plan to
-compare the LLC tags in S2 on the corrected and forwarded ways, as the sharer
-counts are made there, so that S3 only corrects the hit and pin vectors for
-the op directly ahead. The 5-cycle AR path keeps its stages.
+S2 and S3 are the long stages, and the LLC compare, pin correction and victim
+choice add to S3. These choices keep the compares out of the S3 decision:
+
+- The lane compares the op's line with the corrected and forwarded LLC ways
+  in S2, beside the sharer counts, and compares each way's page with the LLC
+  maintenance range there as well.
+- When S3 merges the state of the op directly ahead, the hit vector is
+  compared again on that op's S4 flops. The range vector is not compared
+  again. The op ahead hands on its own vector, in which the way that it
+  allocated takes the result of a compare of its own line's page made in S2.
+- The BI's tag comes late from the filter's victim choice. S3 therefore makes
+  the own line's way choice once for each way that the BI could pin, and once
+  for no BI, and the BI's compare only selects among the nine.
+
+A request read that hits only masks the valid of the memory read, so the
+5-cycle AR path keeps its stages. The pipeline was synthesized alone in the
+layout build with every LLC port free, slow-corner cells and 30% of the
+period on each port. It meets the 2.78 ns clock by 14 ps in the layout
+estimate, with +134 ps and +95 ps in the two lanes before repair. The same
+run with the compares behind the merge missed by 68 ps.
 
 S3 outcomes
 ~~~~~~~~~~~
@@ -766,6 +781,57 @@ A pinned way is never a victim and never changed by a maintenance pass.
 Apart from the pinning entry's own later op, only the release of its line
 writes it, which is the WriteBack crossing of a request that hit. A way dropped for an uncorrected tag error stays pinned
 until its entry frees, so allocation never takes it meanwhile.
+
+Decision in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has one ``rwz_llc_decide``, which takes the op's class from the op
+kind and the filter outcome (``llc_cls_e``), the merged LLC ways and pLRU, the
+corrected pins and the lane's writeback slot offer. It returns the new ways
+and pLRU of the set, the LLC part of the tracker update, the S3 slot take or
+WriteBack join, the entry places and the data ops that S4 pushes. A parked op
+decides nothing. The traffic lane's places go to hold ports 0 (request) and 1
+(the BI of its filter victim), and the second lane's sweep BI goes to port 2.
+S4 pushes a lane's ops to the data queue of its op's sub-array, the victim
+read first.
+
+Stage A reserves pool places by op kind (request or piece 1, WriteBack 2,
+Evict 0, LLC maintenance pass 1, filter sweep pass 0) and offers an op only
+while ``llc_pipe_pool_ready`` of its sub-array is high, unless it needs no
+place. S4 gives back the same number whether the op parked or not.
+
+The tracker's pins and its answer for an ACTIVE entry of a release's line are
+registered at the start of S3. S3 adds the pins of the op directly ahead on
+the sub-array from its S4 register, and counts that op as ACTIVE on its line
+when it is a request or piece that stood, or when the BI that it made is of
+that line. A sweep pass searches in the second lane too, with its set and a
+zero tag, so that the tracker returns the pins of its set.
+
+The LLC ports of the pipeline that go beyond the plan of the data unit, the
+tracker and the memory master are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``trk_pipe_llc_active_s3``, ``trk_pipe_llc_active2_s3``
+     - trk, pipe
+     - An ACTIVE request, piece or BI holds the searched line (traffic lane,
+       second lane), timed as the pins
+   * - ``trk_pipe_bi_entry_s3``
+     - trk, pipe
+     - Reserved entry that a traffic BI made in this S3 takes at its S4, for
+       its place on hold port 1
+   * - ``trk_pipe_swp_bi_entry_s3``
+     - trk, pipe
+     - Entry kept for the sweep BI that this S3 makes, for hold port 2
+
+Until the data unit, the tracker and the memory master drive these ports, the
+bank gives the pipeline an idle data unit with allocation disabled and reads
+none of its LLC outputs.
 
 Writeback buffer and memory write order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

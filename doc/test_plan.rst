@@ -2218,6 +2218,16 @@ machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
      - k-induction, smtbmc with bitwuzla
      - 11 s
      - proved
+   * - ``p_one_way_per_line``, ``p_pinned_kept``, ``p_alloc_not_bi_way``,
+       ``p_parked_changes_nothing``, ``p_dirty_victim_has_slot``
+       (``llc_decide:prove``)
+     - The LLC decision leaves each line in at most one way, changes no
+       pinned way other than the BI's and one that holds the op's line, never
+       allocates the BI's way, changes nothing for a parked op and takes a
+       slot only when one is offered.
+     - k-induction, smtbmc with bitwuzla
+     - 12 to 15 s
+     - proved
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
      - Each target of a started snoop is sent once, each answer is counted
@@ -2401,6 +2411,12 @@ The harnesses assume the following.
 - Snoop engine (``formal/rwz_snp_env.sv``): the tracker starts an entry at most
   once until its done, with at least one target. Cores may answer anything,
   twice or unasked, but a data answer is two beats in a row.
+- LLC decision (``formal/rwz_llc_decide_env.sv``): the valid LLC tags of a
+  set are distinct, a BI is of another line than the op's, and the hit and
+  range vectors are those of the ways given. Every op class, pin vector, slot
+  offer and BI is free. The lane's early compares and the merge are not
+  covered here, but a bound checker compares them with the merged ways in
+  every pipeline test.
 - S3 decision (``formal/rwz_sf_env.sv``): the valid tags of a set are
   distinct, and every way read satisfies the property itself. Together with
   the init walk, which writes every way invalid, this is the step of an
