@@ -689,7 +689,8 @@ A request read that hits only masks the valid of the memory read, so the
 layout build with every LLC port free, slow-corner cells and 30% of the
 period on each port. It meets the 2.78 ns clock by 14 ps in the layout
 estimate, with +134 ps and +95 ps in the two lanes before repair. The same
-run with the compares behind the merge missed by 68 ps.
+run with the range compare behind the merge and a single way choice behind
+the BI's compare missed by 68 ps.
 
 S3 outcomes
 ~~~~~~~~~~~
