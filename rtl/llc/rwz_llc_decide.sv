@@ -194,7 +194,7 @@ module rwz_llc_decide
   end
 
   // OUTCOME
-  llc_way_vec_t way_write;
+  llc_way_vec_t way_write;  // ways changed, read by the bound checker
   logic plru_write;
   logic alloc;
   llc_way_idx_t own_way;
