@@ -5,6 +5,8 @@
 module rwz_llc_decide_chk
   import rwz_pkg::*;
 (
+    input logic                                 clk,
+    input logic                                 rst_n,
     input logic                                 valid,
     input llc_cls_e                             cls,
     input line_addr_t                           op_line,
@@ -19,6 +21,16 @@ module rwz_llc_decide_chk
     input llc_data_hold_t                       hold,
     input logic           [LLC_POOL_OP_MAX-1:0] push_valid
 );
+
+  logic checks_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_on <= 1'b0;
+    end else begin
+      checks_on <= 1'b1;
+    end
+  end
 
   function automatic logic distinct_lines(llc_entry_t [LLC_WAYS-1:0] ways);
     logic distinct;
@@ -36,6 +48,7 @@ module rwz_llc_decide_chk
   // Only the BI's way and the way that the op's own line already holds may be written while
   // pinned. Any other write of a pinned way is a victim, a fill or a maintenance change.
   llc_way_vec_t pinned_allowed;
+  llc_way_vec_t holds;
 
   always_comb begin
     pinned_allowed = '0;
@@ -45,62 +58,50 @@ module rwz_llc_decide_chk
     if (update.hit) begin
       pinned_allowed[update.way] = 1'b1;
     end
-  end
-
-  // PINS
-  always_comb begin
-    if (valid) begin
-      a_pinned_way_untouched :
-      assert ((way_write & pinned & ~pinned_allowed) == '0)
-      else $error("LLC decision changes pinned ways %b", way_write & pinned & ~pinned_allowed);
-      a_alloc_not_bi_way :
-      assert (!(update.bi_pin && (update.fill || (update.rel_keep && !update.hit))) ||
-              (update.way != update.bi_way))
-      else $error("LLC allocation takes the way of the BI made with it");
-      a_fill_not_pinned :
-      assert (!(hold_valid && hold.fill) || !pinned[hold.way])
-      else $error("LLC fill of pinned way %0d", hold.way);
-    end
-  end
-
-  // LINES
-  // The early compare of the lane must agree with the merged ways that the decision sees.
-  llc_way_vec_t holds;
-
-  always_comb begin
     for (int w = 0; w < LLC_WAYS; w++) begin
       holds[w] = entry[w].valid && (entry[w].tag == op_line[LINE_ADDR_W-1:LINE_TAG_LSB]);
     end
   end
 
-  always_comb begin
-    if (valid && (cls != LLC_CLS_MAINT) && (cls != LLC_CLS_NONE)) begin
-      a_early_compare :
-      assert (hit_vec == holds)
-      else $error("LLC hit ways %b, merged ways hold the line in %b", hit_vec, holds);
-    end
-  end
+  // PINS
+  a_pinned_way_untouched :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   valid |-> ((way_write & pinned & ~pinned_allowed) == '0));
 
-  always_comb begin
-    if (valid && distinct_lines(entry)) begin
-      a_one_way_per_line :
-      assert (distinct_lines(way_entry))
-      else $error("LLC decision leaves one line in two ways");
-    end
-  end
+  a_alloc_not_bi_way :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid && update.bi_pin && (update.fill || (update.rel_keep && !update.hit))) |->
+                   (update.way != update.bi_way));
+
+  a_fill_not_pinned :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid && hold_valid && hold.fill) |-> !pinned[hold.way]);
+
+  // LINES
+  // The early compare of the lane must agree with the merged ways that the decision sees.
+  a_early_compare :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid && (cls != LLC_CLS_MAINT) && (cls != LLC_CLS_NONE)) |-> (hit_vec == holds));
+
+  a_one_way_per_line :
+  assert property (@(posedge clk) disable iff (!checks_on) (valid && distinct_lines(
+      entry
+  )) |-> distinct_lines(
+      way_entry
+  ));
 
   // PUSHES AND SLOTS
-  always_comb begin
-    a_push_first_port :
-    assert (push_valid != 2'b10)
-    else $error("LLC data op on the second push port alone");
-    a_nothing_when_parked :
-    assert (valid || ((way_write == '0) && !wb_take_valid && !hold_valid && (push_valid == '0)))
-    else $error("LLC decision of an op that does not stand");
-    a_maintenance_no_place :
-    assert (!(valid && (cls == LLC_CLS_MAINT)) || !hold_valid)
-    else $error("LLC maintenance pass takes an entry place");
-  end
+  a_push_first_port :
+  assert property (@(posedge clk) disable iff (!checks_on) push_valid != 2'b10);
+
+  a_nothing_when_parked :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   !valid |-> ((way_write == '0) && !wb_take_valid && !hold_valid &&
+                               (push_valid == '0)));
+
+  a_maintenance_no_place :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid && (cls == LLC_CLS_MAINT)) |-> !hold_valid);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

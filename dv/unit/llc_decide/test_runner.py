@@ -11,14 +11,13 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 RTL = ROOT / "rtl"
 
-CHECKERS = [RTL / "chk" / "rwz_llc_decide_chk.sv", RTL / "chk" / "rwz_llc_decide_bind.sv"]
-
-
 def sources():
-    """The formal build's packages and the decision with its replacement and pLRU units."""
+    """The formal build's packages and the decision with its replacement and pLRU units. The bound
+    checker takes the pipeline's clock, so it runs in the pipeline's testbench, and the formal proof
+    covers the decision alone."""
     names = ["pkg/rwz_cfg_formal_pkg.sv", "pkg/rwz_pkg.sv", "llc/rwz_llc_replace.sv",
              "llc/rwz_llc_plru_touch.sv", "llc/rwz_llc_decide.sv"]
-    return [RTL / name for name in names] + CHECKERS
+    return [RTL / name for name in names]
 
 
 def test_llc_decide():
