@@ -1,4 +1,5 @@
-// Binds the LLC decision checker to each lane's decision, from the pipeline, which has the reset.
+// Binds the LLC decision checker to the decision of each lane in every pipeline.
+// The decision has no clock, so the checker takes the pipeline's clock and reset.
 bind rwz_sf_pipe rwz_llc_decide_chk u_llc_decide_chk0 (
     .clk          (clk),
     .rst_n        (rst_n),
