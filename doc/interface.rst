@@ -2102,17 +2102,15 @@ These rules are visible at the ports, so the tests can check them.
 Last-level cache slice
 ----------------------
 
-The last-level cache slice is specified here ahead of its RTL, and the node as
-built does not yet contain it, so memory is still written through as the rest
-of this specification says.
-
 Each bank has one slice of a shared, memory-side last-level cache (LLC)
 between its tracker and its memory port. The slice caches memory, not the
 cores. It keeps no presence and takes no part in snooping, and the filter
 does not see it, so the outcome table, the snoops and the invariants stay as
-specified above. Every memory access of the bank passes through it, coherent
-or bypass. The slice is write-back and allocates on a read miss of a core
-request and on a WriteBack. Snoop data and bypass pieces never allocate.
+specified above. Every memory read and write that the sections above give,
+coherent or bypass, passes through the slice, and `Outcomes in the slice`_
+says which of them reach the memory port. The slice is write-back and
+allocates on a read miss of a core request and on a WriteBack. Snoop data and
+bypass pieces never allocate.
 
 The slice has the filter's sets, indexed by the same address bits, with 8 ways
 per set and 64-byte lines.
@@ -2583,7 +2581,7 @@ applied. The filter's RWZ_ECC_INJ_CTRL is independent of it.
 Performance targets
 ~~~~~~~~~~~~~~~~~~~
 
-These are targets for the slice, to be measured by tests once it is built.
+The slice has these targets, each measured by a test of the test plan.
 
 .. list-table::
    :header-rows: 1
