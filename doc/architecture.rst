@@ -3,7 +3,8 @@ Ruwenzori-SF architecture notes
 
 The node is two identical banks behind a shared front end. A line belongs to
 bank PA[6]. Each bank has its own snoop-filter pipeline, transaction tracker,
-snoop engine and memory master, and owns one AXI4 master. Ingress, domain
+snoop engine, last-level cache slice and memory master, and owns one AXI4
+master. Ingress, domain
 decode, the response router, the bypass unit, the reconfiguration engine, the
 sweep walker and the register block serve both banks. Everything runs on one
 clock with one active-low asynchronous reset, synchronized once at the top,
@@ -17,9 +18,11 @@ and all widths derive from the build's configuration package.
    rwz_decode (domains, windows)                      |             error log, counters
           |                                           |                    |
    +--------------- rwz_bank (x2) -------------------------+        rwz_rcfg
-   | rwz_sf_pipe    traffic lane + second lane, tag/pLRU   |<------ rwz_sweep
-   | rwz_trk        entries, hazard CAM, BI entries        |
+   | rwz_sf_pipe    traffic lane + second lane, tag/pLRU,  |<------ rwz_sweep
+   |                LLC tags and decision                  |
+   | rwz_trk        entries, hazard CAM, BI entries, pins  |
    | rwz_snp_eng    multicast, answers, forwarding         |
+   | rwz_llc_data   LLC data arrays, queues, fill buffer   |
    | rwz_mem_master read queue, line data, writeback ------+--> memN AXI4
    +-------------------------------------------------------+
           |
@@ -50,15 +53,20 @@ Every unit below is built and wired at the top level.
      - bank
      - Stage A choice for two lanes, tag and pLRU arrays, lookup, eager
        update, SECDED with per-way error counts, replacement, sweep passes,
-       ECC injection
+       ECC injection, LLC tags, pLRU and decision
    * - ``rwz_trk``
      - bank
      - Tracker entries, hazard CAM with two search ports, replay, BI entries,
-       sweep BIs, bypass pieces, completion, reconfiguration status
+       sweep BIs, bypass pieces, completion, reconfiguration status, LLC pins
+       and later ops
    * - ``rwz_snp_eng``
      - bank
      - Per-target snoop sends, answer collection, dirty-data forwarding,
        release-seen bits for two release lanes
+   * - ``rwz_llc_data``
+     - bank
+     - LLC data arrays of both sub-arrays, one in-order op queue each, fill
+       buffer, SECDED per word, scrubs, data ECC injection
    * - ``rwz_mem_master``
      - bank
      - Read queue, AXI IDs, line-data buffer, writeback buffer with strobes,
@@ -81,7 +89,8 @@ Every unit below is built and wired at the top level.
    * - ``rwz_regs``
      - node
      - APB4 slave, shadow masks and windows, commands, interrupt, error log
-       and counters, ECC injection control
+       and counters, ECC injection control, LLC registers and their own error
+       log
 
 Line address fields
 -------------------
@@ -726,10 +735,9 @@ error, because the data unit logs its own.
 Last-level cache slice
 ----------------------
 
-The slice is planned and not yet built. This section gives its
-microarchitecture as far as the lookup, the tracker and the memory master see
-it. The data unit's queues and ports, the one-port RAM wrapper and the
-replacement unit are described in their own sections.
+This section gives the slice as far as the lookup, the tracker and the memory
+master see it. The data unit's queues and ports, the one-port RAM wrapper and
+the replacement unit are described in their own sections.
 
 Each bank gets one slice between its tracker and its memory master. Its tags
 live in the snoop-filter pipeline, beside the filter's, so every LLC decision
@@ -926,8 +934,8 @@ when it is a request or piece that stood, or when the BI that it made is of
 that line. A sweep pass searches in the second lane too, with its set and a
 zero tag, so that the tracker returns the pins of its set.
 
-The LLC ports of the pipeline that go beyond the plan of the data unit, the
-tracker and the memory master are:
+Besides its ports to the data unit and the memory master, the pipeline takes
+these LLC answers from the tracker:
 
 .. list-table::
    :header-rows: 1
@@ -947,10 +955,6 @@ tracker and the memory master are:
    * - ``trk_pipe_swp_bi_entry_s3``
      - trk, pipe
      - Entry kept for the sweep BI that this S3 makes, for hold port 2
-
-Until the data unit, the tracker and the memory master drive these ports, the
-bank gives the pipeline an idle data unit with allocation disabled and reads
-none of its LLC outputs.
 
 Writeback buffer and memory write order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1103,7 +1107,8 @@ macros of a layout bank are the largest change to its floorplan.
 LLC budgets
 ~~~~~~~~~~~
 
-These are the plan's figures. Nothing of the slice has been run.
+These are the plan's figures. The test plan names the test that measures
+each target.
 
 .. list-table::
    :header-rows: 1
@@ -1119,8 +1124,7 @@ These are the plan's figures. Nothing of the slice has been run.
        accepts and reads the line 11, first RSP transfer 12. The registered
        array inputs take the one cycle that the plan left, so nothing is
        left. The cycles after the slot write are those of the existing
-       response path, which no test has timed from the slot write, so the
-       hit-latency test will be the first measurement.
+       response path, and ``test_llc_hit_latency`` measures the whole path.
    * - LLC hits, 0.6 lines per cycle per bank or more
      - A hit costs one lookup and one line read of its data sub-array. The
        lookups are about 0.6 requests and 0.6 releases per cycle over both
