@@ -25,6 +25,8 @@ with one active-low reset.
    | transaction tracker: 60 general + 4 BI entries, hazard CAM,  |
    |   sweep BIs, bypass pieces                                   |
    | snoop engine: per-target sends, release-seen bits            |
+   | LLC slice: 8-way tags and decision in the lookup, pins in    |
+   |   the tracker, data unit with 2 one-port data sub-arrays     |
    | memory master: read queue, line-data and writeback buffers --+--> AXI4 master mem0_* / mem1_*
    +--------------------------------------------------------------+
         |
@@ -59,6 +61,13 @@ with one active-low reset.
 - AXI4 bypass slave with INCR, WRAP and FIXED bursts, narrow and unaligned transfers, write strobes,
   several bursts outstanding and in-order responses. Each burst is cut into line pieces that pass the
   hazard CAM of their bank.
+- Last-level cache slice per bank between the tracker and the memory master: 1,024 sets by 8 ways
+  (512 KiB) per bank in the full build and 256 sets (128 KiB) in the layout build, write-back,
+  allocating on a core read miss and on a WriteBack, with ways pinned while an op depends on them. Tags
+  and data words are under SECDED, with correction and scrub.
+- MAINT with an LLC target cleans or clean-invalidates the slice over an address range. Counters give
+  hits, misses and dirty evictions per bank, a register bit disables allocation, and four LLC error
+  classes (tag and data, corrected and uncorrected) have their own capture and ECC injection.
 - APB4 register block with an interrupt, an error log that captures the first error and counts every
   event of eight classes, and ECC error injection.
 - Bound checker modules with concurrent assertions on every unit, top-level quiesce checks for MOVE and
