@@ -2975,47 +2975,103 @@ Unit tests
    :header-rows: 1
    :widths: 32 48 20
 
-   * - Test (planned)
+   * - Test
      - Checks
      - Requirement or review row
-   * - ``llc_same_set_back_to_back`` (pipeline unit)
-     - LLC ways and pLRU forwarded to ops one, two and three behind on a
-       set, from both lanes, and never from a parked op
+   * - ``test_llc_forwarding``, ``test_llc_piece_forwards_llc_only``
+       (pipeline unit)
+     - Back-to-back lookups of one set in either lane take the LLC state of
+       the ops ahead, and a piece checks and forwards its LLC ways alone
      - Lookup
-   * - ``llc_pin_correction`` (pipeline and tracker units)
-     - Pins set and freed between an op's search and its S3 are seen, so a
-       pinned way is never a victim
+   * - ``test_llc_init_invalid`` (pipeline unit)
+     - The init walk leaves every LLC tag invalid and every LLC pLRU clear
+     - LLC reset
+   * - ``test_llc_decisions``, ``test_llc_pool_admission`` (pipeline unit)
+     - Every S3 and S4 LLC output of random requests, pieces and releases
+       against the outcome tables, then an LLC clean and clean-invalidate,
+       and stage A admitting an op only while its pool has room
+     - Outcomes in the slice, DR20
+   * - ``test_outcome_rows``, ``test_maintenance_pass``,
+       ``test_random_lookups``, ``test_plru_touch_protects_way`` (LLC
+       decision unit)
+     - Every op class on a hit and a miss with the allocation limits,
+       maintenance passes over dirty, clean and pinned ways, random set
+       states with pins and BIs, and the way just hit or allocated never the
+       next victim while another can be
+     - Outcomes in the slice, LLC allocation, DR23
+   * - ``llc_requests``, ``llc_bis_and_pieces``, ``llc_slow_later_ops``
+       (tracker unit)
+     - Pins of hit reads, fills, owner snoops, BIs and pieces, their later
+       ops joined, and entries freed only after their later op is done
      - Allocation and pinning
-   * - ``llc_bi_and_allocation_one_s3`` (pipeline unit)
-     - A miss that makes a BI pins the victim's way before choosing its own
-     - Allocation and pinning
-   * - ``llc_ecc_every_bit`` (pipeline and data units)
-     - Every bit of the tag codeword and of a data word, one and two at a
-       time, with its syndrome
+   * - ``test_llc_tag_corrected``, ``test_llc_tag_uncorrectable`` (pipeline
+       unit), ``test_codec_tag``, ``test_codec_word`` (LLC unit)
+     - Tag errors corrected and scrubbed or dropped with the count and the
+       lowest way, and every single-bit and every pair of bits of one tag and
+       data codeword with its syndrome
      - LLC errors
-   * - ``llc_way_order`` (data unit)
-     - Ops of one way run in lookup order, a later op joins only when its
-       data or answer is in, and a full queue never blocks a release's op
+   * - ``test_random_streams``, ``test_pool_limit``, ``test_owner_answers``,
+       ``test_entry_places_with_full_pool`` (data unit)
+     - Random ops on both sub-arrays under backpressure against the model,
+       the pool filled to its limit, an entry's later op after each kind of
+       owner answer, and every entry still placing and joining its later op
+       with the pool full
      - DR20
-   * - ``llc_scrub_skip`` (data unit)
-     - A scrub is dropped when a younger queued op writes the way, and a
-       victim read never scrubs
+   * - ``test_single_bit_errors``, ``test_double_bit_errors`` (data unit)
+     - Corrected errors reported, counted and scrubbed, and uncorrectable
+       ones flagged to the tracker and as an error event
+     - LLC errors
+   * - ``test_dr19_victim_error_then_writeback``,
+       ``test_dr19_scrub_then_younger_write`` (data unit)
+     - A victim read never scrubs over the new data of its way, and a
+       younger write of the way keeps its data after a correcting hit read
      - DR19
-   * - ``llc_poisoned_fill`` (data unit)
-     - A fill from an errored R reads back uncorrectable in every word
+   * - ``test_dr22_errored_fill`` (data unit)
+     - A fill from an errored R is written uncorrectable in every word
      - DR22
-   * - ``llc_fill_buffer_backpressure`` (data unit and memory master)
-     - A full fill buffer holds R back, and R flows again as it drains
+   * - ``test_fill_buffer_full`` (data unit)
+     - A full fill buffer holds R at a last beat, and first beats of other
+       lines still pass
      - Memory ports
-   * - ``llc_slot_joins_at_s3`` (memory master unit)
+   * - ``test_hit_read_rate`` (data unit)
+     - An unloaded hit read offers its line four cycles after S4, and back
+       to back hit reads pass 0.6 lines a cycle
+     - Performance targets
+   * - ``llc_slot_joins_at_s3``, ``snapshot_waits_for_b`` (memory master
+       unit)
      - A WriteBack slot joins its line's order at its release's S3, behind
-       a victim chosen earlier, and the LLC MAINT snapshot clears on the Bs
+       a victim chosen earlier, and the LLC MAINT snapshot stays busy until
+       every slot joined by then has its B
      - DR21, DR23
-   * - ``ram_1p_rows_and_tiles`` (one-port RAM wrapper)
-     - Every row and way read after write, in the full and layout tilings,
-       with the inputs direct and registered
+   * - ``random_slice_ports``, ``random_slice_same_line``,
+       ``random_slice_slots_scarce``, ``kept_lines_whole_line_ports``,
+       ``join_paths_order``, ``slot_offers``, ``kept_slot_freed_on_done``,
+       ``bypass_hit_reads``, ``kept_bypass_b_on_done`` (memory master unit)
+     - Kept WriteBack, snoop and bypass lines read whole by the data unit,
+       victim takes, slot offers and frees, bypass reads served by the slice
+       and the B of a kept bypass line at its data op's done, alone and
+       among random traffic with scarce slots
+     - DR21, DR24
+   * - ``test_ram_flops``, ``test_ram_padded_macros``,
+       ``test_ram_data_subarray``, ``test_ram_check_subarray``,
+       ``test_ram_flops_registered``, ``test_ram_padded_macros_registered``,
+       ``test_ram_data_subarray_registered``,
+       ``test_ram_check_subarray_registered`` (LLC unit)
+     - The one-port RAM wrapper on flops and on macros at the sizes of the
+       data and check sub-arrays, with the inputs direct and registered
      - RAMs
-   * - ``llc_plru_unpinned`` (replacement unit)
-     - Invalid unpinned way first, the tree restricted to unpinned ways, and
-       the way last hit or allocated never chosen while another can be
+   * - ``test_tag_array`` (LLC unit)
+     - Tag and pLRU rows with per-way write masks, and old data on a read of
+       the row being written
+     - RAMs
+   * - ``test_replace_exhaustive``, ``test_replace_every_plru_state``,
+       ``test_plru_touch`` (LLC unit)
+     - The way choice over every valid and pinned vector, and the pLRU
+       update over every state and way
      - LLC allocation
+   * - ``test_llc_counters``, ``test_llc_event_timing``, ``test_llc_err_log``,
+       ``test_llc_injection``, ``test_llc_ctrl_and_target`` (register unit)
+     - Hits, misses and dirty evictions from both lanes and their timing,
+       classes 8 to 11 with capture order 9, 11, 8, 10 and bank 0 first,
+       injection per array and bank, ALLOC_DIS and the TARGET field
+     - LLC registers, LLC errors
