@@ -1035,12 +1035,13 @@ stays clean.
 The data unit checks all 8 words of every line that it reads. The rules for
 scrubs and errored fills close DR19 and DR22:
 
-- A hit read or a clean read that corrects a word writes the corrected line
-  back as the next op of its queue, and skips it when a younger queued op
-  already writes that way. A merge writes the corrected words with its own
-  write.
-- A victim read and a clean-invalidate read never scrub, since the line
-  leaves.
+- A hit read that corrects a word and finds none uncorrectable writes the
+  corrected line back as the next op of its queue, and skips it when a
+  younger queued op already writes that way. A merge writes the corrected
+  words with its own write.
+- A victim read and a maintenance read, clean or clean-invalidate, never
+  scrub. A clean sends the corrected line to memory and leaves the way in the
+  slice with its stored error, which the next hit read corrects and scrubs.
 - A fill from an errored R writes the correct check bits with two Hamming
   bits inverted in every word, which reads back as an uncorrected error.
   The line stays clean, so it is dropped without a write when evicted.

@@ -2472,10 +2472,14 @@ logs four error classes, 8 to 11.
        undefined)
    * - 10
      - LLC data corrected
-     - The corrected line is used. A line that stays in the slice is
-       scrubbed by a write of the corrected line, unless a later write of
-       that way replaces it first. A victim read and a clean-invalidate read
-       never scrub.
+     - The corrected line is used. A hit read that finds no uncorrectable
+       word writes the corrected line back (a scrub), unless a write of that
+       way queued right behind the read replaces the line first. A merge
+       stores the corrected words with its own write. A victim read and a
+       maintenance read (clean or clean-invalidate) never scrub. An LLC
+       clean writes the corrected line to memory and leaves the line in the
+       slice with its stored error, which the next hit read corrects, counts
+       again and scrubs.
      - bank, way, word, syndrome, line
    * - 11
      - LLC data uncorrected
