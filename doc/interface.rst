@@ -1743,7 +1743,8 @@ register always does. A read of a mapped register never answers PSLVERR.
    * - RWZ_LLC_ERR_INFO
      - 18:16
      - WORD
-     - Lowest bad word (classes 10 and 11)
+     - Lowest uncorrectable word (class 11), else lowest corrected word
+       (class 10)
    * - RWZ_LLC_ERR_INFO
      - 31:24
      - SYNDROME
@@ -2490,9 +2491,11 @@ logs four error classes, 8 to 11.
      - bank, way, word, syndrome, line
 
 A lookup that reads several bad tag ways counts each of them, and its report
-of a class carries the fields of the lowest bad way. A data read counts at
-most one error of each of classes 10 and 11 whatever the number of bad words,
-with the fields of the lowest bad word of each class.
+of a class carries the fields of the lowest bad way. A data read reports one
+event whatever the number of bad words. When any word is uncorrectable it is
+class 11 with the fields of the lowest uncorrectable word, and words
+corrected in the same read are not counted. Otherwise it is class 10 with the
+fields of the lowest corrected word.
 
 These cases follow from the rules above:
 
