@@ -2542,8 +2542,10 @@ RWZ_LLC_INJ_CTRL.ARRAY = 0 the mask flips bits of the tag codeword that the
 next allocation of the chosen bank writes, by a request or a WriteBack. As in
 the filter, a same-set op within three pipeline cycles that rewrites that way
 writes the codeword without the flip, and both outcomes are allowed. With
-ARRAY = 1 the mask flips bits of word WORD in the next line that the chosen
-bank writes into its data arrays, other than a scrub. One flipped bit gives a
+ARRAY = 1 the mask flips bits of word WORD in the next write to the chosen
+bank's data arrays, whichever op makes it, scrubs and merges included. When
+a line of an even set and one of an odd set are written in the same cycle,
+the even set's write takes the flip. One flipped bit gives a
 corrected error and two an uncorrected one when the codeword is next read.
 ARM clears itself when the flip is applied.
 
