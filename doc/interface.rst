@@ -2276,9 +2276,11 @@ LLC allocation
 ~~~~~~~~~~~~~~
 
 A request read that misses, and a WriteBack that misses with no active entry
-of its line, allocate a way. The way is an invalid one when the set has any,
-and otherwise the pLRU choice among the ways that are not pinned. Which valid
-way is chosen is free. No way is allocated when:
+of its line, allocate a way. The way is an invalid one that is not pinned
+when the set has any, and otherwise the pLRU choice among the ways that are
+not pinned. An invalid way can still be pinned when an uncorrected tag error
+dropped it while an op depended on it, and it is skipped until the pin ends.
+Which valid way is chosen is free. No way is allocated when:
 
 - every way of the set is pinned,
 - RWZ_LLC_CTRL.ALLOC_DIS is set,
