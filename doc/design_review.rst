@@ -249,10 +249,9 @@ One reviewer read the requirements and the plan with the LLC slice added and
 recomputed its budgets. The lookup slots, the data sub-arrays, the line-data
 buffer's write ports and the 12-cycle hit came out within budget, and DR19 to
 DR24 were found. DR25 comes from the measured sweep rate of the built node.
-The plan was fixed for each of them. The slice is not yet in ``rwz_bank``, so
-the top-level tests of DR19 to DR24 are planned in the test plan and have not
-been written. Where a unit testbench of the slice already covers a row, it is
-named.
+The plan was fixed for each of them. For DR19 to DR23 the table names the
+top-level tests that exercise each row, followed by the unit tests that do,
+and records no result. Results of runs are reported in the README.
 
 .. list-table::
    :header-rows: 1
@@ -272,11 +271,13 @@ named.
      - A victim read never scrubs. A hit read that corrects writes the line
        back as the next op of its queue, and skips it when a younger queued
        op writes that way.
-     - planned: ``test_dr19_victim_error_under_writeback``,
-       ``test_dr19_scrub_skipped_by_write``; in the data unit's testbench
+     - ``test_llc_victim_error_under_writeback`` (a corrected error in a
+       dirty victim whose way a WriteBack takes),
+       ``test_llc_scrub_skipped_by_write`` (a correcting hit read followed
+       at once by a WriteBack into its way); in the data unit's testbench
        (``dv/unit/llc_data``) ``test_dr19_victim_error_then_writeback`` and
        ``test_dr19_scrub_then_younger_write``
-     - unit tests pass (make test); top level not run
+     - not recorded
    * - DR20
      - high
      - Sixteen ReadShared requests hit pinned ways of even sets and each
@@ -286,10 +287,11 @@ named.
      - Each tracker entry has a queue place of its own for its one later op,
        held from S3. Stage A counts only the ops that S4 pushes, from a pool
        that never waits on requests or releases.
-     - planned: ``test_dr20_owner_snoops_cross_writebacks``; in the data
-       unit's testbench ``test_entry_places_with_full_pool`` (every entry's
-       join taken while stage A is refused for a full pool)
-     - unit test passes (make test); top level not run
+     - ``test_llc_owner_snoops_cross_writebacks`` (sixteen owner snoops on
+       even sets answered RELEASE_PENDING, under a cycle watchdog); in the
+       data unit's testbench ``test_entry_places_with_full_pool`` (every
+       entry's join taken while stage A is refused for a full pool)
+     - not recorded
    * - DR21
      - high
      - Z is dirty in the LLC and core A holds a newer Z in M. A's WriteBack
@@ -299,11 +301,11 @@ named.
      - A slot joins its line's memory write order at the S3 that sends it to
        memory, not when its data arrives. The filter lists the releaser until
        then, so coherent reads snoop it and wait.
-     - planned: ``test_dr21_writeback_behind_victim``,
+     - ``test_llc_writeback_behind_victim``,
        ``test_random_llc_small_footprint_writebacks``; in the memory master's
        testbench ``llc_slot_joins_at_s3`` (a kept WriteBack joins behind a
        victim of its line taken earlier)
-     - unit test passes (make unit-mem); top level not run
+     - not recorded
    * - DR22
      - medium
      - A fill from an R with SLVERR writes undefined data under good check
@@ -311,9 +313,9 @@ named.
        gets the bad line with no error flag.
      - A fill from an errored R writes check bits that are uncorrectable in
        every word, so every later hit flags the error.
-     - planned: ``test_dr22_errored_fill_then_hit``; in the data unit's
-       testbench ``test_dr22_errored_fill``
-     - unit test passes (make test); top level not run
+     - ``test_llc_errored_fill_then_hit``; in the data unit's testbench
+       ``test_dr22_errored_fill``
+     - not recorded
    * - DR23
      - medium
      - An LLC clean runs over a range while a BI of a line in it pins its
@@ -321,8 +323,13 @@ named.
        is still dirty after CMD_DONE.
      - A pass that finds a pinned way in range revisits the set until the
        pin ends.
-     - planned: ``test_dr23_llc_clean_with_pinned_dirty_way``
-     - not run
+     - ``test_llc_clean_with_pinned_dirty_way`` (the dirty way is pinned
+       by an owner snoop rather than a BI),
+       ``test_llc_maint_clean_random_traffic`` and
+       ``test_llc_maint_clean_inv_random_traffic`` (memory checked at
+       CMD_DONE beside random traffic); in the LLC decision unit's testbench
+       ``test_maintenance_pass`` (passes over dirty, clean and pinned ways)
+     - not recorded
    * - DR24
      - medium
      - With WriteBacks moving from the writeback buffer into the LLC and
@@ -330,7 +337,7 @@ named.
        port run at 0.86 to 0.9 beats per cycle at 0.45 lines per cycle.
      - The writeback buffer gets one RAM per beat, so a whole line moves
        between it and the data arrays in one cycle.
-     - planned: ``test_llc_memory_port_throughput``; in the memory
+     - ``test_llc_memory_port_throughput``; in the memory
        master's testbench ``kept_lines_whole_line_ports`` (whole-line reads
        and writes of the beat RAMs)
      - unit test passes (make unit-mem); throughput not measured
