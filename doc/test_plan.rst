@@ -2712,26 +2712,25 @@ Last-level cache slice
 
 The top-level tests of the slice are written from the interface
 specification's section on the slice and the review rows DR19 to DR24. They
-are in ``dv/tests/test_llc_*.py`` and run against the node once the slice is
-integrated. None has run against the slice yet. Each has run once against the
-node without it, where each ran to its end and failed on RWZ_BUILD and the
-slice checks alone, with no failure of the model's checks.
+are in ``dv/tests/test_llc_*.py`` and run against the whole node, with the
+slice in each bank, under ``make test`` on Verilator. None of them is in
+``ALT_TESTS``. Their results are reported from runs in the README.
 
 Every test runs under a cycle watchdog and ends with an LLC clean over the
 whole address space, after every L1 model has written its lines back, and
 memory must then equal the model. Each test first reads RWZ_BUILD and fails
 when LLC_WAYS is not 8. The checks of the slice's own behaviour (an AR or AW
 that must or must not appear, a counter, a capture, a register) are collected
-and reported together at the end, so a node without the slice still runs every
-step of a test and fails with the whole list. The model's checks of data,
-snoops and responses stop the test at once, as in every other test.
+and reported together at the end, so one run lists every such check that
+failed. The model's checks of data, snoops and responses stop the test at
+once, as in every other test.
 
 Where the specification leaves the victim choice free, the tests force it.
 Fills whose R is held back pin seven ways of a set, so the next allocation
 can only take the eighth, and allocation disabled by RWZ_LLC_CTRL keeps a line
-out of the slice. On a node with the slice, the model's memory write check
-accepts a line written again with the version memory already holds, because a
-line marked dirty by an owner snoop can be written back unchanged.
+out of the slice. The model's memory write check accepts a line written
+again with the version memory already holds, because a line marked dirty by
+an owner snoop can be written back unchanged.
 
 Top-level tests
 ~~~~~~~~~~~~~~~
