@@ -34,15 +34,11 @@ module rwz_sf_pipe_llc_chk
 
   localparam int unsigned TAKE_TO_GIVE = 4;  // stage A to S4, the pipeline never stalls
 
-  logic checks_on;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      checks_on <= 1'b0;
-    end else begin
-      checks_on <= 1'b1;
-    end
-  end
+  // ARMING AFTER A RANDOM START
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+  wire checks_on = rst_n && reset_seen;
 
   // POOL BALANCE
   // Every op gives back at S4 exactly what stage A reserved for it, and pushes no more.
@@ -105,10 +101,13 @@ module rwz_sf_pipe_llc_chk
   end
 
   // ENTRY PLACES
+  // The BI places of ports 1 and 2 come a cycle after their S3, so port 0 may name the same way
+  // number in another set, never the same way of one set.
   a_places_distinct :
   assert property (@(posedge clk) disable iff (!checks_on)
                    (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[1]) |->
-                   (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[1].way));
+                   ((pipe_llc_hold_s3[0].set != pipe_llc_hold_s3[1].set) ||
+                    (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[1].way)));
 
   a_flagged_read_is_bypass :
   assert property (@(posedge clk) disable iff (!checks_on)
