@@ -586,15 +586,25 @@ module rwz_trk_chk
   trk_vec_t pinned_history[PIN_HISTORY];
   set_idx_t pinned_set_history[PIN_HISTORY][TRK_ENTRIES];
   llc_way_idx_t pinned_way_history[PIN_HISTORY][TRK_ENTRIES];
+  trk_vec_t pinned_history_q[PIN_HISTORY-1];
+  set_idx_t pinned_set_history_q[PIN_HISTORY-1][TRK_ENTRIES];
+  llc_way_idx_t pinned_way_history_q[PIN_HISTORY-1][TRK_ENTRIES];
   llc_way_vec_t [1:0] pinned_answer;
   llc_way_vec_t [1:0] pins_required;
   llc_way_vec_t [1:0] pins_allowed;
 
+  // Row 0 is the current pins and the older rows come from registers of their own, so that no array
+  // has both a combinational and a clocked writer.
   always_comb begin
     pinned_history[0] = pinned;
     for (int i = 0; i < TRK_ENTRIES; i++) begin
       pinned_set_history[0][i] = entry_line[i][LINE_SET_LSB+:SET_W];
       pinned_way_history[0][i] = pinned_way[i];
+    end
+    for (int k = 1; k < PIN_HISTORY; k++) begin
+      pinned_history[k] = pinned_history_q[k-1];
+      pinned_set_history[k] = pinned_set_history_q[k-1];
+      pinned_way_history[k] = pinned_way_history_q[k-1];
     end
   end
 
@@ -603,13 +613,13 @@ module rwz_trk_chk
       search_valid_s2 <= '0;
       search_valid_s3 <= '0;
       for (int k = 1; k < PIN_HISTORY; k++) begin
-        pinned_history[k] <= '0;
+        pinned_history_q[k-1] <= '0;
       end
     end else begin
       search_valid_s2 <= {pipe_trk_search2_valid_s1, pipe_trk_search_valid_s1};
       search_valid_s3 <= search_valid_s2;
       for (int k = 1; k < PIN_HISTORY; k++) begin
-        pinned_history[k] <= pinned_history[k-1];
+        pinned_history_q[k-1] <= pinned_history[k-1];
       end
     end
   end
@@ -620,8 +630,8 @@ module rwz_trk_chk
     };
     search_set_s3 <= search_set_s2;
     for (int k = 1; k < PIN_HISTORY; k++) begin
-      pinned_set_history[k] <= pinned_set_history[k-1];
-      pinned_way_history[k] <= pinned_way_history[k-1];
+      pinned_set_history_q[k-1] <= pinned_set_history[k-1];
+      pinned_way_history_q[k-1] <= pinned_way_history[k-1];
     end
   end
 
