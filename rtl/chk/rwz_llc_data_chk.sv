@@ -154,7 +154,8 @@ module rwz_llc_data_chk
     ));
 
     // Ops leave each queue in push order. The model keeps every pushed op and each pop must be the
-    // oldest one of its line, and the oldest of all.
+    // oldest one of its line, and the oldest of all. The pop is compared with === because a field that
+    // its kind leaves unused (the slot of a read join) can hold an unknown value in a four-state run.
     llc_queue_op_t pushed[$];
 
     always_ff @(posedge clk) begin
@@ -163,7 +164,7 @@ module rwz_llc_data_chk
       end else begin
         if (issue[sub]) begin
           pop_in_push_order :
-          assert (pushed.size() != 0 && pushed[0].op == head[sub].op)
+          assert (pushed.size() != 0 && pushed[0].op === head[sub].op)
           else $error("sub-array %0d popped an op out of push order", sub);
           if (pushed.size() != 0) begin
             void'(pushed.pop_front());
