@@ -105,10 +105,27 @@ module rwz_sf_pipe_llc_chk
   end
 
   // ENTRY PLACES
+  // A traffic BI's place is presented a cycle after the own place of the op that made it, so the own
+  // place is held a cycle for the compare.
+  logic           own_place_valid_s4;
+  llc_data_hold_t own_place_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_place_valid_s4 <= 1'b0;
+    end else begin
+      own_place_valid_s4 <= pipe_llc_hold_valid_s3[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    own_place_s4 <= pipe_llc_hold_s3[0];
+  end
+
   a_places_distinct :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[1]) |->
-                   (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[1].way));
+                   (own_place_valid_s4 && pipe_llc_hold_valid_s3[1]) |->
+                   (own_place_s4.way != pipe_llc_hold_s3[1].way));
 
   a_flagged_read_is_bypass :
   assert property (@(posedge clk) disable iff (!checks_on)
