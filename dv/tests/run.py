@@ -175,6 +175,9 @@ def run_one(name, module, seed, alt_cmd=None, work=None):
         command = [alt_cmd, str(work), TOP, module, rf"\.{name}$",
                    os.pathsep.join([str(HERE.parent), str(HERE)])] + file_lists()
         cwd = ROOT
+        # Its script finds cocotb and Python on PATH, so the folder of the Python that runs this script
+        # goes first, as for a virtual environment that was given to make but not activated.
+        env["PATH"] = os.pathsep.join([str(Path(sys.executable).parent), env.get("PATH", "")])
     else:
         command = [sys.executable, str(HERE / "run.py"), "--child", name, module, str(seed)]
         cwd = work
