@@ -101,9 +101,30 @@ module rwz_sf_pipe_llc_chk
   end
 
   // ENTRY PLACES
-  // The BI places of ports 1 and 2 come a cycle after their S3, so port 0 may name the same way
-  // number in another set, never the same way of one set.
+  // A traffic BI's place is presented a cycle after the own place of the op that made it, so the own
+  // place is held a cycle for the compare.
+  logic           own_place_valid_s4;
+  llc_data_hold_t own_place_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_place_valid_s4 <= 1'b0;
+    end else begin
+      own_place_valid_s4 <= pipe_llc_hold_valid_s3[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    own_place_s4 <= pipe_llc_hold_s3[0];
+  end
+
   a_places_distinct :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (own_place_valid_s4 && pipe_llc_hold_valid_s3[1]) |->
+                   (own_place_s4.way != pipe_llc_hold_s3[1].way));
+
+  // A place of this S3 never takes the way of the BI place that the S3 before it made in one set.
+  a_place_clear_of_bi :
   assert property (@(posedge clk) disable iff (!checks_on)
                    (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[1]) |->
                    ((pipe_llc_hold_s3[0].set != pipe_llc_hold_s3[1].set) ||
