@@ -52,6 +52,13 @@ async def run_maint(bench, firmware, op, scope, arg=0, base=None, limit=None, id
     return found, done - written
 
 
+async def clean_slice(firmware, base, limit):
+    """A filter MAINT leaves a line's dirty data in the slice when the line is held there, so memory is
+    compared only after an LLC clean of the range. A node without the slice has written it already."""
+    if await firmware.has_llc():
+        await firmware.llc_clean(base=base, limit=limit, timeout=20000)
+
+
 def expect_snoops(found, expected, what):
     expect(found == sorted(expected), f"{what}: snoops {describe(found)}, expected {describe(sorted(expected))}")
 
@@ -110,6 +117,7 @@ async def test_maint_scope_at_ports(dut):
            f"per bank, so {SWEEP_CYCLES} to {SWEEP_CYCLES + SWEEP_SLACK} expected")
     expect_states(bench, [(1, line_a, "S"), (4, line_c, "S"), (2, line_b, "S"), (3, line_b, "S"),
                           (1, above, "M"), (5, below, "M")], "after clean by range")
+    await clean_slice(firmware, base, limit)
     memory = bench.mems[0].read_line(line_a)
     expect(memory == bench.model.golden(line_a), f"memory of line {line_a:#x} misses the dirty data after clean")
 
@@ -132,6 +140,7 @@ async def test_maint_scope_at_ports(dut):
     expect(cycles >= SWEEP_CYCLES, f"clean-invalidate of domain {MOVED_DOMAIN} ended after {cycles} cycles")
     expect_states(bench, [(8, shared_f, "I"), (9, shared_f, "I"), (9, owned_g, "I"), (0, owned_i, "M")],
                   f"after clean-invalidate of domain {MOVED_DOMAIN}")
+    await clean_slice(firmware, page_of(owned_g) << 12, (page_of(owned_g) << 12) + 0xFFF)
     memory = bench.mems[0].read_line(owned_g)
     expect(memory == bench.model.golden(owned_g), f"memory of line {owned_g:#x} misses the dirty data")
 
