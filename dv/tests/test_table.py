@@ -10,6 +10,12 @@ X = line(0, 0x40, 0x100)
 Y = line(1, 0x41, 0x200)
 
 
+async def filled_reads(bench):
+    """Memory reads of a line that an earlier miss filled into the slice. It is the only line of its set, so
+    on a node with the slice it hits and is not read again."""
+    return 0 if await bench.firmware_driver().has_llc() else 1
+
+
 async def share(bench, cores, address):
     """Leaves a line held in S by every listed core (the first gets E, the second snoops it to S)."""
     for core in cores:
@@ -38,7 +44,8 @@ async def test_table_read_shared_shared(dut):
     record = await bench.acquire(3, REQ_READ_SHARED, X)
     answered(record, RSP_DATA_S)
     expect(not snoops(bench, X, mark), f"snoops for a line shared clean: {describe(snoops(bench, X, mark))}")
-    expect(len(reads(bench, X, mark)) == 1, "expected one memory read")
+    expected = await filled_reads(bench)
+    expect(len(reads(bench, X, mark)) == expected, f"{len(reads(bench, X, mark))} memory reads, expected {expected}")
     await bench.finish()
 
 
@@ -82,7 +89,8 @@ async def test_table_read_unique_shared(dut):
     found = snoops(bench, X, mark)
     expect(sorted((c, o) for _, c, o in found) == [(1, SNP_INVALID), (2, SNP_INVALID), (3, SNP_INVALID)],
            f"expected SnpInvalid to cores 1-3, saw {describe(found)}")
-    expect(len(reads(bench, X, mark)) == 1, "expected one memory read")
+    expected = await filled_reads(bench)
+    expect(len(reads(bench, X, mark)) == expected, f"{len(reads(bench, X, mark))} memory reads, expected {expected}")
     await bench.finish()
 
 
@@ -105,7 +113,9 @@ async def test_table_read_unique_owned(dut):
     mark = bench.cycle
     record = await bench.acquire(6, REQ_READ_UNIQUE, Y)
     answered(record, RSP_DATA_E)
-    expect(len(reads(bench, Y, mark)) == 1, "owner gave no data, expected one memory read")
+    expected = await filled_reads(bench)
+    expect(len(reads(bench, Y, mark)) == expected, f"owner gave no data, {len(reads(bench, Y, mark))} memory reads, "
+                                                   f"expected {expected}")
     await bench.finish()
 
 
@@ -158,6 +168,12 @@ async def test_table_releases(dut):
     await share(bench, [3, 4], Z)
     records = [bench.release(1, X), bench.release(2, Y), bench.release(3, Z)]
     await bench.wait_done(records)
+    # X's WriteBack stays in the slice until an LLC clean. Only X's page is cleaned, because core 4's snoop of
+    # Z's owner marked Z dirty there and its clean would add a write of unchanged data.
+    firmware = bench.firmware_driver()
+    if await firmware.has_llc():
+        page = X >> 6 << 12
+        await firmware.llc_clean(base=page, limit=page + 0xFFF, timeout=20000)
     await bench.cycles(bench.latency + 20)
     expect(bench.mems[0].read_line(X) == 0x1234, "WriteBack data not in memory")
     expect(bench.model.stats["writes"] == 1, f"{bench.model.stats['writes']} memory writes, expected 1")
