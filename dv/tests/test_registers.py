@@ -6,10 +6,10 @@ from common import expect, open_firmware, seed, start, start_with_firmware, top_
 from env.bench import INIT_WALK_CYCLES
 from env.channels import REQ_READ_SHARED, make_line
 from env.firmware import (
-    ERR_COMMAND, IRQ_CMD_DONE, IRQ_COMMAND_REFUSED, OP_MAINT, REGISTERS, RWZ_CNT, RWZ_DMASK, RWZ_ECC_INJ_CTRL,
-    RWZ_ERR_INFO, RWZ_ID, RWZ_IRQ_ENABLE, RWZ_IRQ_STATUS, RWZ_MAINT_BASE, RWZ_MAINT_LIMIT, RWZ_MODE,
-    RWZ_RCFG_CMD, RWZ_SHADOW_DMASK, RWZ_SHADOW_WIN_BASE, RWZ_SHADOW_WIN_CTRL, RWZ_SHADOW_WIN_LIMIT, RWZ_STATUS,
-    STATUS_INIT, command_word, register_name,
+    ERR_COMMAND, IRQ_CMD_DONE, IRQ_COMMAND_REFUSED, LLC_WAYS, OP_MAINT, REGISTERS, REGISTERS_LLC, RWZ_CNT,
+    RWZ_DMASK, RWZ_ECC_INJ_CTRL, RWZ_ERR_INFO, RWZ_ID, RWZ_IRQ_ENABLE, RWZ_IRQ_STATUS, RWZ_LLC_INJ_CTRL,
+    RWZ_MAINT_BASE, RWZ_MAINT_LIMIT, RWZ_MODE, RWZ_RCFG_CMD, RWZ_SHADOW_DMASK, RWZ_SHADOW_WIN_BASE,
+    RWZ_SHADOW_WIN_CTRL, RWZ_SHADOW_WIN_LIMIT, RWZ_STATUS, STATUS_INIT, command_word, register_name,
 )
 from env.l1_model import L1Config
 from test_random import address_pool
@@ -17,10 +17,24 @@ from test_random import address_pool
 PATTERNS = (0xFFFFFFFF, 0x00000000, 0xA5A5A5A5, 0x5A5A5A5A)
 UNMAPPED = (0x018, 0x01C, 0x02C, 0x030, 0x03C, 0x04C, 0x07C, 0x080, 0x0FC, 0x140, 0x1FC, 0x20C, 0x27C, 0x280,
             0x30C, 0x37C, 0x380, 0x400, 0x800, 0xFFC)
+# the slice maps 0x080, so its node probes the gaps of the slice's block instead
+UNMAPPED_LLC = tuple(offset for offset in UNMAPPED if offset not in REGISTERS_LLC) + (0x0B8, 0x0BC, 0x0D0)
 MISALIGNED = (0x001, 0x002, 0x003, 0x00D, 0x052, 0x121, 0x303)
-# ECC_INJ_CTRL arms an injection, so it is written separately
-PLAIN_RW = [offset for offset, register in REGISTERS.items()
-            if register.access in ("rw", "shadow", "command") and offset != RWZ_ECC_INJ_CTRL]
+# the injection controls arm an injection, so they are written separately
+INJECTION = {RWZ_ECC_INJ_CTRL: 0x3, RWZ_LLC_INJ_CTRL: 0x77}
+
+
+def plain_rw(registers):
+    return [offset for offset, register in registers.items()
+            if register.access in ("rw", "shadow", "command") and offset not in INJECTION]
+
+
+async def node_registers(firmware):
+    """The register map of the node, with the slice's registers when RWZ_BUILD.LLC_WAYS is not 0."""
+    await firmware.build()
+    expect(firmware.llc_ways in (0, LLC_WAYS), f"RWZ_BUILD.LLC_WAYS reads {firmware.llc_ways}, expected 0 or "
+                                               f"{LLC_WAYS}")
+    return REGISTERS_LLC if firmware.llc_ways else REGISTERS
 
 
 async def expect_read(firmware, offset, value, what=""):
@@ -39,8 +53,9 @@ async def snapshot(firmware, offsets):
 async def test_registers_after_reset(dut):
     bench, firmware = await start_with_firmware(dut)
     await bench.cycles(INIT_WALK_CYCLES + 40)
+    registers = await node_registers(firmware)
     wrong = []
-    for offset, register in sorted(REGISTERS.items()):
+    for offset, register in sorted(registers.items()):
         data, slverr = await firmware.access(False, offset)
         if slverr or data != register.reset:
             wrong.append(f"{register.name} reads {data:#010x}{' with PSLVERR' if slverr else ''}, expected "
@@ -56,34 +71,39 @@ async def test_registers_after_reset(dut):
 async def test_registers_read_write(dut):
     bench, firmware = await start_with_firmware(dut)
     await bench.cycles(INIT_WALK_CYCLES + 40)
-    expected = {offset: register.reset for offset, register in REGISTERS.items()}
+    registers = await node_registers(firmware)
+    expected = {offset: register.reset for offset, register in registers.items()}
+    writable = plain_rw(registers)
 
     # RW and shadow registers keep the written bits of their fields, unlisted bits read zero
     for pattern in PATTERNS:
-        for offset in PLAIN_RW:
-            register = REGISTERS[offset]
+        for offset in writable:
+            register = registers[offset]
             value = pattern & register.mask
             if offset == RWZ_RCFG_CMD:
                 value &= ~3        # OP none: nothing starts
             expect(not await firmware.write(offset, value | (pattern & ~register.mask & ~3), allow_error=True),
                    f"write of {pattern:#x} to {register.name} answered PSLVERR")
             expected[offset] = value
-        for offset in PLAIN_RW:
+        for offset in writable:
             await expect_read(firmware, offset, expected[offset], f"after writing {pattern:#x}")
     status = (await firmware.access(False, RWZ_IRQ_STATUS))[0]
     expect(not status & (IRQ_CMD_DONE | IRQ_COMMAND_REFUSED), f"RWZ_RCFG_CMD with OP none set IRQ_STATUS "
                                                                f"{status:#x}")
     expect(not (await firmware.access(False, RWZ_STATUS))[0] & 1, "RWZ_RCFG_CMD with OP none made BUSY")
 
-    # injection control: written with no traffic, so the arm is not used
-    await firmware.write(RWZ_ECC_INJ_CTRL, 0xFFFFFFFF)
-    await expect_read(firmware, RWZ_ECC_INJ_CTRL, 0x3, "after writing all ones with no request since")
-    await firmware.write(RWZ_ECC_INJ_CTRL, 0)
-    await expect_read(firmware, RWZ_ECC_INJ_CTRL, 0)
-    expected[RWZ_ECC_INJ_CTRL] = 0
+    # injection controls: written with no traffic, so the arm is not used
+    for offset, fields in INJECTION.items():
+        if offset not in registers:
+            continue
+        await firmware.write(offset, 0xFFFFFFFF)
+        await expect_read(firmware, offset, fields, "after writing all ones with no request since")
+        await firmware.write(offset, 0)
+        await expect_read(firmware, offset, 0)
+        expected[offset] = 0
 
     # read-only registers answer PSLVERR and keep their value
-    for offset, register in sorted(REGISTERS.items()):
+    for offset, register in sorted(registers.items()):
         if register.access != "ro":
             continue
         before = (await firmware.access(False, offset))[0]
@@ -94,11 +114,14 @@ async def test_registers_read_write(dut):
     # W1C and write-clear registers with nothing logged stay zero
     await firmware.write(RWZ_IRQ_STATUS, 0xFFFFFFFF)
     await expect_read(firmware, RWZ_IRQ_STATUS, 0)
-    await firmware.write(RWZ_ERR_INFO, 0xFFFFFFFF)
-    await expect_read(firmware, RWZ_ERR_INFO, 0)
-    for cls in range(8):
-        await firmware.write(RWZ_CNT + 4 * cls, 0xFFFFFFFF)
-        await expect_read(firmware, RWZ_CNT + 4 * cls, 0, "after a write, which clears")
+    for offset, register in sorted(registers.items()):
+        if register.access == "err_info":
+            await firmware.write(offset, 0xFFFFFFFF)
+            await expect_read(firmware, offset, 0)
+    for offset, register in sorted(registers.items()):
+        if register.access == "count":
+            await firmware.write(offset, 0xFFFFFFFF)
+            await expect_read(firmware, offset, 0, "after a write, which clears")
 
     # interrupt enable drives node_irq: a refused command (class 7) is not enabled at reset
     await firmware.write(RWZ_IRQ_ENABLE, 0)
@@ -128,7 +151,8 @@ async def test_registers_pslverr(dut):
     before = await snapshot(firmware, watched)
 
     # unmapped and misaligned addresses: PSLVERR, reads return zero, nothing changes
-    for offset in UNMAPPED + MISALIGNED:
+    unmapped = UNMAPPED_LLC if await firmware.has_llc() else UNMAPPED
+    for offset in unmapped + MISALIGNED:
         data, slverr = await firmware.access(False, offset)
         expect(slverr, f"read of {register_name(offset)} did not answer PSLVERR")
         expect(data == 0, f"read of {register_name(offset)} returned {data:#x}, expected zero")
