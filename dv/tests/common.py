@@ -84,6 +84,30 @@ def reads(bench, address, since=0):
     return [cycle for cycle, bank, line in bench.ar_starts if line == address and cycle >= since]
 
 
+def quiet_firmware(bench):
+    """The test's firmware driver, or else one opened without the bench, so that a test that expects no
+    interrupt still checks that node_irq stays low."""
+    return bench.firmware or bench.env.firmware.driver or open_firmware()
+
+
+async def filled_line_reads(bench):
+    """Memory reads expected for a line that an earlier miss filled into the slice and that no other line of its
+    set can have displaced: none on a node with the slice, one on a node without it."""
+    return 0 if await quiet_firmware(bench).has_llc() else 1
+
+
+async def allocation_off(bench):
+    """Sets RWZ_LLC_CTRL.ALLOC_DIS on a node with the slice, so that misses and WriteBacks reach the memory
+    port. Returns whether the node has the slice."""
+    firmware = quiet_firmware(bench)
+    if not await firmware.has_llc():
+        return False
+    await firmware.llc_alloc_dis(1)
+    if firmware.model is not bench.model:
+        bench.model.llc.set_alloc_dis(True)
+    return True
+
+
 def expect(condition, text):
     assert condition, text
 

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import answered, describe, expect, line, reads, snoops, start, top_test
+from common import answered, describe, expect, filled_line_reads, line, reads, snoops, start, top_test
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, SNP_INVALID,
     SNP_SHARED,
@@ -8,12 +8,6 @@ from env.channels import (
 
 X = line(0, 0x40, 0x100)
 Y = line(1, 0x41, 0x200)
-
-
-async def filled_reads(bench):
-    """Memory reads of a line that an earlier miss filled into the slice. It is the only line of its set, so
-    on a node with the slice it hits and is not read again."""
-    return 0 if await bench.firmware_driver().has_llc() else 1
 
 
 async def share(bench, cores, address):
@@ -44,7 +38,7 @@ async def test_table_read_shared_shared(dut):
     record = await bench.acquire(3, REQ_READ_SHARED, X)
     answered(record, RSP_DATA_S)
     expect(not snoops(bench, X, mark), f"snoops for a line shared clean: {describe(snoops(bench, X, mark))}")
-    expected = await filled_reads(bench)
+    expected = await filled_line_reads(bench)
     expect(len(reads(bench, X, mark)) == expected, f"{len(reads(bench, X, mark))} memory reads, expected {expected}")
     await bench.finish()
 
@@ -89,7 +83,7 @@ async def test_table_read_unique_shared(dut):
     found = snoops(bench, X, mark)
     expect(sorted((c, o) for _, c, o in found) == [(1, SNP_INVALID), (2, SNP_INVALID), (3, SNP_INVALID)],
            f"expected SnpInvalid to cores 1-3, saw {describe(found)}")
-    expected = await filled_reads(bench)
+    expected = await filled_line_reads(bench)
     expect(len(reads(bench, X, mark)) == expected, f"{len(reads(bench, X, mark))} memory reads, expected {expected}")
     await bench.finish()
 
@@ -113,7 +107,7 @@ async def test_table_read_unique_owned(dut):
     mark = bench.cycle
     record = await bench.acquire(6, REQ_READ_UNIQUE, Y)
     answered(record, RSP_DATA_E)
-    expected = await filled_reads(bench)
+    expected = await filled_line_reads(bench)
     expect(len(reads(bench, Y, mark)) == expected, f"owner gave no data, {len(reads(bench, Y, mark))} memory reads, "
                                                    f"expected {expected}")
     await bench.finish()
