@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, start, top_test, watchdog
+from common import allocation_off, expect, start, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import (
     NUM_CORES, REL_WRITE_BACK, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, SRSP_DATA_SHARED, make_line,
@@ -25,6 +25,9 @@ async def test_writeback_buffer_full(dut):
     every = [address for lines in owned.values() for address in lines]
     bench = await start(dut, lines=every, latency=SLOW_MEMORY, rsp_ready=1.0, stall_start=0.0)
     await bench.cycles(INIT_WALK_CYCLES + 20)
+
+    # WriteBacks that hit or allocate stay in the slice, so allocation is disabled to send them to memory
+    await allocation_off(bench)
 
     records = [bench.request(core, REQ_READ_UNIQUE, address) for core, lines in owned.items() for address in lines]
     await bench.wait_done(records, 8000)

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from common import expect, seed, start_bench, start_with_firmware, top_test, watchdog
+from common import allocation_off, expect, seed, start_bench, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.bypass import DECERR, INCR, BypassBench, make_burst
 from env.channels import (
@@ -297,6 +297,8 @@ class Sources:
         address = self.fresh()
         memory = bench.mems[address & 1]
         memory.write_if.error_lines.add(address)
+        # a WriteBack that hits or allocates stays in the slice and makes no B, so allocation is disabled
+        await allocation_off(bench)
         await bench.acquire(12, REQ_READ_UNIQUE, address)
         bench.l1[12].write(address)
         mark = bench.cycle
