@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
-from common import expect, seed, start_bench, top_test
+from common import allocation_off, expect, seed, start_bench, top_test
 from env.bypass import (
     DECERR, FIXED, INCR, LINE_BYTES, OKAY, PAGE_BYTES, RESERVED_BURST, RESP_NAMES, SLVERR, WRAP, BypassBench, unpause,
     legal, make_burst, random_burst,
@@ -196,6 +196,9 @@ async def test_bypass_coherent_order(dut):
     bench = await start(dut, lines=mixed)
     rng = random.Random(seed() * 31 + 4)
     await open_window(bench, fill=False)
+    # the orders are checked in memory after each pair, so allocation is disabled to send the WriteBacks, the
+    # dirty answers and the bypass writes to the memory port instead of keeping them in the slice
+    await allocation_off(bench)
     cursor = iter(mixed)
 
     def partial_write(line):
