@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, reads, snoops, start, start_with_firmware, top_test
+from common import describe, expect, filled_line_reads, reads, snoops, start, start_with_firmware, top_test
 from env.channels import (
     CORE_SNP, NUM_WAYS, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_NAMES, SNP_INVALID,
     SRSP_NAMES, SRSP_RELEASE_PENDING, Snp, line_set, make_line,
@@ -91,8 +91,10 @@ async def owner_crossing(bench, address, relcomp_first, offset, dirty):
            f"expected one SnpInvalid to core 0, saw {describe(sent)}")
     expect(record.rsp_opcode == RSP_DATA_E, f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected DataE")
     expect(requester.state(address) == "E", f"core 1 holds line {address:#x} in {requester.state(address)}")
-    expect(len(reads(bench, address, mark)) == 1,
-           f"{len(reads(bench, address, mark))} memory reads of line {address:#x}, expected 1")
+    # the owner's miss filled the line into the slice, where the requester's lookup hits
+    expected = await filled_line_reads(bench)
+    expect(len(reads(bench, address, mark)) == expected,
+           f"{len(reads(bench, address, mark))} memory reads of line {address:#x}, expected {expected}")
 
 
 async def sharer_crossing_bi(bench, set_index, answer_delay):
