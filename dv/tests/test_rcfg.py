@@ -261,6 +261,9 @@ async def test_dr6_window_queued_requests(dut):
     window = await firmware.active_window(2)
     expect(window == [WINDOW_BASE >> PAGE_SHIFT, WINDOW_LIMIT >> PAGE_SHIFT, 1], f"active window 2 {window}")
     await bench.cycles(200)
+    # the WINDOW's BIs keep dirty data in the slice, so memory is compared after an LLC clean of the range
+    if await firmware.has_llc():
+        await firmware.llc_clean(base=WINDOW_BASE, limit=WINDOW_LIMIT, timeout=20000)
     stale = [a for a in window_lines if bench.mems[a & 1].read_line(a) != bench.model.golden(a)
              and not any(l1.state(a) == "M" for l1 in bench.l1)]
     expect(not stale, f"{len(stale)} lines of the window differ in memory from their last written value after "
