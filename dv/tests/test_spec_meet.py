@@ -2,8 +2,8 @@ import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
 
 from common import (
-    answered, answers_of, describe, expect, open_firmware, reads, seed, snoops, start, start_bench,
-    start_with_firmware, top_test, watchdog,
+    answered, answers_of, describe, expect, filled_line_reads, open_firmware, reads, seed, snoops, start,
+    start_bench, start_with_firmware, top_test, watchdog,
 )
 from env.bench import INIT_WALK_CYCLES, Bench
 from env.channels import (
@@ -190,8 +190,10 @@ async def invalidating_sweep_meets_request(bench, firmware, kind, bank, set_inde
                                                  f"swept core's answer at {done}")
     answered(record, RSP_DATA_E)
     expect(record.data == value, f"{kind}: {record} did not get the swept core's dirty data")
-    expect(len(reads(bench, target, written)) == 1, f"{kind}: {len(reads(bench, target, written))} reads of line "
-                                                     f"{target:#x}, expected the ReadShared's miss alone")
+    # the BI keeps the dirty data in the slice, which the swept core's miss filled, so the ReadShared hits there
+    expected = await filled_line_reads(bench)
+    expect(len(reads(bench, target, written)) == expected,
+           f"{kind}: {len(reads(bench, target, written))} reads of line {target:#x}, expected {expected}")
 
 
 @cocotb.test()
@@ -527,7 +529,10 @@ async def test_spec_read_with_own_bit_set(dut):
     answered(record, RSP_DATA_S)
     expect(not snoops(bench, address, mark), f"snoops for the owner's own ReadShared: "
                                              f"{describe(snoops(bench, address, mark))}")
-    expect(len(reads(bench, address, mark)) == 1, f"{len(reads(bench, address, mark))} reads, expected one")
+    # core 5's miss filled the line into the slice, so a node with the slice serves it from there
+    expected = await filled_line_reads(bench)
+    expect(len(reads(bench, address, mark)) == expected, f"{len(reads(bench, address, mark))} reads, expected "
+                                                         f"{expected}")
 
     # the line is not owned any more, so another reader snoops nobody
     mark = bench.cycle
