@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, line, snoops, start, top_test
+from common import allocation_off, describe, expect, line, snoops, start, top_test
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES,
     SRSP_NO_COPY, SRSP_RELEASE_PENDING, make_line,
@@ -133,6 +133,8 @@ async def test_clean_unique_losing_copy(dut):
 async def test_dr9_read_queue_collision(dut):
     """A read left by an owner's crossing release meets a miss whose read leaves at its lookup."""
     bench = await start(dut)
+    # a line held in the slice would serve the crossing read with no AR, so allocation is disabled
+    await allocation_off(bench)
     index = 0
     # the crossing read waits for the WriteBack's B, so it leaves about 80 cycles after the owner's answer
     for offset in range(72, 83):

@@ -3,7 +3,7 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from common import expect, holders, open_firmware, seed, start, start_bench, top_test
+from common import allocation_off, expect, holders, open_firmware, seed, start, start_bench, top_test
 from env.bench import Bench
 from env.bypass import counter_offset
 from env.channels import (
@@ -161,6 +161,9 @@ async def test_dr15_retry_after_read_error(dut):
     lines = [make_line(0, 0x50, 0x710), make_line(1, 0x51, 0x710), make_line(0, 0x52, 0x710)]
     bench = await start(dut, lines=lines)
     driver = open_firmware()
+    # a fill from the errored R would stay poisoned in the slice and serve the retry, so allocation is
+    # disabled to serve it from the recovered memory
+    await allocation_off(bench)
     retries = []
     for index, (address, first, again) in enumerate(zip(lines, (REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_SHARED),
                                                         (REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_UNIQUE))):
