@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, line, snoops, start, start_with_firmware, top_test, watchdog
+from common import allocation_off, describe, expect, line, snoops, start, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import (
     REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_RESERVED, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, SNP_SHARED,
@@ -20,6 +20,9 @@ Z = line(0, 0x52, 0x700)
 @watchdog(40000)
 async def test_memory_errors(dut):
     bench = await start(dut, lines=[X, Y, Z])
+    # fills from an errored R stay poisoned in the slice and WriteBacks stay there too, so allocation is
+    # disabled to reach the recovered memory and its failing B
+    await allocation_off(bench)
 
     # SLVERR on R
     for address in (X, Y):
@@ -307,6 +310,8 @@ async def test_domain_violations(dut):
 async def test_memory_error_log(dut):
     bench, firmware = await start_with_firmware(dut, lines=[X, Y, Z])
     await bench.cycles(INIT_WALK_CYCLES + 20)
+    # Z's WriteBack must reach memory for its failing B
+    await allocation_off(bench)
     for address in (X, Y):
         bench.mems[address & 1].read_if.error_lines.add(address)
         bench.error_lines.add(address)
