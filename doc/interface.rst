@@ -1295,7 +1295,9 @@ Each coherent access is one line:
      - all ones
 
 Bypass pieces use the same ports and IDs, always as two-beat line accesses as
-in the table. A piece write carries the strobes of its bypass beats, so a beat
+in the table. WriteBacks, snoop data and bypass writes use at most 62 of the
+64 write IDs of a bank at a time. The other two are kept for the slice's dirty
+victims and LLC maintenance writes. A piece write carries the strobes of its bypass beats, so a beat
 that the piece does not cover has all strobes clear.
 
 W beats follow the order of their AW. The node may hold ``rready`` and

@@ -9,6 +9,7 @@ from env.channels import (
 LINES_PER_CORE = 6
 SLOW_MEMORY = 400       # cycles from AR to R and from the last W beat to B
 WRITE_IDS = 64          # six-bit AXI IDs, one per writeback buffer slot
+WRITER_IDS = 62         # the two other slots are kept for the slice's victims and maintenance writes
 STUCK_MEMORY = 1000     # long enough that every tracker entry of bank 0 waits on a read
 ANSWER_DELAY = 300
 SUNK_CYCLES = 40
@@ -60,8 +61,8 @@ async def test_writeback_buffer_full(dut):
     bench.log.info("%d WriteBacks from cycle %d, last RelComp at %d, peak of %d writes open at cycle %d",
                    len(releases), start_cycle, last_relcomp, peak["open"], peak["cycle"])
     expect(peak["open"] <= WRITE_IDS, f"{peak['open']} writes open on mem0, more than its {WRITE_IDS} IDs")
-    expect(peak["open"] == WRITE_IDS, f"at most {peak['open']} writes were open on mem0, so the writeback buffer "
-                                      "never filled and the case was not reached")
+    expect(peak["open"] >= WRITER_IDS, f"at most {peak['open']} writes were open on mem0, so the writeback buffer "
+                                       "never filled and the case was not reached")
     expect(last_relcomp - start_cycle > SLOW_MEMORY, "every RelComp came before the first B, so no release waited "
                                                      "for a slot")
 
