@@ -2,7 +2,7 @@ import random
 
 import cocotb
 
-from common import expect, start, top_test
+from common import allocation_off, expect, start, top_test
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
 from env.l1_model import L1Config
 
@@ -40,6 +40,9 @@ async def throughput(dut, p_unique, window=2000, capacity=1024, pool=65536, name
     config = L1Config(p_request=1.0, p_unique=p_unique, p_clean_unique=0.0, p_release=0.0, p_access=0.05,
                       lines=lines, capacity=capacity)
     bench = await start(dut, lines=lines, config=config)
+    # Slice hits never reach the memory port, so the port's own figure is taken with allocation off.
+    # test_llc_memory_port_throughput takes it with the slice allocating on a footprint far larger.
+    await allocation_off(bench)
     await bench.wait_until(lambda: all(len(l1.lines) >= capacity for l1 in bench.l1), 60000,
                            "every L1 model to fill")
     begin = bench.cycle
