@@ -154,6 +154,8 @@ async def data_error_test(dut, double):
             expect(full.resp == OKAY, f"{full} answered {RESP_NAMES.get(full.resp)}")
             note_bypass_write(bench, line)
             await bench.run_burst(line_burst(rng, False, line))
+        # the bypass read captured its own error, which would hide the next line's capture
+        await llc.write(RWZ_LLC_ERR_INFO, 1)
         await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(wanted))
     await llc.finish()
 
