@@ -99,12 +99,24 @@ async def filled_line_reads(bench):
 async def allocation_off(bench):
     """Sets RWZ_LLC_CTRL.ALLOC_DIS on a node with the slice, so that misses and WriteBacks reach the memory
     port. Returns whether the node has the slice."""
+    return await set_allocation(bench, disabled=True)
+
+
+async def allocation_on(bench):
+    """Clears RWZ_LLC_CTRL.ALLOC_DIS on a node with the slice. Returns whether the node has the slice."""
+    return await set_allocation(bench, disabled=False)
+
+
+async def set_allocation(bench, disabled):
     firmware = quiet_firmware(bench)
     if not await firmware.has_llc():
         return False
-    await firmware.llc_alloc_dis(1)
+    await firmware.llc_alloc_dis(disabled)
     if firmware.model is not bench.model:
-        bench.model.llc.set_alloc_dis(True)
+        bench.model.llc.set_alloc_dis(disabled)
+
+    # the bit applies to requests whose REQ transfer comes two or more cycles after the write
+    await bench.cycles(3)
     return True
 
 
