@@ -1,6 +1,9 @@
 import cocotb
 
-from common import describe, expect, filled_line_reads, reads, snoops, start, start_with_firmware, top_test
+from common import (
+    allocation_off, allocation_on, describe, expect, filled_line_reads, reads, snoops, start, start_with_firmware,
+    top_test,
+)
 from env.channels import (
     CORE_SNP, NUM_WAYS, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_NAMES, SNP_INVALID,
     SRSP_NAMES, SRSP_RELEASE_PENDING, Snp, line_set, make_line,
@@ -45,7 +48,7 @@ def victims(bench, bank, set_index, since):
 
 
 # RELEASE CROSSING AN INVALIDATION
-async def owner_crossing(bench, address, relcomp_first, offset, dirty):
+async def owner_crossing(bench, address, relcomp_first, offset, dirty, expected_reads):
     owner, requester = bench.l1[0], bench.l1[1]
     await bench.acquire(0, REQ_READ_UNIQUE, address)
     if dirty:
@@ -91,10 +94,8 @@ async def owner_crossing(bench, address, relcomp_first, offset, dirty):
            f"expected one SnpInvalid to core 0, saw {describe(sent)}")
     expect(record.rsp_opcode == RSP_DATA_E, f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected DataE")
     expect(requester.state(address) == "E", f"core 1 holds line {address:#x} in {requester.state(address)}")
-    # the owner's miss filled the line into the slice, where the requester's lookup hits
-    expected = await filled_line_reads(bench)
-    expect(len(reads(bench, address, mark)) == expected,
-           f"{len(reads(bench, address, mark))} memory reads of line {address:#x}, expected {expected}")
+    expect(len(reads(bench, address, mark)) == expected_reads,
+           f"{len(reads(bench, address, mark))} memory reads of line {address:#x}, expected {expected_reads}")
 
 
 async def sharer_crossing_bi(bench, set_index, answer_delay):
@@ -128,13 +129,23 @@ async def sharer_crossing_bi(bench, set_index, answer_delay):
 @top_test
 async def test_model_release_crossing_no_error(dut):
     bench, firmware = await start_with_firmware(dut)
+
+    # Each crossing runs on a line that the owner's miss filled into the slice, where the requester's lookup
+    # hits, and on one kept out of it with allocation disabled, whose read after the answer goes to memory.
     index = 0
-    for dirty in (False, True):
-        for relcomp_first in (True, False):
-            for offset in (0, 2, 6):
-                address = make_line(index & 1, 0x40 + index, 0x31)
-                index += 1
-                await owner_crossing(bench, address, relcomp_first, offset, dirty)
+    for held in (True, False):
+        if held:
+            expected_reads = await filled_line_reads(bench)
+        else:
+            await allocation_off(bench)
+            expected_reads = 1
+        for dirty in (False, True):
+            for relcomp_first in (True, False):
+                for offset in (0, 2, 6):
+                    address = make_line(index & 1, 0x40 + index, 0x31)
+                    index += 1
+                    await owner_crossing(bench, address, relcomp_first, offset, dirty, expected_reads)
+    await allocation_on(bench)
     for step, answer_delay in enumerate((0, 1, 2, 4, 8)):
         await sharer_crossing_bi(bench, 0x180 + step, answer_delay)
 
