@@ -136,8 +136,11 @@ async def test_dr9_read_queue_collision(dut):
     # a line held in the slice would serve the crossing read with no AR, so allocation is disabled
     await allocation_off(bench)
     index = 0
-    # the crossing read waits for the WriteBack's B, so it leaves about 80 cycles after the owner's answer
-    for offset in range(72, 83):
+    gaps = []
+
+    # The crossing read waits for the WriteBack's B, so it leaves about 80 cycles after the owner's answer. The
+    # offsets run from well before to well after the cycle where both reads reach the read queue together.
+    for offset in range(72, 92):
         owned = line(0, 0x300 + index, 0x30)
         miss = line(0, 0x340 + index, 0x30)
         index += 1
@@ -157,4 +160,9 @@ async def test_dr9_read_queue_collision(dut):
             expect(len(found) == 1, f"{len(found)} reads of line {address:#x} at offset {offset}, expected 1")
             starts += found[:1]
         bench.log.info("offset %d: crossing read AR at %d, miss read AR at %d", offset, *starts)
+        if len(starts) == 2:
+            gaps.append(starts[0] - starts[1])
+    expect(any(gap > 0 for gap in gaps) and any(gap < 0 for gap in gaps),
+           f"the crossing read always left on the same side of the miss's read (AR gaps {gaps}), so the two never "
+           "met at the read queue")
     await bench.finish()
