@@ -1,6 +1,9 @@
 import cocotb
 
-from common import answered, describe, expect, filled_line_reads, line, reads, snoops, start, top_test
+from common import (
+    allocation_off, allocation_on, answered, describe, expect, filled_line_reads, line, reads, snoops,
+    start, top_test,
+)
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, SNP_INVALID,
     SNP_SHARED,
@@ -9,11 +12,32 @@ from env.channels import (
 X = line(0, 0x40, 0x100)
 Y = line(1, 0x41, 0x200)
 
+# lines whose set-up runs with LLC allocation disabled, so that they miss the slice
+X_OUT = line(0, 0x44, 0x100)
+Y_OUT = line(1, 0x45, 0x200)
+
 
 async def share(bench, cores, address):
     """Leaves a line held in S by every listed core (the first gets E, the second snoops it to S)."""
     for core in cores:
         await bench.acquire(core, REQ_READ_SHARED, address)
+
+
+async def set_up(bench, held, steps):
+    """Runs a case's set-up, with LLC allocation disabled unless its line is to be held in the slice.
+    Returns the ARs that the case's request then makes: none for a held line, one for a line outside."""
+    if held:
+        await steps
+        return await filled_line_reads(bench)
+    await allocation_off(bench)
+    await steps
+    await allocation_on(bench)
+    return 1
+
+
+def read_count(bench, address, mark, expected, what=""):
+    found = reads(bench, address, mark)
+    expect(len(found) == expected, f"{what}{len(found)} memory reads of line {address:#x}, expected {expected}")
 
 
 # READSHARED
@@ -32,14 +56,15 @@ async def test_table_read_shared_miss(dut):
 @cocotb.test()
 @top_test
 async def test_table_read_shared_shared(dut):
-    bench = await start(dut, lines=[X])
-    await share(bench, [1, 2], X)
-    mark = bench.cycle
-    record = await bench.acquire(3, REQ_READ_SHARED, X)
-    answered(record, RSP_DATA_S)
-    expect(not snoops(bench, X, mark), f"snoops for a line shared clean: {describe(snoops(bench, X, mark))}")
-    expected = await filled_line_reads(bench)
-    expect(len(reads(bench, X, mark)) == expected, f"{len(reads(bench, X, mark))} memory reads, expected {expected}")
+    bench = await start(dut, lines=[X, X_OUT])
+    for address, held in ((X, True), (X_OUT, False)):
+        expected = await set_up(bench, held, share(bench, [1, 2], address))
+        mark = bench.cycle
+        record = await bench.acquire(3, REQ_READ_SHARED, address)
+        answered(record, RSP_DATA_S)
+        found = snoops(bench, address, mark)
+        expect(not found, f"snoops for a line shared clean: {describe(found)}")
+        read_count(bench, address, mark, expected)
     await bench.finish()
 
 
@@ -75,23 +100,23 @@ async def test_table_read_unique_miss(dut):
 @cocotb.test()
 @top_test
 async def test_table_read_unique_shared(dut):
-    bench = await start(dut, lines=[X])
-    await share(bench, [1, 2, 3], X)
-    mark = bench.cycle
-    record = await bench.acquire(4, REQ_READ_UNIQUE, X)
-    answered(record, RSP_DATA_E)
-    found = snoops(bench, X, mark)
-    expect(sorted((c, o) for _, c, o in found) == [(1, SNP_INVALID), (2, SNP_INVALID), (3, SNP_INVALID)],
-           f"expected SnpInvalid to cores 1-3, saw {describe(found)}")
-    expected = await filled_line_reads(bench)
-    expect(len(reads(bench, X, mark)) == expected, f"{len(reads(bench, X, mark))} memory reads, expected {expected}")
+    bench = await start(dut, lines=[X, X_OUT])
+    for address, held in ((X, True), (X_OUT, False)):
+        expected = await set_up(bench, held, share(bench, [1, 2, 3], address))
+        mark = bench.cycle
+        record = await bench.acquire(4, REQ_READ_UNIQUE, address)
+        answered(record, RSP_DATA_E)
+        found = snoops(bench, address, mark)
+        expect(sorted((c, o) for _, c, o in found) == [(1, SNP_INVALID), (2, SNP_INVALID), (3, SNP_INVALID)],
+               f"expected SnpInvalid to cores 1-3, saw {describe(found)}")
+        read_count(bench, address, mark, expected)
     await bench.finish()
 
 
 @cocotb.test()
 @top_test
 async def test_table_read_unique_owned(dut):
-    bench = await start(dut, lines=[X, Y])
+    bench = await start(dut, lines=[X, Y, Y_OUT])
     await bench.acquire(1, REQ_READ_UNIQUE, X)
     bench.l1[1].write(X)
     mark = bench.cycle
@@ -101,15 +126,14 @@ async def test_table_read_unique_owned(dut):
     expect([(c, o) for _, c, o in found] == [(1, SNP_INVALID)], f"expected SnpInvalid to core 1, saw {describe(found)}")
     expect(not reads(bench, X, mark), "owner supplied dirty data, yet memory was read")
 
-    # an owner in E may drop the line without data, and the request then reads memory
+    # an owner in E may drop the line without data, and the request then reads the slice or memory
     bench.l1[5].config.evict_e_with_data = 0.0
-    await bench.acquire(5, REQ_READ_UNIQUE, Y)
-    mark = bench.cycle
-    record = await bench.acquire(6, REQ_READ_UNIQUE, Y)
-    answered(record, RSP_DATA_E)
-    expected = await filled_line_reads(bench)
-    expect(len(reads(bench, Y, mark)) == expected, f"owner gave no data, {len(reads(bench, Y, mark))} memory reads, "
-                                                   f"expected {expected}")
+    for address, held in ((Y, True), (Y_OUT, False)):
+        expected = await set_up(bench, held, bench.acquire(5, REQ_READ_UNIQUE, address))
+        mark = bench.cycle
+        record = await bench.acquire(6, REQ_READ_UNIQUE, address)
+        answered(record, RSP_DATA_E)
+        read_count(bench, address, mark, expected, "owner gave no data, ")
     await bench.finish()
 
 
@@ -154,23 +178,37 @@ async def test_table_clean_unique_lost(dut):
 @cocotb.test()
 @top_test
 async def test_table_releases(dut):
-    bench = await start(dut, lines=[X, Y, line(0, 0x42, 0x300)])
     Z = line(0, 0x42, 0x300)
-    await bench.acquire(1, REQ_READ_UNIQUE, X)
-    bench.l1[1].write(X, 0x1234)
-    await bench.acquire(2, REQ_READ_UNIQUE, Y)
-    await share(bench, [3, 4], Z)
-    records = [bench.release(1, X), bench.release(2, Y), bench.release(3, Z)]
-    await bench.wait_done(records)
-    # X's WriteBack stays in the slice until an LLC clean. Only X's page is cleaned, because core 4's snoop of
-    # Z's owner marked Z dirty there and its clean would add a write of unchanged data.
-    firmware = bench.firmware_driver()
-    if await firmware.has_llc():
-        page = X >> 6 << 12
-        await firmware.llc_clean(base=page, limit=page + 0xFFF, timeout=20000)
-    await bench.cycles(bench.latency + 20)
+    X_HELD, Y_HELD, Z_HELD = line(0, 0x46, 0x100), line(1, 0x47, 0x200), line(0, 0x48, 0x300)
+    bench = await start(dut, lines=[X, Y, Z, X_HELD, Y_HELD, Z_HELD])
+
+    async def release_three(x, y, z):
+        await bench.acquire(1, REQ_READ_UNIQUE, x)
+        bench.l1[1].write(x, 0x1234)
+        await bench.acquire(2, REQ_READ_UNIQUE, y)
+        await share(bench, [3, 4], z)
+        records = [bench.release(1, x), bench.release(2, y), bench.release(3, z)]
+        await bench.wait_done(records)
+        await bench.cycles(bench.latency + 20)
+
+    # with allocation disabled the WriteBack misses the slice and is written to memory at once
+    await allocation_off(bench)
+    await release_three(X, Y, Z)
     expect(bench.mems[0].read_line(X) == 0x1234, "WriteBack data not in memory")
     expect(bench.model.stats["writes"] == 1, f"{bench.model.stats['writes']} memory writes, expected 1")
+
+    # Held in the slice, the lines are not written at their releases, and the WriteBack reaches memory with
+    # an LLC clean. An owner snoop marked Z_HELD dirty, so the clean writes it too, with its own data.
+    held = await allocation_on(bench)
+    await release_three(X_HELD, Y_HELD, Z_HELD)
+    written = [address for address in (X_HELD, Y_HELD, Z_HELD) if bench.model.record(address).memory_written]
+    expected = [] if held else [X_HELD]
+    expect(written == expected, f"lines {[hex(a) for a in written]} written to memory at their releases, "
+                                f"expected {[hex(a) for a in expected]}")
+    await bench.settle_memory()
+    await bench.cycles(bench.latency + 20)
+    expect(bench.mems[0].read_line(X_HELD) == 0x1234, "WriteBack data not in memory after an LLC clean")
+    expect(not bench.model.record(Y_HELD).memory_written, f"line {Y_HELD:#x}, which was only read, was written")
     await bench.finish()
 
 
