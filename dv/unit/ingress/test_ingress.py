@@ -9,6 +9,8 @@ NUM_BANKS = 2
 LINE_W = 34
 PAGE_W = 28
 BEAT_W = 256
+TRK_W = 6
+WB_SLOT_W = 6
 REQ_W = 2 + 4 + LINE_W
 REL_W = 1 + 2 + LINE_W + 1 + BEAT_W
 SRSP_W = 3 + 1 + 7 + 1 + BEAT_W
@@ -16,7 +18,8 @@ PIECE_W = 1 + 4 + LINE_W
 ING_REQ_W = 1 + 1 + 4 + 4 + 2 + 4 + LINE_W
 ING_SRSP_W = 4 + SRSP_W
 RANGE_W = 1 + 2 * PAGE_W
-WB_W = LINE_W + 1 + BEAT_W
+WB_W = LINE_W + TRK_W + 1 + 1 + BEAT_W
+ING_REL_W = 4 + 1 + 2 + LINE_W + WB_SLOT_W
 ERR_W = 3 + 5 + 1 + LINE_W + 4 + 4 + 7
 
 SRSP_SHARED, SRSP_DATA_SHARED = 1, 2
@@ -71,7 +74,7 @@ class Bench:
                      "core_node_rel", "core_node_srsp_valid", "core_node_srsp", "byp_ing_piece_valid",
                      "byp_ing_piece", "rcfg_ing_req_close", "rcfg_ing_drain_prio", "rcfg_ing_hold",
                      "pipe_ing_req_ready", "pipe_ing_rel_ready", "rtr_ing_relcomp_space", "rtr_ing_rel_over",
-                     "mem_ing_wb_ready", "snp_ing_srsp_ready"]:
+                     "mem_ing_wb_ready", "mem_ing_wb_slot", "snp_ing_srsp_ready"]:
             getattr(dut, name).value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
@@ -467,6 +470,7 @@ async def random_releases_reach_buffer_before_lookup(dut):
     to_send = {c: [] for c in range(NUM_CORES)}
     beats_of = {}  # (core, line) -> beats expected in the buffer
     landed = {}  # line -> cycles at which its beat 1 entered the buffer
+    slots_of = {}  # line -> buffer slots given for its beat 0
     offered = []
     written = {b: [] for b in range(NUM_BANKS)}
     count = 0
@@ -491,6 +495,8 @@ async def random_releases_reach_buffer_before_lookup(dut):
         dut.core_node_rel_valid.value = valid
         dut.core_node_rel.value = payload
         dut.mem_ing_wb_ready.value = rng.getrandbits(2)
+        slots = [rng.getrandbits(WB_SLOT_W) for _ in range(NUM_BANKS)]
+        dut.mem_ing_wb_slot.value = (slots[1] << WB_SLOT_W) | slots[0]
         dut.pipe_ing_rel_ready.value = rng.getrandbits(2)
         await ReadOnly()
         ready = int(dut.node_core_rel_ready.value)
@@ -504,13 +510,19 @@ async def random_releases_reach_buffer_before_lookup(dut):
         for b in range(NUM_BANKS):
             if (wb_valid >> b) & 1 and (wb_ready >> b) & 1:
                 beat = field(int(dut.ing_mem_wb.value), b * WB_W, WB_W)
-                written[b].append((beat >> (BEAT_W + 1), field(beat, BEAT_W, 1), field(beat, 0, BEAT_W)))
-                if field(beat, BEAT_W, 1):
-                    landed.setdefault(beat >> (BEAT_W + 1), []).append(cycle)
+                line = beat >> (BEAT_W + 2 + TRK_W)
+                last = field(beat, BEAT_W, 1)
+                assert field(beat, BEAT_W + 1, 1), f"WriteBack beat of {line:#x} joined on arrival"
+                written[b].append((line, last, field(beat, 0, BEAT_W)))
+                if last:
+                    landed.setdefault(line, []).append(cycle)
+                else:
+                    slots_of.setdefault(line, []).append(slots[b])
             if (rel_valid >> b) & 1 and (rel_ready >> b) & 1:
-                rel = field(int(dut.ing_pipe_rel.value), b * (4 + 1 + 2 + LINE_W), 4 + 1 + 2 + LINE_W)
-                core, opcode, line = rel >> 37, (rel >> 36) & 1, field(rel, 0, LINE_W)
-                offered.append((cycle, core, opcode, line))
+                rel = field(int(dut.ing_pipe_rel.value), b * ING_REL_W, ING_REL_W)
+                core, opcode = rel >> (ING_REL_W - 4), field(rel, ING_REL_W - 5, 1)
+                line, slot = field(rel, WB_SLOT_W, LINE_W), field(rel, 0, WB_SLOT_W)
+                offered.append((cycle, core, opcode, line, slot))
         await FallingEdge(dut.clk)
     dut.core_node_rel_valid.value = 0
     # pair the beats of each bank and note when each line landed
@@ -523,7 +535,7 @@ async def random_releases_reach_buffer_before_lookup(dut):
         for first, second in zip(written[b][0::2], written[b][1::2]):
             lines_written.setdefault(first[0], []).append([first[2], second[2]])
     seen = set()
-    for cycle, core, opcode, line in offered:
+    for cycle, core, opcode, line, slot in offered:
         key = (core, line)
         assert key not in seen or opcode == REL_EVICT, f"release of {line:#x} offered twice"
         seen.add(key)
@@ -532,6 +544,7 @@ async def random_releases_reach_buffer_before_lookup(dut):
             assert beats_of[key] in lines_written.get(line, []), f"data of {line:#x} not in the buffer"
             assert any(landed_at < cycle for landed_at in landed.get(line, [])), \
                 f"WriteBack of {line:#x} offered at {cycle} before its data reached the buffer"
+            assert slot in slots_of[line], f"WriteBack of {line:#x} offered with slot {slot}, not its beat 0's"
     assert len(offered) > 500, f"only {len(offered)} releases offered"
     assert sum(1 for o in offered if o[2] == REL_WRITE_BACK) == sum(len(v) for v in written.values()) // 2
 
