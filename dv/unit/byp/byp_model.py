@@ -150,7 +150,7 @@ class BankModel:
             if self.now_go[bank] is not None:
                 piece = self.now_go[bank]
                 go_valid |= 1 << bank
-                go[bank] = (piece["piece"] << TRK_W) | piece["entry"]
+                go[bank] = (((piece["piece"] << TRK_W) | piece["entry"]) << 1) | piece["keep"]
             if self.now_r[bank] is not None:
                 piece = self.now_r[bank]
                 beat = piece["beat"]
@@ -164,7 +164,7 @@ class BankModel:
         dut.ing_byp_piece_ready.value = self._pack(self.drive_ready, 1)
         dut.mem_byp_wb_ready.value = self._pack(self.drive_wb_ready, 1)
         dut.trk_byp_wr_go_valid.value = go_valid
-        dut.trk_byp_wr_go.value = self._pack(go, PIECE_W + TRK_W)
+        dut.trk_byp_wr_go.value = self._pack(go, PIECE_W + TRK_W + 1)
         dut.mem_byp_r_valid.value = r_valid
         dut.mem_byp_r.value = self._pack(r, PIECE_W + 2 + BEAT_W)
         dut.mem_byp_b_valid.value = b_valid
@@ -189,7 +189,7 @@ class BankModel:
         piece_value = int(dut.byp_ing_piece.value)
         wb_valid = int(dut.byp_mem_wb_valid.value)
         wb_value = int(dut.byp_mem_wb.value)
-        wb_width = TRK_W + PIECE_W + LINE_W + 1 + STRB_W + BEAT_W
+        wb_width = TRK_W + PIECE_W + LINE_W + 1 + 1 + STRB_W + BEAT_W
         for bank in range(NUM_BANKS):
             if (piece_valid >> bank) & 1 and self.drive_ready[bank]:
                 value = self._unpack(piece_value, 1 + PIECE_W + LINE_W, bank)
@@ -201,8 +201,10 @@ class BankModel:
                 if any(p["piece"] == index and p["write"] == write for p in self.pieces[bank]):
                     self.errors.append(f"bank {bank} piece {index} reused while live")
                 entry = self.free_entries[bank].pop(self.rng.randrange(len(self.free_entries[bank])))
+                # a write piece that hit the slice has its beats marked for it
+                keep = int(write and self.rng.random() < 0.5)
                 self.pieces[bank].append({"write": write, "piece": index, "line": line, "entry": entry,
-                                          "state": "wait", "at": 0, "beats": [], "beat": 0})
+                                          "keep": keep, "state": "wait", "at": 0, "beats": [], "beat": 0})
                 self.taken.append((bank, write, line))
             if self.now_go[bank] is not None:
                 self.now_go[bank]["state"] = "beats"
@@ -221,6 +223,8 @@ class BankModel:
                 value >>= BEAT_W
                 strb = value & ((1 << STRB_W) - 1)
                 value >>= STRB_W
+                keep = value & 1
+                value >>= 1
                 last = value & 1
                 value >>= 1
                 line = value & ((1 << LINE_W) - 1)
@@ -232,7 +236,8 @@ class BankModel:
                     self.errors.append(f"bank {bank} write beat for piece {index} without go")
                     continue
                 piece = match[0]
-                if entry != piece["entry"] or line != piece["line"] or last != len(piece["beats"]):
+                if entry != piece["entry"] or line != piece["line"] or last != len(piece["beats"]) \
+                        or keep != piece["keep"]:
                     self.errors.append(f"bank {bank} piece {index}: beat fields differ")
                 piece["beats"].append((data, strb))
                 if last:
