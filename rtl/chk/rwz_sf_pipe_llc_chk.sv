@@ -105,10 +105,30 @@ module rwz_sf_pipe_llc_chk
   end
 
   // ENTRY PLACES
+  // The traffic BI's place leaves a cycle after the request's place of the same lookup, so the
+  // request's place is compared from a register.
+  logic           request_hold_valid_q;
+  llc_data_hold_t request_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_hold_valid_q <= 1'b0;
+    end else begin
+      request_hold_valid_q <= pipe_llc_hold_valid_s3[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_llc_hold_valid_s3[0]) begin
+      request_hold_q <= pipe_llc_hold_s3[0];
+    end
+  end
+
   a_places_distinct :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[1]) |->
-                   (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[1].way));
+                   (request_hold_valid_q && pipe_llc_hold_valid_s3[1]) |->
+                   (request_hold_q.set == pipe_llc_hold_s3[1].set) &&
+                   (request_hold_q.way != pipe_llc_hold_s3[1].way));
 
   a_flagged_read_is_bypass :
   assert property (@(posedge clk) disable iff (!checks_on)
