@@ -131,7 +131,8 @@ def decide(geo, op):
         pinned |= 1 << bi_way
         write(bi_way, 1, 1, op.bi_tag)
         out["update"].update(bi_pin=1, bi_way=bi_way)
-        out["bi_hold"] = {"entry": op.bi_entry, "set": set_index, "way": bi_way, "fill": 0}
+        out["bi_hold"] = {"entry": op.bi_entry, "set": set_index, "way": bi_way, "tag": op.bi_tag,
+                          "fill": 0}
 
     hit_ways = holds(tag)
     hit = bool(hit_ways)
@@ -152,7 +153,7 @@ def decide(geo, op):
             out["count"]["dirty_evict"] = 1
             out["take"] = {"slot": op.wb_slot, "line": geo.line(victim.tag, set_index)}
             out["pushes"].append({"kind": OP_VICTIM_READ, "line": (row << WAY_W) | way,
-                                  "slot": op.wb_slot})
+                                  "tag": victim.tag, "slot": op.wb_slot})
         return way
 
     upd = out["update"]
@@ -162,20 +163,20 @@ def decide(geo, op):
             upd.update(hit=1, way=hit_way, read_hit=1)
             out["read_hit"] = 1
             out["pushes"].append({"kind": OP_HIT_READ, "line": (row << WAY_W) | hit_way,
-                                  "entry": op.entry})
+                                  "tag": tag, "entry": op.entry})
         else:
             way = allocate()
             if way is not None:
                 touch = way
                 write(way, 1, 0, tag)
                 upd.update(way=way, pin=1, fill=1, later=1)
-                out["hold"] = {"entry": op.entry, "set": set_index, "way": way, "fill": 1}
+                out["hold"] = {"entry": op.entry, "set": set_index, "way": way, "tag": tag, "fill": 1}
     elif op.cls in (CLS_OWNER, CLS_BYP_WRITE):
         if hit:
             touch = hit_way
             write(hit_way, 1, 1, tag)
             upd.update(hit=1, way=hit_way, pin=1, later=1)
-            out["hold"] = {"entry": op.entry, "set": set_index, "way": hit_way, "fill": 0}
+            out["hold"] = {"entry": op.entry, "set": set_index, "way": hit_way, "tag": tag, "fill": 0}
     elif op.cls == CLS_WRITEBACK:
         way = hit_way
         if hit:
@@ -189,14 +190,14 @@ def decide(geo, op):
             write(way, 1, 1, tag)
             upd.update(way=way, rel_keep=1)
             out["pushes"].append({"kind": OP_WRITE, "line": (row << WAY_W) | way,
-                                  "slot": op.slot})
+                                  "tag": tag, "slot": op.slot})
     elif op.cls == CLS_BYP_READ:
         if hit:
             touch = hit_way
             upd.update(hit=1, way=hit_way, read_hit=1)
             out["read_hit"] = 1
             out["pushes"].append({"kind": OP_HIT_READ, "line": (row << WAY_W) | hit_way,
-                                  "entry": op.entry})
+                                  "tag": tag, "entry": op.entry})
     elif op.cls == CLS_MAINT:
         def in_range(w):
             page = geo.page(geo.line(ways[w].tag, set_index))
@@ -211,7 +212,7 @@ def decide(geo, op):
             done = dirty[0]
             out["take"] = {"slot": op.wb_slot, "line": geo.line(ways[done].tag, set_index)}
             out["pushes"].append({"kind": OP_VICTIM_READ, "line": (row << WAY_W) | done,
-                                  "slot": op.wb_slot})
+                                  "tag": ways[done].tag, "slot": op.wb_slot})
             if op.clean_only:
                 write(done, 1, 0, ways[done].tag)
             else:

@@ -26,8 +26,9 @@ UPDATE = [("hit", 1), ("way", WAY_W), ("read_hit", 1), ("pin", 1), ("fill", 1), 
           ("bi_pin", 1), ("bi_way", WAY_W), ("rel_keep", 1)]
 COUNT = [("hit", 1), ("miss", 1), ("dirty_evict", 1)]
 SLOT_LINE = [("slot", GEO.slot_w), ("line", 34)]
-HOLD = [("entry", GEO.trk_w), ("set", GEO.set_w), ("way", WAY_W), ("fill", 1)]
-DATA_OP = [("kind", 3), ("line", GEO.row_w + WAY_W), ("entry", GEO.trk_w), ("slot", GEO.slot_w)]
+HOLD = [("entry", GEO.trk_w), ("set", GEO.set_w), ("way", WAY_W), ("tag", GEO.tag_w), ("fill", 1)]
+DATA_OP = [("kind", 3), ("line", GEO.row_w + WAY_W), ("tag", GEO.tag_w), ("entry", GEO.trk_w),
+           ("slot", GEO.slot_w)]
 ENTRY_W = 2 + GEO.tag_w
 OP_W = sum(width for _, width in DATA_OP)
 

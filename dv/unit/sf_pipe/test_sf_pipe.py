@@ -76,6 +76,7 @@ class Bench:
         self.llc_sets = {}  # set -> (ways, pLRU) in lookup order
         self.llc_ahead = {}  # sub-array -> the last lookup's pins and line
         self.llc_s3 = {}  # cycle -> [(lane, decision)]
+        self.llc_bi_holds = {}  # cycle -> {hold port: BI place expected then}
         self.wb_free_rate = 1.0
         self.pool_ready = 3
         self.wb_free_now = 0
@@ -186,6 +187,8 @@ class Bench:
                                    if self.rng.random() < self.wb_free_rate)
             dut.mem_pipe_wb_free.value = self.wb_free_now
             dut.mem_pipe_wb_slot.value = self.wb_slot(0) | (self.wb_slot(1) << llc.WB_SLOT_W)
+        dut.trk_pipe_bi_entry_s4.value = self.bi_entry_s4(TRAFFIC)
+        dut.trk_pipe_swp_bi_entry_s4.value = self.bi_entry_s4(SECOND)
         results = []
         for lane, op in self.accepted.get(self.cycle - 3, []):
             if lane == TRAFFIC:
@@ -462,6 +465,10 @@ class Bench:
     def wb_slot(self, lane):
         return (2 * self.cycle + lane) % 64
 
+    def bi_entry_s4(self, lane):
+        """Entry that the bench's tracker names for a BI born in S4 of this cycle."""
+        return (5 * self.cycle + 7 * lane + 3) % (1 << self.llc_geo.trk_w)
+
     def llc_decide(self, lane, op, result):
         """The slice's decision of a lookup in S3, from the outcome tables, on the set as the
         lookups ahead of it left it. The bench's tracker pins nothing, so the only pins are those
@@ -528,15 +535,19 @@ class Bench:
 
     def check_llc_s3(self):
         dut, geo = self.dut, self.llc_geo
-        hold_w = geo.trk_w + geo.set_w + llc.WAY_W + 1
+        hold_w = geo.trk_w + geo.set_w + llc.WAY_W + geo.tag_w + 1
         slot_line_w = llc.WB_SLOT_W + llc.LINE_ADDR_W
-        want_holds = {}
+        # A BI's place leaves from S4, a cycle after its decision, with the entry that the tracker
+        # names there.
+        want_holds = self.llc_bi_holds.pop(self.cycle, {})
+        for port, hold in want_holds.items():
+            hold["entry"] = self.bi_entry_s4(port - 1)
         want_take, want_join = {}, {}
         for lane, out in self.llc_s3.pop(self.cycle, []):
             if out["hold"] is not None:
                 want_holds[0] = out["hold"]
             if out["bi_hold"] is not None:
-                want_holds[1 + lane] = out["bi_hold"]
+                self.llc_bi_holds.setdefault(self.cycle + 1, {})[1 + lane] = dict(out["bi_hold"])
             if out["take"] is not None:
                 want_take[lane] = out["take"]
             if out["join"] is not None:
@@ -550,8 +561,9 @@ class Bench:
                 self.llc_counts["hold"] += 1
                 word = self.element(dut.pipe_llc_hold_s3, port, hold_w)
                 got = dict(entry=word >> (hold_w - geo.trk_w),
-                           set=(word >> (llc.WAY_W + 1)) & ((1 << geo.set_w) - 1),
-                           way=(word >> 1) & 7, fill=word & 1)
+                           set=(word >> (geo.tag_w + llc.WAY_W + 1)) & ((1 << geo.set_w) - 1),
+                           way=(word >> (geo.tag_w + 1)) & 7,
+                           tag=(word >> 1) & ((1 << geo.tag_w) - 1), fill=word & 1)
                 if got != want:
                     self.fail(f"LLC hold {port} {got}, expected {want}")
         for name, valid_port, port, wants in (
@@ -592,7 +604,7 @@ class Bench:
     def check_llc_s4(self, results):
         """Pool give-back, data ops in order, the LLC part of each update and the counts."""
         dut, geo = self.dut, self.llc_geo
-        op_w = 3 + geo.row_w + llc.WAY_W + geo.trk_w + llc.WB_SLOT_W
+        op_w = 3 + geo.row_w + llc.WAY_W + geo.tag_w + geo.trk_w + llc.WB_SLOT_W
         update_w = 13
         give = int(dut.pipe_llc_pool_give_s4.value)
         push_valid = int(dut.pipe_llc_push_valid_s4.value)
@@ -611,8 +623,9 @@ class Bench:
                 if push_valid >> (2 * sub + port) & 1:
                     word = self.element(dut.pipe_llc_push_s4, 2 * sub + port, op_w)
                     got.append(dict(kind=word >> (op_w - 3),
-                                    line=(word >> (geo.trk_w + llc.WB_SLOT_W))
+                                    line=(word >> (geo.tag_w + geo.trk_w + llc.WB_SLOT_W))
                                     & ((1 << (geo.row_w + llc.WAY_W)) - 1),
+                                    tag=(word >> (geo.trk_w + llc.WB_SLOT_W)) & ((1 << geo.tag_w) - 1),
                                     entry=(word >> llc.WB_SLOT_W) & ((1 << geo.trk_w) - 1),
                                     slot=word & ((1 << llc.WB_SLOT_W) - 1)))
             want = want_push[sub]
