@@ -174,9 +174,13 @@ def top_dir(work, alt_cmd):
 def run_test(row, tree, work, alt_cmd, timeout):
     argv, cwd, extra = command(row, tree, work, alt_cmd)
     log = work / ("test_alt.log" if alt_cmd else "test.log")
+    # The second simulator's script takes python3 and cocotb-config from PATH, so the folder of this
+    # runner's Python goes first there. A runner started by a virtual environment's Python alone would
+    # otherwise leave no result on that simulator.
+    path = os.pathsep.join([str(Path(sys.executable).parent), os.environ.get("PATH", "")])
     # the test runs in a session of its own, so that a time-out also ends the simulator it started
     with open(log, "w") as handle:
-        process = subprocess.Popen(argv, cwd=cwd, env={**os.environ, **extra}, stdout=handle,
+        process = subprocess.Popen(argv, cwd=cwd, env={**os.environ, "PATH": path, **extra}, stdout=handle,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             returncode = process.wait(timeout=timeout)
