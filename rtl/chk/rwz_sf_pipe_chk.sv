@@ -19,6 +19,7 @@ module rwz_sf_pipe_chk
     input ing_rel_t                       ing_pipe_rel,
     input logic                           pipe_ing_rel_ready,
     input logic                           trk_pipe_replay_valid,
+    input trk_replay_t                    trk_pipe_replay,
     input logic                           pipe_trk_replay_ready,
     input logic                           trk_pipe_credit,
     input trk_idx_t                       trk_pipe_alloc_entry,
@@ -45,6 +46,7 @@ module rwz_sf_pipe_chk
     input logic                           pipe_swp_done_valid_s4,
     input swp_pass_done_t                 pipe_swp_done_s4,
     input logic                           reg_pipe_inj_arm,
+    input logic           [SUBARRAYS-1:0] llc_pipe_pool_ready,
     input logic                           pipe_reg_inj_done,
     input logic           [PIPE_ERR_SOURCES-1:0] pipe_err_valid,
     input err_event_t     [PIPE_ERR_SOURCES-1:0] pipe_err,
@@ -98,7 +100,11 @@ module rwz_sf_pipe_chk
   assign req_xfer = ing_pipe_req_valid && pipe_ing_req_ready;
   assign pass_xfer = |(swp_pipe_pass_valid & pipe_swp_pass_ready);
   assign traffic_rel_a = lane_valid_a[TRAFFIC] && (lane_op_a[TRAFFIC].kind == OP_REL);
-  assign traffic_offer = init_done_q && (trk_pipe_replay_valid || (ing_pipe_req_valid && trk_pipe_credit));
+  // A replay or request counts as waiting only while its sub-array's data pool has room, since
+  // stage A admits nothing else.
+  assign traffic_offer = init_done_q && (trk_pipe_replay_valid ?
+      llc_pipe_pool_ready[trk_pipe_replay.line[LINE_SET_LSB]] :
+      (ing_pipe_req_valid && trk_pipe_credit && llc_pipe_pool_ready[ing_pipe_req.line[LINE_SET_LSB]]));
 
   // WAIT COUNTERS
   logic [1:0] rel_wait_q;
