@@ -101,27 +101,30 @@ module rwz_sf_pipe_llc_chk
   end
 
   // ENTRY PLACES
-  // A traffic BI's place is presented a cycle after the own place of the op that made it, so the own
-  // place is held a cycle for the compare.
-  logic           own_place_valid_s4;
-  llc_data_hold_t own_place_s4;
+  // The traffic BI's place leaves a cycle after the request's place of the same lookup, so the
+  // request's place is compared from a register.
+  logic           request_hold_valid_q;
+  llc_data_hold_t request_hold_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_place_valid_s4 <= 1'b0;
+      request_hold_valid_q <= 1'b0;
     end else begin
-      own_place_valid_s4 <= pipe_llc_hold_valid_s3[0];
+      request_hold_valid_q <= pipe_llc_hold_valid_s3[0];
     end
   end
 
   always_ff @(posedge clk) begin
-    own_place_s4 <= pipe_llc_hold_s3[0];
+    if (pipe_llc_hold_valid_s3[0]) begin
+      request_hold_q <= pipe_llc_hold_s3[0];
+    end
   end
 
   a_places_distinct :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   (own_place_valid_s4 && pipe_llc_hold_valid_s3[1]) |->
-                   (own_place_s4.way != pipe_llc_hold_s3[1].way));
+                   (request_hold_valid_q && pipe_llc_hold_valid_s3[1]) |->
+                   (request_hold_q.set == pipe_llc_hold_s3[1].set) &&
+                   (request_hold_q.way != pipe_llc_hold_s3[1].way));
 
   // A place of this S3 never takes the way of the BI place that the S3 before it made in one set.
   a_place_clear_of_bi :
