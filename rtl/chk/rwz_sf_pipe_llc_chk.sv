@@ -101,13 +101,36 @@ module rwz_sf_pipe_llc_chk
   end
 
   // ENTRY PLACES
-  // The BI places of ports 1 and 2 come a cycle after their S3, so port 0 may name the same way
-  // number in another set, never the same way of one set.
-  a_places_distinct :
-  assert property (@(posedge clk) disable iff (!checks_on)
-                   (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[1]) |->
-                   ((pipe_llc_hold_s3[0].set != pipe_llc_hold_s3[1].set) ||
-                    (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[1].way)));
+  // BI places reach ports 1 and 2 a cycle after their S3. A request place on port 0 must differ from
+  // them in set or way, and from the BI places that its own S3 made, which show a cycle later.
+  logic           place_valid_q;
+  llc_data_hold_t place_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_valid_q <= 1'b0;
+    end else begin
+      place_valid_q <= pipe_llc_hold_valid_s3[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    place_q <= pipe_llc_hold_s3[0];
+  end
+
+  for (genvar port = 1; port < HOLD_PORTS; port++) begin : g_place
+    a_places_distinct :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     (pipe_llc_hold_valid_s3[0] && pipe_llc_hold_valid_s3[port]) |->
+                     ((pipe_llc_hold_s3[0].set != pipe_llc_hold_s3[port].set) ||
+                      (pipe_llc_hold_s3[0].way != pipe_llc_hold_s3[port].way)));
+
+    a_places_distinct_same_s3 :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     (place_valid_q && pipe_llc_hold_valid_s3[port]) |->
+                     ((place_q.set != pipe_llc_hold_s3[port].set) ||
+                      (place_q.way != pipe_llc_hold_s3[port].way)));
+  end
 
   a_flagged_read_is_bypass :
   assert property (@(posedge clk) disable iff (!checks_on)
