@@ -204,7 +204,9 @@ sub-array instead:
 The request or replay for that sub-array then waits, and the traffic lane
 carries only a release on the other sub-array, still at most two in a row.
 The pipeline checker asserts that a release offered is taken within 3 cycles
-and a pass within 7, whatever the traffic. This bound (DR18) matters because
+and a pass within 7, whatever the traffic. A release, request or replay is
+offered once its sub-array's LLC data pool has room for it (an Evict needs
+none), so the time that the pool holds an op back is not counted. This bound (DR18) matters because
 entries waiting on a release's notification, and the BIs behind them, would
 otherwise hang while requests keep the traffic lane on one sub-array. An
 urgent pass delays a release of its sub-array by one cycle, and the cycle

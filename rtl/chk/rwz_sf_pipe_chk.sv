@@ -19,6 +19,7 @@ module rwz_sf_pipe_chk
     input ing_rel_t                       ing_pipe_rel,
     input logic                           pipe_ing_rel_ready,
     input logic                           trk_pipe_replay_valid,
+    input trk_replay_t                    trk_pipe_replay,
     input logic                           pipe_trk_replay_ready,
     input logic                           trk_pipe_credit,
     input trk_idx_t                       trk_pipe_alloc_entry,
@@ -46,6 +47,7 @@ module rwz_sf_pipe_chk
     input swp_pass_done_t                 pipe_swp_done_s4,
     input logic                           reg_pipe_inj_arm,
     input logic                           pipe_reg_inj_done,
+    input logic           [SUBARRAYS-1:0] llc_pipe_pool_ready,
     input logic           [PIPE_ERR_SOURCES-1:0] pipe_err_valid,
     input err_event_t     [PIPE_ERR_SOURCES-1:0] pipe_err,
 
@@ -91,6 +93,7 @@ module rwz_sf_pipe_chk
   logic req_xfer;
   logic pass_xfer;
   logic traffic_rel_a;
+  logic rel_offer;
   logic traffic_offer;
 
   assign rel_xfer = ing_pipe_rel_valid && pipe_ing_rel_ready;
@@ -98,7 +101,16 @@ module rwz_sf_pipe_chk
   assign req_xfer = ing_pipe_req_valid && pipe_ing_req_ready;
   assign pass_xfer = |(swp_pipe_pass_valid & pipe_swp_pass_ready);
   assign traffic_rel_a = lane_valid_a[TRAFFIC] && (lane_op_a[TRAFFIC].kind == OP_REL);
-  assign traffic_offer = init_done_q && (trk_pipe_replay_valid || (ing_pipe_req_valid && trk_pipe_credit));
+
+  // An op is offered once its sub-array's LLC data pool has room for what its S4 may push. The pool
+  // may hold a release back, which the specification allows, so the bounds below count from the
+  // offer. Evicts push nothing and need no room.
+  assign rel_offer = init_done_q && ing_pipe_rel_valid &&
+                     ((ing_pipe_rel.opcode == REL_EVICT) || llc_pipe_pool_ready[ing_pipe_rel.line[LINE_SET_LSB]]);
+  assign traffic_offer = init_done_q &&
+      (trk_pipe_replay_valid ? llc_pipe_pool_ready[trk_pipe_replay.line[LINE_SET_LSB]] :
+                               (ing_pipe_req_valid && trk_pipe_credit &&
+                                llc_pipe_pool_ready[ing_pipe_req.line[LINE_SET_LSB]]));
 
   // WAIT COUNTERS
   logic [1:0] rel_wait_q;
@@ -111,7 +123,7 @@ module rwz_sf_pipe_chk
       pass_wait_q       <= '0;
       traffic_rel_run_q <= '0;
     end else begin
-      if (init_done_q && ing_pipe_rel_valid && !pipe_ing_rel_ready) begin
+      if (rel_offer && !pipe_ing_rel_ready) begin
         rel_wait_q <= (rel_wait_q == 2'd3) ? rel_wait_q : rel_wait_q + 1'b1;
       end else begin
         rel_wait_q <= '0;
@@ -210,10 +222,10 @@ module rwz_sf_pipe_chk
   assert property (@(posedge clk) disable iff (!checks_on)
                    (traffic_rel_run_q >= 2'd2) && traffic_offer |-> !traffic_rel_a);
 
-  // release taken within three cycles
+  // release taken within three cycles of being offered
   a_release_wait_bounded :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   init_done_q && ing_pipe_rel_valid && (rel_wait_q == 2'(REL_WAIT_MAX)) |-> pipe_ing_rel_ready);
+                   rel_offer && (rel_wait_q == 2'(REL_WAIT_MAX)) |-> pipe_ing_rel_ready);
 
   // the walker gets a pass within seven cycles, and never two in consecutive cycles
   a_pass_wait_bounded :
