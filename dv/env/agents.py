@@ -336,13 +336,15 @@ class BypassMonitor(uvm_monitor):
                     bench.checker.error(f"{name} is high {cycle - bench.reset_release} cycles after reset, before "
                                         "the init walk can have finished", cycle)
         if _u(dut.byp_awvalid) and _u(dut.byp_awready):
-            self.ap.write(BypassTransfer("aw", cycle))
+            self.ap.write(BypassTransfer("aw", cycle, (_u(dut.byp_awaddr), _u(dut.byp_awlen), _u(dut.byp_awsize),
+                                                       _u(dut.byp_awburst))))
         if _u(dut.byp_wvalid) and _u(dut.byp_wready):
             self.ap.write(BypassTransfer("w", cycle))
         if _u(dut.byp_bvalid) and _u(dut.byp_bready):
             self.ap.write(BypassTransfer("b", cycle, (_u(dut.byp_bid), _u(dut.byp_bresp))))
         if _u(dut.byp_arvalid) and _u(dut.byp_arready):
-            self.ap.write(BypassTransfer("ar", cycle))
+            self.ap.write(BypassTransfer("ar", cycle, (_u(dut.byp_araddr), _u(dut.byp_arlen), _u(dut.byp_arsize),
+                                                       _u(dut.byp_arburst))))
         if _u(dut.byp_rvalid) and _u(dut.byp_rready):
             self.ap.write(BypassTransfer("r", cycle, (_u(dut.byp_rid), _u(dut.byp_rresp), _u(dut.byp_rlast),
                                                       _u(dut.byp_rdata))))

@@ -299,7 +299,6 @@ class BypassBench(Bench):
         self.windows = {}               # window index -> (base, limit), active nc windows of the model
         self.image = {}                 # line -> bytearray, the expected memory of bypass lines
         self.image_history = {}         # line -> every value that the image has had, for victim and clean writes
-        self.pieces = [0, 0]            # bypass pieces per bank, which the slice counts as hits or misses
         self.aw_order = deque()
         self.w_order = deque()
         self.ar_order = deque()
@@ -321,7 +320,6 @@ class BypassBench(Bench):
 
     async def reset(self, cycles=8, resync=True):
         await super().reset(cycles, resync)
-        self.pieces = [0, 0]
         self.aw_order.clear()
         self.w_order.clear()
         self.ar_order.clear()
@@ -490,7 +488,7 @@ class BypassBench(Bench):
                     return
 
     # PORT MONITOR
-    def bypass_aw(self, cycle):
+    def bypass_aw(self, cycle, *address):
         if not self.aw_order:
             self.checker.error("AW taken with no burst sent", cycle)
             return
@@ -520,7 +518,6 @@ class BypassBench(Bench):
             self.checker.error(f"B for {burst} after {burst.w_taken} of its {burst.length} W beats", cycle)
         burst.resp = resp
         burst.done = cycle
-        self.count_pieces(burst)
         self.write_open.remove(burst)
         if resp == OKAY:
             self.apply(burst.written())
@@ -529,7 +526,7 @@ class BypassBench(Bench):
         elif resp == DECERR:
             self.byp_stats["decerr"] += 1
 
-    def bypass_ar(self, cycle):
+    def bypass_ar(self, cycle, *address):
         if not self.ar_order:
             self.checker.error("AR taken with no burst sent", cycle)
             return
@@ -554,21 +551,10 @@ class BypassBench(Bench):
         if last or beats >= burst.length:
             self.r_due.popleft()
             burst.done = cycle
-            self.count_pieces(burst)
             burst.resp = burst._worst
             self.read_open.remove(burst)
             self.byp_stats["read_bytes"] += burst.bytes
             self.byp_stats["reads"] += 1
-
-    def count_pieces(self, burst):
-        if self.expected_resp(burst) == DECERR:
-            return
-        for line in piece_lines(burst.addr, burst.length, burst.size, burst.kind):
-            self.pieces[line_bank(line)] += 1
-
-    def llc_lookups(self):
-        lookups = super().llc_lookups()
-        return [lookups[bank] + self.pieces[bank] for bank in (0, 1)]
 
     # CLAIMS ON MEMORY ACCESSES
     def claim_read(self, line, cycle):

@@ -1,3 +1,6 @@
+from collections import deque
+
+from .axi_burst import DECERR, piece_lines
 from .channels import REL_WRITE_BACK, RSP_DATA_E, RSP_DATA_S, RSP_REL_COMP, join_line, line_bank
 from .l1_model import Release, Request
 
@@ -18,6 +21,8 @@ class Scoreboard:
         self.llc_lookups = [0, 0]
         self.reads = [0, 0]
         self.writes = [0, 0]
+        self.bypass_open = {"aw": deque(), "ar": deque()}
+        self.bypass_read_resps = []
 
     def req(self, core, cycle):
         record = self.l1s[core].req_fire(cycle)
@@ -58,6 +63,29 @@ class Scoreboard:
             self.model.relcomp(core, done.id, done.line, cycle)
             self.events.append((cycle, "relcomp", core, done))
         return done
+
+    # BYPASS PIECES
+    def bypass_transfer(self, channel, cycle, fields):
+        """Counts the line pieces of each bypass burst that the node served. A burst answered DECERR is never
+        looked up. Its response decides, because a burst near a WINDOW command may be decoded under either
+        window."""
+        if channel in self.bypass_open:
+            self.bypass_open[channel].append(fields)
+        elif channel == "b" and self.bypass_open["aw"]:
+            self.count_pieces(self.bypass_open["aw"].popleft(), [fields[1]])
+        elif channel == "r" and self.bypass_open["ar"]:
+            _, resp, last, _ = fields
+            self.bypass_read_resps.append(resp)
+            if last or len(self.bypass_read_resps) > self.bypass_open["ar"][0][1]:
+                self.count_pieces(self.bypass_open["ar"].popleft(), self.bypass_read_resps)
+                self.bypass_read_resps = []
+
+    def count_pieces(self, address_fields, resps):
+        if all(resp == DECERR for resp in resps):
+            return
+        address, length, size, kind = address_fields
+        for line in piece_lines(address, length + 1, size, kind):
+            self.llc_lookups[line_bank(line)] += 1
 
     # MEMORY PORTS
     def memory_read_monitor(self, bank):

@@ -73,7 +73,9 @@ class TopScoreboard(uvm_scoreboard):
         self.memory_write[bank](burst.address, burst.length, burst.size, burst.burst, burst.beats, burst.cycle)
 
     def on_bypass(self, transfer):
-        getattr(self.bench, f"bypass_{transfer.channel}")(transfer.cycle, *transfer.fields)
+        self.scoreboard.bypass_transfer(transfer.channel, transfer.cycle, transfer.fields)
+        if isinstance(self.bench, BypassBench):
+            getattr(self.bench, f"bypass_{transfer.channel}")(transfer.cycle, *transfer.fields)
 
 
 class TopEnv(uvm_env):
@@ -105,10 +107,9 @@ class TopEnv(uvm_env):
         for component in self.channels + self.memory + self.cores + [self.reference, self.scoreboard]:
             component.attach(bench)
         bench.drivers = [agent.driver for agent in self.channels]
-        bench.monitors = [agent.monitor for agent in self.channels + self.memory]
-        if isinstance(bench, BypassBench):
-            self.bypass.attach(bench)
-            bench.monitors.append(self.bypass.monitor)
+        # the bypass port is watched on every bench, since a test may drive it with a master of its own
+        self.bypass.attach(bench)
+        bench.monitors = [agent.monitor for agent in self.channels + self.memory] + [self.bypass.monitor]
         await bench.start()
         return bench
 
