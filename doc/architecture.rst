@@ -806,8 +806,13 @@ choice add to S3. These choices keep the compares out of the S3 decision:
   maintenance range there as well.
 - When S3 merges the state of the op directly ahead, the hit vector is
   compared again on that op's S4 flops. The range vector is not compared
-  again. The op ahead hands on its own vector, in which the way that it
-  allocated takes the result of a compare of its own line's page made in S2.
+  again. A way that the op ahead left on its line keeps this op's own S2
+  result, because this op's S2 state is the state that the op ahead started
+  from. The way that the op ahead allocated takes a compare of that op's own
+  line, made in its S3, which is the same cycle. Every way is therefore
+  compared against the scope of one cycle, and a scope change at a sweep
+  start cannot leave a vector mixed from two scopes in a run of same-set
+  ops.
 - The BI's tag comes late from the filter's victim choice. S3 therefore makes
   the own line's way choice once for each way that the BI could pin, and once
   for no BI, and the BI's compare only selects among the nine.

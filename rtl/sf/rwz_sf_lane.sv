@@ -53,8 +53,10 @@ module rwz_sf_lane
     output llc_way_vec_t llc_hit_vec_s3,  // ways that hold the op's line
     output llc_way_vec_t llc_range_vec_s3,  // valid ways in the maintenance range
     input llc_way_vec_t llc_alloc_hot_s3,  // way that the decision gives the op's line
-    input llc_way_vec_t [LANES-1:0] llc_range_ahead_s4,
-    output llc_way_vec_t llc_range_next_s4,  // the range vector of the state this op writes
+    input llc_way_vec_t [LANES-1:0] llc_kept_ahead_s4,
+    input llc_way_vec_t [LANES-1:0] llc_alloc_range_ahead_s4,
+    output llc_way_vec_t llc_kept_next_s4,  // valid ways of the written state that kept their line
+    output llc_way_vec_t llc_alloc_range_next_s4,  // way allocated to the op's line, if in the range
 
     // S4
     output logic       valid_s4,
@@ -420,10 +422,6 @@ module rwz_sf_lane
 
   llc_way_vec_t llc_hit_s3_q;
   llc_way_vec_t llc_range_s3_q;
-  logic llc_own_range_s3_q;  // the op's own line is in the range
-  page_t own_page_s2;
-
-  assign own_page_s2 = page_t'(op_s2_q.line >> PAGE_IN_LINE_LSB);
 
   always_ff @(posedge clk) begin
     if (valid_s2_q) begin
@@ -431,20 +429,20 @@ module rwz_sf_lane
       llc_range_s3_q <= llc_in_range(
           state_s2.llc_entry, op_s2_q.line[LINE_TAG_LSB-1:0], llc_range_base, llc_range_limit
       );
-      llc_own_range_s3_q <= page_at_least(
-          own_page_s2, llc_range_base
-      ) && page_at_least(
-          llc_range_limit, own_page_s2
-      );
     end
   end
 
+  // The S2 state of this op is the state that the op ahead started from, so a way that the op ahead
+  // left on its line takes this op's own compare. Only the way that it allocated takes its vector.
+  // The range is then always compared in one cycle, which matters when the scope changes while
+  // same-set ops follow each other.
   always_comb begin
     llc_hit_vec_s3   = llc_keep_s3_q[0] ? llc_hit_s3_q : '0;
     llc_range_vec_s3 = llc_keep_s3_q[0] ? llc_range_s3_q : '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (llc_take_s3_q[lane][0]) begin
-        llc_range_vec_s3 = llc_range_vec_s3 | llc_range_ahead_s4[lane];
+        llc_range_vec_s3 = llc_range_vec_s3 | llc_alloc_range_ahead_s4[lane] |
+                           (llc_kept_ahead_s4[lane] & llc_range_s3_q);
         llc_hit_vec_s3 = llc_hit_vec_s3 |
             llc_holds(lane_state_s4[lane].llc_entry, op_s3.line[LINE_ADDR_W-1:LINE_TAG_LSB]);
       end
@@ -638,23 +636,27 @@ module rwz_sf_lane
   end
 
   // LLC RANGE OF THE WRITTEN STATE
-  // The vector goes to the op behind when it merges this op's state.
-  llc_way_vec_t llc_range_s4_q;
+  // The op behind merges this op's state while its own S2 compare runs in this op's S3, so the own
+  // line is compared here against the same scope.
   llc_way_vec_t llc_alloc_hot_s4_q;
   logic llc_own_range_s4_q;
+  page_t own_page_s3;
+
+  assign own_page_s3 = page_t'(op_s3.line >> PAGE_IN_LINE_LSB);
 
   always_ff @(posedge clk) begin
     if (valid_s3_q) begin
-      llc_range_s4_q     <= llc_range_vec_s3;
       llc_alloc_hot_s4_q <= llc_alloc_hot_s3;
-      llc_own_range_s4_q <= llc_own_range_s3_q;
+      llc_own_range_s4_q <= page_at_least(own_page_s3, llc_range_base) &&
+                            page_at_least(llc_range_limit, own_page_s3);
     end
   end
 
   always_comb begin
     for (int w = 0; w < LLC_WAYS; w++) begin
-      llc_range_next_s4[w] = state_s4_q.llc_entry[w].valid &&
-          (llc_alloc_hot_s4_q[w] ? llc_own_range_s4_q : llc_range_s4_q[w]);
+      llc_kept_next_s4[w] = state_s4_q.llc_entry[w].valid && !llc_alloc_hot_s4_q[w];
+      llc_alloc_range_next_s4[w] = state_s4_q.llc_entry[w].valid && llc_alloc_hot_s4_q[w] &&
+                                   llc_own_range_s4_q;
     end
   end
 

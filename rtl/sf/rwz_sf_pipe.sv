@@ -216,7 +216,8 @@ module rwz_sf_pipe
   llc_way_vec_t      [    LANES-1:0]               llc_range_vec_s3;
   swp_scope_t                                      scope_q;  // sweep scope, registered
   llc_way_vec_t      [    LANES-1:0]               llc_alloc_hot_s3;
-  llc_way_vec_t      [    LANES-1:0]               llc_range_next_s4;
+  llc_way_vec_t      [    LANES-1:0]               llc_kept_next_s4;
+  llc_way_vec_t      [    LANES-1:0]               llc_alloc_range_next_s4;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     rwz_sf_lane #(
@@ -254,8 +255,10 @@ module rwz_sf_pipe
         .llc_hit_vec_s3   (llc_hit_vec_s3[lane]),
         .llc_range_vec_s3 (llc_range_vec_s3[lane]),
         .llc_alloc_hot_s3 (llc_alloc_hot_s3[lane]),
-        .llc_range_ahead_s4(llc_range_next_s4),
-        .llc_range_next_s4(llc_range_next_s4[lane]),
+        .llc_kept_ahead_s4(llc_kept_next_s4),
+        .llc_alloc_range_ahead_s4(llc_alloc_range_next_s4),
+        .llc_kept_next_s4(llc_kept_next_s4[lane]),
+        .llc_alloc_range_next_s4(llc_alloc_range_next_s4[lane]),
         .llc_entry_next_s3(llc_entry_next_s3[lane]),
         .llc_plru_next_s3 (llc_plru_next_s3[lane]),
         .valid_s4         (valid_s4[lane]),
