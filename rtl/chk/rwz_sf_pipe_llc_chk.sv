@@ -79,8 +79,14 @@ module rwz_sf_pipe_llc_chk
   end
 
   // EARLY RANGE COMPARE
-  // The range vector that the lane hands to the decision must match the merged ways.
+  // The lane compares the ways with the range in S2, so the vector at S3 must match the merged ways
+  // against the scope of the cycle before. A maintenance pass must see one scope in both cycles.
+  swp_scope_t scope_s2_q;
   llc_way_vec_t [1:0] range_expected;
+
+  always_ff @(posedge clk) begin
+    scope_s2_q <= scope_q;
+  end
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
@@ -88,8 +94,8 @@ module rwz_sf_pipe_llc_chk
         page_t page;
         page = page_t'(line_addr_t'({merged_s3[lane].llc_entry[w].tag,
                                      op_s3[lane].line[LINE_TAG_LSB-1:0]}) >> (PAGE_LSB - LINE_OFFSET_W));
-        range_expected[lane][w] = merged_s3[lane].llc_entry[w].valid && (page >= scope_q.base) &&
-                                  (page <= scope_q.limit);
+        range_expected[lane][w] = merged_s3[lane].llc_entry[w].valid && (page >= scope_s2_q.base) &&
+                                  (page <= scope_s2_q.limit);
       end
     end
   end
@@ -99,6 +105,11 @@ module rwz_sf_pipe_llc_chk
     assert property (@(posedge clk) disable iff (!checks_on)
                      valid_s3[lane] |-> (llc_range_vec_s3[lane] == range_expected[lane]));
   end
+
+  a_pass_scope_settled :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid_s3[1] && (op_s3[1].kind == OP_SWP) && scope_q.llc) |->
+                   (scope_q == scope_s2_q));
 
   // ENTRY PLACES
   // BI places reach ports 1 and 2 a cycle after their S3. A request place on port 0 must differ from
