@@ -212,6 +212,11 @@ otherwise hang while requests keep the traffic lane on one sub-array. An
 urgent pass delays a release of its sub-array by one cycle, and the cycle
 after a pass has none, so the bound is unchanged.
 
+The LLC port checker bounds the time that the pool holds an op back. While an
+op waits, its sub-array's pool stays without room for at most 325 cycles. That
+is the whole data queue of 80 ops at 4 cycles an op, after the 4 cycles in
+which the places already taken come back.
+
 The unit testbench measured 0.791 requests and 0.439 releases per cycle in one
 bank under random traffic (``test_lane_capacity``, ``make test``).
 

@@ -290,7 +290,9 @@ and records no result. Results of runs are reported in the README.
      - ``test_llc_owner_snoops_cross_writebacks`` (sixteen owner snoops on
        even sets answered RELEASE_PENDING, under a cycle watchdog); in the
        data unit's testbench ``test_entry_places_with_full_pool`` (every
-       entry's join taken while stage A is refused for a full pool)
+       entry's join taken while stage A is refused for a full pool), and the
+       pipeline's LLC checker (``a_pool_hold_bounded``: a pool stays without
+       room for at most 325 cycles while an op waits for it)
      - not recorded
    * - DR21
      - high

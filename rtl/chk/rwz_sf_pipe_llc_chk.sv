@@ -23,8 +23,18 @@ module rwz_sf_pipe_llc_chk
     input logic           [           1:0]                      pipe_mem_wb_join_valid_s3,
     input logic                                                 pipe_mem_rd_valid_s3,
     input mem_rd_req_t                                          pipe_mem_rd_s3,
+    input logic                                                 ing_pipe_req_valid,
+    input ing_req_t                                             ing_pipe_req,
+    input logic                                                 ing_pipe_rel_valid,
+    input ing_rel_t                                             ing_pipe_rel,
+    input logic                                                 trk_pipe_replay_valid,
+    input trk_replay_t                                          trk_pipe_replay,
+    input logic                                                 trk_pipe_credit,
+    input logic           [ SUBARRAYS-1:0]                      swp_pipe_pass_valid,
+    input swp_scope_t                                           swp_pipe_scope,
 
     // INTERNALS
+    input logic               init_done_q,
     input logic         [1:0] valid_s3,
     input sf_op_t       [1:0] op_s3,
     input set_state_t   [1:0] merged_s3,
@@ -33,6 +43,10 @@ module rwz_sf_pipe_llc_chk
 );
 
   localparam int unsigned TAKE_TO_GIVE = 4;  // stage A to S4, the pipeline never stalls
+  localparam int unsigned QUEUE_OP_CYCLES = 4;  // buffer read, line and issue, then the other sub-array
+  // the whole in-order queue ahead at QUEUE_OP_CYCLES an op, after the takes still in flight
+  localparam int unsigned POOL_WAIT_MAX = LLC_QUEUE_DEPTH * QUEUE_OP_CYCLES + TAKE_TO_GIVE + 1;
+  localparam int unsigned POOL_WAIT_W = $clog2(POOL_WAIT_MAX + 1);
 
   // ARMING AFTER A RANDOM START
   bit reset_seen;
@@ -69,6 +83,45 @@ module rwz_sf_pipe_llc_chk
     a_push_first_port :
     assert property (@(posedge clk) disable iff (!checks_on)
                      pipe_llc_push_valid_s4[sub][1] |-> pipe_llc_push_valid_s4[sub][0]);
+  end
+
+  // POOL HOLD
+  // Stage A offers nothing that needs a place while the pool has no room, so the reservations drain
+  // and the queue issues at its own pace. An op that waits must see room within the bound.
+  logic [SUBARRAYS-1:0] pool_waiter;
+  logic [SUBARRAYS-1:0][POOL_WAIT_W-1:0] pool_full_q;
+
+  always_comb begin
+    for (int sub = 0; sub < SUBARRAYS; sub++) begin
+      pool_waiter[sub] = init_done_q &&
+          ((ing_pipe_rel_valid && (ing_pipe_rel.opcode != REL_EVICT) &&
+            (ing_pipe_rel.line[LINE_SET_LSB] == sub[0])) ||
+           (trk_pipe_replay_valid && (trk_pipe_replay.line[LINE_SET_LSB] == sub[0])) ||
+           (!trk_pipe_replay_valid && ing_pipe_req_valid && trk_pipe_credit &&
+            (ing_pipe_req.line[LINE_SET_LSB] == sub[0])) ||
+           (swp_pipe_pass_valid[sub] && swp_pipe_scope.llc));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_full_q <= '0;
+    end else begin
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        if (!init_done_q || llc_pipe_pool_ready[sub]) begin
+          pool_full_q[sub] <= '0;
+        end else if (pool_full_q[sub] != POOL_WAIT_W'(POOL_WAIT_MAX)) begin
+          pool_full_q[sub] <= pool_full_q[sub] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_hold
+    a_pool_hold_bounded :
+    assert property (@(posedge clk) disable iff (!checks_on)
+                     (pool_waiter[sub] && !llc_pipe_pool_ready[sub]) |->
+                     (pool_full_q[sub] < POOL_WAIT_W'(POOL_WAIT_MAX)));
   end
 
   // WRITEBACK SLOTS
