@@ -2431,7 +2431,9 @@ background with no holds, snoops no core and leaves the filter alone.
 
 The sweep walker passes every set of both banks at least once, at most one
 set per two cycles per bank, so an LLC MAINT also takes at least 2,048 cycles
-in the full build. A pass writes at most one dirty line. It revisits the set
+in the full build. A pass that is due also waits for room in its sub-array's
+LLC data pool, so the lag limit of `Sweep rate`_ holds for a filter MAINT
+only. A pass writes at most one dirty line. It revisits the set
 when more lines of the range remain to be written, when the writeback buffer
 has no free slot, and when it finds a pinned way in the range that it must
 handle: dirty for clean, dirty or clean for clean-invalidate. Every pin ends

@@ -13,7 +13,8 @@ module rwz_sweep_lag_chk
     input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] cursor_idle,
     input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_valid,
     input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_force,
-    input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] pipe_swp_pass_ready
+    input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] pipe_swp_pass_ready,
+    input swp_scope_t                          scope_q
 );
 
   localparam int unsigned CYCLES_PER_PASS = 4;
@@ -66,14 +67,16 @@ module rwz_sweep_lag_chk
     assert property (@(posedge clk) disable iff (!checks_on)
         (swp_pipe_pass_force[bank] & ~swp_pipe_pass_valid[bank]) == '0);
 
-    // a forced pass is taken at once, or the other forced pass is
+    // A forced pass is taken at once, or the other forced pass is. An LLC MAINT pass also waits for
+    // room in its sub-array's data pool, so the share is checked on filter sweeps only.
     a_forced_pass_taken :
-    assert property (@(posedge clk) disable iff (!checks_on) (forced != '0) |-> (taken & forced) != '0);
+    assert property (@(posedge clk) disable iff (!checks_on)
+        (forced != '0) && !scope_q.llc |-> (taken & forced) != '0);
 
     for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
       a_lag_within_limit :
       assert property (@(posedge clk) disable iff (!checks_on)
-          !cursor_idle[bank][sub] |-> owed_q[bank][sub] < LAG_BOUND);
+          !cursor_idle[bank][sub] && !scope_q.llc |-> owed_q[bank][sub] < LAG_BOUND);
     end
   end
 
