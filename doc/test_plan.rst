@@ -938,8 +938,12 @@ Directed tests
    * - ``test_dr18_release_on_held_subarray``
      - Thirteen cores keep snoop-served requests on even sets of bank 0
        while WriteBacks there cross ReadShared and ReadUnique snoops, each
-       under a 3,000-cycle watchdog
-     - passes (make test, make test-alt)
+       under a 3,000-cycle watchdog. Under this load a request can be
+       looked up after the owner's WriteBack. The owner is then not snooped
+       and the request gets DataE with the written-back data. The test
+       counts the WriteBacks that really crossed and fails if none did.
+     - passes (make test, seeds 1 to 4), make test-alt not rerun since the
+       slice
    * - ``test_c3_fifth_release_held_off``
      - A core sends 24 releases at once with RSP ready low, past the limit
        of four. REL ready must hold it off with at most four releases per

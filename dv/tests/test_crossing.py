@@ -17,11 +17,14 @@ def answers(bench, core, address):
             if kind == "srsp" and c == core and answer["line"] == address]
 
 
-async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, requester=2):
+async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, requester=2, release_first=False):
     """Owner holds the line dirty, requester's snoop waits at the owner's port, then the owner writes back.
 
     The owner's SNP port opens snoop_offset cycles after the WriteBack is queued and RelComp is held for
     relcomp_hold cycles after that, which sets the order of RelComp and the snoop at the owner.
+
+    With release_first set, a busy bank may look the request up after the WriteBack. The owner is then never
+    snooped and the request misses, so it gets DataE. The third value returned says whether the owner was snooped.
     """
     value = bench.random.getrandbits(512)
     await owned_dirty(bench, owner, address, value)
@@ -36,10 +39,12 @@ async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, 
     await bench.cycles(relcomp_hold)
     owner_l1.rsp_block = False
     await bench.wait_done([record, release])
-    expected = RSP_DATA_S if opcode == REQ_READ_SHARED else RSP_DATA_E
-    expect(record.rsp_opcode == expected, f"{record} got {RSP_NAMES.get(record.rsp_opcode)}")
+    crossed = bool(bench.snoops_to(owner, record.accepted, address))
+    expected = RSP_DATA_S if opcode == REQ_READ_SHARED and (crossed or not release_first) else RSP_DATA_E
+    expect(record.rsp_opcode == expected, f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected "
+           f"{RSP_NAMES.get(expected)} with the owner {'snooped' if crossed else 'not snooped'}")
     expect(record.data == value, f"{record} did not get the written-back data")
-    return record, release
+    return record, release, crossed
 
 
 @cocotb.test()

@@ -220,16 +220,25 @@ async def test_dr18_release_on_held_subarray(dut):
     before = sum(1 for event in bench.events if event[1] == "req")
     begin = bench.cycle
     index = 0
+    crossings = 0
+
+    # Under this load the request can be looked up after the WriteBack, which is then not a crossing. The
+    # releases still have to be looked up in bounded time, so both orders are checked and counted.
     for opcode in (REQ_READ_SHARED, REQ_READ_UNIQUE):
         for snoop_offset in (0, 1, 2, 4):
             address = make_line(0, 2 * (0x40 + index), 0x3000 + index)
             index += 1
-            record, release = await crossing(bench, address, opcode, snoop_offset, relcomp_hold=40)
-            bench.log.info("crossing %s: request done %d cycles after acceptance, WriteBack REL %d RelComp %d",
-                           record, record.done - record.accepted, release.accepted, release.done)
+            record, release, crossed = await crossing(bench, address, opcode, snoop_offset, relcomp_hold=40,
+                                                      release_first=True)
+            crossings += crossed
+            bench.log.info("%s %s: request done %d cycles after acceptance, WriteBack REL %d RelComp %d",
+                           "crossing" if crossed else "release first", record, record.done - record.accepted,
+                           release.accepted, release.done)
     accepted = sum(1 for event in bench.events if event[1] == "req") - before
     rate = accepted / max(1, bench.cycle - begin)
     bench.log.info("even-set requests accepted per cycle during the crossings: %.3f", rate)
+    bench.log.info("%d of %d WriteBacks crossed the request's snoop", crossings, index)
+    expect(crossings > 0, f"none of the {index} WriteBacks crossed a snoop, every request was looked up after them")
     expect(rate > 0.25, f"only {rate:.3f} requests per cycle, the traffic lane was not held on one sub-array")
     await bench.finish(60000)
 
