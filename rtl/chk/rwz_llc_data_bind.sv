@@ -35,7 +35,7 @@ bind rwz_llc_data rwz_llc_data_chk #(
     .pool_used({8'(g_lane[1].u_lane.pool_used_q), 8'(g_lane[0].u_lane.pool_used_q)}),
     .queue_count({8'(g_lane[1].u_lane.queue_count), 8'(g_lane[0].u_lane.queue_count)}),
     .issue({g_lane[1].u_lane.issue, g_lane[0].u_lane.issue}),
-    .head({g_lane[1].u_lane.head, g_lane[0].u_lane.head}),
+    .head({g_lane[1].u_lane.pick, g_lane[0].u_lane.pick}),
     .x_valid({g_lane[1].u_lane.x_valid_q, g_lane[0].u_lane.x_valid_q}),
     .x_op({g_lane[1].u_lane.x_op_q.op, g_lane[0].u_lane.x_op_q.op}),
     .d_valid({g_lane[1].u_lane.d_valid_q, g_lane[0].u_lane.d_valid_q}),

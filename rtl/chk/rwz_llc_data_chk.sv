@@ -119,9 +119,10 @@ module rwz_llc_data_chk
     queue_no_overflow :
     assert property (@(posedge clk) disable iff (!checks_on)
         32'(queue_count[sub]) <= LLC_QUEUE_DEPTH);
+    // an empty queue issues only the first push of its cycle
     queue_no_pop_empty :
     assert property (@(posedge clk) disable iff (!checks_on)
-        issue[sub] |-> (queue_count[sub] != '0));
+        issue[sub] |-> (queue_count[sub] != '0) || push_valid[sub][0]);
 
     // READ STAGES
     // A read at the macros always finds D empty or moving on, since the macros' output is gone after the
@@ -154,25 +155,27 @@ module rwz_llc_data_chk
     ));
 
     // Ops leave each queue in push order. The model keeps every pushed op and each pop must be the
-    // oldest one of its line, and the oldest of all. The pop is compared with === because a field that
-    // its kind leaves unused (the slot of a read join) can hold an unknown value in a four-state run.
+    // oldest one of its line, and the oldest of all. The pushes of a cycle join the model before its pop,
+    // since an empty queue may issue its first push at once. The pop is compared with === because a
+    // field that its kind leaves unused (the slot of a read join) can hold an unknown value in a
+    // four-state run.
     llc_queue_op_t pushed[$];
 
     always_ff @(posedge clk) begin
       if (!checks_on) begin
         pushed.delete();
       end else begin
+        for (int port = 0; port < PUSH_PORTS; port++) begin
+          if (push_valid[sub][port]) begin
+            pushed.push_back(push[sub][port]);
+          end
+        end
         if (issue[sub]) begin
           pop_in_push_order :
           assert (pushed.size() != 0 && pushed[0].op === head[sub].op)
           else $error("sub-array %0d popped an op out of push order", sub);
           if (pushed.size() != 0) begin
             void'(pushed.pop_front());
-          end
-        end
-        for (int port = 0; port < PUSH_PORTS; port++) begin
-          if (push_valid[sub][port]) begin
-            pushed.push_back(push[sub][port]);
           end
         end
       end

@@ -84,8 +84,15 @@ module rwz_llc_data_lane
   llc_queue_op_t head;
   llc_op_e head_kind;
   logic head_is_read;
-  logic head_ready;
-  logic head_hazard;
+  logic queue_early;
+  logic early_valid;
+  logic early_pop;
+  logic pick_valid;  // head, or a read pushed into the empty queue
+  llc_queue_op_t pick;
+  llc_op_e pick_kind;
+  logic pick_is_read;
+  logic pick_ready;
+  logic pick_hazard;
   logic hazard_d;  // line in D may still be written back
   logic hazard_r;
   logic issue;
@@ -180,7 +187,7 @@ module rwz_llc_data_lane
 
   assign pool_reserved_next = pool_reserved_q + POOL_W'(pipe_llc_pool_take_a)
                               - POOL_W'(pipe_llc_pool_give_s4);
-  assign pool_used_next = pool_used_q + POOL_W'(pool_pushes) - POOL_W'(issue && head.pool);
+  assign pool_used_next = pool_used_q + POOL_W'(pool_pushes) - POOL_W'(issue && pick.pool);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,14 +209,16 @@ module rwz_llc_data_lane
       .DEPTH     (LLC_QUEUE_DEPTH),
       .PUSH_PORTS(PUSH_PORTS)
   ) u_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push      (push),
-      .head_valid(head_valid),
-      .head      (head),
-      .pop       (issue),
-      .count     (queue_count)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (push_valid),
+      .push       (push),
+      .head_valid (head_valid),
+      .head       (head),
+      .pop        (issue && head_valid),
+      .early_valid(queue_early),
+      .early_pop  (early_pop),
+      .count      (queue_count)
   );
 
   // unused outside the checker
@@ -218,6 +227,18 @@ module rwz_llc_data_lane
 
   assign head_kind = head.op.kind;
   assign head_is_read = is_read(head_kind);
+
+  // EARLY ISSUE
+  // A hit or victim read that S4 pushes into an empty queue goes to the arrays in its push cycle, a cycle
+  // ahead of the head register. The ops behind it and every op that reads a writeback slot first still
+  // leave from the head.
+  assign early_valid = queue_early && ((push[0].op.kind == LLC_OP_HIT_READ)
+                                       || (push[0].op.kind == LLC_OP_VICTIM_READ));
+  assign pick_valid = head_valid || early_valid;
+  assign pick = head_valid ? head : push[0];
+  assign pick_kind = pick.op.kind;
+  assign pick_is_read = is_read(pick_kind);
+  assign early_pop = issue && !head_valid;
 
   // WRITEBACK-BUFFER LINE OF THE HEAD
   // A write or merge reads its slot first. A merge in X or D still reads the held line, so the next read
@@ -260,28 +281,28 @@ module rwz_llc_data_lane
   end
 
   // ISSUE
-  // The R stage owns the array in a cycle where it writes back. A head op waits while an op of its line
+  // The R stage owns the array in a cycle where it writes back. An op waits while an older op of its line
   // that may still write back is in X, D or R, so a scrub or merge never lands over a younger write.
   always_comb begin
-    unique case (head_kind)
-      LLC_OP_WRITE, LLC_OP_MERGE: head_ready = (wb_phase_q == WB_HELD);
-      default: head_ready = 1'b1;
+    unique case (pick_kind)
+      LLC_OP_WRITE, LLC_OP_MERGE: pick_ready = (wb_phase_q == WB_HELD);
+      default: pick_ready = 1'b1;
     endcase
   end
 
-  assign hazard_x = x_valid_q && may_write_back(x_op_q.op.kind) && (x_op_q.op.line == head.op.line);
-  assign hazard_d = d_valid_q && may_write_back(d_op_q.op.kind) && (d_op_q.op.line == head.op.line);
-  assign hazard_r = r_valid_q && r_ram_pending_q && (r_op_q.op.line == head.op.line);
-  assign head_hazard = hazard_x || hazard_d || hazard_r;
+  assign hazard_x = x_valid_q && may_write_back(x_op_q.op.kind) && (x_op_q.op.line == pick.op.line);
+  assign hazard_d = d_valid_q && may_write_back(d_op_q.op.kind) && (d_op_q.op.line == pick.op.line);
+  assign hazard_r = r_valid_q && r_ram_pending_q && (r_op_q.op.line == pick.op.line);
+  assign pick_hazard = hazard_x || hazard_d || hazard_r;
 
   // The arrays take an access a cycle after it issues, and a read spends that cycle in X. A read goes
   // only when X holds no read and D is sure to move on, judged from flops so that the array inputs never
   // wait for a port's ready. D is then empty when the read leaves X.
   assign d_free = !d_valid_q || !r_valid_q || !r_out_pending_q;
   assign read_free = !x_valid_q && d_free;
-  assign issue = head_valid && head_ready && !head_hazard && !r_ram_write && !(head_is_read && !read_free);
-  assign issue_read = issue && head_is_read;
-  assign issue_write = issue && !head_is_read;
+  assign issue = pick_valid && pick_ready && !pick_hazard && !r_ram_write && !(pick_is_read && !read_free);
+  assign issue_read = issue && pick_is_read;
+  assign issue_write = issue && !pick_is_read;
 
   // ARRAYS
   assign enc_data = r_ram_write ? r_data_q : ((head_kind == LLC_OP_FILL) ? fill_rd_data : wb_data_q);
@@ -296,7 +317,7 @@ module rwz_llc_data_lane
 
   assign ram_en = r_ram_write || issue;
   assign ram_wr = r_ram_write || issue_write;
-  assign ram_addr = r_ram_write ? r_op_q.op.line : head.op.line;
+  assign ram_addr = r_ram_write ? r_op_q.op.line : pick.op.line;
   assign ram_write = ram_en && ram_wr;
   assign inj_applied = inj_armed && ram_write;
 
@@ -352,7 +373,7 @@ module rwz_llc_data_lane
 
   always_ff @(posedge clk) begin
     if (issue_read) begin
-      x_op_q <= '{op: head.op, pool: head.pool};
+      x_op_q <= '{op: pick.op, pool: pick.pool};
     end
   end
 

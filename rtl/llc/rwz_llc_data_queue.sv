@@ -17,6 +17,8 @@ module rwz_llc_data_queue
     output logic          head_valid,
     output llc_queue_op_t head,
     input  logic          pop,
+    output logic          early_valid,  // empty queue, port 0 pushes
+    input  logic          early_pop,    // that push leaves at once
 
     output logic [CNT_W-1:0] count
 );
@@ -76,10 +78,15 @@ module rwz_llc_data_queue
   // HEAD CHOICE
   // A free head takes the oldest op of the ring, or with the ring empty the first push of the cycle.
   // Every push is written to the ring all the same, and a push taken by the head is skipped there, so
-  // the ring's write enables never wait for the pop.
+  // the ring's write enables never wait for the pop. The ring is empty whenever the head is.
   assign head_load = !head_valid_q || pop;
   assign ring_pop = head_load && (ring_count_q != '0);
   assign bypass = head_load && (ring_count_q == '0) && ranked_valid[0];
+
+  // The first push into an empty queue may leave in its own cycle. It is then skipped in the ring as if
+  // the head had taken it, the head stays empty, and the other pushes of the cycle reach the head from the
+  // ring.
+  assign early_valid = !head_valid_q && push_valid[0];
 
   // POINTERS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -95,7 +102,7 @@ module rwz_llc_data_queue
       end
       ring_count_q <= ring_count_q + RING_CNT_W'(push_count) - RING_CNT_W'(ring_pop || bypass);
       if (head_load) begin
-        head_valid_q <= ring_pop || bypass;
+        head_valid_q <= ring_pop || (bypass && !early_pop);
       end
     end
   end

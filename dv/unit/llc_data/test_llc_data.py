@@ -766,8 +766,9 @@ async def test_owner_answers(dut):
 
 @cocotb.test()
 async def test_hit_read_rate(dut):
-    """An unloaded hit read offers its line four cycles after S4 (issue, array read, check, line-data write),
-    and hit reads back to back on both sub-arrays, sharing the one line-data port, pass 0.6 lines a cycle."""
+    """An unloaded hit read offers its line three cycles after S4 (issued in its push cycle, then array read,
+    check, line-data write), and hit reads back to back on both sub-arrays, sharing the one line-data port,
+    pass 0.6 lines a cycle."""
     env = await start(dut, 10)
     await write_all(env)
     env.ldb_ready_rate = 1.0
@@ -783,8 +784,8 @@ async def test_hit_read_rate(dut):
     # the idle wait adds four cycles at the end
     rate = 2 * reads / (env.cycle - start_cycle - 4)
     dut._log.info("METRIC llc_data_hit_read unloaded_cycles %d lines_per_cycle %.2f", unloaded, rate)
-    if unloaded > 4:
-        env.failures.append(f"unloaded hit read took {unloaded} cycles from S4 to the line-data write, budget 4")
+    if unloaded > 3:
+        env.failures.append(f"unloaded hit read took {unloaded} cycles from S4 to the line-data write, budget 3")
     if rate < 0.6:
         env.failures.append(f"hit reads ran at {rate:.2f} lines a cycle, budget 0.6")
     env.finish()
