@@ -210,15 +210,15 @@ module rwz_mem_line_buf
   // data write in parallel unless they carry the same beat. The snoop write always goes first. A line
   // from the slice takes both RAMs in a cycle with no snoop beat and no R beat, and R yields for a cycle
   // after the line was refused, so neither side waits long. A line for a bypass read goes to the bypass
-  // unit instead and needs only that port.
+  // unit instead. Its ready does not look up whether the line is for a bypass read, because the tracker
+  // takes the handshake as the slot write of a hit line.
   assign r_go = r_pop_valid && !ldb_wait_q;
   assign r_clash = snp_mem_ldb_valid && !r_byp && (snp_mem_ldb.beat == r_head.last);
   assign r_coherent = r_go && !r_byp && !r_clash;
   assign r_pop = r_byp ? (r_go && !hit_second_q) : (r_coherent && llc_mem_r_ready);
 
   assign ldb_hit = hit_q[llc_mem_ldb.entry];
-  assign mem_llc_ldb_ready = live && (!r_pop_valid || ldb_wait_q) &&
-      (ldb_hit ? !hit_second_q : !snp_mem_ldb_valid);
+  assign mem_llc_ldb_ready = live && (!r_pop_valid || ldb_wait_q) && !hit_second_q && !snp_mem_ldb_valid;
   assign ldb_take = llc_mem_ldb_valid && mem_llc_ldb_ready;
   assign ldb_hit_take = ldb_take && ldb_hit;
 

@@ -64,6 +64,9 @@ module rwz_trk
     input  llc_data_done_t [SUBARRAYS-1:0] llc_trk_rd_done,
     input  logic           [SUBARRAYS-1:0] llc_trk_wr_done_valid,
     input  llc_data_done_t [SUBARRAYS-1:0] llc_trk_wr_done,
+    input  logic                           llc_trk_ldb_valid,      // hit line into its slot now
+    input  trk_idx_t                       llc_trk_ldb_entry,
+    input  logic                           llc_trk_ldb_err,
 
     // BYPASS
     output logic    trk_byp_wr_go_valid,
@@ -229,8 +232,6 @@ module rwz_trk
   trk_vec_t owner_hit;
   trk_vec_t read_join_now;
   trk_vec_t later_done;
-  trk_vec_t hit_read_done;
-  trk_vec_t hit_read_err;
   /* verilator lint_on UNUSEDSIGNAL */
   gen_vec_t llc_read_onehot;
   gen_vec_t base_done;
@@ -353,8 +354,10 @@ module rwz_trk
   assign read_done_onehot = decode(mem_trk_rd_done_valid, mem_trk_rd_done.entry);
   assign snoop_done_all = snp_trk_done_valid ? (trk_vec_t'(1) << snp_trk_done.entry) : '0;
   assign piece_write_activate = piece_activate && ((activate_onehot & byp_write_q) != '0);
-  // a bypass read that hit still completes on the memory master's report, once its beats are sent
-  assign llc_read_onehot = hit_read_done[GENERAL-1:0] & ~byp_q;
+  // A hit line counts as in its slot from the cycle of the slot write, a cycle ahead of the data unit's
+  // done, so that the response is picked in the next cycle. A bypass read that hit still completes on
+  // the memory master's report, once its beats are sent.
+  assign llc_read_onehot = decode(llc_trk_ldb_valid, llc_trk_ldb_entry) & ~byp_q;
 
   // ADMISSION
   // An admission from stage A is registered and written into the entry a cycle later, which keeps
@@ -678,7 +681,7 @@ module rwz_trk
                      & ~owner_hit[GENERAL-1:0] & {GENERAL{!snp_trk_done.data_in_slot}}))
                   & ~read_load_onehot;
     read_err_d = read_err_q | (read_done_onehot & {GENERAL{mem_trk_rd_done.err}})
-               | (llc_read_onehot & hit_read_err[GENERAL-1:0]);
+               | (llc_read_onehot & {GENERAL{llc_trk_ldb_err}});
     rsp_taken_d = rsp_taken_q | rsp_load_onehot;
 
     // a lookup that proceeds starts its completion afresh
@@ -879,9 +882,7 @@ module rwz_trk
       .join_pending   (join_pending),
       .owner_hit      (owner_hit),
       .read_join_now  (read_join_now),
-      .later_done     (later_done),
-      .hit_read_done  (hit_read_done),
-      .hit_read_err   (hit_read_err)
+      .later_done     (later_done)
   );
 
   // RESPONSE OFFER AND DEFERRED READS

@@ -36,9 +36,7 @@ module rwz_trk_llc
     output trk_vec_t join_pending,
     output trk_vec_t owner_hit,      // request that snoops an owner on a hit
     output trk_vec_t read_join_now,  // answer without data, read from the way instead of memory
-    output trk_vec_t later_done,     // later op finished this cycle
-    output trk_vec_t hit_read_done,  // line read into the line-data slot
-    output trk_vec_t hit_read_err
+    output trk_vec_t later_done      // later op finished this cycle
 );
 
   trk_vec_t later_q;
@@ -89,13 +87,7 @@ module rwz_trk_llc
   // lookup at S4 come from the pool and are never an entry's later op.
   always_comb begin
     later_done = '0;
-    hit_read_done = '0;
-    hit_read_err = '0;
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
-      if (rd_done_valid[sub] && (rd_done[sub].kind == LLC_OP_HIT_READ)) begin
-        hit_read_done |= trk_vec_t'(1) << rd_done[sub].entry;
-        hit_read_err |= onehot(rd_done[sub].err, rd_done[sub].entry);
-      end
       if (rd_done_valid[sub] && !rd_done[sub].pool
           && ((rd_done[sub].kind == LLC_OP_HIT_READ) || (rd_done[sub].kind == LLC_OP_MERGE))) begin
         later_done |= trk_vec_t'(1) << rd_done[sub].entry;
