@@ -50,19 +50,19 @@ module rwz_rsp_router
   core_vec_t bank_turn_q;  // bank shown the buffer
 
   // ACCEPT
-  // A free buffer is shown to one bank at a time, so the two banks never meet on one core. A
-  // tracker picks its offer from these readies a cycle ahead, so the turn moves in two steps.
-  // After two free cycles without an offer from the holder the ready is withdrawn for one cycle,
-  // and the turn passes only if no offer picked before the withdrawal shows up in that cycle.
-  // An accept passes the turn at once.
+  // A free buffer is shown to one bank at a time, its turn holder, so the two banks never pick one core
+  // in the same cycle. A tracker picks its offer from these readies a cycle ahead, so the buffer is hidden
+  // from the other bank while an offer for it is shown, and every offer is taken once the buffer is free.
+  // While the buffer is free and no offer names it, the turn passes every cycle, so an unloaded bank
+  // waits at most one cycle. An accept passes the turn to the other bank, which keeps it until the buffer
+  // is free again, so neither bank can starve the other on one core.
   logic running_q;
-  core_vec_t turn_idle_q;  // free and unused by the turn holder last cycle
-  core_vec_t turn_closing_q;  // ready withdrawn before turn passes
   core_vec_t turn_open;  // holder may load buffer
+  core_vec_t [NUM_BANKS-1:0] offered;  // core named by the bank's offer
   logic [NUM_BANKS-1:0] bank_accept;
   logic [NUM_BANKS-1:0] bank_need_data;
   core_vec_t core_load;
-  core_vec_t turn_used;
+  logic [NUM_CORES-1:0][BANK_W-1:0] accept_bank;
   logic [NUM_BANKS-1:0] capture_valid_q;
   core_idx_t [NUM_BANKS-1:0] capture_core_q;
 
@@ -70,13 +70,12 @@ module rwz_rsp_router
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_ready
     for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+      assign offered[b][c] = trk_rtr_rsp_valid[b] && (trk_rtr_rsp[b].core == CORE_W'(c));
       assign rtr_trk_core_ready[b][c] = turn_open[c] && (bank_turn_q[c] == 1'(b)) &&
-          !turn_closing_q[c];
+          !offered[1-b][c];
     end
 
-    // an offer picked before the ready was withdrawn is still taken
-    assign bank_accept[b] = trk_rtr_rsp_valid[b] && turn_open[trk_rtr_rsp[b].core] &&
-        (bank_turn_q[trk_rtr_rsp[b].core] == 1'(b));
+    assign bank_accept[b] = trk_rtr_rsp_valid[b] && turn_open[trk_rtr_rsp[b].core];
     assign bank_need_data[b] = (trk_rtr_rsp[b].opcode == RSP_DATA_E) ||
         (trk_rtr_rsp[b].opcode == RSP_DATA_S);
   end
@@ -86,8 +85,7 @@ module rwz_rsp_router
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_turn
     assign core_load[c] = (bank_accept[0] && (trk_rtr_rsp[0].core == CORE_W'(c))) ||
         (bank_accept[1] && (trk_rtr_rsp[1].core == CORE_W'(c)));
-    assign turn_used[c] = trk_rtr_rsp_valid[bank_turn_q[c]] &&
-        (trk_rtr_rsp[bank_turn_q[c]].core == CORE_W'(c));
+    assign accept_bank[c] = (bank_accept[1] && (trk_rtr_rsp[1].core == CORE_W'(c))) ? 1'b1 : 1'b0;
   end
 
   // no buffer is offered to a tracker while the router is in reset
@@ -101,26 +99,13 @@ module rwz_rsp_router
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_turn_q    <= '0;
-      turn_idle_q    <= '0;
-      turn_closing_q <= '0;
+      bank_turn_q <= '0;
     end else begin
       for (int c = 0; c < NUM_CORES; c++) begin
         if (core_load[c]) begin
-          bank_turn_q[c]    <= !bank_turn_q[c];
-          turn_idle_q[c]    <= 1'b0;
-          turn_closing_q[c] <= 1'b0;
-        end else if (turn_used[c] || !turn_open[c]) begin
-          turn_idle_q[c]    <= 1'b0;
-          turn_closing_q[c] <= 1'b0;
-        end else if (turn_closing_q[c]) begin
-          bank_turn_q[c]    <= !bank_turn_q[c];
-          turn_closing_q[c] <= 1'b0;
-        end else if (turn_idle_q[c]) begin
-          turn_idle_q[c]    <= 1'b0;
-          turn_closing_q[c] <= 1'b1;
-        end else begin
-          turn_idle_q[c] <= 1'b1;
+          bank_turn_q[c] <= !accept_bank[c];
+        end else if (turn_open[c] && !offered[0][c] && !offered[1][c]) begin
+          bank_turn_q[c] <= !bank_turn_q[c];
         end
       end
     end
@@ -169,7 +154,7 @@ module rwz_rsp_router
     end
 
     assign load = core_load[c];
-    assign load_bank = (bank_accept[1] && (trk_rtr_rsp[1].core == CORE_W'(c))) ? 1'b1 : 1'b0;
+    assign load_bank = accept_bank[c];
 
     // only the bank that filled this buffer returns data for it
     assign line_write = capture_hit != '0;
