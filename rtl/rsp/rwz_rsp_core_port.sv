@@ -67,6 +67,7 @@ module rwz_rsp_core_port
   logic [NUM_BANKS-1:0][REL_CNT_W-1:0] relcomp_count_next;
   logic rsp_last;
   logic rsp_fire;
+  line_data_t line;
 
   // RELCOMP QUEUES
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_relcomp
@@ -170,8 +171,10 @@ module rwz_rsp_core_port
   // BUFFER
   // A tracker response starts only when the done report of the one before has been taken, so
   // reports never queue. The report only clears while the response waits, so valid is held.
+  // Beat 0 leaves straight from the line-data read in the cycle the line arrives, and from the
+  // buffer after that.
   assign rsp_last = !two_beats_q || beat_index_q;
-  assign rsp_valid = buffer_valid_q && (!two_beats_q || data_valid_q) &&
+  assign rsp_valid = buffer_valid_q && (!two_beats_q || data_valid_q || line_write) &&
       !(from_trk_q && done_pending_q);
   assign rsp_fire = rsp_valid && rsp_ready;
 
@@ -223,7 +226,8 @@ module rwz_rsp_core_port
   assign rsp.id = id_q;
   assign rsp.err = err_q;
   assign rsp.last = rsp_last;
-  assign rsp.data = two_beats_q ? data_q[beat_index_q] : '0;
+  assign line = data_valid_q ? data_q : line_write_data;
+  assign rsp.data = two_beats_q ? line[beat_index_q] : '0;
 
   // DONE REPORT
   always_ff @(posedge clk or negedge rst_n) begin
