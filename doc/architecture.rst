@@ -560,9 +560,13 @@ its later op are done, and a write piece that hit on its merge done alone (a
 ``mem_trk_byp_wr_done`` for it is ignored). While a BI waits for its write,
 its targets still count in ``trk_rcfg_snp_cores``.
 
-A request with ``llc.read_hit`` takes the hit read's done
-(``llc_trk_rd_done``, kind HIT_READ) as it would take ``mem_trk_rd_done``,
-and its error flag goes into the response. Its snoop start asks for no data,
+A request with ``llc.read_hit`` takes the slot write of its hit line (the
+``llc_mem_ldb`` handshake, which the tracker also sees) as it would take
+``mem_trk_rd_done``, and its error flag goes into the response. The write
+marks the data in the slot in that cycle, a cycle ahead of the data unit's
+done, so the response is picked in the next cycle and the router's read of
+the slot, a cycle after the pick, finds the line. The done
+(``llc_trk_rd_done``, kind HIT_READ) still ends an entry's later op. Its snoop start asks for no data,
 and an answer without data starts no memory read. A bypass read piece that hit
 still completes on ``mem_trk_rd_done``, which the memory master sends once it
 has passed the line on. The snoop start of a request that snoops an owner on a
@@ -727,7 +731,9 @@ ports (classes 4 and 5).
 Every coherent R beat passes the data unit on ``mem_llc_r`` as it goes into
 its slot, and waits for ``llc_mem_r_ready``. A whole line from the data unit
 (``llc_mem_ldb``) is written into both beat RAMs of its entry's slot in a
-cycle with no snoop beat and no R beat. When it is refused, R yields in the
+cycle with no snoop beat, no R beat and no second beat of a bypass line. Its
+ready does not look up whether the line is for a bypass read, because the
+tracker takes the handshake as the slot write of a hit line. When it is refused, R yields in the
 next cycle. A bypass read that hit in the slice (``pipe_mem_rd_s3`` with
 ``llc_hit``) makes no AR. Its line goes to the bypass unit as two
 ``mem_byp_r`` beats in consecutive cycles with the line's error flag, and
@@ -1122,12 +1128,12 @@ each target.
    * - Unloaded LLC hit, REQ transfer to the first RSP transfer within 12
        cycles
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4 (hit), S4 5 (hit read
-       pushed), issue to the registered array inputs 6, macro read 7, check
-       and correct 8, line-data slot write 9, response offered 10, router
-       accepts and reads the line 11, first RSP transfer 12. The registered
-       array inputs take the one cycle that the plan left, so nothing is
-       left. The cycles after the slot write are those of the existing
-       response path, and ``test_llc_hit_latency`` measures the whole path.
+       pushed into the empty data queue and issued to the registered array
+       inputs), macro read 6, check and correct 7, line-data slot write 8
+       (the tracker marks the data in), response picked 9, router accepts
+       and reads the line 10, first RSP transfer 11 straight from the read.
+       The router's turn can cost one more cycle, so the worst case is 12.
+       ``test_llc_hit_latency`` measures the whole path.
    * - LLC hits, 0.6 lines per cycle per bank or more
      - A hit costs one lookup and one line read of its data sub-array. The
        lookups are about 0.6 requests and 0.6 releases per cycle over both
@@ -1213,8 +1219,24 @@ a release raises at most three errors, so over time at most eight errors arrive
 per cycle and the 8-bit backlog cannot overflow (``a_err_backlog_fits``).
 
 The router holds one response per core. It reads the line data from the
-bank's buffer when it accepts a response, sends the two beats with no other
-response between them, and tells the bank when the last beat is taken.
+bank's buffer when it accepts a response, sends the first beat straight from
+that read in the next cycle and the second from its own copy of the line,
+with no other response between them, and tells the bank when the last beat
+is taken.
+
+A free buffer is shown to one bank at a time, its turn holder. A tracker
+picks its offer a cycle ahead from these readies, so the buffer is hidden
+from the other bank while an offer for it is shown, and every offer is taken
+once the buffer is free. The two banks therefore never offer one core at
+once. While the buffer is free and no offer names it, the turn passes every
+cycle, which costs an unloaded response at most one cycle. An accept hands
+the turn to the other bank, which keeps it until the buffer is free again, so
+neither bank can starve the other on a core.
+
+The first beat's data reaches the RSP port from the line-data macros through
+the bank select and the port's line select, not from a flop. The other bank's
+offer reaches a tracker's response pick through the ready mask. Neither path
+has been synthesized yet.
 RelComp comes from either lane of either pipeline. Once a tracker response is
 loaded while a RelComp waits, the RelComps hold the turn until every queued
 one has gone, so a RelComp waits behind at most two responses. A core's SNP
@@ -2120,9 +2142,9 @@ Ops on one line reach the arrays in queue order. A head op waits while an op
 of its line that may still write back (a hit read or a merge) is in the array,
 decode or result stage, so a scrub or merge never lands over a younger write.
 The scrub is skipped when the head of the queue is a write or fill of the same
-line. An unloaded hit read pushed in S4 issues in the next cycle, is read by
-the macros a cycle later, is decoded in the cycle after that and offers the
-line-data write four cycles after S4.
+line. An unloaded hit read issues in its S4 cycle (see below), is read by the
+macros a cycle later, is decoded in the cycle after that and offers the
+line-data write three cycles after S4.
 
 The head of the queue sits in a register. A read issues only when the array
 stage holds no read and the decode stage is empty or sure to move on in that
@@ -2130,13 +2152,20 @@ cycle, judged from registers, so the array inputs never wait on a port's
 ready. The decode stage is then free when the read leaves the array stage,
 before the macros' output changes again. Back-to-back reads therefore run at
 one in two cycles per sub-array, above the budget of about 0.4 ops per cycle,
-and writes can issue in the cycles between. A tracker join is registered
+and writes can issue in the cycles between.
+
+With the queue empty, the first op that S4 pushes can issue in its push
+cycle when it is a hit or victim read, under the same checks as the head.
+Without this the head register would hold it for a cycle. Ops that read a
+writeback slot first, joins and fills always issue from the head. A tracker join is registered
 before it is pushed, which keeps it behind the S4 pushes it must follow.
 
 Every push of a cycle is written into the ring behind the head, even when an
 empty queue's head takes the first of them at once, and the ring then skips
 that copy. The ring's write enables therefore depend only on the push valids
-and its own pointers, never on the issue.
+and its own pointers, never on the issue. A push that issues in its own cycle
+is skipped in the same way, and the head stays empty, so the other pushes of
+that cycle reach the head from the ring a cycle later.
 
 Fill buffer
 ~~~~~~~~~~~
@@ -2174,6 +2203,10 @@ With the registered array inputs and the ring placement above, the worst
 slack before repair is +229 ps and +275 ps, at the result-stage flags behind
 the decode of a read. The layout estimate of the same run leaves 61 ps on
 that path (17 ps before). The unit has not been placed or routed.
+
+The early issue of an S4 read puts the pipeline's S4 push registers, through
+its sub-array select and one more multiplexer, in front of the line compares,
+the issue and the array input registers. It has not been synthesized since.
 
 Ports
 ~~~~~
@@ -2227,7 +2260,8 @@ Arrays with one element per sub-array are indexed by the sub-array.
    * - ``llc_mem_ldb``
      - llc, mem
      - valid/ready
-     - Whole line with error flag into an entry's line-data slot
+     - Whole line with error flag into an entry's line-data slot. The
+       tracker takes the handshake as the slot write of a hit line.
    * - ``llc_mem_wb_rd``
      - llc, mem
      - valid/ready
@@ -2272,6 +2306,6 @@ checks every line handed over, every done and every error event.
   cancelled place.
 * DR20: with the pool full behind held hit reads, an entry place and join
   for every free entry on the same sub-array.
-* The unloaded hit read (line-data write offered 4 cycles after S4) and hit
+* The unloaded hit read (line-data write offered 3 cycles after S4) and hit
   reads back to back on both sub-arrays (0.6 lines a cycle or more through
   the one line-data port).
