@@ -155,6 +155,8 @@ requirements'.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
+| unloaded ReadShared or ReadUnique that hits the LLC slice, REQ transfer to the first RSP transfer | 12 cycles or fewer | 11 cycles | `make test` (`test_llc_hit_latency`) |
+| random ReadShared/ReadUnique from 16 cores on a footprint that the slice holds, responses per cycle per bank served without an AR | 0.6 or more | 0.711 (bank 0), 0.714 (bank 1) | `make test` (`test_llc_hit_throughput`) |
 | random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.476 (bank 0), 0.472 (bank 1) | `make test` (`test_throughput`) |
 | MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,249 cycles (drain 6, sweep 4,219, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
 | other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 95.5% (1.019 against 1.067 requests per cycle) | `make test` (`test_rcfg_move_target`) |
@@ -254,8 +256,8 @@ part of the node (first item below).
   synthesized. Its fill buffer keeps
   first beats per entry in a 64 x 256-bit array that the RAM table of the architecture notes does not
   list, because R may interleave IDs. Back-to-back hit reads peak at one in two cycles per sub-array,
-  0.63 lines per cycle on the formal geometry and 0.93 on the full one (`test_hit_read_rate`, budget
-  0.6).
+  0.62 lines per cycle on the formal geometry and 0.94 on the full one (`test_hit_read_rate`, budget
+  0.6; 0.63 and 0.93 before the early issue).
 
 - Sweep walker: the specification's sweep time of two cycles a pass plus the lag limit is measured
   only on sweeps without revisits (2,064 to 2,066 cycles for 1,024 passes per bank); with revisits it
