@@ -150,39 +150,44 @@ on the load. We have not timed an idle machine.
 ## Measured results
 
 Figures from the runs of this revision on the development machine (8 cores). Targets are the
-requirements'.
+requirements'. The last-level cache slice came into this revision, and the parts of `make ci` ran on
+it. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model`, `make seeds`
+and `make mutants-equiv` were not run with the slice: their rows give the figures of the revision
+before it, marked "(before the slice)".
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
 | unloaded ReadShared or ReadUnique that hits the LLC slice, REQ transfer to the first RSP transfer | 12 cycles or fewer | 11 cycles | `make test` (`test_llc_hit_latency`) |
 | random ReadShared/ReadUnique from 16 cores on a footprint that the slice holds, responses per cycle per bank served without an AR | 0.6 or more | 0.711 (bank 0), 0.714 (bank 1) | `make test` (`test_llc_hit_throughput`) |
-| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank | 0.45 or more | 0.476 (bank 0), 0.472 (bank 1) | `make test` (`test_throughput`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,249 cycles (drain 6, sweep 4,219, settle 19, swap 5) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 95.5% (1.019 against 1.067 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,162 revisits | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.193 and 0.214 lines per cycle (0.128 and 0.132 without the MOVE) | `make test` (`test_rcfg_move_target`) |
-| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,246 cycles, drain 143 | `make test` (`test_dr10_move_drain`) |
-| the throughput traffic with 30% CleanUnique and shared lines (no target) | none | 0.404, 0.371 | `make test` (`test_dr9_throughput_with_snoops`) |
-| bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.8 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
+| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank, slice allocation off | 0.45 or more | 0.476 (bank 0), 0.472 (bank 1) | `make test` (`test_throughput`) |
+| the same traffic with the slice allocating, on 131,072 lines (8 times the slice) | 0.45 or more | 0.493 (bank 0), 0.492 (bank 1) | `make test` (`test_llc_memory_port_throughput`) |
+| unloaded read that misses the slice, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_llc_read_miss_latency`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,292 cycles (drain 6, sweep 4,253, settle 28, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 94.1% (1.113 against 1.183 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,197 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.001 lines per cycle in each bank (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
+| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 132 | `make test` (`test_dr10_move_drain`) |
+| the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.011, 0.008, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
+| bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.9 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
-| the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 to 2,066 cycles on seeds 1 to 30 of each; 2,066 on seed 5 | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
-| accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.762 (bank 0) and 0.756 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
+| the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 cycles on seed 1 of each, 2,066 on seed 5; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
+| accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.749 (bank 0) and 0.755 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
 | top-level suite on Verilator with assertions and coverage, random start state | all pass | 147 passed | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,444 of 1,444 (100.0%), branches 1,199 of 1,199 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 87 of 87 hit | `make coverage` |
 | proofs on the formal build | all pass | all pass: S3 ownership (k-induction), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
-| quiesce progress of a closed core within a stated bound | proved | proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
+| quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
-| the two waived mutants | shown equivalent | `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
-| Murphi message model, runs messages, window, window_queued, window_open | no error | 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
-| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
-| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
-| hold buffers per bank, after the clock tree and global routing | none | 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
+| the two waived mutants | shown equivalent | (before the slice) `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
+| Murphi message model, runs messages, window, window_queued, window_open | no error | (before the slice) 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
+| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | (before the slice) 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
+| synthesis of the full build, slow corner | 2.78 ns | (before the slice) 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
+| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
+| hold buffers per bank, after the clock tree and global routing | none | (before the slice) 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
 
-Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
+Worst setup slack per unit from the synthesis report of `make synth` on the revision before the slice (ideal clocks,
 wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 346 ps to
 spare, and its latest path runs in the pipeline's second lane, from the tag array's registered row to
 the S3 check bits (`ecc_s3_q`).
@@ -211,7 +216,7 @@ OpenROAD's place. The shared units (ingress, decode, response router, registers,
 engine, sweep walker and bypass) are not laid out; `make synth` times them at full size. The flow
 set-up, the earlier attempts and the equivalence runs are in `doc/physical_design.rst`.
 
-Figures of `make -j2 pnr PNR_CORES=3` on this revision, both banks side by side (56 minutes in all on
+Figures of `make -j2 pnr PNR_CORES=3` on the revision before the slice (the banks with their slice have not been laid out), both banks side by side (56 minutes in all on
 a loaded machine, synthesis and the equivalence proofs included), and of `make netlist-sim`. Routed
 figures come from the flow's final reports through `flow/check_reports.py`. The minimum port delays of
 `syn/rwz_bank.sdc` come from the full build as synthesized (`make port-delays`), hold has its own 20 ps
@@ -233,22 +238,43 @@ uncertainty, and the flow runs with no hold repair margin.
 ## Known issues
 
 Each line is a missed target, a failing test, a check not run or a known weakness, with its reason.
-Every feature of release 1.0 is built, and no known issue is a data corruption or a hang. The
-last-level cache slice, the first item of the requirements' later work, is being built and is not yet
-part of the node (first item below).
+Every feature of release 1.0 and the last-level cache slice is built, and no known issue is a data
+corruption or a hang.
 
-- LLC slice, in progress: the specification gives it at the ports and registers (`doc/interface.rst`,
-  section Last-level cache slice), ahead of its RTL, and the architecture notes give its design. Built
-  and tested on their own are the one-port RAM wrapper and its macro models, the SECDED codec with a
-  Hamming width parameter, one sub-array's LLC tag and pLRU arrays, the way choice with pins and the
-  pLRU update (`make unit-llc`), and the data unit with its queues, pool, fill buffer, SECDED per word
-  and bound checker (`make unit-llc-data`). They are linted on their own tops (`LINT_UNITS`) and
-  measured by the coverage report through their unit testbenches. Not built yet: the LLC tags in the
-  pipeline and its S3 outcomes, pinning in the tracker, the writeback buffer with one RAM per beat, the
-  fill tap on R, the MAINT target, the LLC registers and error classes, and the wiring into
-  `rwz_bank`. None of the slice's top-level tests, targets, proofs, mutants or layout has run; the
-  test plan lists the planned tests, and the register additions are proposed in the specification's
-  slice section only, not in the register map or `sw/rwz_regs.h`.
+- LLC slice, not yet done: the closing work of the slice has not run. There are no proofs of the
+  pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
+  bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
+  drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
+  the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
+  before the slice (Measured results). RWZ_ID still reads 1.0. The LLC top-level tests run on
+  Verilator only, for run time.
+- LLC data pool: stage A admits an op only when its sub-array's data pool has room for what its S4
+  pushes, so the pool can hold a release, request, replay or LLC MAINT pass back. The pipeline's
+  release bounds (a release waits at most three cycles, at most two releases in a row) count from the
+  cycle the pool has room, and the pool's own wait is bounded by an assertion at 325 cycles
+  (`a_pool_hold_bounded`), a bound derived from the design, not proved. The largest wait seen in the
+  random tests was 18 cycles (`test_random_seed_2`). A write from the writeback buffer holds the head
+  of its data queue for about three cycles, which is what fills the pool under load.
+- LLC MAINT rate: a due pass of an LLC MAINT also waits for pool room, so the walker's lag limit and
+  its checks hold for filter sweeps only. The sweep time of an LLC MAINT beside traffic is not
+  measured.
+- Memory-port figure: `test_throughput` takes the release's figure with slice allocation off, because
+  slice hits never reach the port. With allocation on, the same traffic on its 65,536 lines gave
+  0.447 and 0.456 AR lines per cycle while the node served 0.60 requests per cycle per bank, and
+  `test_llc_memory_port_throughput` gives the figure with the slice allocating on 131,072 lines.
+- Tests changed for the slice: tests that read memory mid-test now run an LLC clean first, or turn
+  allocation off where their point is the memory port (the memory error tests, the DR9, DR15 and
+  bypass order tests, `test_writeback_buffer_full`). The writers use at most 62 of a bank's 64 write
+  IDs, since two writeback slots are kept for the slice's victims and maintenance writes, so
+  `test_writeback_buffer_full` now counts the buffer full at 62 open writes. In
+  `test_dr18_release_on_held_subarray` a request can be looked up after the WriteBack it was meant to
+  cross, and then gets DataE; the test counts the crossings and fails if none crossed (2 to 5 of 8 on
+  seeds 1 to 4).
+- A way that the op ahead in one set kept used to take that op's LLC range vector, which could come
+  from the previous command's scope, so the first passes of an LLC MAINT could clean or keep ways by
+  the old range. It now takes the op's own S2 compare. The fault was found by reading, and no test
+  targets it.
+
 - LLC data unit, as built alone: synthesized on its own (a scratch run of the synthesis script, full
   build) it meets 2.78 ns before repair by +229.4 and +275.3 ps per lane, because the RAM wrapper now
   registers each macro row's inputs (read latency two). An unloaded hit read issues in its S4 cycle
