@@ -3,7 +3,8 @@ Ruwenzori-SF architecture notes
 
 The node is two identical banks behind a shared front end. A line belongs to
 bank PA[6]. Each bank has its own snoop-filter pipeline, transaction tracker,
-snoop engine and memory master, and owns one AXI4 master. Ingress, domain
+snoop engine, last-level cache slice and memory master, and owns one AXI4
+master. Ingress, domain
 decode, the response router, the bypass unit, the reconfiguration engine, the
 sweep walker and the register block serve both banks. Everything runs on one
 clock with one active-low asynchronous reset, synchronized once at the top,
@@ -17,9 +18,11 @@ and all widths derive from the build's configuration package.
    rwz_decode (domains, windows)                      |             error log, counters
           |                                           |                    |
    +--------------- rwz_bank (x2) -------------------------+        rwz_rcfg
-   | rwz_sf_pipe    traffic lane + second lane, tag/pLRU   |<------ rwz_sweep
-   | rwz_trk        entries, hazard CAM, BI entries        |
+   | rwz_sf_pipe    traffic lane + second lane, tag/pLRU,  |<------ rwz_sweep
+   |                LLC tags and decision                  |
+   | rwz_trk        entries, hazard CAM, BI entries, pins  |
    | rwz_snp_eng    multicast, answers, forwarding         |
+   | rwz_llc_data   LLC data arrays, queues, fill buffer   |
    | rwz_mem_master read queue, line data, writeback ------+--> memN AXI4
    +-------------------------------------------------------+
           |
@@ -50,15 +53,20 @@ Every unit below is built and wired at the top level.
      - bank
      - Stage A choice for two lanes, tag and pLRU arrays, lookup, eager
        update, SECDED with per-way error counts, replacement, sweep passes,
-       ECC injection
+       ECC injection, LLC tags, pLRU and decision
    * - ``rwz_trk``
      - bank
      - Tracker entries, hazard CAM with two search ports, replay, BI entries,
-       sweep BIs, bypass pieces, completion, reconfiguration status
+       sweep BIs, bypass pieces, completion, reconfiguration status, LLC pins
+       and later ops
    * - ``rwz_snp_eng``
      - bank
      - Per-target snoop sends, answer collection, dirty-data forwarding,
        release-seen bits for two release lanes
+   * - ``rwz_llc_data``
+     - bank
+     - LLC data arrays of both sub-arrays, one in-order op queue each, fill
+       buffer, SECDED per word, scrubs, data ECC injection
    * - ``rwz_mem_master``
      - bank
      - Read queue, AXI IDs, line-data buffer, writeback buffer with strobes,
@@ -81,7 +89,8 @@ Every unit below is built and wired at the top level.
    * - ``rwz_regs``
      - node
      - APB4 slave, shadow masks and windows, commands, interrupt, error log
-       and counters, ECC injection control
+       and counters, ECC injection control, LLC registers and their own error
+       log
 
 Line address fields
 -------------------
@@ -195,11 +204,18 @@ sub-array instead:
 The request or replay for that sub-array then waits, and the traffic lane
 carries only a release on the other sub-array, still at most two in a row.
 The pipeline checker asserts that a release offered is taken within 3 cycles
-and a pass within 7, whatever the traffic. This bound (DR18) matters because
+and a pass within 7, whatever the traffic. A release, request or replay is
+offered once its sub-array's LLC data pool has room for it (an Evict needs
+none), so the time that the pool holds an op back is not counted. This bound (DR18) matters because
 entries waiting on a release's notification, and the BIs behind them, would
 otherwise hang while requests keep the traffic lane on one sub-array. An
 urgent pass delays a release of its sub-array by one cycle, and the cycle
 after a pass has none, so the bound is unchanged.
+
+The LLC port checker bounds the time that the pool holds an op back. While an
+op waits, its sub-array's pool stays without room for at most 325 cycles. That
+is the whole data queue of 80 ops at 4 cycles an op, after the 4 cycles in
+which the places already taken come back.
 
 The unit testbench measured 0.791 requests and 0.439 releases per cycle in one
 bank under random traffic (``test_lane_capacity``, ``make test``).
@@ -227,11 +243,15 @@ reads stale data for k = 1, 2 and 3:
      - S1 (reads old data)
      - S2 forwards from a copy of the write kept for one more cycle
 
-Forwarding covers tag, presence, owned, sharer counts and pLRU. Since each
-sub-array takes at most one op per cycle, the sources are kept per sub-array
-and can come from either lane. The S4 source for each sub-array is chosen a
-cycle early. Parked ops and bypass pieces write nothing, so they are never
-sources. Only the traffic lane writes pLRU.
+Forwarding covers tag, presence, owned, sharer counts and pLRU, and the LLC
+ways and LLC pLRU. Since each sub-array takes at most one op per cycle, the
+sources are kept per sub-array and can come from either lane. The S4 source
+for each sub-array is chosen a cycle early. Parked ops write nothing, so they
+are never sources. A bypass piece reads the filter row but checks and writes
+only its LLC ways, so it is a source for the LLC part alone. The ops behind it
+take the filter part from the next older source or the RAM and still check the
+filter ways that the piece left unchecked. Only the traffic lane writes the
+filter's pLRU.
 
 The set state that moves down the pipeline and is forwarded holds entries
 without check bits. S2 drops the check bits after correction, and S4 makes
@@ -488,6 +508,77 @@ the 60 entries' flags. It offers the response to the router only for a core
 whose output buffer can take it, and frees the entry when the core accepts the
 last beat.
 
+LLC pins and later ops
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every entry, the reserved BI entries included, has an LLC pin bit and way. The
+S4 update writes them for the entry that activates (``llc.pin``), for the BI
+that it creates (``llc.bi_pin``) and for a sweep BI of the second lane. The
+pinned set is the set of the entry's line, and the pin ends when the entry
+frees.
+
+Each lane's search also returns the pinned ways of its set
+(``trk_pipe_llc_pinned_s3`` and ``trk_pipe_llc_pinned2_s3``), with the same
+timing as the hazard answer. S1 compares the set of every pinned entry, as the
+CAM compares lines. S2 collects the ways of the matching entries, adds the
+pins written by the S4 updates of the S1 and S2 cycles, and registers the
+answer for S3. The answer therefore holds every pin of the set as registered
+at the start of S3, and a pin that ended since the search may still show. The
+pipeline adds the pins of the op directly ahead and those made in its own S3.
+
+An entry whose update sets ``llc.later`` has exactly one later op, which it
+joins to the data unit on ``trk_llc_join`` once its data or answer is in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Entry
+     - Join
+     - Ends on
+   * - Request that fills
+     - None, the fill buffer joins the fill
+     - Write done of the fill
+   * - Request that snoops an owner on a hit
+     - WRITE with the kept slot after a done with dirty data, READ after a
+       done without data when the line is needed, otherwise CANCEL
+     - Write done, the hit read's done, or the cancel
+   * - BI that hit
+     - WRITE with the kept slot after a done with dirty data, otherwise
+       CANCEL
+     - Write done or the cancel
+   * - Bypass write piece that hit
+     - MERGE with the kept slot
+     - Merge done
+
+The snoop's done and the memory master's note of the kept slot
+(``mem_trk_wb_kept``) come in either order, and a WRITE or MERGE waits for
+both. Joins leave from a register, one per cycle, lowest entry first. A done
+ends the later op only when it names the entry and comes from the entry's own
+place (``pool`` clear). The data unit reports a merge with its read done, and
+the tracker takes a merge done from either bus.
+
+An entry frees only after its later op has ended, and a cancel ends it in the
+cycle in which the join leaves. A request therefore frees once the requester
+has taken its response and its later op has ended, a BI once its snoops and
+its later op are done, and a write piece that hit on its merge done alone (a
+``mem_trk_byp_wr_done`` for it is ignored). While a BI waits for its write,
+its targets still count in ``trk_rcfg_snp_cores``.
+
+A request with ``llc.read_hit`` takes the slot write of its hit line (the
+``llc_mem_ldb`` handshake, which the tracker also sees) as it would take
+``mem_trk_rd_done``, and its error flag goes into the response. The write
+marks the data in the slot in that cycle, a cycle ahead of the data unit's
+done, so the response is picked in the next cycle and the router's read of
+the slot, a cycle after the pick, finds the line. The done
+(``llc_trk_rd_done``, kind HIT_READ) still ends an entry's later op. Its snoop start asks for no data,
+and an answer without data starts no memory read. A bypass read piece that hit
+still completes on ``mem_trk_rd_done``, which the memory master sends once it
+has passed the line on. The snoop start of a request that snoops an owner on a
+hit, and of a BI that hit, carries ``llc_keep``, and the snoop engine marks
+the entry's dirty beats with it. ``trk_byp_wr_go.llc_keep`` marks a write
+piece that hit.
+
 Reconfiguration status
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -570,11 +661,40 @@ one response per cycle.
 The writeback buffer has three writers: WriteBack data from ingress, dirty
 snoop data and bypass write beats. Every writer's beat is registered in a
 beat stage before it enters the buffer, and the per-line dependency logic
-works from that registered state, so a write takes one more cycle. Each entry
-of the buffer RAM holds a beat and its 32 strobes (128 x 288 bits). A slot is
-taken on beat 0, a full line leaves as one AW and two W beats with AWID = slot,
-and the slot frees on B. WriteBack and snoop data carry all strobes set, and
-bypass beats carry theirs to the AXI write as they are.
+works from that registered state, so a write takes one more cycle. The buffer
+has one RAM per beat, each entry a beat and its 32 strobes (2 x 64 x 288
+bits), so the data unit reads or writes a whole line in one cycle while W and
+the writers move one beat per cycle. A slot is taken on beat 0, a full line
+leaves as one AW and two W beats with AWID = slot, and a slot that went to
+memory frees on B. WriteBack and snoop data carry all strobes set, and bypass
+beats carry theirs to the AXI write as they are.
+
+Free slots are picked a cycle ahead into three registers: one for the beat
+writers (its slot is ``mem_ing_wb_slot``) and one offer per S3 lane
+(``mem_pipe_wb_free``, ``mem_pipe_wb_slot``). A register reloads only when its
+slot is taken, so no slot is handed out twice and the late S3 take valid only
+selects which register loads. The writers therefore use at most 62 slots at a
+time, and the two offers stay for victims and LLC maintenance writes. The
+three picks are the lowest free slot, the highest and the lowest of the upper
+half, each found by groups of eight and side by side. With a second-lowest
+pick behind the lowest, a synthesis of the layout bank missed the clock by
+266 ps on this reload. With the parallel picks the memory master had 75 ps to
+spare before repair.
+
+A slot joins its line's memory write order in one of three ways:
+
+- on arrival, for snoop and bypass data that is not kept for the slice,
+- at the S3 of its release (``pipe_mem_wb_join_s3``), for a WriteBack, whose
+  beats always arrive kept,
+- at the S3 that takes it (``pipe_mem_wb_take_s3``), for a dirty victim or
+  an LLC maintenance write, whose line follows on ``llc_mem_wb_wr``.
+
+S3 joins and takes pass a join stage register, as beats pass the beat stage,
+and up to three slots join in a cycle in the order beat stage, lane 0, lane 1.
+A slot that never joins is kept. The data unit reads it once through
+``llc_mem_wb_rd`` when it holds its whole line, and the slot frees at the
+data unit's done of the write or merge that read it. A kept snoop or bypass
+line is named to the tracker on ``mem_trk_wb_kept`` once both beats are in.
 
 The slot for the next AW is picked one cycle ahead, round robin over groups of
 eight slots and then within the group, and held in a register until AW is
@@ -584,30 +704,53 @@ picked slot stays ready, since only its own AW clears that, and it is left out
 of the next pick. Writes of different lines may leave in any order, because a
 write of a line still waits for the B of the line's earlier write.
 
-A read or write of a line waits for the B of any earlier write of that line
-still in the buffer, so one line's accesses leave in arrival order and
-different IDs need no ordering at the memory. A read is checked where it
-arrives, at the read queue or in S3's cycle on the direct AR path, against
-every slot then held and against the beat in the beat stage. A BI whose dirty
-beats reach the buffer after the read's S1 is therefore still seen (DR12). A
-write that meets a read in the read queue's arrival stage waits for that read,
-as for any earlier read of its line.
+A read or a joining write of a line waits for the B of any earlier joined
+write of that line still in the buffer, so one line's accesses leave in the
+order they arrived or joined, and different IDs need no ordering at the
+memory. A read is checked where it arrives, at the read queue or in S3's cycle
+on the direct AR path, against every joined slot then held and against the
+beat and join stages. A BI whose dirty beats reach the buffer after the read's
+S1 is therefore still seen (DR12), and so is a victim taken in the S3 just
+ahead. A write that meets a read in the read queue's arrival stage when it
+joins waits for that read, as for any earlier read of its line. Kept slots
+take no part in either check.
+
+The data unit's read of a kept slot takes both beat RAMs, so the W read waits
+a cycle, and after a W read was refused the data unit waits one cycle. A
+victim line is written in a cycle with no staged beat, and after a refused
+victim line no new writer line starts until it is in. When
+``rcfg_mem_wb_snap`` pulses, the joined slots are copied to a snapshot, each
+bit clears on its slot's B, and ``mem_rcfg_wb_snap_busy`` is high while any
+bit remains.
 
 Bypass pieces use the same ports. The memory master reports
 ``mem_trk_byp_wr_done`` two cycles after the handshake of a write piece's
-second beat, and ``mem_byp_b`` two cycles after that write's AXI B. R beats of
-a read piece skip the line-data buffer and go to the bypass unit on
+second beat, and ``mem_byp_b`` two cycles after that write's AXI B. A kept
+piece sends ``mem_byp_b`` after the data unit's done of the op on its slot,
+with that done's error flag, and a B from memory goes first when both are due.
+R beats of a read piece skip the line-data buffer and go to the bypass unit on
 ``mem_byp_r``, which has no ready because the bypass unit reserves space
 before it issues the piece. R errors and B errors are reported on two error
 ports (classes 4 and 5).
 
+Every coherent R beat passes the data unit on ``mem_llc_r`` as it goes into
+its slot, and waits for ``llc_mem_r_ready``. A whole line from the data unit
+(``llc_mem_ldb``) is written into both beat RAMs of its entry's slot in a
+cycle with no snoop beat, no R beat and no second beat of a bypass line. Its
+ready does not look up whether the line is for a bypass read, because the
+tracker takes the handshake as the slot write of a hit line. When it is refused, R yields in the
+next cycle. A bypass read that hit in the slice (``pipe_mem_rd_s3`` with
+``llc_hit``) makes no AR. Its line goes to the bypass unit as two
+``mem_byp_r`` beats in consecutive cycles with the line's error flag, and
+``mem_trk_rd_done`` follows as for R. Such a line is not logged as a memory
+error, because the data unit logs its own.
+
 Last-level cache slice
 ----------------------
 
-The slice is planned and not yet built. This section gives its
-microarchitecture as far as the lookup, the tracker and the memory master see
-it. The data unit's queues and ports, the one-port RAM wrapper and the
-replacement unit are described in their own sections.
+This section gives the slice as far as the lookup, the tracker and the memory
+master see it. The data unit's queues and ports, the one-port RAM wrapper and
+the replacement unit are described in their own sections.
 
 Each bank gets one slice between its tracker and its memory master. Its tags
 live in the snoop-filter pipeline, beside the filter's, so every LLC decision
@@ -644,9 +787,9 @@ SECDED). The stages do the same work as for the filter state:
        to the sub-array's data queue.
 
 Requests, replays, bypass pieces, releases and sweep passes all read the LLC
-tags. A bypass piece still skips the filter part. A parked op writes nothing
-and pushes nothing, so, as for the filter, its write is never a forwarding
-source. A lookup that makes a BI (a miss with a filter victim, or a sweep
+tags. A bypass piece still skips the filter part, and forwards only its LLC
+part (see `Forwarding windows`_). A parked op writes nothing and pushes
+nothing, so, as for the filter, its write is never a forwarding source. A lookup that makes a BI (a miss with a filter victim, or a sweep
 pass) looks two lines up in the same S3: its own line and the victim's, which
 lies in the same set. The BI's way is pinned before the own line's victim is
 chosen, so the two never take one way.
@@ -654,14 +797,44 @@ chosen, so the two never take one way.
 The LLC pLRU is a 7-bit tree per set. A request, bypass piece or WriteBack
 that hits or allocates makes its way most recent, from either lane. BIs,
 Evicts and sweep passes leave it alone. The filter's own pLRU stays written by
-the traffic lane only, and the write mask lets the second lane write the LLC
-bits of a set alone.
+the traffic lane only. The LLC pLRU has its own array beside the LLC tags, so
+either lane writes it without touching the filter's.
 
-S2 and S3 are the long stages, with +39.6 ps left in bank 1 before repair,
-and the LLC compare, pin correction and victim choice add to S3. We plan to
-compare the LLC tags in S2 on the corrected and forwarded ways, as the sharer
-counts are made there, so that S3 only corrects the hit and pin vectors for
-the op directly ahead. The 5-cycle AR path keeps its stages.
+S3 hands S4 the new LLC ways and pLRU of the set, and S4 finds what to write
+by comparing them with the state that S3 started from. The way mask of the
+write takes the ways that differ and the ways that S2 corrected or dropped,
+and the pLRU is written when it differs. The compare sits in S4 so that S3
+ends at the new state. A way that turns valid, from invalid or with another
+tag, is an allocation, which is what the LLC tag injection looks for. The init
+walk writes every LLC way invalid and the LLC pLRU clear in the cycles of the
+filter rows.
+
+S2 and S3 are the long stages, and the LLC compare, pin correction and victim
+choice add to S3. These choices keep the compares out of the S3 decision:
+
+- The lane compares the op's line with the corrected and forwarded LLC ways
+  in S2, beside the sharer counts, and compares each way's page with the LLC
+  maintenance range there as well.
+- When S3 merges the state of the op directly ahead, the hit vector is
+  compared again on that op's S4 flops. The range vector is not compared
+  again. A way that the op ahead left on its line keeps this op's own S2
+  result, because this op's S2 state is the state that the op ahead started
+  from. The way that the op ahead allocated takes a compare of that op's own
+  line, made in its S3, which is the same cycle. Every way is therefore
+  compared against the scope of one cycle, and a scope change at a sweep
+  start cannot leave a vector mixed from two scopes in a run of same-set
+  ops.
+- The BI's tag comes late from the filter's victim choice. S3 therefore makes
+  the own line's way choice once for each way that the BI could pin, and once
+  for no BI, and the BI's compare only selects among the nine.
+
+A request read that hits only masks the valid of the memory read, so the
+5-cycle AR path keeps its stages. The pipeline was synthesized alone in the
+layout build with every LLC port free, slow-corner cells and 30% of the
+period on each port. It meets the 2.78 ns clock by 14 ps in the layout
+estimate, with +134 ps and +95 ps in the two lanes before repair. The same
+run with the range compare behind the merge and a single way choice behind
+the BI's compare missed by 68 ps.
 
 S3 outcomes
 ~~~~~~~~~~~
@@ -754,6 +927,53 @@ Apart from the pinning entry's own later op, only the release of its line
 writes it, which is the WriteBack crossing of a request that hit. A way dropped for an uncorrected tag error stays pinned
 until its entry frees, so allocation never takes it meanwhile.
 
+Decision in the pipeline
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each lane has one ``rwz_llc_decide``, which takes the op's class from the op
+kind and the filter outcome (``llc_cls_e``), the merged LLC ways and pLRU, the
+corrected pins and the lane's writeback slot offer. It returns the new ways
+and pLRU of the set, the LLC part of the tracker update, the S3 slot take or
+WriteBack join, the entry places and the data ops that S4 pushes. A parked op
+decides nothing. The traffic lane's places go to hold ports 0 (request) and 1
+(the BI of its filter victim), and the second lane's sweep BI goes to port 2.
+S4 pushes a lane's ops to the data queue of its op's sub-array, the victim
+read first.
+
+Stage A reserves pool places by op kind (request or piece 1, WriteBack 2,
+Evict 0, LLC maintenance pass 1, filter sweep pass 0) and offers an op only
+while ``llc_pipe_pool_ready`` of its sub-array is high, unless it needs no
+place. S4 gives back the same number whether the op parked or not.
+
+The tracker's pins and its answer for an ACTIVE entry of a release's line are
+registered at the start of S3. S3 adds the pins of the op directly ahead on
+the sub-array from its S4 register, and counts that op as ACTIVE on its line
+when it is a request or piece that stood, or when the BI that it made is of
+that line. A sweep pass searches in the second lane too, with its set and a
+zero tag, so that the tracker returns the pins of its set.
+
+Besides its ports to the data unit and the memory master, the pipeline takes
+these LLC answers from the tracker:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``trk_pipe_llc_active_s3``, ``trk_pipe_llc_active2_s3``
+     - trk, pipe
+     - An ACTIVE request, piece or BI holds the searched line (traffic lane,
+       second lane), timed as the pins
+   * - ``trk_pipe_bi_entry_s3``
+     - trk, pipe
+     - Reserved entry that a traffic BI made in this S3 takes at its S4, for
+       its place on hold port 1
+   * - ``trk_pipe_swp_bi_entry_s3``
+     - trk, pipe
+     - Entry kept for the sweep BI that this S3 makes, for hold port 2
+
 Writeback buffer and memory write order
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -801,20 +1021,45 @@ before its set was passed is therefore in memory at CMD_DONE as well.
 Errors
 ~~~~~~
 
-The LLC tags are checked in S2 like the filter's. A corrected way is written
-back in S4, and an uncorrectable one is left out of the hit check and written
-invalid. Each lane reports its LLC corrected and uncorrected ways as separate
-error sources with the count and the fields of the lowest bad way.
+The LLC tags are checked in S2 like the filter's, beside them, and the
+corrected ways join the set state at the same forwarding select. A corrected
+way is written back in S4, and an uncorrectable one is left out of the hit
+check and written invalid. Each lane reports its LLC corrected and
+uncorrected ways as separate error sources with the count and the fields of
+the lowest bad way, at S4 with the filter's reports and only for a lookup
+that does not park. A state taken from forwarding or from the merge is not
+checked again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - ``pipe_llc_err``
+     - Report
+   * - 0
+     - Traffic lane, corrected LLC ways (class 8)
+   * - 1
+     - Traffic lane, uncorrected LLC ways (class 9)
+   * - 2
+     - Second lane, corrected LLC ways (class 8)
+   * - 3
+     - Second lane, uncorrected LLC ways (class 9)
+
+An armed LLC tag injection flips the mask bits in the RAM write of the first
+way that the next allocating lookup writes valid. When both lanes allocate in
+one cycle, the traffic lane takes it. As in the filter, the forwarded copy
+stays clean.
 
 The data unit checks all 8 words of every line that it reads. The rules for
 scrubs and errored fills close DR19 and DR22:
 
-- A hit read or a clean read that corrects a word writes the corrected line
-  back as the next op of its queue, and skips it when a younger queued op
-  already writes that way. A merge writes the corrected words with its own
-  write.
-- A victim read and a clean-invalidate read never scrub, since the line
-  leaves.
+- A hit read that corrects a word and finds none uncorrectable writes the
+  corrected line back as the next op of its queue, and skips it when a
+  younger queued op already writes that way. A merge writes the corrected
+  words with its own write.
+- A victim read and a maintenance read, clean or clean-invalidate, never
+  scrub. A clean sends the corrected line to memory and leaves the way in the
+  slice with its stored error, which the next hit read corrects and scrubs.
 - A fill from an errored R writes the correct check bits with two Hamming
   bits inverted in every word, which reads back as an uncorrected error.
   The line stays clean, so it is dropped without a write when evicted.
@@ -845,10 +1090,15 @@ RAMs
      - 32 fakeregfile_128x64
      - 128 x 272 each (8 x 34)
      - 10
-   * - pLRU of the filter and the slice, 4 sets a row, 2 sub-arrays
-     - 128 x 88 each
-     - 4 fakeregfile_128x64 (2 more)
-     - 32 x 88 each
+   * - pLRU of the filter, 4 sets a row, 2 sub-arrays
+     - 128 x 60 each
+     - 2 fakeregfile_128x64
+     - 32 x 60 each
+     - flops
+   * - LLC pLRU, 2 sub-arrays
+     - 512 x 7 each
+     - flops
+     - 128 x 7 each
      - flops
    * - LLC data, 2 sub-arrays, one-port
      - 4,096 lines x 576 each
@@ -868,15 +1118,16 @@ layout build. These macros are one-port with no write mask, so a partial write
 is a read, a merge and a full write, and the LLC tag array keeps the write
 mask of its register-file macros to write one way alone.
 
-With the slice a bank has 278 macros in the full build (167 more) and 86 in
-the layout build (47 more), so the full build has 569 and the layout build
-185. The 32 data macros of a layout bank are the largest change to its
-floorplan.
+With the slice a bank has 276 macros in the full build (165 more) and 86 in
+the layout build (47 more), so the full build has 565 and the layout build
+185. The LLC pLRU is built from flops (see `LLC replacement`_). The 32 data
+macros of a layout bank are the largest change to its floorplan.
 
 LLC budgets
 ~~~~~~~~~~~
 
-These are the plan's figures. Nothing of the slice has been run.
+These are the plan's figures. The test plan names the test that measures
+each target.
 
 .. list-table::
    :header-rows: 1
@@ -887,13 +1138,12 @@ These are the plan's figures. Nothing of the slice has been run.
    * - Unloaded LLC hit, REQ transfer to the first RSP transfer within 12
        cycles
      - REQ in cycle 0, stage A 1, S1 2, S2 3, S3 4 (hit), S4 5 (hit read
-       pushed), issue to the registered array inputs 6, macro read 7, check
-       and correct 8, line-data slot write 9, response offered 10, router
-       accepts and reads the line 11, first RSP transfer 12. The registered
-       array inputs take the one cycle that the plan left, so nothing is
-       left. The cycles after the slot write are those of the existing
-       response path, which no test has timed from the slot write, so the
-       hit-latency test will be the first measurement.
+       pushed into the empty data queue and issued to the registered array
+       inputs), macro read 6, check and correct 7, line-data slot write 8
+       (the tracker marks the data in), response picked 9, router accepts
+       and reads the line 10, first RSP transfer 11 straight from the read.
+       The router's turn can cost one more cycle, so the worst case is 12.
+       ``test_llc_hit_latency`` measures the whole path.
    * - LLC hits, 0.6 lines per cycle per bank or more
      - A hit costs one lookup and one line read of its data sub-array. The
        lookups are about 0.6 requests and 0.6 releases per cycle over both
@@ -979,8 +1229,24 @@ a release raises at most three errors, so over time at most eight errors arrive
 per cycle and the 8-bit backlog cannot overflow (``a_err_backlog_fits``).
 
 The router holds one response per core. It reads the line data from the
-bank's buffer when it accepts a response, sends the two beats with no other
-response between them, and tells the bank when the last beat is taken.
+bank's buffer when it accepts a response, sends the first beat straight from
+that read in the next cycle and the second from its own copy of the line,
+with no other response between them, and tells the bank when the last beat
+is taken.
+
+A free buffer is shown to one bank at a time, its turn holder. A tracker
+picks its offer a cycle ahead from these readies, so the buffer is hidden
+from the other bank while an offer for it is shown, and every offer is taken
+once the buffer is free. The two banks therefore never offer one core at
+once. While the buffer is free and no offer names it, the turn passes every
+cycle, which costs an unloaded response at most one cycle. An accept hands
+the turn to the other bank, which keeps it until the buffer is free again, so
+neither bank can starve the other on a core.
+
+The first beat's data reaches the RSP port from the line-data macros through
+the bank select and the port's line select, not from a flop. The other bank's
+offer reaches a tracker's response pick through the ready mask. Neither path
+has been synthesized yet.
 RelComp comes from either lane of either pipeline. Once a tracker response is
 loaded while a RelComp waits, the RelComps hold the turn until every queued
 one has gone, so a RelComp waits behind at most two responses. A core's SNP
@@ -1183,6 +1449,11 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - trk, pipe
      - level
      - A general entry may be taken by a sweep BI this cycle
+   * - ``trk_pipe_llc_pinned_s3``, ``trk_pipe_llc_pinned2_s3``
+     - trk, pipe
+     - level
+     - LLC ways of the searched set pinned by entries, for the op of each
+       lane in S3
    * - ``pipe_trk_update_s4``
      - pipe, trk
      - always taken
@@ -1280,6 +1551,11 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - mem, trk
      - always taken
      - Both beats of a write piece are in the writeback buffer
+   * - ``mem_trk_wb_kept[1:0]``
+     - mem, trk
+     - always taken
+     - A kept slot holds its whole line, with its entry (index 0 snoop data,
+       1 bypass data)
    * - ``mem_byp_b``
      - mem, bypass
      - always taken
@@ -1288,6 +1564,35 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - mem, bypass
      - always taken
      - R beat of a read piece
+   * - ``mem_ing_wb_slot``
+     - mem, ingress
+     - level
+     - Slot that a beat 0 taken in this cycle fills, carried in the release
+   * - ``mem_pipe_wb_free``, ``mem_pipe_wb_slot``
+     - mem, pipe
+     - level, per lane
+     - A free slot that the lane's S3 may take, from a register
+   * - ``pipe_mem_wb_take_s3``
+     - pipe, mem
+     - always taken, per lane
+     - Victim or maintenance slot taken and joined, with its line
+   * - ``pipe_mem_wb_join_s3``
+     - pipe, mem
+     - always taken, per lane
+     - WriteBack slot sent to memory by its release
+   * - ``mem_trk_wb_kept``
+     - mem, trk
+     - always taken
+     - Kept snoop line (index 0) or bypass line (index 1) in, with entry
+       and slot
+   * - ``llc_mem_rd_done``, ``llc_mem_wr_done``
+     - llc, mem
+     - always taken, per sub-array
+     - The data unit's done buses, which free kept slots
+   * - ``rcfg_mem_wb_snap``, ``mem_rcfg_wb_snap_busy``
+     - rcfg, mem
+     - pulse, level
+     - Snapshot of the joined slots, busy until each has its B
    * - ``swp_pipe_init_valid``, ``swp_pipe_init_row``
      - sweep, pipe
      - always taken
@@ -1847,9 +2152,9 @@ Ops on one line reach the arrays in queue order. A head op waits while an op
 of its line that may still write back (a hit read or a merge) is in the array,
 decode or result stage, so a scrub or merge never lands over a younger write.
 The scrub is skipped when the head of the queue is a write or fill of the same
-line. An unloaded hit read pushed in S4 issues in the next cycle, is read by
-the macros a cycle later, is decoded in the cycle after that and offers the
-line-data write four cycles after S4.
+line. An unloaded hit read issues in its S4 cycle (see below), is read by the
+macros a cycle later, is decoded in the cycle after that and offers the
+line-data write three cycles after S4.
 
 The head of the queue sits in a register. A read issues only when the array
 stage holds no read and the decode stage is empty or sure to move on in that
@@ -1857,13 +2162,20 @@ cycle, judged from registers, so the array inputs never wait on a port's
 ready. The decode stage is then free when the read leaves the array stage,
 before the macros' output changes again. Back-to-back reads therefore run at
 one in two cycles per sub-array, above the budget of about 0.4 ops per cycle,
-and writes can issue in the cycles between. A tracker join is registered
+and writes can issue in the cycles between.
+
+With the queue empty, the first op that S4 pushes can issue in its push
+cycle when it is a hit or victim read, under the same checks as the head.
+Without this the head register would hold it for a cycle. Ops that read a
+writeback slot first, joins and fills always issue from the head. A tracker join is registered
 before it is pushed, which keeps it behind the S4 pushes it must follow.
 
 Every push of a cycle is written into the ring behind the head, even when an
 empty queue's head takes the first of them at once, and the ring then skips
 that copy. The ring's write enables therefore depend only on the push valids
-and its own pointers, never on the issue.
+and its own pointers, never on the issue. A push that issues in its own cycle
+is skipped in the same way, and the head stays empty, so the other pushes of
+that cycle reach the head from the ring a cycle later.
 
 Fill buffer
 ~~~~~~~~~~~
@@ -1901,6 +2213,10 @@ With the registered array inputs and the ring placement above, the worst
 slack before repair is +229 ps and +275 ps, at the result-stage flags behind
 the decode of a read. The layout estimate of the same run leaves 61 ps on
 that path (17 ps before). The unit has not been placed or routed.
+
+The early issue of an S4 read puts the pipeline's S4 push registers, through
+its sub-array select and one more multiplexer, in front of the line compares,
+the issue and the array input registers. It has not been synthesized since.
 
 Ports
 ~~~~~
@@ -1954,7 +2270,8 @@ Arrays with one element per sub-array are indexed by the sub-array.
    * - ``llc_mem_ldb``
      - llc, mem
      - valid/ready
-     - Whole line with error flag into an entry's line-data slot
+     - Whole line with error flag into an entry's line-data slot. The
+       tracker takes the handshake as the slot write of a hit line.
    * - ``llc_mem_wb_rd``
      - llc, mem
      - valid/ready
@@ -1999,6 +2316,6 @@ checks every line handed over, every done and every error event.
   cancelled place.
 * DR20: with the pool full behind held hit reads, an entry place and join
   for every free entry on the same sub-array.
-* The unloaded hit read (line-data write offered 4 cycles after S4) and hit
+* The unloaded hit read (line-data write offered 3 cycles after S4) and hit
   reads back to back on both sub-arrays (0.6 lines a cycle or more through
   the one line-data port).

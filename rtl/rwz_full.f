@@ -13,6 +13,8 @@ lib/rwz_secded_enc.sv
 lib/rwz_secded_dec.sv
 ingress/rwz_decode.sv
 regs/rwz_regs_err_log.sv
+regs/rwz_regs_llc_log.sv
+regs/rwz_regs_llc.sv
 regs/rwz_regs.sv
 ingress/rwz_ing_req_queue.sv
 ingress/rwz_ing_req_arb.sv
@@ -33,6 +35,7 @@ sf/rwz_sf_pipe.sv
 llc/rwz_llc_tag_array.sv
 llc/rwz_llc_replace.sv
 llc/rwz_llc_plru_touch.sv
+llc/rwz_llc_decide.sv
 trk/rwz_trk_age.sv
 trk/rwz_trk_oldest.sv
 trk/rwz_trk_bi.sv
@@ -43,11 +46,16 @@ trk/rwz_trk_offer.sv
 trk/rwz_trk_replay.sv
 trk/rwz_trk_status.sv
 trk/rwz_trk_sweep_bi.sv
+trk/rwz_trk_pins.sv
+trk/rwz_trk_llc.sv
 trk/rwz_trk.sv
 snp/rwz_snp_send.sv
 snp/rwz_snp_eng.sv
 mem/rwz_mem_rd_queue.sv
 mem/rwz_mem_line_buf.sv
+mem/rwz_mem_wb_reserve.sv
+mem/rwz_mem_wb_order.sv
+mem/rwz_mem_wb_data.sv
 mem/rwz_mem_wb_buf.sv
 mem/rwz_mem_master.sv
 llc/rwz_llc_line_enc.sv

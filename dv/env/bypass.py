@@ -8,53 +8,16 @@ from cocotb.triggers import Event, FallingEdge
 from cocotbext.axi import AxiBus, AxiMaster
 from cocotbext.axi.axi_master import AxiMasterRead, AxiMasterWrite, AxiWriteRespCmd
 
+from .axi_burst import (  # noqa: F401
+    BURST_NAMES, BUS_BYTES, DECERR, EXOKAY, FIXED, INCR, LINE_BYTES, OKAY, PAGE_BYTES, RESERVED_BURST,
+    RESP_NAMES, SLVERR, WRAP, beat_lanes, burst_lines, piece_lines,
+)
 from .bench import INIT_WALK_CYCLES, Bench, _u
 from .channels import line_bank
-from .firmware import ID_VALUE, RWZ_CNT, RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID
+from .firmware import ID_VALUE, RWZ_ERR_ADDR_HI, RWZ_ERR_ADDR_LO, RWZ_ERR_INFO, RWZ_ID, counter_offset  # noqa: F401
 from .scoreboard import Scoreboard
 
-BUS_BYTES = 32
-LINE_BYTES = 64
-PAGE_BYTES = 4096
-FIXED, INCR, WRAP = 0, 1, 2
-RESERVED_BURST = 3
-BURST_NAMES = {FIXED: "FIXED", INCR: "INCR", WRAP: "WRAP", RESERVED_BURST: "reserved"}
-OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
-RESP_NAMES = {OKAY: "OKAY", EXOKAY: "EXOKAY", SLVERR: "SLVERR", DECERR: "DECERR"}
-
 BURST_TIMEOUT = 6000
-
-
-def counter_offset(error_class):
-    return RWZ_CNT + 4 * error_class
-
-
-# AXI4 BURST GEOMETRY
-def beat_lanes(addr, length, size, kind):
-    """(bus word address, first lane, last lane) of every beat of an AXI4 burst."""
-    nbytes = 1 << size
-    aligned = addr // nbytes * nbytes
-    total = nbytes * length
-    boundary = addr // total * total
-    beats = []
-    current = addr
-    for index in range(length):
-        word = current // BUS_BYTES * BUS_BYTES
-        lower = current - word
-        upper = current // nbytes * nbytes - word + nbytes - 1
-        beats.append((word, lower, upper))
-        if kind == FIXED:
-            current = addr
-        elif kind == WRAP:
-            current = aligned + (index + 1) * nbytes
-            current = boundary + (current - boundary) % total
-        else:
-            current = aligned + (index + 1) * nbytes
-    return beats
-
-
-def burst_lines(addr, length, size, kind):
-    return sorted({(word + lower) // LINE_BYTES for word, lower, _ in beat_lanes(addr, length, size, kind)})
 
 
 def legal(addr, length, size, kind):
@@ -292,6 +255,7 @@ class BypassScoreboard(Scoreboard):
         def monitor(address, length, size, burst, cycle):
             line = address >> 6
             if self.bypass.claim_read(line, cycle):
+                self.reads[bank] += 1
                 end = address + (length + 1) * (1 << size) - 1
                 self.checker.check(end >> 6 == line and line_bank(line) == bank,
                                    f"mem{bank} bypass read addr {address:#x} len {length + 1} size {1 << size} "
@@ -315,6 +279,7 @@ class BypassScoreboard(Scoreboard):
                 if burst != FIXED:
                     current += 1 << size
             if self.bypass.claim_write(line, written, cycle):
+                self.writes[bank] += 1
                 self.checker.check(all(byte >> 6 == line for byte in written) and line_bank(line) == bank,
                                    f"mem{bank} bypass write addr {address:#x} leaves its line or bank", cycle)
                 return
@@ -333,6 +298,7 @@ class BypassBench(Bench):
         self.master = None
         self.windows = {}               # window index -> (base, limit), active nc windows of the model
         self.image = {}                 # line -> bytearray, the expected memory of bypass lines
+        self.image_history = {}         # line -> every value that the image has had, for victim and clean writes
         self.aw_order = deque()
         self.w_order = deque()
         self.ar_order = deque()
@@ -369,6 +335,7 @@ class BypassBench(Bench):
     def resync_image(self):
         for line in self.image:
             self.image[line] = bytearray(self.mems[line_bank(line)].read_line(line).to_bytes(LINE_BYTES, "little"))
+            self.image_history[line] = [int.from_bytes(self.image[line], "little")]
 
     # MEMORY IMAGE
     def fill(self, base, size, rng=None):
@@ -378,11 +345,13 @@ class BypassBench(Bench):
             value = rng.getrandbits(8 * LINE_BYTES)
             self.mems[line_bank(line)].write_line(line, value)
             self.image[line] = bytearray(value.to_bytes(LINE_BYTES, "little"))
+            self.image_history[line] = [value]
 
     def image_byte(self, address):
         line = address // LINE_BYTES
         if line not in self.image:
             self.image[line] = bytearray(self.mems[line_bank(line)].read_line(line).to_bytes(LINE_BYTES, "little"))
+            self.image_history[line] = [int.from_bytes(self.image[line], "little")]
         return self.image[line][address % LINE_BYTES]
 
     def image_line(self, line):
@@ -393,6 +362,8 @@ class BypassBench(Bench):
         for address, value in written.items():
             self.image_byte(address)
             self.image[address // LINE_BYTES][address % LINE_BYTES] = value
+        for line in {address // LINE_BYTES for address in written}:
+            self.image_history[line].append(int.from_bytes(self.image[line], "little"))
 
     def check_image(self, lines=None):
         bad = []
@@ -517,7 +488,7 @@ class BypassBench(Bench):
                     return
 
     # PORT MONITOR
-    def bypass_aw(self, cycle):
+    def bypass_aw(self, cycle, *address):
         if not self.aw_order:
             self.checker.error("AW taken with no burst sent", cycle)
             return
@@ -555,7 +526,7 @@ class BypassBench(Bench):
         elif resp == DECERR:
             self.byp_stats["decerr"] += 1
 
-    def bypass_ar(self, cycle):
+    def bypass_ar(self, cycle, *address):
         if not self.ar_order:
             self.checker.error("AR taken with no burst sent", cycle)
             return
@@ -593,7 +564,11 @@ class BypassBench(Bench):
         candidates = [burst for burst in self.write_open
                       if line in burst.lines and self.expected_resp(burst) != DECERR]
         if not candidates:
-            return False
+            if not self.llc_ways:
+                return False
+            # the slice writes a bypass line back whole, as a victim or by a clean, with a value it has had
+            value = sum(byte << (8 * (address % LINE_BYTES)) for address, byte in written.items())
+            return len(written) == LINE_BYTES and value in self.image_history.get(line, ())
         allowed = {}
         for burst in candidates:
             for address, value in burst.written().items():

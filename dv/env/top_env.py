@@ -73,7 +73,9 @@ class TopScoreboard(uvm_scoreboard):
         self.memory_write[bank](burst.address, burst.length, burst.size, burst.burst, burst.beats, burst.cycle)
 
     def on_bypass(self, transfer):
-        getattr(self.bench, f"bypass_{transfer.channel}")(transfer.cycle, *transfer.fields)
+        self.scoreboard.bypass_transfer(transfer.channel, transfer.cycle, transfer.fields)
+        if isinstance(self.bench, BypassBench):
+            getattr(self.bench, f"bypass_{transfer.channel}")(transfer.cycle, *transfer.fields)
 
 
 class TopEnv(uvm_env):
@@ -105,10 +107,9 @@ class TopEnv(uvm_env):
         for component in self.channels + self.memory + self.cores + [self.reference, self.scoreboard]:
             component.attach(bench)
         bench.drivers = [agent.driver for agent in self.channels]
-        bench.monitors = [agent.monitor for agent in self.channels + self.memory]
-        if isinstance(bench, BypassBench):
-            self.bypass.attach(bench)
-            bench.monitors.append(self.bypass.monitor)
+        # the bypass port is watched on every bench, since a test may drive it with a master of its own
+        self.bypass.attach(bench)
+        bench.monitors = [agent.monitor for agent in self.channels + self.memory] + [self.bypass.monitor]
         await bench.start()
         return bench
 
@@ -127,9 +128,20 @@ class TopTest(uvm_test):
         self.raise_objection()
         try:
             await self.body(self.dut)
+            await self.resolve_build()
         except Exception as failure:
             self.failure = failure
         self.drop_objection()
+
+    async def resolve_build(self):
+        """Some findings are errors only on a node with the slice, or only on one without it, so a test that
+        never read RWZ_BUILD has it read here before it passes."""
+        bench = self.env.bench
+        if bench is None or not bench.model.unresolved() or bench.in_reset:
+            return
+        await bench.firmware_driver().build()
+        bench.set_llc_ways(bench.firmware_driver().llc_ways)
+        bench.checker.raise_if_failed()
 
 
 def current_env():

@@ -84,6 +84,42 @@ def reads(bench, address, since=0):
     return [cycle for cycle, bank, line in bench.ar_starts if line == address and cycle >= since]
 
 
+def quiet_firmware(bench):
+    """The test's firmware driver, or else one opened without the bench, so that a test that expects no
+    interrupt still checks that node_irq stays low."""
+    return bench.firmware or bench.env.firmware.driver or open_firmware()
+
+
+async def filled_line_reads(bench):
+    """Memory reads expected for a line that an earlier miss filled into the slice and that no other line of its
+    set can have displaced: none on a node with the slice, one on a node without it."""
+    return 0 if await quiet_firmware(bench).has_llc() else 1
+
+
+async def allocation_off(bench):
+    """Sets RWZ_LLC_CTRL.ALLOC_DIS on a node with the slice, so that misses and WriteBacks reach the memory
+    port. Returns whether the node has the slice."""
+    return await set_allocation(bench, disabled=True)
+
+
+async def allocation_on(bench):
+    """Clears RWZ_LLC_CTRL.ALLOC_DIS on a node with the slice. Returns whether the node has the slice."""
+    return await set_allocation(bench, disabled=False)
+
+
+async def set_allocation(bench, disabled):
+    firmware = quiet_firmware(bench)
+    if not await firmware.has_llc():
+        return False
+    await firmware.llc_alloc_dis(disabled)
+    if firmware.model is not bench.model:
+        bench.model.llc.set_alloc_dis(disabled)
+
+    # the bit applies to requests whose REQ transfer comes two or more cycles after the write
+    await bench.cycles(3)
+    return True
+
+
 def expect(condition, text):
     assert condition, text
 

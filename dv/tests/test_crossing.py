@@ -1,6 +1,6 @@
 import cocotb
 
-from common import describe, expect, line, snoops, start, top_test
+from common import allocation_off, describe, expect, line, snoops, start, top_test
 from env.channels import (
     REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, RSP_NAMES,
     SRSP_NO_COPY, SRSP_RELEASE_PENDING, make_line,
@@ -17,11 +17,14 @@ def answers(bench, core, address):
             if kind == "srsp" and c == core and answer["line"] == address]
 
 
-async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, requester=2):
+async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, requester=2, release_first=False):
     """Owner holds the line dirty, requester's snoop waits at the owner's port, then the owner writes back.
 
     The owner's SNP port opens snoop_offset cycles after the WriteBack is queued and RelComp is held for
     relcomp_hold cycles after that, which sets the order of RelComp and the snoop at the owner.
+
+    With release_first set, a busy bank may look the request up after the WriteBack. The owner is then never
+    snooped and the request misses, so it gets DataE. The third value returned says whether the owner was snooped.
     """
     value = bench.random.getrandbits(512)
     await owned_dirty(bench, owner, address, value)
@@ -36,10 +39,12 @@ async def crossing(bench, address, opcode, snoop_offset, relcomp_hold, owner=1, 
     await bench.cycles(relcomp_hold)
     owner_l1.rsp_block = False
     await bench.wait_done([record, release])
-    expected = RSP_DATA_S if opcode == REQ_READ_SHARED else RSP_DATA_E
-    expect(record.rsp_opcode == expected, f"{record} got {RSP_NAMES.get(record.rsp_opcode)}")
+    crossed = bool(bench.snoops_to(owner, record.accepted, address))
+    expected = RSP_DATA_S if opcode == REQ_READ_SHARED and (crossed or not release_first) else RSP_DATA_E
+    expect(record.rsp_opcode == expected, f"{record} got {RSP_NAMES.get(record.rsp_opcode)}, expected "
+           f"{RSP_NAMES.get(expected)} with the owner {'snooped' if crossed else 'not snooped'}")
     expect(record.data == value, f"{record} did not get the written-back data")
-    return record, release
+    return record, release, crossed
 
 
 @cocotb.test()
@@ -133,9 +138,14 @@ async def test_clean_unique_losing_copy(dut):
 async def test_dr9_read_queue_collision(dut):
     """A read left by an owner's crossing release meets a miss whose read leaves at its lookup."""
     bench = await start(dut)
+    # a line held in the slice would serve the crossing read with no AR, so allocation is disabled
+    await allocation_off(bench)
     index = 0
-    # the crossing read waits for the WriteBack's B, so it leaves about 80 cycles after the owner's answer
-    for offset in range(72, 83):
+    gaps = []
+
+    # The crossing read waits for the WriteBack's B, so it leaves about 80 cycles after the owner's answer. The
+    # offsets run from well before to well after the cycle where both reads reach the read queue together.
+    for offset in range(72, 92):
         owned = line(0, 0x300 + index, 0x30)
         miss = line(0, 0x340 + index, 0x30)
         index += 1
@@ -155,4 +165,9 @@ async def test_dr9_read_queue_collision(dut):
             expect(len(found) == 1, f"{len(found)} reads of line {address:#x} at offset {offset}, expected 1")
             starts += found[:1]
         bench.log.info("offset %d: crossing read AR at %d, miss read AR at %d", offset, *starts)
+        if len(starts) == 2:
+            gaps.append(starts[0] - starts[1])
+    expect(any(gap > 0 for gap in gaps) and any(gap < 0 for gap in gaps),
+           f"the crossing read always left on the same side of the miss's read (AR gaps {gaps}), so the two never "
+           "met at the read queue")
     await bench.finish()

@@ -1,6 +1,6 @@
 import cocotb
 
-from common import expect, start, top_test, watchdog
+from common import allocation_off, expect, start, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.channels import (
     NUM_CORES, REL_WRITE_BACK, REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, SRSP_DATA_SHARED, make_line,
@@ -9,6 +9,7 @@ from env.channels import (
 LINES_PER_CORE = 6
 SLOW_MEMORY = 400       # cycles from AR to R and from the last W beat to B
 WRITE_IDS = 64          # six-bit AXI IDs, one per writeback buffer slot
+WRITER_IDS = 62         # the two other slots are kept for the slice's victims and maintenance writes
 STUCK_MEMORY = 1000     # long enough that every tracker entry of bank 0 waits on a read
 ANSWER_DELAY = 300
 SUNK_CYCLES = 40
@@ -25,6 +26,9 @@ async def test_writeback_buffer_full(dut):
     every = [address for lines in owned.values() for address in lines]
     bench = await start(dut, lines=every, latency=SLOW_MEMORY, rsp_ready=1.0, stall_start=0.0)
     await bench.cycles(INIT_WALK_CYCLES + 20)
+
+    # WriteBacks that hit or allocate stay in the slice, so allocation is disabled to send them to memory
+    await allocation_off(bench)
 
     records = [bench.request(core, REQ_READ_UNIQUE, address) for core, lines in owned.items() for address in lines]
     await bench.wait_done(records, 8000)
@@ -57,8 +61,8 @@ async def test_writeback_buffer_full(dut):
     bench.log.info("%d WriteBacks from cycle %d, last RelComp at %d, peak of %d writes open at cycle %d",
                    len(releases), start_cycle, last_relcomp, peak["open"], peak["cycle"])
     expect(peak["open"] <= WRITE_IDS, f"{peak['open']} writes open on mem0, more than its {WRITE_IDS} IDs")
-    expect(peak["open"] == WRITE_IDS, f"at most {peak['open']} writes were open on mem0, so the writeback buffer "
-                                      "never filled and the case was not reached")
+    expect(peak["open"] >= WRITER_IDS, f"at most {peak['open']} writes were open on mem0, so the writeback buffer "
+                                       "never filled and the case was not reached")
     expect(last_relcomp - start_cycle > SLOW_MEMORY, "every RelComp came before the first B, so no release waited "
                                                      "for a slot")
 

@@ -65,7 +65,16 @@ module rwz_llc_data
   typedef struct packed {
     set_idx_t     set;
     llc_way_idx_t way;
+    tag_t         tag;
   } place_t;
+
+  function automatic llc_op_e join_op_kind(input llc_join_e kind);
+    case (kind)
+      LLC_JOIN_WRITE: join_op_kind = LLC_OP_WRITE;
+      LLC_JOIN_MERGE: join_op_kind = LLC_OP_MERGE;
+      default:        join_op_kind = LLC_OP_HIT_READ;
+    endcase
+  endfunction
 
   // ENTRY PLACES
   logic join_valid_q;
@@ -133,7 +142,8 @@ module rwz_llc_data
       if (pipe_llc_hold_valid_s3[port]) begin
         place_q[pipe_llc_hold_s3[port].entry] <= '{
             set: pipe_llc_hold_s3[port].set,
-            way: pipe_llc_hold_s3[port].way
+            way: pipe_llc_hold_s3[port].way,
+            tag: pipe_llc_hold_s3[port].tag
         };
       end
     end
@@ -192,8 +202,9 @@ module rwz_llc_data
     assign push_valid[sub][JOIN_PORT] = join_valid_q && (join_place.set[0] == 1'(sub));
     assign push[sub][JOIN_PORT] = '{
             op: '{
-                kind: (join_q.kind == LLC_JOIN_WRITE) ? LLC_OP_WRITE : LLC_OP_HIT_READ,
+                kind: join_op_kind(join_q.kind),
                 line: {join_place.set[SET_W-1:1], join_place.way},
+                tag: join_place.tag,
                 entry: join_q.entry,
                 slot: join_q.slot
             },
@@ -207,6 +218,7 @@ module rwz_llc_data
             op: '{
                 kind: LLC_OP_FILL,
                 line: {fill_place.set[SET_W-1:1], fill_place.way},
+                tag: fill_place.tag,
                 entry: fill_done_entry,
                 slot: '0
             },

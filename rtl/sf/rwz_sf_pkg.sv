@@ -16,18 +16,22 @@ package rwz_sf_pkg;
     sf_entry_t [NUM_WAYS-1:0]   entry;
     sharer_cnt_t [NUM_WAYS-1:0] sharers;
     plru_t                      plru;
+    llc_entry_t [LLC_WAYS-1:0]  llc_entry;
+    llc_plru_t                  llc_plru;
   } set_state_t;
 
   // older write to a set
   typedef struct packed {
-    logic       valid;  // written by an unparked op
+    logic       valid;   // written by an unparked op
+    logic       filter;  // the filter part is a source too, not a piece
     set_idx_t   set;
     set_state_t state;
   } set_write_t;
 
   // next S4 forwarding source
   typedef struct packed {
-    logic     valid;  // not parked, not a piece
+    logic     valid;   // not parked
+    logic     filter;  // not a piece
     logic     lane;
     set_idx_t set;
   } sub_slot_t;
@@ -40,5 +44,13 @@ package rwz_sf_pkg;
     tag_t                tag;
     logic [SF_ECC_W-1:0] syndrome;
   } err_capture_t;
+
+  // lowest erring LLC way per kind
+  typedef struct packed {
+    logic                     valid;
+    llc_way_idx_t             way;
+    tag_t                     tag;
+    logic [LLC_TAG_ECC_W-1:0] syndrome;
+  } llc_err_capture_t;
 
 endpackage

@@ -185,6 +185,20 @@ module rwz_top
   sf_codeword_t                                   reg_pipe_inj_mask;
   logic         [  NUM_BANKS-1:0]                 pipe_reg_inj_done;
 
+  // SLICE
+  logic                                           reg_pipe_llc_alloc_dis;
+  llc_count_t   [  NUM_BANKS-1:0][           1:0] pipe_reg_llc_count_s4;
+  logic         [  NUM_BANKS-1:0][LLC_ERR_SOURCES-1:0] bank_llc_err_valid;
+  llc_err_event_t [NUM_BANKS-1:0][LLC_ERR_SOURCES-1:0] bank_llc_err;
+  logic         [  NUM_BANKS-1:0]                 reg_pipe_llc_inj_arm;
+  llc_tag_codeword_t                              reg_pipe_llc_inj_mask;
+  logic         [  NUM_BANKS-1:0]                 pipe_reg_llc_inj_done;
+  logic         [  NUM_BANKS-1:0]                 reg_llc_inj_arm;
+  llc_codeword_t                                  reg_llc_inj_mask;
+  logic         [  NUM_BANKS-1:0]                 llc_reg_inj_done;
+  logic                                           rcfg_mem_wb_snap;
+  logic         [  NUM_BANKS-1:0]                 mem_rcfg_wb_snap_busy;
+
   // INGRESS TO BANKS
   logic         [  NUM_BANKS-1:0]                 ing_pipe_req_valid;
   ing_req_t     [  NUM_BANKS-1:0]                 ing_pipe_req;
@@ -195,6 +209,7 @@ module rwz_top
   logic         [  NUM_BANKS-1:0]                 ing_mem_wb_valid;
   wb_beat_t     [  NUM_BANKS-1:0]                 ing_mem_wb;
   logic         [  NUM_BANKS-1:0]                 mem_ing_wb_ready;
+  wb_slot_t     [  NUM_BANKS-1:0]                 mem_ing_wb_slot;
   logic         [  NUM_BANKS-1:0]                 ing_snp_srsp_valid;
   ing_srsp_t    [  NUM_BANKS-1:0]                 ing_snp_srsp;
   logic         [  NUM_BANKS-1:0]                 snp_ing_srsp_ready;
@@ -314,7 +329,17 @@ module rwz_top
       .src_reg_err         (src_reg_err),
       .reg_pipe_inj_arm    (reg_pipe_inj_arm),
       .reg_pipe_inj_mask   (reg_pipe_inj_mask),
-      .pipe_reg_inj_done   (pipe_reg_inj_done)
+      .pipe_reg_inj_done   (pipe_reg_inj_done),
+      .reg_pipe_llc_alloc_dis(reg_pipe_llc_alloc_dis),
+      .pipe_reg_llc_count_s4 (pipe_reg_llc_count_s4),
+      .bank_llc_err_valid    (bank_llc_err_valid),
+      .bank_llc_err          (bank_llc_err),
+      .reg_pipe_llc_inj_arm  (reg_pipe_llc_inj_arm),
+      .reg_pipe_llc_inj_mask (reg_pipe_llc_inj_mask),
+      .pipe_reg_llc_inj_done (pipe_reg_llc_inj_done),
+      .reg_llc_inj_arm       (reg_llc_inj_arm),
+      .reg_llc_inj_mask      (reg_llc_inj_mask),
+      .llc_reg_inj_done      (llc_reg_inj_done)
   );
 
   // ERROR SOURCES
@@ -381,7 +406,9 @@ module rwz_top
       .rcfg_byp_hold          (rcfg_byp_hold),
       .byp_rcfg_win_busy      (byp_rcfg_win_busy),
       .rcfg_err_valid         (rcfg_err_valid),
-      .rcfg_err               (rcfg_err)
+      .rcfg_err               (rcfg_err),
+      .rcfg_mem_wb_snap       (rcfg_mem_wb_snap),
+      .mem_rcfg_wb_snap_busy  (mem_rcfg_wb_snap_busy)
   );
 
   rwz_sweep u_sweep (
@@ -426,6 +453,7 @@ module rwz_top
       .ing_mem_wb_valid     (ing_mem_wb_valid),
       .ing_mem_wb           (ing_mem_wb),
       .mem_ing_wb_ready     (mem_ing_wb_ready),
+      .mem_ing_wb_slot      (mem_ing_wb_slot),
       .ing_snp_srsp_valid   (ing_snp_srsp_valid),
       .ing_snp_srsp         (ing_snp_srsp),
       .snp_ing_srsp_ready   (snp_ing_srsp_ready),
@@ -512,6 +540,7 @@ module rwz_top
         .ing_mem_wb_valid         (ing_mem_wb_valid[bank]),
         .ing_mem_wb               (ing_mem_wb[bank]),
         .mem_ing_wb_ready         (mem_ing_wb_ready[bank]),
+        .mem_ing_wb_slot          (mem_ing_wb_slot[bank]),
         .ing_snp_srsp_valid       (ing_snp_srsp_valid[bank]),
         .ing_snp_srsp             (ing_snp_srsp[bank]),
         .snp_ing_srsp_ready       (snp_ing_srsp_ready[bank]),
@@ -534,6 +563,18 @@ module rwz_top
         .reg_pipe_inj_arm         (reg_pipe_inj_arm[bank]),
         .reg_pipe_inj_mask        (reg_pipe_inj_mask),
         .pipe_reg_inj_done        (pipe_reg_inj_done[bank]),
+        .reg_pipe_llc_inj_arm     (reg_pipe_llc_inj_arm[bank]),
+        .reg_pipe_llc_inj_mask    (reg_pipe_llc_inj_mask),
+        .pipe_reg_llc_inj_done    (pipe_reg_llc_inj_done[bank]),
+        .reg_llc_inj_arm          (reg_llc_inj_arm[bank]),
+        .reg_llc_inj_mask         (reg_llc_inj_mask),
+        .llc_reg_inj_done         (llc_reg_inj_done[bank]),
+        .reg_pipe_llc_alloc_dis   (reg_pipe_llc_alloc_dis),
+        .pipe_reg_llc_count_s4    (pipe_reg_llc_count_s4[bank]),
+        .rcfg_mem_wb_snap         (rcfg_mem_wb_snap),
+        .mem_rcfg_wb_snap_busy    (mem_rcfg_wb_snap_busy[bank]),
+        .bank_llc_err_valid       (bank_llc_err_valid[bank]),
+        .bank_llc_err             (bank_llc_err[bank]),
         .trk_byp_wr_go_valid      (trk_byp_wr_go_valid[bank]),
         .trk_byp_wr_go            (trk_byp_wr_go[bank]),
         .byp_mem_wb_valid         (byp_mem_wb_valid[bank]),

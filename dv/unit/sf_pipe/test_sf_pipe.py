@@ -1,15 +1,20 @@
 import os
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, OP_BYP,
+from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, LLC_WAYS, OP_BYP,
                       OP_REL, OP_REQ, OP_SWP, REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE,
-                      REQ_RESERVED, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
-                      Entry, SnoopFilterModel, secded_check, secded_encode, structs)
+                      REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
+                      Entry, LlcEntry, SnoopFilterModel, secded_check, secded_encode, structs)
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "llc_decide"))
+import llc_decide_model as llc  # noqa: E402
 
 BUILD = os.environ.get("RWZ_BUILD", "full")
 SEED_OFFSET = int(os.environ.get("SF_SEED_OFFSET", "0"))
@@ -60,7 +65,23 @@ class Bench:
         self.bi_rate = 0.8
         self.swp_bi_rate = 0.8
         self.ecc_events = []
+        self.llc_events = []
+        self.llc_inj_done = []
+        self.llc_check = False
+        self.llc_expect = {}   # set -> (ways, pLRU) that a lookup accepted now must see in S3
+        self.llc_seen = {}     # cycle of stage A -> [(lane, set, ways, pLRU)]
         self.read_cycles = []
+        self.llc_on = False  # allocation enabled and writeback slots offered
+        self.llc_geo = llc.Geometry(self.cfg.sets, self.cfg.trk_entries)
+        self.llc_sets = {}  # set -> (ways, pLRU) in lookup order
+        self.llc_ahead = {}  # sub-array -> the last lookup's pins and line
+        self.llc_s3 = {}  # cycle -> [(lane, decision)]
+        self.llc_bi_holds = {}  # cycle -> {hold port: BI place expected then}
+        self.wb_free_rate = 1.0
+        self.pool_ready = 3
+        self.wb_free_now = 0
+        self.llc_counts = {"hit": 0, "miss": 0, "dirty_evict": 0, "take": 0, "join": 0,
+                           "hold": 0, "push": 0}
         self.ecc_expected = False
         self.policy_events = []
         self.done_reports = []
@@ -81,7 +102,7 @@ class Bench:
         self.errors.append(text)
 
     # RESET AND INIT
-    async def start(self):
+    async def start(self, during_reset=None):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
         dut.rst_n.value = 0
@@ -91,11 +112,20 @@ class Bench:
                      "ing_pipe_rel", "trk_pipe_replay", "trk_pipe_alloc_entry",
                      "swp_pipe_init_row", "dec_pipe_strict", "swp_pipe_pass_valid",
                      "swp_pipe_pass_row", "swp_pipe_pass_force", "reg_pipe_inj_arm",
-                     "reg_pipe_inj_mask"):
+                     "reg_pipe_inj_mask", "reg_pipe_llc_inj_arm", "reg_pipe_llc_inj_mask",
+                     "trk_pipe_llc_pinned_s3", "trk_pipe_llc_pinned2_s3", "trk_pipe_llc_active_s3",
+                     "trk_pipe_llc_active2_s3", "trk_pipe_bi_entry_s4", "trk_pipe_swp_bi_entry_s4",
+                     "mem_pipe_wb_free", "mem_pipe_wb_slot"):
             getattr(dut, name).value = 0
+        # An idle data unit: the pool always has room and the slice never allocates.
+        dut.llc_pipe_pool_ready.value = 3
+        dut.reg_pipe_llc_alloc_dis.value = 1
         self.drive_masks()
         self.drive_scope()
         for _ in range(4):
+            await RisingEdge(dut.clk)
+        if during_reset is not None:
+            during_reset()
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         await RisingEdge(dut.clk)
@@ -150,6 +180,15 @@ class Bench:
         dut.trk_pipe_hazard_s3.value = int(hazard_now)
         dut.trk_pipe_bi_avail_s3.value = int(bi_now)
         dut.trk_pipe_swp_bi_avail_s3.value = int(swp_bi_now)
+        dut.llc_pipe_pool_ready.value = self.pool_ready
+        dut.reg_pipe_llc_alloc_dis.value = int(not self.llc_on)
+        if self.llc_on:
+            self.wb_free_now = sum(1 << lane for lane in range(2)
+                                   if self.rng.random() < self.wb_free_rate)
+            dut.mem_pipe_wb_free.value = self.wb_free_now
+            dut.mem_pipe_wb_slot.value = self.wb_slot(0) | (self.wb_slot(1) << llc.WB_SLOT_W)
+        dut.trk_pipe_bi_entry_s4.value = self.bi_entry_s4(TRAFFIC)
+        dut.trk_pipe_swp_bi_entry_s4.value = self.bi_entry_s4(SECOND)
         results = []
         for lane, op in self.accepted.get(self.cycle - 3, []):
             if lane == TRAFFIC:
@@ -159,12 +198,14 @@ class Bench:
                 result = self.model.lookup(op, bi_avail=swp_bi_now, scope=dict(self.scope))
             result["op"] = op
             result["lane"] = lane
+            self.llc_decide(lane, op, result)
             results.append(result)
         self.expect_s4[self.cycle + 1] = results
 
         # stage A offers
         if release is not None and self.release is None:
-            self.release = release
+            self.release = dict(release)
+            self.release.setdefault("slot", self.cycle % 64)
             self.release_since = self.cycle
         dut.ing_pipe_rel_valid.value = int(self.release is not None)
         if self.release is not None:
@@ -194,6 +235,7 @@ class Bench:
 
         await ReadOnly()
         self.check_outputs()
+        self.check_llc_s3()
 
         # transfers
         traffic = None
@@ -250,7 +292,8 @@ class Bench:
             self.pass_since = None
         if self.release is not None and int(dut.pipe_ing_rel_ready.value):
             op = dict(kind=OP_REL, core=self.release["core"], id=self.release["id"],
-                      line=self.release["line"], opcode=self.release["opcode"])
+                      line=self.release["line"], opcode=self.release["opcode"],
+                      slot=self.release["slot"])
             self.rel_waits.append(self.cycle - self.release_since)
             self.release = None
             self.counts["rel"] += 1
@@ -266,6 +309,7 @@ class Bench:
             self.lane_pairs += 1
             if subarray(traffic["line"]) == subarray(second["line"]):
                 self.fail(f"both lanes on one sub-array: {traffic} {second}")
+        self.check_pool_take(traffic, second)
         ops = []
         for lane, op in ((TRAFFIC, traffic), (SECOND, second)):
             if op is not None:
@@ -273,6 +317,14 @@ class Bench:
                 op["strict"] = self.strict
                 ops.append((lane, op))
         self.accepted[self.cycle] = ops
+        if self.llc_check:
+            empty = ([LlcEntry()] * LLC_WAYS, 0)
+            seen = []
+            for lane, op in ops:
+                set_index = (op["line"] >> 1) & (self.cfg.sets - 1)
+                ways, plru = self.llc_expect.get(set_index, empty)
+                seen.append((lane, set_index, list(ways), plru))
+            self.llc_seen[self.cycle] = seen
         for lane, op in ops:
             set_index = (op["line"] >> 1) & (self.cfg.sets - 1)
             older = self.last_on_set.get(set_index)
@@ -297,17 +349,32 @@ class Bench:
                 self.fail(f"search {got} for {op}")
         valid = int(dut.pipe_trk_search2_valid_s1.value)
         op = lanes.get(SECOND)
-        want = op is not None and op["kind"] == OP_REL
+        # a sweep pass searches too, with its set and tag zero, for the LLC pins of the set
+        want = op is not None
         if valid != want:
             self.fail(f"second search valid {valid} for {op}")
         elif want:
             got = st["search"].unpack(int(dut.pipe_trk_search2_s1.value))
-            if got["kind"] != OP_REL or got["line"] != op["line"]:
+            if got["kind"] != op["kind"] or got["line"] != op["line"]:
                 self.fail(f"second search {got} for {op}")
+
+    def check_llc_state(self):
+        """Compares the LLC ways and pLRU that each lookup in S3 decides on with its expectation."""
+        cfg = self.cfg
+        for lane, set_index, ways, plru in self.llc_seen.pop(self.cycle - 3, []):
+            word = int(self.dut.g_lane[lane].u_lane.merged_s3.value)
+            got_plru = word & ((1 << 7) - 1)
+            got = [LlcEntry.unpack(cfg, (word >> (7 + w * cfg.llc_entry_w))
+                                   & ((1 << cfg.llc_entry_w) - 1)) for w in range(LLC_WAYS)]
+            if got != ways or got_plru != plru:
+                self.fail(f"lane {lane} set {set_index} S3 LLC state {got} pLRU {got_plru:#x}, "
+                          f"expected {ways} pLRU {plru:#x}")
 
     def check_outputs(self):
         dut, st = self.dut, self.st
         self.check_searches()
+        if self.llc_check:
+            self.check_llc_state()
 
         # S3 read
         read = self.expect_read.pop(self.cycle, None)
@@ -341,6 +408,8 @@ class Bench:
             self.check_update(lane, result, got, relcomp,
                               st["relcomp"].unpack(self.element(dut.pipe_rtr_relcomp_s4, lane,
                                                                 relcomp_w)))
+
+        self.check_llc_s4(results)
 
         second = results.get(SECOND)
         done_valid = int(dut.pipe_swp_done_valid_s4.value)
@@ -379,6 +448,213 @@ class Bench:
                 self.ecc_events.append(event)
         if int(dut.pipe_reg_inj_done.value):
             self.inj_done.append((self.cycle, traffic))
+
+        # LLC tag errors likewise
+        valid = int(dut.pipe_llc_err_valid.value)
+        llc_err_w = st["llc_err"].width
+        for index in range(4):
+            if valid >> index & 1:
+                event = st["llc_err"].unpack(self.element(dut.pipe_llc_err, index, llc_err_w))
+                event["index"] = index
+                event["cycle"] = self.cycle
+                self.llc_events.append(event)
+        if int(dut.pipe_reg_llc_inj_done.value):
+            self.llc_inj_done.append(self.cycle)
+
+    # LLC DECISIONS
+    def wb_slot(self, lane):
+        return (2 * self.cycle + lane) % 64
+
+    def bi_entry_s4(self, lane):
+        """Entry that the bench's tracker names for a BI born in S4 of this cycle."""
+        return (5 * self.cycle + 7 * lane + 3) % (1 << self.llc_geo.trk_w)
+
+    def llc_decide(self, lane, op, result):
+        """The slice's decision of a lookup in S3, from the outcome tables, on the set as the
+        lookups ahead of it left it. The bench's tracker pins nothing, so the only pins are those
+        of the op directly ahead on the sub-array, which the pipeline adds itself."""
+        cfg, geo = self.cfg, self.llc_geo
+        update = result["update"]
+        set_index = (op["line"] >> 1) & (cfg.sets - 1)
+        sub = set_index & 1
+        kind = op["kind"]
+        if kind == OP_REQ:
+            if update.get("rsp_opcode") == RSP_COMP_E:
+                cls = llc.CLS_COMP
+            elif update.get("owner_snooped"):
+                cls = llc.CLS_OWNER
+            else:
+                cls = llc.CLS_READ
+        elif kind == OP_BYP:
+            cls = llc.CLS_BYP_WRITE if op.get("byp_write") else llc.CLS_BYP_READ
+        elif kind == OP_REL:
+            cls = llc.CLS_WRITEBACK if op["opcode"] == 0 else llc.CLS_EVICT
+        else:
+            cls = llc.CLS_MAINT if self.scope.get("llc") else llc.CLS_NONE
+        stands = not update.get("park")
+        bi_line = update.get("bi_line", 0) if update.get("bi_valid") and stands else None
+
+        pinned, active = 0, 0
+        ahead = self.llc_ahead.get(sub)
+        if ahead and ahead["cycle"] == self.cycle - 1 and ahead["set"] == set_index:
+            pinned = ahead["pins"]
+            active = int(ahead["line"] == op["line"] or ahead["bi_line"] == op["line"])
+
+        ways, plru = self.llc_sets.get(set_index, ([llc.Way() for _ in range(llc.WAYS)], 0))
+        lookup = llc.Lookup(
+            valid=int(stands), cls=cls, entry=op.get("entry", 0), line=op["line"],
+            slot=op.get("slot", 0), clean_only=self.scope.get("clean_only", 0),
+            base=self.scope.get("base", 0), limit=self.scope.get("limit", 0),
+            bi_valid=int(bi_line is not None),
+            bi_tag=(bi_line or 0) >> (cfg.set_w + 1), bi_entry=0, ways=ways, plru=plru,
+            pinned=pinned, line_active=active, alloc_dis=int(not self.llc_on),
+            wb_free=(self.wb_free_now >> lane) & 1, wb_slot=self.wb_slot(lane))
+        out = llc.decide(geo, lookup)
+        if stands:
+            self.llc_sets[set_index] = (out["ways"], out["plru"])
+        pins = 0
+        if out["update"]["pin"]:
+            pins |= 1 << out["update"]["way"]
+        if out["update"]["bi_pin"]:
+            pins |= 1 << out["update"]["bi_way"]
+        activates = stands and kind in (OP_REQ, OP_BYP)
+        self.llc_ahead[sub] = dict(cycle=self.cycle, set=set_index, pins=pins if stands else 0,
+                                   line=op["line"] if activates else None, bi_line=bi_line)
+
+        # a request read that hits leaves no memory read, a bypass read that hits is flagged
+        if lane == TRAFFIC and out["read_hit"]:
+            if kind == OP_REQ:
+                self.expect_read[self.cycle] = None
+                update["mem_read_s3"] = 0
+            elif self.expect_read.get(self.cycle):
+                self.expect_read[self.cycle]["llc_hit"] = 1
+        if cls == llc.CLS_MAINT:
+            result["done"]["revisit"] = out["revisit"]
+        result["llc"] = out
+        self.llc_s3.setdefault(self.cycle, []).append((lane, out))
+
+    def check_llc_s3(self):
+        dut, geo = self.dut, self.llc_geo
+        hold_w = geo.trk_w + geo.set_w + llc.WAY_W + geo.tag_w + 1
+        slot_line_w = llc.WB_SLOT_W + llc.LINE_ADDR_W
+        # A BI's place leaves from S4, a cycle after its decision, with the entry that the tracker
+        # names there.
+        want_holds = self.llc_bi_holds.pop(self.cycle, {})
+        for port, hold in want_holds.items():
+            hold["entry"] = self.bi_entry_s4(port - 1)
+        want_take, want_join = {}, {}
+        for lane, out in self.llc_s3.pop(self.cycle, []):
+            if out["hold"] is not None:
+                want_holds[0] = out["hold"]
+            if out["bi_hold"] is not None:
+                self.llc_bi_holds.setdefault(self.cycle + 1, {})[1 + lane] = dict(out["bi_hold"])
+            if out["take"] is not None:
+                want_take[lane] = out["take"]
+            if out["join"] is not None:
+                want_join[lane] = out["join"]
+        hold_valid = int(dut.pipe_llc_hold_valid_s3.value)
+        for port in range(3):
+            want = want_holds.get(port)
+            if (hold_valid >> port & 1) != (want is not None):
+                self.fail(f"LLC hold {port} valid {hold_valid >> port & 1}, expected {want}")
+            elif want is not None:
+                self.llc_counts["hold"] += 1
+                word = self.element(dut.pipe_llc_hold_s3, port, hold_w)
+                got = dict(entry=word >> (hold_w - geo.trk_w),
+                           set=(word >> (geo.tag_w + llc.WAY_W + 1)) & ((1 << geo.set_w) - 1),
+                           way=(word >> (geo.tag_w + 1)) & 7,
+                           tag=(word >> 1) & ((1 << geo.tag_w) - 1), fill=word & 1)
+                if got != want:
+                    self.fail(f"LLC hold {port} {got}, expected {want}")
+        for name, valid_port, port, wants in (
+                ("take", "pipe_mem_wb_take_valid_s3", "pipe_mem_wb_take_s3", want_take),
+                ("join", "pipe_mem_wb_join_valid_s3", "pipe_mem_wb_join_s3", want_join)):
+            valid = int(getattr(dut, valid_port).value)
+            for lane in range(2):
+                want = wants.get(lane)
+                if (valid >> lane & 1) != (want is not None):
+                    self.fail(f"LLC {name} {lane} valid {valid >> lane & 1}, expected {want}")
+                elif want is not None:
+                    self.llc_counts[name] += 1
+                    word = self.element(getattr(dut, port), lane, slot_line_w)
+                    got = dict(slot=word >> llc.LINE_ADDR_W,
+                               line=word & ((1 << llc.LINE_ADDR_W) - 1))
+                    if got != want:
+                        self.fail(f"LLC {name} {lane} {got}, expected {want}")
+
+    def pool_places(self, op):
+        if op is None:
+            return 0
+        if op["kind"] in (OP_REQ, OP_BYP):
+            return 1
+        if op["kind"] == OP_REL:
+            return 2 if op["opcode"] == 0 else 0
+        return 1 if self.scope.get("llc") else 0
+
+    def check_pool_take(self, traffic, second):
+        want = [0, 0]
+        for op in (traffic, second):
+            if op is not None:
+                want[subarray(op["line"])] += self.pool_places(op)
+        take = int(self.dut.pipe_llc_pool_take_a.value)
+        got = [take & 3, take >> 2 & 3]
+        if got != want:
+            self.fail(f"pool take {got}, expected {want} for {traffic} {second}")
+
+    def check_llc_s4(self, results):
+        """Pool give-back, data ops in order, the LLC part of each update and the counts."""
+        dut, geo = self.dut, self.llc_geo
+        op_w = 3 + geo.row_w + llc.WAY_W + geo.tag_w + geo.trk_w + llc.WB_SLOT_W
+        update_w = 13
+        give = int(dut.pipe_llc_pool_give_s4.value)
+        push_valid = int(dut.pipe_llc_push_valid_s4.value)
+        want_give, want_push = [0, 0], [[], []]
+        for lane, result in results.items():
+            sub = subarray(result["op"]["line"])
+            want_give[sub] = self.pool_places(result["op"])
+            out = result.get("llc")
+            if out is not None:
+                want_push[sub] = out["pushes"]
+        for sub in range(2):
+            if (give >> (2 * sub) & 3) != want_give[sub]:
+                self.fail(f"pool give {sub} {give >> (2 * sub) & 3}, expected {want_give[sub]}")
+            got = []
+            for port in range(2):
+                if push_valid >> (2 * sub + port) & 1:
+                    word = self.element(dut.pipe_llc_push_s4, 2 * sub + port, op_w)
+                    got.append(dict(kind=word >> (op_w - 3),
+                                    line=(word >> (geo.tag_w + geo.trk_w + llc.WB_SLOT_W))
+                                    & ((1 << (geo.row_w + llc.WAY_W)) - 1),
+                                    tag=(word >> (geo.trk_w + llc.WB_SLOT_W)) & ((1 << geo.tag_w) - 1),
+                                    entry=(word >> llc.WB_SLOT_W) & ((1 << geo.trk_w) - 1),
+                                    slot=word & ((1 << llc.WB_SLOT_W) - 1)))
+            want = want_push[sub]
+            self.llc_counts["push"] += len(got)
+            if len(got) != len(want) or any(
+                    any(have[k] != v for k, v in exp.items()) for have, exp in zip(got, want)):
+                self.fail(f"LLC pushes {sub} {got}, expected {want}")
+        counts = int(dut.pipe_reg_llc_count_s4.value)
+        for lane in range(2):
+            result = results.get(lane)
+            out = result.get("llc") if result is not None else None
+            want = out["count"] if out is not None else {"hit": 0, "miss": 0, "dirty_evict": 0}
+            word = counts >> (3 * lane) & 7
+            got = {"hit": word >> 2, "miss": word >> 1 & 1, "dirty_evict": word & 1}
+            if got != want:
+                self.fail(f"LLC count {lane} {got}, expected {want}")
+            for name, value in got.items():
+                self.llc_counts[name] += value
+            if out is None:
+                continue
+            word = self.element(dut.pipe_trk_update_s4 if lane == TRAFFIC
+                                else dut.pipe_trk_update2_s4, 0, update_w)
+            got = dict(hit=word >> 12, way=word >> 9 & 7, read_hit=word >> 8 & 1,
+                       pin=word >> 7 & 1, fill=word >> 6 & 1, later=word >> 5 & 1,
+                       bi_pin=word >> 4 & 1, bi_way=word >> 1 & 7, rel_keep=word & 1)
+            for name, value in out["update"].items():
+                if got[name] != value:
+                    self.fail(f"lane {lane} update.llc.{name} {got[name]}, expected {value} "
+                              f"for {OP_NAMES[result['op']['kind']]} {result['op']}")
 
     def check_update(self, lane, result, got, relcomp, comp):
         want = result["update"]
@@ -492,6 +768,8 @@ class Bench:
                            f"{max(self.pass_waits, default=0)}")
         if not self.ecc_expected and self.ecc_events:
             self.fail(f"unexpected ECC events {self.ecc_events}")
+        if not self.ecc_expected and self.llc_events:
+            self.fail(f"unexpected LLC tag errors {self.llc_events}")
         if max(self.rel_waits, default=0) > REL_WAIT_MAX:
             self.fail(f"a release waited {max(self.rel_waits)} cycles")
         if max(self.pass_waits, default=0) > PASS_WAIT_MAX:
@@ -1086,3 +1364,449 @@ async def test_lane_capacity(dut):
     bench.dut._log.info(f"requests {requests:.3f} and releases {releases:.3f} per cycle")
     assert requests >= 0.7 and releases >= 0.4, (requests, releases)
     bench.finish()
+
+
+# LLC TAGS
+def ram_row_read(ram, width, row):
+    if hasattr(ram, "g_macro"):
+        word, cols = 0, (width + 63) // 64
+        for col in reversed(range(cols)):
+            macro = ram.g_macro.g_row[row >> 7].g_col[col].u_macro
+            word = (word << 64) | int(macro.mem_q[row & 127].value)
+        return word & ((1 << width) - 1)
+    return int(ram.g_flops.mem_q[row].value)
+
+
+def ram_row_write(ram, width, row, word):
+    if hasattr(ram, "g_macro"):
+        for col in range((width + 63) // 64):
+            macro = ram.g_macro.g_row[row >> 7].g_col[col].u_macro
+            macro.mem_q[row & 127].value = (word >> (64 * col)) & ((1 << 64) - 1)
+    else:
+        ram.g_flops.mem_q[row].value = word
+
+
+def llc_array(dut, sub):
+    return dut.g_llc_tags[sub].u_llc_tag_array
+
+
+def llc_row_read(dut, cfg, sub, row):
+    return ram_row_read(llc_array(dut, sub).u_tag_ram, LLC_WAYS * cfg.llc_codeword_w, row)
+
+
+def llc_row_write(dut, cfg, sub, row, word):
+    ram_row_write(llc_array(dut, sub).u_tag_ram, LLC_WAYS * cfg.llc_codeword_w, row, word)
+
+
+def llc_plru_read(dut, sub, row):
+    return ram_row_read(llc_array(dut, sub).u_plru_ram, 7, row)
+
+
+def llc_plru_write(dut, sub, row, plru):
+    ram_row_write(llc_array(dut, sub).u_plru_ram, 7, row, plru)
+
+
+def llc_codeword(cfg, entry):
+    return secded_encode(entry.pack(cfg), cfg.llc_entry_w)
+
+
+def llc_codeword_of(cfg, word, way):
+    return (word >> (way * cfg.llc_codeword_w)) & ((1 << cfg.llc_codeword_w) - 1)
+
+
+def llc_ways(bench, count):
+    """Random distinct lines for the first count ways, the rest invalid."""
+    tags = bench.rng.sample(range(1 << bench.cfg.tag_w), count)
+    ways = [LlcEntry(True, bool(bench.rng.randrange(2)), tag) for tag in tags]
+    return ways + [LlcEntry()] * (LLC_WAYS - count)
+
+
+def llc_preload(bench, set_index, ways, plru, flips=None):
+    """Writes a set's LLC row through the back door, with the given bits flipped per way. Returns
+    the codewords as written."""
+    cfg = bench.cfg
+    sub, row = set_index & 1, set_index >> 1
+    codewords = [llc_codeword(cfg, entry) ^ (flips or {}).get(way, 0)
+                 for way, entry in enumerate(ways)]
+    word = 0
+    for codeword in reversed(codewords):
+        word = (word << cfg.llc_codeword_w) | codeword
+    llc_row_write(bench.dut, cfg, sub, row, word)
+    llc_plru_write(bench.dut, sub, row, plru)
+    return codewords
+
+
+@cocotb.test()
+async def test_llc_init_invalid(dut):
+    """The init walk leaves every LLC tag invalid and every LLC pLRU clear, whatever the RAMs
+    held."""
+    bench = Bench(dut, seed=40)
+    cfg = bench.cfg
+    width = LLC_WAYS * cfg.llc_codeword_w
+
+    def scramble():
+        for sub in range(2):
+            for row in range(cfg.rows):
+                llc_row_write(dut, cfg, sub, row, bench.rng.getrandbits(width))
+                llc_plru_write(dut, sub, row, bench.rng.getrandbits(7))
+
+    await bench.start(during_reset=scramble)
+    await bench.drain(2)
+    for sub in range(2):
+        for row in range(cfg.rows):
+            assert llc_row_read(dut, cfg, sub, row) == 0, (sub, row)
+            assert llc_plru_read(dut, sub, row) == 0, (sub, row)
+
+    # every kind of lookup then finds empty sets with good check bits
+    bench.llc_check = True
+    tags = list(range(12))
+    await bench.random_traffic(800, sets=pick_sets(cfg, 6), tags=tags, pass_rate=0.2,
+                               byp_rate=0.2)
+    assert bench.counts["pass"] and bench.counts["byp"], bench.counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_tag_corrected(dut):
+    """Single-bit LLC tag errors are corrected, scrubbed and reported by requests, releases in the
+    second lane and bypass pieces, with the count and the lowest way."""
+    bench = Bench(dut, seed=41)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
+    cfg = bench.cfg
+    cores = cfg.cores
+    bench.llc_check = True
+    set_index, other = 6 % cfg.sets, 7 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    ways = llc_ways(bench, 7)
+    plru = 0x5a
+    bench.llc_expect[set_index] = (ways, plru)
+
+    cases = [
+        ("request", {2: 1 << 4, 5: 1 << (cfg.llc_entry_w + 2)}, 0),
+        ("release", {6: 1 << (cfg.llc_entry_w - 1)}, 2),
+        ("piece", {0: 1 << (cfg.llc_codeword_w - 1), 3: 1}, 0),
+    ]
+    for kind, flips, index in cases:
+        clean = [llc_codeword(cfg, entry) for entry in ways]
+        flipped = llc_preload(bench, set_index, ways, plru, flips)
+        filter_before = tag_row_read(dut, cfg, sub, row)
+        first = len(bench.llc_events)
+        if kind == "request":
+            await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
+                                          line=cfg.line(200, set_index)))
+        elif kind == "release":
+            await bench.tick(request=dict(core=2 % cores, opcode=REQ_READ_SHARED, id=1,
+                                          line=cfg.line(201, other)),
+                             release=dict(core=3 % cores, opcode=1, id=0,
+                                          line=cfg.line(202, set_index)))
+        else:
+            await bench.tick(request=dict(byp=1, byp_write=0, piece=3, core=0, opcode=0, id=0,
+                                          line=cfg.line(203, set_index)))
+        await bench.drain()
+        events = bench.llc_events[first:]
+        lowest = min(flips)
+        want = dict(index=index, cls=0, count=len(flips), bank=0, way=lowest, word=0,
+                    line=cfg.line(ways[lowest].tag, set_index),
+                    syndrome=secded_check(flipped[lowest], cfg.llc_entry_w)[2])
+        assert len(events) == 1, (kind, events)
+        assert {k: events[0][k] for k in want} == want, (kind, events[0], want)
+        word = llc_row_read(dut, cfg, sub, row)
+        assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == clean, kind
+        assert llc_plru_read(dut, sub, row) == plru, kind
+        if kind == "piece":
+            assert tag_row_read(dut, cfg, sub, row) == filter_before
+
+    # an LLC and a filter error of one lookup are reported in the same cycle
+    llc_preload(bench, set_index, ways, plru, {1: 1 << 9})
+    tag_row_write(dut, cfg, sub, row, tag_row_read(dut, cfg, sub, row) ^ (1 << 3))
+    first_llc, first_filter = len(bench.llc_events), len(bench.ecc_events)
+    await bench.tick(request=dict(core=4 % cores, opcode=REQ_READ_SHARED, id=2,
+                                  line=cfg.line(204, set_index)))
+    await bench.drain()
+    llc_events, filter_events = bench.llc_events[first_llc:], bench.ecc_events[first_filter:]
+    assert len(llc_events) == 1 and len(filter_events) == 1, (llc_events, filter_events)
+    assert llc_events[0]["cycle"] == filter_events[0]["cycle"], (llc_events, filter_events)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_tag_uncorrectable(dut):
+    """Double-bit LLC tag errors drop their ways, which the lookup writes invalid. A parked lookup
+    reports and writes nothing. A sweep pass reports in the second lane."""
+    bench = Bench(dut, seed=42)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
+    cfg = bench.cfg
+    cores = cfg.cores
+    bench.llc_check = True
+    set_index = 12 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    ways = llc_ways(bench, 8)
+    plru = 0x33
+    clean = llc_preload(bench, set_index, ways, plru)
+    flips = {1: 3 << 5, 4: 1 << 7, 6: (1 << 2) | (1 << (cfg.llc_entry_w + 1))}
+    flipped = llc_preload(bench, set_index, ways, plru, flips)
+    kept = [LlcEntry() if way in (1, 6) else entry for way, entry in enumerate(ways)]
+    bench.llc_expect[set_index] = (kept, plru)
+    line = cfg.line(300, set_index)
+
+    # parked: the lookup sees the dropped ways but changes and reports nothing
+    bench.hazard_rate = 1.0
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0, line=line))
+    await bench.drain()
+    bench.hazard_rate = 0.0
+    assert bench.s4_results[-1]["update"]["park"]
+    assert not bench.llc_events, bench.llc_events
+    word = llc_row_read(dut, cfg, sub, row)
+    assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == flipped
+
+    # the replay stands: one report of each kind in the same cycle
+    await bench.tick(replay=bench.parked[0])
+    await bench.drain()
+    events = sorted(bench.llc_events, key=lambda e: e["index"])
+    assert [e["index"] for e in events] == [0, 1], events
+    corrected, uncorrected = events
+    assert corrected["cycle"] == uncorrected["cycle"], events
+    assert (corrected["cls"], corrected["count"], corrected["way"]) == (0, 1, 4), corrected
+    assert corrected["line"] == cfg.line(ways[4].tag, set_index), corrected
+    assert corrected["syndrome"] == secded_check(flipped[4], cfg.llc_entry_w)[2], corrected
+    assert (uncorrected["cls"], uncorrected["count"], uncorrected["way"]) == (1, 2, 1), uncorrected
+    assert uncorrected["line"] & ((1 << (cfg.set_w + 1)) - 1) == set_index << 1, uncorrected
+    assert uncorrected["syndrome"] == secded_check(flipped[1], cfg.llc_entry_w)[2], uncorrected
+    word = llc_row_read(dut, cfg, sub, row)
+    want = [0 if way in (1, 6) else clean[way] for way in range(LLC_WAYS)]
+    assert [llc_codeword_of(cfg, word, w) for w in range(LLC_WAYS)] == want
+
+    # the set now reads clean
+    await bench.tick(release=dict(core=2 % cores, opcode=0, id=0, line=line))
+    await bench.drain()
+    assert len(bench.llc_events) == 2, bench.llc_events
+
+    # a sweep pass drops a way in the second lane
+    llc_preload(bench, set_index, kept, plru, {0: 5})
+    bench.llc_expect[set_index] = ([LlcEntry()] + kept[1:], plru)
+    bench.set_scope(cores=0)
+    await bench.tick(passes={sub: row})
+    await bench.drain()
+    event = bench.llc_events[-1]
+    assert len(bench.llc_events) == 3, bench.llc_events
+    assert (event["index"], event["cls"], event["count"], event["way"]) == (3, 1, 1, 0), event
+    assert llc_codeword_of(cfg, llc_row_read(dut, cfg, sub, row), 0) == 0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_forwarding(dut):
+    """Back-to-back lookups of one set in either lane take the LLC state of the ops ahead. A tag
+    that goes bad after the first read stays valid for the three ops behind it, which report
+    nothing, and is dropped by the first lookup that reads it from the RAM."""
+    bench = Bench(dut, seed=43)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
+    cfg = bench.cfg
+    cores = cfg.cores
+    bench.llc_check = True
+    set_index, other = 16 % cfg.sets, 17 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    ways = llc_ways(bench, 6)
+    codewords = llc_preload(bench, set_index, ways, 0x41)
+    bench.llc_expect[set_index] = (ways, 0x41)
+    other_ways = llc_ways(bench, 8)
+    llc_preload(bench, other, other_ways, 0x17)
+    bench.llc_expect[other] = (other_ways, 0x17)
+
+    def line(tag, index=set_index):
+        return cfg.line(tag, index)
+
+    await bench.tick(request=dict(core=0, opcode=REQ_READ_SHARED, id=0, line=line(400)))
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0, line=line(401, other)),
+                     release=dict(core=2 % cores, opcode=1, id=0, line=line(402)))
+    # the first lookup has read the row: way 3 goes bad under the two ops behind it
+    bad = codewords[3] ^ (3 << 8)
+    word = llc_row_read(dut, cfg, sub, row) ^ ((codewords[3] ^ bad) << (3 * cfg.llc_codeword_w))
+    llc_row_write(dut, cfg, sub, row, word)
+    await bench.tick(request=dict(core=3 % cores, opcode=REQ_READ_SHARED, id=0, line=line(403)))
+    await bench.tick(request=dict(core=4 % cores, opcode=REQ_READ_SHARED, id=0,
+                                  line=line(404, other)),
+                     release=dict(core=5 % cores, opcode=1, id=0, line=line(405)))
+    await bench.drain(3)
+    assert bench.counts["rel2"] == 2, bench.counts
+    assert not bench.llc_events, bench.llc_events
+    assert llc_codeword_of(cfg, llc_row_read(dut, cfg, sub, row), 3) == bad
+
+    dropped = list(ways)
+    dropped[3] = LlcEntry()
+    bench.llc_expect[set_index] = (dropped, 0x41)
+    await bench.tick(request=dict(core=6 % cores, opcode=REQ_READ_SHARED, id=0, line=line(406)))
+    await bench.tick(request=dict(core=7 % cores, opcode=REQ_READ_SHARED, id=0, line=line(407)))
+    await bench.drain()
+    assert len(bench.llc_events) == 1, bench.llc_events
+    event = bench.llc_events[0]
+    assert (event["index"], event["cls"], event["count"], event["way"]) == (1, 1, 1, 3), event
+    assert llc_codeword_of(cfg, llc_row_read(dut, cfg, sub, row), 3) == 0
+
+    # random same-set traffic of every kind, parks and pieces included, on preloaded sets
+    sets = pick_sets(cfg, 4)
+    for index in sets:
+        contents = llc_ways(bench, bench.rng.randrange(LLC_WAYS + 1))
+        plru = bench.rng.getrandbits(7)
+        llc_preload(bench, index, contents, plru)
+        bench.llc_expect[index] = (contents, plru)
+    bench.hazard_rate = 0.15
+    await bench.random_traffic(1500, sets=sets, tags=list(range(16)), pass_rate=0.15,
+                               byp_rate=0.2)
+    assert len(bench.llc_events) == 1, bench.llc_events
+    assert bench.counts["park"] and bench.counts["byp"] and bench.counts["pass"], bench.counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_piece_forwards_llc_only(dut):
+    """A piece checks and forwards the LLC ways alone. A request one to three cycles behind it takes
+    the piece's LLC state, so it does not report the LLC error again, and still finds the filter
+    error that the piece left unchecked."""
+    bench = Bench(dut, seed=44)
+    bench.hazard_rate = 0.0
+    bench.ecc_expected = True
+    await bench.start()
+    await bench.drain(2)  # the last init row is still to be written
+    cfg = bench.cfg
+    cores = cfg.cores
+    bench.llc_check = True
+    set_index = 20 % cfg.sets
+    sub, row = set_index & 1, set_index >> 1
+    await bench.tick(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
+                                  line=cfg.line(500, set_index)))
+    await bench.drain()
+    ways = llc_ways(bench, 5)
+    llc_preload(bench, set_index, ways, 0x09, {2: 1 << 6})
+    bench.llc_expect[set_index] = (ways, 0x09)
+    filter_word = tag_row_read(dut, cfg, sub, row)
+    tag_row_write(dut, cfg, sub, row, filter_word ^ (1 << 5))
+
+    for distance in (1, 2, 3):
+        first_llc, first_filter = len(bench.llc_events), len(bench.ecc_events)
+        await bench.tick(request=dict(byp=1, byp_write=1, piece=distance, core=0, opcode=0, id=0,
+                                      line=cfg.line(501, set_index)))
+        await bench.drain(distance - 1)
+        await bench.tick(request=dict(core=2 % cores, opcode=REQ_READ_SHARED, id=distance,
+                                      line=cfg.line(502 + distance, set_index)))
+        await bench.drain()
+        llc_events = bench.llc_events[first_llc:]
+        filter_events = bench.ecc_events[first_filter:]
+        assert [e["index"] for e in llc_events] == [0], (distance, llc_events)
+        assert llc_events[0]["way"] == 2, llc_events
+        assert [e["index"] for e in filter_events] == [0], (distance, filter_events)
+        assert filter_events[0]["cycle"] == llc_events[0]["cycle"] + distance, filter_events
+        # the error stays put for the next round
+        llc_preload(bench, set_index, ways, 0x09, {2: 1 << 6})
+        tag_row_write(dut, cfg, sub, row, filter_word ^ (1 << 5))
+    bench.finish()
+
+
+# LLC DECISIONS
+async def llc_maintenance(bench, sets, clean_only, base, limit):
+    """Passes over the given sets with an LLC maintenance scope until no pass asks for a revisit."""
+    await bench.quiet_sweep()
+    bench.set_scope(llc=1, by_range=1, clean_only=clean_only, base=base, limit=limit)
+    pending = list(sets)
+    for _ in range(40):
+        if not pending:
+            break
+        first = len(bench.done_reports)
+        for set_index in pending:
+            await bench.tick(passes={set_index & 1: set_index >> 1})
+            await bench.tick()
+        await bench.drain()
+        pending = [done["set"] for done in bench.done_reports[first:] if done["revisit"]]
+    assert not pending, f"sets {pending} still ask for a revisit"
+    await bench.quiet_sweep()
+    bench.set_scope()
+
+
+def llc_held(bench, set_index, in_range=None):
+    ways, _ = bench.llc_sets.get(set_index, ([], 0))
+    return [way for way in ways if way.valid and (in_range is None or in_range(way))]
+
+
+@cocotb.test()
+async def test_llc_decisions(dut):
+    """Random requests, pieces and releases with the slice allocating, writeback slots offered at
+    random and every S3 and S4 LLC output checked against the outcome tables, then an LLC clean
+    and an LLC clean-invalidate over part of the sets."""
+    bench = Bench(dut, seed=50)
+    bench.llc_on = True
+    bench.wb_free_rate = 0.7
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 3)
+    tags = list(range(20))
+    await bench.random_traffic(3000, sets=sets, tags=tags, byp_rate=0.15, domain_changes=False)
+    counts = dict(bench.llc_counts)
+    dut._log.info(f"LLC {counts}")
+    for name in ("hit", "miss", "dirty_evict", "take", "join", "hold", "push"):
+        assert counts[name], counts
+
+    # clean half the pages, then clean-invalidate all of them
+    pages = sorted({cfg.line(tag, 0) >> 6 for tag in tags})
+    middle = pages[len(pages) // 2]
+    bench.wb_free_rate = 0.5
+
+    def page_of(set_index):
+        return lambda way: (cfg.line(way.tag, set_index) >> 6)
+
+    await llc_maintenance(bench, sets, clean_only=1, base=pages[0], limit=middle)
+    for set_index in sets:
+        page = page_of(set_index)
+        assert not [w for w in llc_held(bench, set_index) if page(w) <= middle and w.dirty]
+    await llc_maintenance(bench, sets, clean_only=0, base=pages[0], limit=pages[-1])
+    for set_index in sets:
+        assert not llc_held(bench, set_index), (set_index, llc_held(bench, set_index))
+    assert bench.llc_counts["take"] > counts["take"], bench.llc_counts
+    bench.finish()
+
+
+@cocotb.test()
+async def test_llc_pool_admission(dut):
+    """Stage A admits an op onto a sub-array only while its data pool has room for what the op's S4
+    may push. Evicts and filter sweep passes need no room."""
+    bench = Bench(dut, seed=51)
+    bench.hazard_rate = 0.0
+    await bench.start()
+    cfg = bench.cfg
+    even, odd = 4 % cfg.sets, 5 % cfg.sets
+    bench.pool_ready = 0b10  # the even pool is full
+
+    async def offered(**offer):
+        await bench.tick(**offer)
+        return bench.accepted.get(bench.cycle - 1, [])
+
+    taken = await offered(request=dict(core=1, opcode=REQ_READ_SHARED, id=0,
+                                       line=cfg.line(300, even)))
+    assert not taken, taken
+    taken = await offered(release=dict(core=2, opcode=0, id=0, line=cfg.line(301, even)))
+    assert not taken, taken
+    bench.release = None
+    taken = await offered(release=dict(core=2, opcode=1, id=0, line=cfg.line(302, even)))
+    assert [op["opcode"] for _, op in taken] == [1], taken
+    taken = await offered(request=dict(core=1, opcode=REQ_READ_SHARED, id=1,
+                                       line=cfg.line(303, odd)))
+    assert [op["line"] for _, op in taken] == [cfg.line(303, odd)], taken
+    taken = await offered(passes={0: even >> 1})
+    assert [op["kind"] for _, op in taken] == [OP_SWP], taken
+    await bench.drain()
+    bench.set_scope(llc=1, by_range=1, base=0, limit=0)
+    taken = await offered(passes={0: even >> 1})
+    assert not taken, taken
+    bench.pool_ready = 0b11
+    taken = await offered()
+    assert [op["kind"] for _, op in taken] == [OP_SWP], taken
+    await bench.drain()
+    assert not bench.errors, bench.errors[:3]
