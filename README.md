@@ -309,7 +309,7 @@ corruption or a hang.
   covers the closed core's tracker entries, not its requests still queued in ingress (checked in
   simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
   sweep BIs, the second lane and units slower than two cycles. `make formal-quiesce` runs outside CI.
-  On this revision, with the tracker's registered replay offer, its 40-cycle bound passed in 603 s and
+  On the revision before the slice, with the tracker's registered replay offer, its 40-cycle bound passed in 603 s and
   its 64-cycle bound with units answering in two cycles in 1,216 s, on a machine loaded by other runs.
   A first run of the 40-cycle bound under a load average near 30 hit its 2,700 s time-out, and the
   bound passed when run again alone at a higher priority. No proof covers S2 forwarding, the S4 write or the writeback buffer's
