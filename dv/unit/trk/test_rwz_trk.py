@@ -753,7 +753,8 @@ def quiet_inputs(dut):
                  "pipe_trk_search2_s1", "pipe_trk_update2_s4", "snp_trk_done", "mem_trk_rd_done",
                  "mem_trk_byp_wr_done_entry", "rtr_trk_done_entry", "rcfg_trk_range",
                  "mem_trk_wb_kept_valid", "mem_trk_wb_kept", "llc_trk_rd_done_valid",
-                 "llc_trk_rd_done", "llc_trk_wr_done_valid", "llc_trk_wr_done"]:
+                 "llc_trk_rd_done", "llc_trk_wr_done_valid", "llc_trk_wr_done", "llc_trk_ldb_valid",
+                 "llc_trk_ldb_entry", "llc_trk_ldb_err"]:
         getattr(dut, name).value = 0
 
 
