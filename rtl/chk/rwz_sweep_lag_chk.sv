@@ -14,7 +14,9 @@ module rwz_sweep_lag_chk
     input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_valid,
     input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] swp_pipe_pass_force,
     input logic [NUM_BANKS-1:0][SUBARRAYS-1:0] pipe_swp_pass_ready,
-    input swp_scope_t                          scope_q
+    /* verilator lint_off UNUSEDSIGNAL */
+    input swp_scope_t                          scope_q  // only its target is read
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned CYCLES_PER_PASS = 4;
