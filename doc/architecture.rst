@@ -1235,8 +1235,10 @@ neither bank can starve the other on a core.
 
 The first beat's data reaches the RSP port from the line-data macros through
 the bank select and the port's line select, not from a flop. The other bank's
-offer reaches a tracker's response pick through the ready mask. Neither path
-has been synthesized yet.
+offer reaches a tracker's response pick through the ready mask. In a synthesis
+of the full build (ideal clocks, wires by fan-out, before repair) the outputs
+kept +945.0 ps, the router +933.9 ps and the trackers' response offer
++830.4 ps.
 RelComp comes from either lane of either pipeline. Once a tracker response is
 loaded while a RelComp waits, the RelComps hold the turn until every queued
 one has gone, so a RelComp waits behind at most two responses. A core's SNP
@@ -2206,7 +2208,15 @@ that path (17 ps before). The unit has not been placed or routed.
 
 The early issue of an S4 read puts the pipeline's S4 push registers, through
 its sub-array select and one more multiplexer, in front of the line compares,
-the issue and the array input registers. It has not been synthesized since.
+the issue and the array input registers. In a synthesis of the full build with
+``make synth`` (ideal clocks, wires by fan-out, before repair) the array input
+registers kept +1,150.6 ps and the array stage's op +780.8 ps. That run missed
+the clock before repair on other paths of the bank (worst -515.0 ps, from the
+pipeline's S3 into S4, the data unit's entry places and pool ready, the
+memory master and the sweep walker), as a run of the same script on the
+revision before this change did (worst -589.2 ps). The data unit's decode
+into the result-stage flags, which this change leaves alone, came out at
+-132.6 ps in that run and +102.8 ps in the earlier one.
 
 Ports
 ~~~~~

@@ -252,8 +252,8 @@ part of the node (first item below).
 - LLC data unit, as built alone: synthesized on its own (a scratch run of the synthesis script, full
   build) it meets 2.78 ns before repair by +229.4 and +275.3 ps per lane, because the RAM wrapper now
   registers each macro row's inputs (read latency two). An unloaded hit read issues in its S4 cycle
-  when its queue is empty and offers its line 3 cycles after S4; that early issue has not been
-  synthesized. Its fill buffer keeps
+  when its queue is empty and offers its line 3 cycles after S4; in the full build's synthesis that
+  early issue leaves the array input registers +1,150.6 ps before repair. Its fill buffer keeps
   first beats per entry in a 64 x 256-bit array that the RAM table of the architecture notes does not
   list, because R may interleave IDs. Back-to-back hit reads peak at one in two cycles per sub-array,
   0.62 lines per cycle on the formal geometry and 0.94 on the full one (`test_hit_read_rate`, budget
