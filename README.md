@@ -246,7 +246,13 @@ corruption or a hang.
   bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
   drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
   the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
-  before the slice (Measured results). RWZ_ID still reads 1.0. The LLC top-level tests run on
+  before the slice (Measured results).
+- Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
+  last pipeline fix and the tracker's tie-offs, misses 2.78 ns before repair by 515.0 ps at worst
+  (589.2 ps before the hit-path change), and its layout estimate misses by 135 ps. The late paths are
+  the pipeline's S3-to-S4 paths, the data unit's entry places and pool-ready flag, the memory master
+  and the sweep walker. The hit path's new logic keeps positive slack (array inputs +1,150.6 ps,
+  router +933.9 ps). The release's figures in Measured results no longer describe the node. RWZ_ID still reads 1.0. The LLC top-level tests run on
   Verilator only, for run time.
 - LLC data pool: stage A admits an op only when its sub-array's data pool has room for what its S4
   pushes, so the pool can hold a release, request, replay or LLC MAINT pass back. The pipeline's
