@@ -13,7 +13,6 @@ lib/rwz_secded_enc.sv
 lib/rwz_secded_dec.sv
 ingress/rwz_decode.sv
 regs/rwz_regs_err_log.sv
-regs/rwz_regs_llc_log.sv
 regs/rwz_regs_llc.sv
 regs/rwz_regs.sv
 ingress/rwz_ing_req_queue.sv

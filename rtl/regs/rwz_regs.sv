@@ -537,8 +537,39 @@ module rwz_regs
   assign log_err_valid = {refused_q, src_reg_err_valid};
   assign log_err = {refused_event, src_reg_err};
 
+  // The uncorrected tag error is captured first, then the lowest class number.
+  localparam err_class_e ERR_CAPTURE_ORDER[NUM_ERR_CLASSES] = '{
+      ERR_ECC_UNCORRECTED,
+      ERR_ECC_CORRECTED,
+      ERR_DOMAIN,
+      ERR_PROTOCOL,
+      ERR_MEM_READ,
+      ERR_MEM_WRITE,
+      ERR_BYPASS_DECODE,
+      ERR_COMMAND
+  };
+
+  // Fields that a class does not use are captured as zero, as is the count.
+  localparam err_class_e ERR_CLASS_MASK = err_class_e'('1);
+  localparam err_event_t ERR_CAPTURE_KEEP[NUM_ERR_CLASSES] = '{
+      '{cls: ERR_CLASS_MASK, bank: '1, line: '1, way: '1, syndrome: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, bank: '1, line: '1, way: '1, syndrome: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, bank: '1, line: '1, core: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, bank: '1, line: '1, core: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, bank: '1, line: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, bank: '1, line: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, line: '1, default: '0},
+      '{cls: ERR_CLASS_MASK, default: '0}
+  };
+
   rwz_regs_err_log #(
-      .NUM_SOURCES(LOG_SOURCES)
+      .EVENT_T      (err_event_t),
+      .CLASS_T      (err_class_e),
+      .NUM_CLASSES  (NUM_ERR_CLASSES),
+      .EVENT_COUNT_W(ERR_COUNT_W),
+      .NUM_SOURCES  (LOG_SOURCES),
+      .CAPTURE_ORDER(ERR_CAPTURE_ORDER),
+      .CAPTURE_KEEP (ERR_CAPTURE_KEEP)
   ) u_err_log (
       .clk                  (clk),
       .rst_n                (rst_n),

@@ -1,79 +1,74 @@
-// Error log and event counters.
+// Error log and event counters of one set of error classes.
 module rwz_regs_err_log
   import rwz_pkg::*;
 #(
-    parameter  int unsigned NUM_SOURCES     = 20,
-    localparam int unsigned NUM_ERR_CLASSES = 8,
-    localparam int unsigned COUNT_W         = 32
+    parameter type EVENT_T = err_event_t,
+    parameter type CLASS_T = err_class_e,
+    parameter int unsigned NUM_CLASSES = 8,
+    parameter int unsigned EVENT_COUNT_W = ERR_COUNT_W,  // width of the count field
+    parameter int unsigned NUM_SOURCES = 20,
+    // capture priority, first entry highest
+    parameter CLASS_T CAPTURE_ORDER[NUM_CLASSES] = '{default: CLASS_T'(0)},
+    // fields kept in the captured event, per class
+    parameter EVENT_T CAPTURE_KEEP[NUM_CLASSES] = '{default: EVENT_T'(0)},
+    localparam int unsigned COUNT_W = 32
 ) (
     input logic clk,
     input logic rst_n,
 
     // EVENTS
-    input logic       [NUM_SOURCES-1:0] src_log_err_valid,
-    input err_event_t [NUM_SOURCES-1:0] src_log_err,
+    input logic   [NUM_SOURCES-1:0] src_log_err_valid,
+    input EVENT_T [NUM_SOURCES-1:0] src_log_err,
 
     // CLEARS FROM APB WRITES
-    input logic                       reg_log_info_clear,
-    input logic [NUM_ERR_CLASSES-1:0] reg_log_count_clear,
+    input logic                   reg_log_info_clear,
+    input logic [NUM_CLASSES-1:0] reg_log_count_clear,
 
     // LOG STATE
-    output logic [NUM_ERR_CLASSES-1:0] log_reg_class_hit,  // classes with an event
+    output logic [NUM_CLASSES-1:0] log_reg_class_hit,  // classes with an event
     output logic log_reg_info_valid,
     output logic log_reg_info_overflow,
-    output err_event_t log_reg_info,
-    output logic [NUM_ERR_CLASSES-1:0][COUNT_W-1:0] log_reg_count
+    output EVENT_T log_reg_info,
+    output logic [NUM_CLASSES-1:0][COUNT_W-1:0] log_reg_count
 );
 
-  localparam int unsigned SUM_W = ERR_COUNT_W + $clog2(NUM_SOURCES + 1);
+  localparam int unsigned SUM_W = EVENT_COUNT_W + $clog2(NUM_SOURCES + 1);
 
   typedef logic [SUM_W-1:0] class_sum_t;
   typedef logic [NUM_SOURCES-1:0] source_vec_t;
 
-  // capture order: the uncorrected tag error first, then the lowest class number
-  localparam err_class_e CAPTURE_ORDER[NUM_ERR_CLASSES] = '{
-      ERR_ECC_UNCORRECTED,
-      ERR_ECC_CORRECTED,
-      ERR_DOMAIN,
-      ERR_PROTOCOL,
-      ERR_MEM_READ,
-      ERR_MEM_WRITE,
-      ERR_BYPASS_DECODE,
-      ERR_COMMAND
-  };
+  class_sum_t  [NUM_CLASSES-1:0]              class_sum;
+  logic        [NUM_CLASSES-1:0]              class_hit;
+  source_vec_t [NUM_CLASSES-1:0]              class_first;
+  CLASS_T                                     capture_class;
+  source_vec_t                                capture_pick;
+  EVENT_T                                     capture_pick_event;
+  EVENT_T                                     capture_event;
+  logic                                       several;
 
-  class_sum_t  [NUM_ERR_CLASSES-1:0]              class_sum;
-  logic        [NUM_ERR_CLASSES-1:0]              class_hit;
-  source_vec_t [NUM_ERR_CLASSES-1:0]              class_first;
-  err_class_e                                     capture_class;
-  source_vec_t                                    capture_pick;
-  err_event_t                                     capture_pick_event;
-  err_event_t                                     capture_event;
-  logic                                           several;
-
-  class_sum_t  [NUM_ERR_CLASSES-1:0]              sum_q;
-  logic        [NUM_ERR_CLASSES-1:0]              hit_q;
-  logic                                           seen_q;
-  logic                                           several_q;
+  class_sum_t  [NUM_CLASSES-1:0]              sum_q;
+  logic        [NUM_CLASSES-1:0]              hit_q;
+  logic                                       seen_q;
+  logic                                       several_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  err_event_t                                     capture_q;  // its count is not kept
+  EVENT_T                                     capture_q;  // its count is not kept
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                           info_valid_q;
-  logic                                           info_overflow_q;
-  err_event_t                                     info_q;
-  logic        [NUM_ERR_CLASSES-1:0][COUNT_W-1:0] count_q;
-  logic        [NUM_ERR_CLASSES-1:0][COUNT_W-1:0] count_next;
-  logic        [NUM_ERR_CLASSES-1:0][  COUNT_W:0] count_total;
-  class_sum_t  [NUM_ERR_CLASSES-1:0]              count_add;
+  logic                                       info_valid_q;
+  logic                                       info_overflow_q;
+  EVENT_T                                     info_q;
+  logic        [NUM_CLASSES-1:0][COUNT_W-1:0] count_q;
+  logic        [NUM_CLASSES-1:0][COUNT_W-1:0] count_next;
+  logic        [NUM_CLASSES-1:0][  COUNT_W:0] count_total;
+  class_sum_t  [NUM_CLASSES-1:0]              count_add;
 
   // STAGE 1: SUMS PER CLASS
   always_comb begin
-    for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       class_sum[c] = '0;
       class_hit[c] = 1'b0;
       for (int s = 0; s < NUM_SOURCES; s++) begin
-        if (src_log_err_valid[s] && (src_log_err[s].cls == err_class_e'(c))) begin
+        if (src_log_err_valid[s] && (src_log_err[s].cls == CLASS_T'(c))) begin
           class_sum[c] = class_sum[c] + SUM_W'(src_log_err[s].count);
           class_hit[c] = 1'b1;
         end
@@ -84,18 +79,18 @@ module rwz_regs_err_log
   // STAGE 1: CAPTURE CHOICE
   // Within a class the lowest source index wins, which puts bank 0 ahead of bank 1.
   always_comb begin
-    for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       class_first[c] = '0;
       for (int s = NUM_SOURCES - 1; s >= 0; s--) begin
-        if (src_log_err_valid[s] && (src_log_err[s].cls == err_class_e'(c))) begin
+        if (src_log_err_valid[s] && (src_log_err[s].cls == CLASS_T'(c))) begin
           class_first[c] = '0;
           class_first[c][s] = 1'b1;
         end
       end
     end
 
-    capture_class = CAPTURE_ORDER[NUM_ERR_CLASSES-1];
-    for (int r = NUM_ERR_CLASSES - 1; r >= 0; r--) begin
+    capture_class = CAPTURE_ORDER[NUM_CLASSES-1];
+    for (int r = NUM_CLASSES - 1; r >= 0; r--) begin
       if (class_hit[CAPTURE_ORDER[r]]) begin
         capture_class = CAPTURE_ORDER[r];
       end
@@ -114,7 +109,7 @@ module rwz_regs_err_log
   always_comb begin
     several = |(src_log_err_valid & (src_log_err_valid - source_vec_t'(1)));
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (src_log_err_valid[s] && (src_log_err[s].count > ERR_COUNT_W'(1))) begin
+      if (src_log_err_valid[s] && (src_log_err[s].count > EVENT_COUNT_W'(1))) begin
         several = 1'b1;
       end
     end
@@ -134,7 +129,7 @@ module rwz_regs_err_log
   end
 
   always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       if (class_hit[c]) begin
         sum_q[c] <= class_sum[c];
       end
@@ -148,7 +143,7 @@ module rwz_regs_err_log
   // A write clears the counter, and the events of that cycle are counted after the clear. The clear
   // only selects between two sums, so the APB write decode stays off the adder.
   always_comb begin
-    for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
       count_add[c]   = hit_q[c] ? sum_q[c] : '0;
       count_total[c] = {1'b0, count_q[c]} + (COUNT_W + 1)'(count_add[c]);
       if (reg_log_count_clear[c]) begin
@@ -165,7 +160,7 @@ module rwz_regs_err_log
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      for (int c = 0; c < NUM_ERR_CLASSES; c++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
         if (reg_log_count_clear[c] || hit_q[c]) begin
           count_q[c] <= count_next[c];
         end
@@ -174,24 +169,7 @@ module rwz_regs_err_log
   end
 
   // STAGE 2: CAPTURE
-  // fields that a class does not use are forced to zero
-  always_comb begin
-    capture_event     = '0;
-    capture_event.cls = capture_q.cls;
-    if (capture_q.cls <= ERR_MEM_WRITE) begin
-      capture_event.bank = capture_q.bank;
-    end
-    if (capture_q.cls != ERR_COMMAND) begin
-      capture_event.line = capture_q.line;
-    end
-    if ((capture_q.cls == ERR_DOMAIN) || (capture_q.cls == ERR_PROTOCOL)) begin
-      capture_event.core = capture_q.core;
-    end
-    if ((capture_q.cls == ERR_ECC_CORRECTED) || (capture_q.cls == ERR_ECC_UNCORRECTED)) begin
-      capture_event.way      = capture_q.way;
-      capture_event.syndrome = capture_q.syndrome;
-    end
-  end
+  assign capture_event = capture_q & CAPTURE_KEEP[capture_q.cls];
 
   // A clear in the same cycle as an event clears first, so that event is captured.
   always_ff @(posedge clk or negedge rst_n) begin

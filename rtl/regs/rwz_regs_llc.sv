@@ -287,8 +287,49 @@ module rwz_regs_llc
   end
 
   // ERROR LOG
-  rwz_regs_llc_log #(
-      .NUM_SOURCES(ERR_SOURCES)
+  // uncorrected tag, uncorrected data, corrected tag, corrected data
+  localparam llc_err_class_e LLC_CAPTURE_ORDER[NUM_LLC_CLASSES] = '{
+      LLC_ERR_TAG_UNCORRECTED,
+      LLC_ERR_DATA_UNCORRECTED,
+      LLC_ERR_TAG_CORRECTED,
+      LLC_ERR_DATA_CORRECTED
+  };
+
+  // The word and the syndrome's parity bit belong to data errors only, and the count is never kept.
+  localparam llc_err_class_e LLC_CLASS_MASK = llc_err_class_e'('1);
+  localparam logic [LLC_WORD_ECC_W-1:0] TAG_SYNDROME_MASK = {1'b0, {(LLC_WORD_ECC_W - 1) {1'b1}}};
+  localparam llc_err_event_t KEEP_TAG = '{
+      cls: LLC_CLASS_MASK,
+      bank: '1,
+      line: '1,
+      way: '1,
+      syndrome: TAG_SYNDROME_MASK,
+      default: '0
+  };
+  localparam llc_err_event_t KEEP_DATA = '{
+      cls: LLC_CLASS_MASK,
+      bank: '1,
+      line: '1,
+      way: '1,
+      word: '1,
+      syndrome: '1,
+      default: '0
+  };
+  localparam llc_err_event_t LLC_CAPTURE_KEEP[NUM_LLC_CLASSES] = '{
+      KEEP_TAG,
+      KEEP_TAG,
+      KEEP_DATA,
+      KEEP_DATA
+  };
+
+  rwz_regs_err_log #(
+      .EVENT_T      (llc_err_event_t),
+      .CLASS_T      (llc_err_class_e),
+      .NUM_CLASSES  (NUM_LLC_CLASSES),
+      .EVENT_COUNT_W(LLC_ERR_COUNT_W),
+      .NUM_SOURCES  (ERR_SOURCES),
+      .CAPTURE_ORDER(LLC_CAPTURE_ORDER),
+      .CAPTURE_KEEP (LLC_CAPTURE_KEEP)
   ) u_log (
       .clk                  (clk),
       .rst_n                (rst_n),

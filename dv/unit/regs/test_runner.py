@@ -17,7 +17,6 @@ SOURCES = [
     RTL / "pkg" / "rwz_pkg.sv",
     RTL / "ingress" / "rwz_decode.sv",
     RTL / "regs" / "rwz_regs_err_log.sv",
-    RTL / "regs" / "rwz_regs_llc_log.sv",
     RTL / "regs" / "rwz_regs_llc.sv",
     RTL / "regs" / "rwz_regs.sv",
     RTL / "chk" / "rwz_decode_chk.sv",
