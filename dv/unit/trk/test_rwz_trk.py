@@ -183,6 +183,9 @@ class Bench:
     def drive_llc(self):
         self.llc_rd_done = []
         self.llc_wr_done = []
+        # A hit read's line enters its line-data slot through the one slot-write port of the bank, which
+        # the tracker sees with the read's done. A second hit read in the same cycle waits a cycle.
+        slot_write = None
         for name, queue, seen in (("rd", self.llc_rd_queue, self.llc_rd_done),
                                   ("wr", self.llc_wr_queue, self.llc_wr_done)):
             valid = 0
@@ -191,12 +194,19 @@ class Bench:
                 due = [x for x in queue if x[0] <= self.cycle and x[1] == sub]
                 if due:
                     item = min(due, key=lambda x: x[0])
+                    if item[2]["kind"] == LLC_OP_HIT_READ:
+                        if slot_write is not None:
+                            continue
+                        slot_write = item[2]
                     queue.remove(item)
                     seen.append(item[2])
                     valid |= 1 << sub
                     word |= pack(self.layout["llc_done"], item[2]) << (sub * self.done_w)
             self.put(f"llc_trk_{name}_done_valid", valid)
             self.put(f"llc_trk_{name}_done", word)
+        self.put("llc_trk_ldb_valid", int(slot_write is not None))
+        self.put("llc_trk_ldb_entry", slot_write["entry"] if slot_write else 0)
+        self.put("llc_trk_ldb_err", slot_write["err"] if slot_write else 0)
         self.kept_done = []
         valid = 0
         word = 0
