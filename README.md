@@ -131,21 +131,20 @@ last lines of any failed part's log. A failing part stops no other part, and `ma
 part fails. Tests marked as long (`test_epoch_wrap`) run only when named or with `run.py --long`.
 
 We timed `make ci` in the clean-clone `.ci/run` of this revision, with an empty HOME, on the 8-core
-development machine while a layout run of both banks and two syntheses kept its load average near 20.
-It passed in 1,663 s (27.7 minutes). The CPU seconds add up every process of a part and depend less
-on the load. We have not timed an idle machine.
+development machine with no other load. It passed in 2,355 s (39.3 minutes). The CPU seconds add up
+every process of a part.
 
 | part of `make ci` | wall time, s | CPU time, s |
 |---|---|---|
-| `test-top-build` (Verilator coverage build of the top level) | 536 | 596 |
-| `lint` | 154 | 130 |
-| `elab` | 14 | 4 |
-| `test-unit` | 480 | 813 |
-| `formal` | 513 | 208 |
-| `test-top` | 1,120 | 3,003 |
-| `test-alt` | 1,561 | 1,761 |
-| `mutants` | 591 | 1,490 |
-| `coverage-report` | 5 | 5 |
+| `test-top-build` (Verilator coverage build of the top level) | 632 | 1,300 |
+| `lint` | 206 | 260 |
+| `elab` | 22 | 8 |
+| `test-unit` | 681 | 1,952 |
+| `formal` | 232 | 268 |
+| `test-top` | 1,708 | 6,785 |
+| `test-alt` | 1,948 | 4,423 |
+| `mutants` | 1,409 | 2,994 |
+| `coverage-report` | 13 | 13 |
 
 ## Measured results
 
@@ -160,23 +159,23 @@ before it, marked "(before the slice)".
 | unloaded read miss, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_read_miss_latency`, `test_throughput`) |
 | unloaded ReadShared or ReadUnique that hits the LLC slice, REQ transfer to the first RSP transfer | 12 cycles or fewer | 11 cycles | `make test` (`test_llc_hit_latency`) |
 | random ReadShared/ReadUnique from 16 cores on a footprint that the slice holds, responses per cycle per bank served without an AR | 0.6 or more | 0.711 (bank 0), 0.714 (bank 1) | `make test` (`test_llc_hit_throughput`) |
-| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank, slice allocation off | 0.45 or more | 0.476 (bank 0), 0.472 (bank 1) | `make test` (`test_throughput`) |
-| the same traffic with the slice allocating, on 131,072 lines (8 times the slice) | 0.45 or more | 0.493 (bank 0), 0.492 (bank 1) | `make test` (`test_llc_memory_port_throughput`) |
+| random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank, slice allocation off | 0.45 or more | 0.471 (bank 0), 0.473 (bank 1) | `make test` (`test_throughput`) |
+| the same traffic with the slice allocating, on 131,072 lines (8 times the slice) | 0.45 or more | 0.491 (bank 0), 0.490 (bank 1) | `make test` (`test_llc_memory_port_throughput`) |
 | unloaded read that misses the slice, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_llc_read_miss_latency`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,292 cycles (drain 6, sweep 4,253, settle 28, swap 5) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 94.1% (1.113 against 1.183 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,197 revisits | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.001 lines per cycle in each bank (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
-| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 132 | `make test` (`test_dr10_move_drain`) |
-| the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.011, 0.008, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
-| bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.9 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,283 cycles (drain 6, sweep 4,244, settle 28, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 96.2% (1.134 against 1.179 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,139 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.002 and 0.001 lines per cycle (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
+| MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 138 | `make test` (`test_dr10_move_drain`) |
+| the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.009, 0.010, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
+| bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
-| the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 cycles on seed 1 of each, 2,066 on seed 5; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
-| accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.749 (bank 0) and 0.755 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 147 passed | `make test` |
+| the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 (even, odd) and 2,065 (random) cycles on seed 1, 2,067 on seed 5; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
+| accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.760 (bank 0) and 0.744 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 202 passed | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 1,444 of 1,444 (100.0%), branches 1,199 of 1,199 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
-| cover points of the test plan | every one hit | 87 of 87 hit | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,170 of 2,171 (100.0%), branches 1,760 of 1,762 (99.9%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
+| cover points of the test plan | every one hit | 88 of 88 hit | `make coverage` |
 | proofs on the formal build | all pass | all pass: S3 ownership (k-induction), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
@@ -337,7 +336,9 @@ corruption or a hang.
 - Coverage: Verilator gives continuous assignments no line point, so the line figure counts procedural
   code only. Besides the checkers and the macro model, the exclusions are three functions that run only
   at elaboration, two default arms that only keep a case full, and two unreachable branch arms, each
-  with an assertion that it is never taken.
+  with an assertion that it is never taken. With the slice, three points are not hit and not excluded:
+  the default arm of the traffic lane's LLC op class in S3 (`rwz_sf_pipe.sv`, line and branch; every
+  op kind has its own arm) and the saturation of a sweep cursor's paid lag (`rwz_sweep_cursor.sv`).
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
   `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
   tests, the specification tests but `test_spec_narrow_read_lanes`, the MAINT scope, MOVE swap,
