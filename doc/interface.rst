@@ -1378,7 +1378,7 @@ register. An access whose ``apb_paddr[1:0]`` is not zero is unmapped.
    * - 0x000
      - RWZ_ID
      - RO
-     - 0x525A0100
+     - 0x525A0101
      - Block id and version
    * - 0x004
      - RWZ_BUILD
@@ -1587,7 +1587,7 @@ register always does. A read of a mapped register never answers PSLVERR.
    * - RWZ_ID
      - 7:0
      - MINOR
-     - 0
+     - 1
    * - RWZ_BUILD
      - 7:0
      - CORES
@@ -2561,7 +2561,7 @@ LLC registers
 The slice's registers are listed under `Register map`_, at offsets 0x080 to
 0x0CC, with their fields. The slice also adds TARGET to RWZ_RCFG_CMD, interrupt
 bits 9 to 12 for classes 8 to 11 (their reset enables give RWZ_IRQ_ENABLE
-0x00001502), and LLC_WAYS to RWZ_BUILD. RWZ_ID keeps its value.
+0x00001502), and LLC_WAYS to RWZ_BUILD. RWZ_ID reads release 1.1 (MINOR 1).
 
 RWZ_LLC_ERR_INFO, RWZ_LLC_ERR_ADDR_LO and RWZ_LLC_ERR_ADDR_HI capture classes 8
 to 11 as RWZ_ERR_INFO and its address registers capture the others, with the

@@ -61,7 +61,7 @@
 #define RWZ_SHADOW_WIN_CTRL(w)   (0x308u + 16u * (w))
 
 /* RWZ_ID */
-#define RWZ_ID_VALUE             0x525A0100u
+#define RWZ_ID_VALUE             0x525A0101u
 #define RWZ_ID_ID_MASK           0xFFFF0000u
 #define RWZ_ID_ID_SHIFT          16u
 #define RWZ_ID_MAJOR_MASK        0x0000FF00u

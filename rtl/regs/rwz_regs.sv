@@ -125,7 +125,7 @@ module rwz_regs
   endfunction
 
   // FIXED VALUES
-  localparam apb_data_t ID_VALUE = {16'h525A, 8'd1, 8'd0};  // "RZ", release 1.0
+  localparam apb_data_t ID_VALUE = {16'h525A, 8'd1, 8'd1};  // "RZ", release 1.1
   localparam apb_data_t BUILD_VALUE = {8'(LLC_WAYS), 8'(TRK_ENTRIES), 8'(SET_W), 8'(NUM_CORES)};
   localparam apb_data_t CMD_MASK = cmd_fields();
   localparam logic [IRQ_W-1:0] IRQ_ENABLE_RESET = (IRQ_W'(1) << IRQ_CMD_DONE) |

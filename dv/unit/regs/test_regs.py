@@ -95,7 +95,7 @@ def unpack(fields, word):
 def mapped_reset_values():
     """Every mapped register and its reset value."""
     values = {
-        RWZ_ID: 0x525A0100,
+        RWZ_ID: 0x525A0101,
         RWZ_BUILD: NUM_CORES | SET_BITS << 8 | TRK_ENTRIES << 16 | LLC_WAYS << 24,
         RWZ_MODE: 0,
         RWZ_STATUS: 0,
@@ -898,7 +898,7 @@ async def test_reset_access(dut):
         assert dut.node_irq.value == 0
     dut.rst_n.value = 1
     value = await read
-    assert value == 0x525A0100
+    assert value == 0x525A0101
 
     # reset again, then a transfer whose setup is the first cycle after reset, driven by hand
     await FallingEdge(dut.clk)

@@ -80,7 +80,7 @@ def test_header_matches_map():
     for index, name in enumerate(llc_counters):
         assert defines[name] == test_regs.RWZ_LLC_CNT + 4 * index, name
         assert defines["RWZ_ERR_LLC_" + name[12:].replace("CORR", "CORRECTED")] == 8 + index, name
-    assert defines["RWZ_ID_VALUE"] == 0x525A0100
+    assert defines["RWZ_ID_VALUE"] == 0x525A0101
     assert defines["RWZ_IRQ_ENABLE_RESET"] == test_regs.IRQ_ENABLE_RESET
     assert defines["RWZ_IRQ_CMD_DONE"] == test_regs.IRQ_CMD_DONE
 
