@@ -156,7 +156,7 @@ def command(row, tree, work, alt_cmd):
     if name == "trk":
         env = {"RWZ_CFG": "formal", "RWZ_BUILD_DIR": str(work / "trk"), **stop}
         return pytest + ["test_rwz_trk.py"], tree / "dv/unit/trk", env
-    if name in ("mem", "regs", "byp"):
+    if name in ("mem", "regs", "byp", "llc_data", "llc_decide"):
         env = {"RWZ_BUILD_DIR": str(work / name), **stop}
         return pytest + ["test_runner.py"], tree / "dv/unit" / name, env
     if name == "rcfg":
