@@ -533,7 +533,7 @@ class Env:
             raise AssertionError(f"{len(self.failures)} failures, first: " + "; ".join(self.failures[:5]))
 
 
-async def start(dut, seed):
+async def start(dut, seed, arm_at_reset=None):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("pipe_llc_pool_take_a", "pipe_llc_hold_valid_s3", "pipe_llc_hold_s3", "pipe_llc_pool_give_s4",
                  "pipe_llc_push_valid_s4", "pipe_llc_push_s4", "trk_llc_join_valid", "trk_llc_join",
@@ -545,6 +545,13 @@ async def start(dut, seed):
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     env = Env(dut, seed)
+
+    # arm an injection in the first cycle after reset
+    if arm_at_reset is not None:
+        data, check = arm_at_reset
+        dut.reg_llc_inj_mask.value = (check << LINE_W) | data
+        dut.reg_llc_inj_arm.value = 1
+        env.pending_inject = arm_at_reset
     cocotb.start_soon(env.run())
     await ClockCycles(dut.clk, 2)
     return env
@@ -663,6 +670,23 @@ async def test_single_bit_errors(dut):
     if env.inject_done != 12 or env.stats["corrected_events"] != 12:
         env.failures.append(f"{env.inject_done} injections and {env.stats['corrected_events']} corrected "
                             "events, expected 12 of each")
+    env.finish()
+
+
+@cocotb.test()
+async def test_inject_first_cycle_after_reset(dut):
+    """An injection armed in the first cycle after reset flips the first array write, which the next hit
+    read corrects."""
+    key = (1, 1, 3)
+    env = await start(dut, 12, arm_at_reset=flip_mask(2, data_bits=[11]))
+    env.lookup(1, "write", key)
+    await env.wait_idle()
+    env.lookup(1, "hit", key)
+    env.lookup(1, "hit", key)
+    await env.wait_idle()
+    if env.inject_done != 1 or env.stats["corrected_events"] != 1:
+        env.failures.append(f"{env.inject_done} injections and {env.stats['corrected_events']} corrected events "
+                            "after an arm in the first cycle after reset, expected 1 of each")
     env.finish()
 
 
