@@ -80,8 +80,7 @@ def compare(dut, op, expect):
     check("plru_next", int(dut.plru_next.value), expect["plru"])
     check("read_hit", int(dut.read_hit.value), expect["read_hit"])
     check("count", fields(int(dut.count.value), COUNT), expect["count"])
-    if op.cls == CLS_MAINT and op.valid:
-        check("revisit", int(dut.revisit.value), expect["revisit"])
+    check("revisit", int(dut.revisit.value), expect["revisit"])
 
     update = fields(int(dut.update.value), UPDATE)
     want = expect["update"]
