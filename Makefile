@@ -225,9 +225,10 @@ seeds: | $(BUILD)
 mutants: | $(BUILD)
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --jobs $(JOBS) --alt-cmd $(ALT_SIM_COCOTB)
 
-# Waived mutants, each proved equal to the RTL at the top named with it (outside CI). The equivalence
-# check gave no answer on rcfg-03 within its budget, so a SymbiYosys miter proves that one.
-MUTANTS_EQUIV ?= trk-04:rwz_trk_bi
+# Surviving mutants, each proved equal to the RTL at the top named with it (outside CI). The equivalence
+# check gave no answer on rcfg-03 within its budget, and trk-06 differs at its module's port until the
+# first search reaches S3, so SymbiYosys miters prove those two.
+MUTANTS_EQUIV ?= trk-04:rwz_trk_bi trk-07:rwz_trk_llc
 
 mutants-equiv: | $(BUILD)
 	@for m in $(MUTANTS_EQUIV); do \
@@ -235,6 +236,7 @@ mutants-equiv: | $(BUILD)
 	  $(MUTANT_EQUIV_CMD) $(BUILD)/mutants_equiv $${m%%:*} $${m##*:} rtl/rwz_formal.f || exit 1; \
 	done
 	formal/rcfg_eq.sh $(abspath $(BUILD))/mutants_equiv/rcfg-03
+	formal/trk_pins_eq.sh $(abspath $(BUILD))/mutants_equiv/trk-06
 
 # SYNTHESIS
 SYNTH_BUILD ?= full
