@@ -35,6 +35,8 @@ module rwz_rcfg_decode_eq
     input  core_vec_t   [  NUM_BANKS-1:0] trk_rcfg_snp_cores,
     output page_range_t [            1:0] rcfg_byp_hold,
     input  logic        [NUM_WINDOWS-1:0] byp_rcfg_win_busy,
+    output logic                          rcfg_mem_wb_snap,
+    input  logic        [  NUM_BANKS-1:0] mem_rcfg_wb_snap_busy,
     output logic                          rcfg_err_valid,
     output err_event_t                    rcfg_err
 );
@@ -88,6 +90,8 @@ module rwz_rcfg_decode_eq
       .trk_rcfg_snp_cores     (trk_rcfg_snp_cores),
       .rcfg_byp_hold          (rcfg_byp_hold),
       .byp_rcfg_win_busy      (byp_rcfg_win_busy),
+      .rcfg_mem_wb_snap       (rcfg_mem_wb_snap),
+      .mem_rcfg_wb_snap_busy  (mem_rcfg_wb_snap_busy),
       .rcfg_err_valid         (rcfg_err_valid),
       .rcfg_err               (rcfg_err)
   );

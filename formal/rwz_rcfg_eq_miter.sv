@@ -14,7 +14,8 @@ module rwz_rcfg_eq_miter
     input logic        [  NUM_BANKS-1:0] trk_rcfg_range_busy,
     input core_vec_t   [  NUM_BANKS-1:0] trk_rcfg_req_cores,
     input core_vec_t   [  NUM_BANKS-1:0] trk_rcfg_snp_cores,
-    input logic        [NUM_WINDOWS-1:0] byp_rcfg_win_busy
+    input logic        [NUM_WINDOWS-1:0] byp_rcfg_win_busy,
+    input logic        [  NUM_BANKS-1:0] mem_rcfg_wb_snap_busy
 );
 
   // RESET
@@ -40,6 +41,7 @@ module rwz_rcfg_eq_miter
   page_range_t [            1:0] gold_rcfg_ing_hold;
   page_range_t [            1:0] gold_rcfg_trk_range;
   page_range_t [            1:0] gold_rcfg_byp_hold;
+  logic gold_rcfg_mem_wb_snap;
   logic gold_rcfg_err_valid;
   err_event_t gold_rcfg_err;
   logic mutant_rcfg_reg_busy;
@@ -57,6 +59,7 @@ module rwz_rcfg_eq_miter
   page_range_t [            1:0] mutant_rcfg_ing_hold;
   page_range_t [            1:0] mutant_rcfg_trk_range;
   page_range_t [            1:0] mutant_rcfg_byp_hold;
+  logic mutant_rcfg_mem_wb_snap;
   logic mutant_rcfg_err_valid;
   err_event_t mutant_rcfg_err;
 
@@ -75,6 +78,7 @@ module rwz_rcfg_eq_miter
       .trk_rcfg_req_cores   (trk_rcfg_req_cores),
       .trk_rcfg_snp_cores   (trk_rcfg_snp_cores),
       .byp_rcfg_win_busy    (byp_rcfg_win_busy),
+      .mem_rcfg_wb_snap_busy(mem_rcfg_wb_snap_busy),
       .rcfg_reg_busy        (gold_rcfg_reg_busy),
       .rcfg_reg_op          (gold_rcfg_reg_op),
       .rcfg_reg_epoch       (gold_rcfg_reg_epoch),
@@ -90,6 +94,7 @@ module rwz_rcfg_eq_miter
       .rcfg_ing_hold        (gold_rcfg_ing_hold),
       .rcfg_trk_range       (gold_rcfg_trk_range),
       .rcfg_byp_hold        (gold_rcfg_byp_hold),
+      .rcfg_mem_wb_snap     (gold_rcfg_mem_wb_snap),
       .rcfg_err_valid       (gold_rcfg_err_valid),
       .rcfg_err             (gold_rcfg_err)
   );
@@ -109,6 +114,7 @@ module rwz_rcfg_eq_miter
       .trk_rcfg_req_cores   (trk_rcfg_req_cores),
       .trk_rcfg_snp_cores   (trk_rcfg_snp_cores),
       .byp_rcfg_win_busy    (byp_rcfg_win_busy),
+      .mem_rcfg_wb_snap_busy(mem_rcfg_wb_snap_busy),
       .rcfg_reg_busy        (mutant_rcfg_reg_busy),
       .rcfg_reg_op          (mutant_rcfg_reg_op),
       .rcfg_reg_epoch       (mutant_rcfg_reg_epoch),
@@ -124,6 +130,7 @@ module rwz_rcfg_eq_miter
       .rcfg_ing_hold        (mutant_rcfg_ing_hold),
       .rcfg_trk_range       (mutant_rcfg_trk_range),
       .rcfg_byp_hold        (mutant_rcfg_byp_hold),
+      .rcfg_mem_wb_snap     (mutant_rcfg_mem_wb_snap),
       .rcfg_err_valid       (mutant_rcfg_err_valid),
       .rcfg_err             (mutant_rcfg_err)
   );
@@ -146,6 +153,7 @@ module rwz_rcfg_eq_miter
       (gold_rcfg_ing_hold == mutant_rcfg_ing_hold) &&
       (gold_rcfg_trk_range == mutant_rcfg_trk_range) &&
       (gold_rcfg_byp_hold == mutant_rcfg_byp_hold) &&
+      (gold_rcfg_mem_wb_snap == mutant_rcfg_mem_wb_snap) &&
       (gold_rcfg_err_valid == mutant_rcfg_err_valid) &&
       (gold_rcfg_err == mutant_rcfg_err));
 
