@@ -2640,10 +2640,11 @@ ingress and the engine.
 Mutants
 -------
 
-``make mutants`` applies the 30 deliberate one-line test faults of
+``make mutants`` applies the 42 deliberate one-line test faults of
 ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that should
-catch each one. The run of this revision killed 28 and left two survivors,
-which ``dv/mutants/waived.tsv`` waives with their reasons:
+catch each one. The first 30 rows cover the units of release 1.0, and their
+last run, on the revision before the slice's rows were drawn, killed 28 and
+left two survivors, which ``dv/mutants/waived.tsv`` waives with their reasons:
 
 - ``trk-04`` changes the reset value of a BI entry's start flag, which is
   never read before a birth sets it. The equivalence check of ``rwz_trk_bi``
@@ -2652,9 +2653,126 @@ which ``dv/mutants/waived.tsv`` waives with their reasons:
   ``rcfg_dec_win_copy_valid`` is high. A SymbiYosys miter of the engine and
   the decode shows it equal to the RTL.
 
-Both proofs run under ``make mutants-equiv`` and are described under Formal.
 ``rsp-03``, which survived an earlier run, is killed by
 ``relcomp_turn_against_fast_tracker`` (``dv/unit/ingress``).
+
+The slice added two ports to the reconfiguration engine (the writeback
+snapshot request and its busy input), which the ``rcfg-03`` miter left
+unconnected, so each copy saw its own free input and the proof failed at
+step 11. The miter now joins both copies to one input and compares the
+request, and the proof passes again.
+
+Rows of the slice
+~~~~~~~~~~~~~~~~~
+
+We drew 12 rows in the slice with seed 4, four in each of three places: the
+data unit, the S3 decision with its replacement, and the tracker's pin store
+and later LLC ops. Each draw takes two lines of control logic and two others.
+Every catching test is a unit testbench, picked before the first run, so no
+row needs a build of the top level. The table gives the test that failed
+first in the run of this revision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 20 36
+
+   * - Row
+     - Line
+     - Fault
+     - Result
+   * - ``llc_data-01``
+     - ``rwz_llc_data_fill.sv`` 82
+     - free fill slot default set
+     - killed by ``test_random_streams`` (hit reads return other lines)
+   * - ``llc_data-02``
+     - ``rwz_llc_data_lane.sv`` 452
+     - poison select inverted
+     - killed by ``test_random_streams`` (errored victim reads and merges)
+   * - ``llc_data-03``
+     - ``rwz_llc_data.sv`` 318
+     - injection armed at reset
+     - killed by ``test_single_bit_errors`` (corrected errors with none
+       injected)
+   * - ``llc_data-04``
+     - ``rwz_llc_data.sv`` 311
+     - previous arm set at reset
+     - killed by ``test_inject_first_cycle_after_reset``
+   * - ``llc_decide-01``
+     - ``rwz_llc_decide.sv`` 97
+     - invalid way counts as dirty
+     - killed by ``test_maintenance_pass``
+   * - ``llc_decide-02``
+     - ``rwz_llc_decide.sv`` 215
+     - counter events default set
+     - killed by ``test_outcome_rows``
+   * - ``llc_decide-03``
+     - ``rwz_llc_decide.sv`` 213
+     - revisit default set
+     - killed by ``test_outcome_rows`` once the revisit flag is compared on
+       every lookup
+   * - ``llc_decide-04``
+     - ``rwz_llc_decide.sv`` 217
+     - own data op pushed by default
+     - killed by ``test_outcome_rows``
+   * - ``trk-05``
+     - ``rwz_trk_llc.sv`` 128
+     - join valid inverted
+     - killed by ``same_line_storm`` (join with no later op waiting)
+   * - ``trk-06``
+     - ``rwz_trk_pins.sv`` 113
+     - S2 search valid set at reset
+     - survived, equivalent where the pipeline reads it
+   * - ``trk-07``
+     - ``rwz_trk_llc.sv`` 134
+     - default join entry all ones
+     - survived, equivalent
+   * - ``trk-08``
+     - ``rwz_trk_pins.sv`` 68
+     - every entry pinned at reset
+     - killed by ``same_line_storm`` (a pinned way that the model does not
+       hold)
+
+Two rows survived the first run and were killed by checks written from the
+interface and architecture specifications:
+
+- ``llc_data-04`` resets the data unit's copy of the arm input high, so an
+  arm raised in the first cycle after reset is not seen as a rise.
+  ``test_inject_first_cycle_after_reset`` raises the arm in that cycle and
+  expects the first array write to carry the flip and the next hit read to
+  correct it. At the node's ports the fault cannot be seen, because ARM
+  resets to zero and an APB write sets it two cycles later at the earliest.
+- ``llc_decide-03`` makes every lookup that is not a maintenance pass ask for
+  a revisit. The decision's testbench used to compare the flag on maintenance
+  passes only, and now compares it on every lookup with the model, which
+  gives no revisit for any other op. The pipeline takes the flag only from a
+  sweep pass, so this fault cannot be seen at the node's ports either.
+
+Two rows survive and are not waived, because the two waivers that the
+requirements allow are taken by ``trk-04`` and ``rcfg-03``. ``make mutants``
+therefore fails with two mutants not killed.
+
+- ``trk-06`` writes the S3 pinned ways in the first cycle after reset from
+  S2 registers that no search has loaded. The pipeline reads those ways only
+  in the S3 of a search, by which time that search's own S2 has overwritten
+  them. The equivalence check of ``rwz_trk_pins`` finds a difference at
+  ``pinned_s3`` in that first cycle, so a SymbiYosys miter
+  (``formal/trk_pins_eq.sh``, abc pdr) proves instead that both copies give
+  the same pins, the same way for every pinned entry, and the same pinned
+  ways in the S3 cycle of every search, from reset. The same miter fails on
+  ``trk-08``, as it should.
+- ``trk-07`` changes a default that the pick of the lowest ready entry
+  overwrites in the same cycle, since a ready vector that is not zero has
+  exactly one lowest entry. The equivalence check proves the mutated
+  ``rwz_trk_llc`` equal to the RTL after reset.
+
+These proofs run under ``make mutants-equiv`` with those of the waived rows,
+and all four passed on this revision.
+
+The 12 rows took 1,735 s of run time in all, one mutant at a time on two
+jobs, as ``dv/mutants/durations.tsv`` records (50 to 110 s for a killed row,
+427 and 441 s for the two survivors, which run the whole tracker testbench).
+Spread over the 8 slots of ``make ci``, that is about four minutes more. We
+did not rerun ``make ci`` to measure it.
 
 A mutant whose catching test is a top-level test runs it on the second
 simulator first, which compiles the mutated copy in seconds where Verilator

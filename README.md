@@ -108,13 +108,13 @@ virtual environment and calls it.
 | `make test-alt` | the top-level tests listed in `ALT_TESTS` (the directed modules and `test_random_seed_1`) on the second simulator, each ended by its first failed assertion |
 | `make coverage` | `make test`, then the merged line and branch coverage per unit and the cover points, against the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs of the formal build |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
+| `make mutants` | the 42 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis of the full build (outside CI) |
 | `make pnr` | synthesis, place and route of each bank of the layout build, report check and equivalence of the routed netlist (outside CI) |
 | `make netlist-sim` | the layout build's synthesized top in the second simulator: one directed test (`make netlist-test`) and the reset check from unknown state (`make netlist-reset`) (outside CI) |
 | `make formal-quiesce` | the quiesce-progress proof (outside CI) |
-| `make mutants-equiv` | the equivalence proofs of the two waived mutants (outside CI) |
+| `make mutants-equiv` | the equivalence proofs of the four surviving mutants (outside CI) |
 | `make seeds` | every random top-level test on many seeds, in parallel (outside CI) |
 
 `tools/README.rst` lists which tool runs each step.
@@ -150,9 +150,9 @@ every process of a part.
 
 Figures from the runs of this revision on the development machine (8 cores). Targets are the
 requirements'. The last-level cache slice came into this revision, and the parts of `make ci` ran on
-it. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model`, `make seeds`
-and `make mutants-equiv` were not run with the slice: their rows give the figures of the revision
-before it, marked "(before the slice)".
+it. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model` and
+`make seeds` were not run with the slice: their rows give the figures of the revision before it,
+marked "(before the slice)".
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -178,8 +178,8 @@ before it, marked "(before the slice)".
 | cover points of the test plan | every one hit | 88 of 88 hit | `make coverage` |
 | proofs on the formal build | all pass | all pass: S3 ownership (k-induction), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
-| mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
-| the two waived mutants | shown equivalent | (before the slice) `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
+| mutants (42 drawn, deliberate test faults) | all killed, at most 2 waived | 38 killed, 2 waived with reasons in `dv/mutants/waived.tsv`, 2 not killed (`trk-06`, `trk-07`, both equivalent, see Known issues); the 12 rows of the slice ran on this revision, the other 30 on the revision before the slice's rows | `make mutants` |
+| the four surviving mutants | shown equivalent | `trk-04` and `trk-07` equivalent by the equivalence check, `rcfg-03` and `trk-06` proved by SymbiYosys miters (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | (before the slice) 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | (before the slice) 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
 | synthesis of the full build, slow corner | 2.78 ns | (before the slice) 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
@@ -242,10 +242,15 @@ corruption or a hang.
 
 - LLC slice, not yet done: the closing work of the slice has not run. There are no proofs of the
   pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
-  bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
-  drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
-  the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
-  before the slice (Measured results).
+  bound checkers assert them in simulation), no cover points for the LLC outcome rows, no LLC copy in
+  the Murphi message model, and no synthesis or layout with the LLC macros. `make synth`, `make pnr`
+  and the other runs outside CI give figures of the revision before the slice (Measured results).
+- Mutants of the slice: `trk-06` and `trk-07` survive their unit testbench and are not waived, so
+  `make mutants` fails with two mutants not killed. Both are equivalent where the node reads the
+  changed registers (`make mutants-equiv` proves it), and the two waivers that the requirements allow
+  are taken by `trk-04` and `rcfg-03`. `llc_data-04` and `llc_decide-03` are killed only by checks at
+  their unit's ports, and cannot be seen at the node's ports (the test plan gives the reasons). The
+  `mutants` time of `make ci` under Running was measured before the slice's 12 rows were added.
 - Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
   last pipeline fix and the tracker's tie-offs, misses 2.78 ns before repair by 515.0 ps at worst
   (589.2 ps before the hit-path change), and its layout estimate misses by 135 ps. The late paths are
