@@ -3118,7 +3118,8 @@ Unit tests
      - Every op class on a hit and a miss with the allocation limits,
        maintenance passes over dirty, clean and pinned ways, random set
        states with pins and BIs, and the way just hit or allocated never the
-       next victim while another can be
+       next victim while another can be. The revisit flag is compared on
+       every lookup.
      - Outcomes in the slice, LLC allocation, DR23
    * - ``llc_requests``, ``llc_bis_and_pieces``, ``llc_slow_later_ops``
        (tracker unit)
@@ -3142,6 +3143,10 @@ Unit tests
      - Corrected errors reported, counted and scrubbed, and uncorrectable
        ones flagged to the tracker and as an error event
      - LLC errors
+   * - ``test_inject_first_cycle_after_reset`` (data unit)
+     - An injection armed in the first cycle after reset flips the first
+       array write, and the next hit read corrects it
+     - LLC errors, reset
    * - ``test_dr19_victim_error_then_writeback``,
        ``test_dr19_scrub_then_younger_write`` (data unit)
      - A victim read never scrubs over the new data of its way, and a
