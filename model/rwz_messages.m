@@ -16,6 +16,11 @@ const
   MOVER : NUM_CORES - 1;
   SIDE_LINE : NUM_LINES - 1;    -- used by core 0 alone, to force BIs of line 0
   SIDE_LINE_SHARED : false;     -- both cores use it (window run, where it starts in the window)
+  FILTER_WAYS : 1;              -- ways of the one filter set, 2 tracks both lines with no traffic BI
+  LLC_ENABLED : false;          -- the bank's LLC slice, one set shared by both lines
+  LLC_WAYS : 1;
+  LLC_START_HELD : false;       -- both lines held clean at the start
+  LLC_ALLOC_OPTIONAL : false;   -- a miss may also allocate nothing (ALLOC_DIS, no writeback slot)
 
 type
   core_t : 0..NUM_CORES-1;
@@ -98,9 +103,16 @@ type
   -- NODE STATE
   filter_t : record
     valid : boolean;
-    line : line_t;
     owned : boolean;
     presence : cvec_t;
+  end;
+
+  llc_state_t : enum { LLC_ABSENT, LLC_CLEAN, LLC_DIRTY };
+
+  llc_line_t : record
+    state : llc_state_t;
+    fresh : boolean;
+    filling : boolean;          -- allocated by a read miss, fill not yet written
   end;
 
   bypass_t : record
@@ -125,6 +137,9 @@ type
     have_data : boolean;
     fresh : boolean;
     rsp_sent : boolean;
+    llc_pin : boolean;          -- the entry pins the way of its line
+    llc_keep : boolean;         -- hit at lookup: owner data and later reads use the way
+    fill_pending : boolean;
   end;
 
 -- Every line maps to one set of one way. A core has at most one request per
@@ -138,7 +153,8 @@ var
   srsp_ch : array[core_t] of srsp_chan_t;
   snp_ch : array[core_t] of snp_chan_t;
   rsp_ch : array[core_t] of rsp_chan_t;
-  filter : filter_t;
+  filter : array[line_t] of filter_t;
+  llc : array[line_t] of llc_line_t;
   trk : array[line_t] of array[key_t] of entry_t;
   mem_fresh : array[line_t] of boolean;
   phase : phase_t;
@@ -159,22 +175,50 @@ end;
 
 function filter_hit(l : line_t) : boolean;
 begin
-  return filter.valid & filter.line = l;
+  return filter[l].valid;
 end;
 
-function filter_owner() : core_t;
+function filter_owner(l : line_t) : core_t;
 var o : core_t;
 begin
   o := 0;
   for c : core_t do
-    if filter.presence[c] then o := c; end;
+    if filter[l].presence[c] then o := c; end;
   end;
   return o;
 end;
 
-function presence_empty() : boolean;
+function presence_empty(l : line_t) : boolean;
 begin
-  return forall c : core_t do !filter.presence[c] end;
+  return forall c : core_t do !filter[l].presence[c] end;
+end;
+
+function llc_held(l : line_t) : boolean;
+begin
+  return LLC_ENABLED & llc[l].state != LLC_ABSENT;
+end;
+
+-- The slice when it holds the line, else memory.
+function store_fresh(l : line_t) : boolean;
+begin
+  if llc_held(l) then return llc[l].fresh; end;
+  return mem_fresh[l];
+end;
+
+function filter_used() : 0..NUM_LINES;
+var n : 0..NUM_LINES;
+begin
+  n := 0;
+  for l : line_t do
+    if filter[l].valid then n := n + 1; end;
+  end;
+  return n;
+end;
+
+procedure clear_filter(l : line_t);
+begin
+  undefine filter[l];
+  filter[l].valid := false;
 end;
 
 function count_live(l : line_t) : rank_t;
@@ -372,6 +416,7 @@ end;
 procedure make_stale(l : line_t; writer : core_t; by_core : boolean);
 begin
   mem_fresh[l] := false;
+  if llc_held(l) then llc[l].fresh := false; end;
   for c : core_t do
     if (c != writer | !by_core) & !isundefined(l1_fresh[c][l]) then l1_fresh[c][l] := false; end;
     for i : slot_t do
@@ -443,13 +488,80 @@ begin
   end;
 end;
 
--- The owner answered without data and no release is awaited: a request reads memory.
+-- LLC
+function llc_pinned(l : line_t) : boolean;
+begin
+  return exists k : key_t do trk[l][k].state = ACTIVE & trk[l][k].llc_pin end;
+end;
+
+function llc_used() : 0..NUM_LINES;
+var n : 0..NUM_LINES;
+begin
+  n := 0;
+  for l : line_t do
+    if llc_held(l) then n := n + 1; end;
+  end;
+  return n;
+end;
+
+-- A free way, or a held line of the set that is not pinned.
+function llc_can_allocate(l : line_t) : boolean;
+begin
+  return LLC_ENABLED & !llc_held(l) &
+    (llc_used() < LLC_WAYS | exists v : line_t do v != l & llc_held(v) & !llc_pinned(v) end);
+end;
+
+-- A dirty victim joins its line's memory order at the lookup that chooses it.
+procedure llc_allocate(l : line_t; st : llc_state_t; fresh : boolean);
+var done : boolean;
+begin
+  assert llc_can_allocate(l) "allocation with no way to take";
+  if llc_used() >= LLC_WAYS then
+    done := false;
+    for v : line_t do
+      if !done & v != l & llc_held(v) & !llc_pinned(v) then
+        assert !llc[v].filling "victim whose fill is not written";
+        if llc[v].state = LLC_DIRTY then mem_fresh[v] := llc[v].fresh; end;
+        undefine llc[v];
+        llc[v].state := LLC_ABSENT;
+        done := true;
+      end;
+    end;
+  end;
+  llc[l].state := st;
+  llc[l].fresh := fresh;
+  llc[l].filling := false;
+end;
+
+-- Dirty data of an entry goes into its pinned way when its lookup hit, else to memory.
+procedure write_dirty(l : line_t; k : key_t; fresh : boolean);
+begin
+  if trk[l][k].llc_keep then
+    assert llc_held(l) "dirty data for a way that no longer holds its line";
+    llc[l].fresh := fresh;
+  else
+    mem_fresh[l] := fresh;
+  end;
+end;
+
+function read_data(l : line_t; k : key_t) : boolean;
+begin
+  if trk[l][k].llc_keep then
+    assert llc_held(l) "read of a way that no longer holds its line";
+    assert !llc[l].filling "read of a way whose fill is not written";
+    return llc[l].fresh;
+  end;
+  return mem_fresh[l];
+end;
+
+-- The owner answered without data and no release is awaited: a request reads
+-- the pinned way after a hit, memory after a miss.
 procedure owner_done_without_data(l : line_t; k : key_t);
 begin
   if !is_bi(k) then
     assert trk[l][k].rsp != COMP_E "owner snooped for CompE";
     trk[l][k].have_data := true;
-    trk[l][k].fresh := mem_fresh[l];
+    trk[l][k].fresh := read_data(l, k);
   end;
 end;
 
@@ -461,8 +573,12 @@ begin
   end;
   trk[l][k].wait_rel := false;
   trk[l][k].start_pending := false;
+  trk[l][k].llc_pin := false;
+  trk[l][k].llc_keep := false;
+  trk[l][k].fill_pending := false;
 end;
 
+-- A BI of a held line pins its way and marks it dirty in the lookup that makes it.
 procedure create_bi(v : line_t; k : key_t; targets : cvec_t; owned : boolean; owner : core_t);
 begin
   assert trk[v][k].state = FREE "second BI of one kind on a line";
@@ -473,10 +589,15 @@ begin
   trk[v][k].targets := targets;
   trk[v][k].owner_snooped := owned;
   if owned then trk[v][k].owner := owner; end;
+  if llc_held(v) then
+    trk[v][k].llc_pin := true;
+    trk[v][k].llc_keep := true;
+    llc[v].state := LLC_DIRTY;
+  end;
 end;
 
 -- LOOKUP OF A REQUEST
-procedure lookup(l : line_t; c : core_t);
+procedure lookup(l : line_t; c : core_t; allocate : boolean);
 var hit : boolean;
 var was_owned : boolean;
 var owner : core_t;
@@ -485,6 +606,7 @@ var skipped : cvec_t;
 var any_target : boolean;
 var op : req_op_t;
 var mem_read : boolean;
+var victim : line_t;
 begin
   op := trk[l][c].op;
 
@@ -494,35 +616,38 @@ begin
     return;
   end;
 
-  -- victim
+  -- filter victim
   hit := filter_hit(l);
-  if !hit & filter.valid then
-    if trk[filter.line][TRAFFIC_BI].state != FREE then
+  if !hit & filter_used() >= FILTER_WAYS then
+    victim := l;
+    for v : line_t do
+      if v != l & filter[v].valid then victim := v; end;
+    end;
+    assert victim != l "filter full with no victim";
+    if trk[victim][TRAFFIC_BI].state != FREE then
       error "lookup parked for a BI entry, not reachable at this size";
     end;
-    create_bi(filter.line, TRAFFIC_BI, filter.presence, filter.owned, filter_owner());
-    undefine filter;
-    filter.valid := false;
+    create_bi(victim, TRAFFIC_BI, filter[victim].presence, filter[victim].owned, filter_owner(victim));
+    clear_filter(victim);
   end;
 
   -- outcome
-  was_owned := hit & filter.owned;
+  was_owned := hit & filter[l].owned;
   owner := 0;
-  if was_owned then owner := filter_owner(); end;
+  if was_owned then owner := filter_owner(l); end;
   any_target := false;
   for i : core_t do
-    targets[i] := hit & filter.presence[i] & i != c & (STRICT | domain[i] = domain[c]);
-    skipped[i] := hit & filter.presence[i] & i != c & !targets[i];
+    targets[i] := hit & filter[l].presence[i] & i != c & (STRICT | domain[i] = domain[c]);
+    skipped[i] := hit & filter[l].presence[i] & i != c & !targets[i];
     if targets[i] then any_target := true; end;
   end;
-  if hit & filter.presence[c] then
+  if hit & filter[l].presence[c] then
     assert op = CLEAN_UNIQUE "ReadShared or ReadUnique with the requester bit set";
   end;
   if !hit then
-    undefine filter;
-    filter.valid := true;
-    filter.line := l;
-    for i : core_t do filter.presence[i] := false; end;
+    undefine filter[l];
+    filter[l].valid := true;
+    for i : core_t do filter[l].presence[i] := false; end;
   end;
 
   clear_entry_flags(l, c);
@@ -543,14 +668,14 @@ begin
     else
       mem_read := true;
     end;
-    filter.presence[c] := true;
-    filter.owned := !hit;
-  elsif op = CLEAN_UNIQUE & hit & filter.presence[c] then
+    filter[l].presence[c] := true;
+    filter[l].owned := !hit;
+  elsif op = CLEAN_UNIQUE & hit & filter[l].presence[c] then
     trk[l][c].rsp := COMP_E;
     if any_target then send_snoops(l, c, SNP_INVALID, targets); end;
-    filter.presence := skipped;
-    filter.presence[c] := true;
-    filter.owned := true;
+    filter[l].presence := skipped;
+    filter[l].presence[c] := true;
+    filter[l].owned := true;
   else
     trk[l][c].rsp := DATA_E;
     if was_owned & targets[owner] then
@@ -560,21 +685,38 @@ begin
       mem_read := true;
     end;
     if any_target then send_snoops(l, c, SNP_INVALID, targets); end;
-    filter.presence := skipped;
-    filter.presence[c] := true;
-    filter.owned := true;
+    filter[l].presence := skipped;
+    filter[l].presence[c] := true;
+    filter[l].owned := true;
   end;
 
+  -- slice
+  if trk[l][c].owner_snooped & llc_held(l) then
+    trk[l][c].llc_pin := true;
+    trk[l][c].llc_keep := true;
+    llc[l].state := LLC_DIRTY;
+  end;
   if mem_read then
     trk[l][c].have_data := true;
-    trk[l][c].fresh := mem_fresh[l];
+    if llc_held(l) then
+      assert !llc[l].filling "hit on a way whose fill is not written";
+      trk[l][c].fresh := llc[l].fresh;
+    else
+      trk[l][c].fresh := mem_fresh[l];
+      if allocate & llc_can_allocate(l) then
+        llc_allocate(l, LLC_CLEAN, mem_fresh[l]);
+        llc[l].filling := true;
+        trk[l][c].llc_pin := true;
+        trk[l][c].fill_pending := true;
+      end;
+    end;
   end;
 end;
 
 -- MOVE
 function sweep_pending() : boolean;
 begin
-  return filter.valid & filter.presence[MOVER];
+  return exists l : line_t do filter[l].valid & filter[l].presence[MOVER] end;
 end;
 
 function snoop_to_mover_open() : boolean;
@@ -605,9 +747,15 @@ begin
     rsp_ch[c].count := 0;
     domain[c] := 0;
   end;
-  undefine filter;
-  filter.valid := false;
   for l : line_t do
+    clear_filter(l);
+    undefine llc[l];
+    llc[l].state := LLC_ABSENT;
+    if LLC_ENABLED & LLC_START_HELD then
+      llc[l].state := LLC_CLEAN;
+      llc[l].fresh := true;
+      llc[l].filling := false;
+    end;
     mem_fresh[l] := true;
     for k : key_t do
       trk[l][k].state := FREE;
@@ -783,10 +931,10 @@ ruleset c : core_t do
 end;
 
 -- NODE RULES
-ruleset c : core_t do
+ruleset c : core_t; allocate : boolean do
 
   rule "node admits request"
-    req_ch[c].count > 0 & general_used() < GENERAL_ENTRIES & !window_held(req_ch[c].msg[0].line)
+    allocate & req_ch[c].count > 0 & general_used() < GENERAL_ENTRIES & !window_held(req_ch[c].msg[0].line)
   ==>
   var m : req_msg_t;
   begin
@@ -798,8 +946,11 @@ ruleset c : core_t do
     trk[m.line][c].op := m.op;
   end;
 
+  -- A WriteBack that misses the slice allocates only when no entry of its line
+  -- is ACTIVE. Otherwise it joins the line's memory order here, at its lookup,
+  -- and reaches memory ahead of any later read of the line.
   rule "node release op"
-    rel_ch[c].count > 0
+    rel_ch[c].count > 0 & (allocate | LLC_ALLOC_OPTIONAL)
   ==>
   var m : rel_msg_t;
   var hit : boolean;
@@ -808,16 +959,22 @@ ruleset c : core_t do
     m := rel_ch[c].msg[0];
     pop_rel(c);
 
-    -- data reaches memory ahead of any later read of the line
-    if m.op = WRITE_BACK then mem_fresh[m.line] := m.fresh; end;
-
-    hit := filter_hit(m.line) & filter.presence[c];
-    if hit then
-      filter.presence[c] := false;
-      if presence_empty() then
-        undefine filter;
-        filter.valid := false;
+    if m.op = WRITE_BACK then
+      if llc_held(m.line) then
+        assert !llc[m.line].filling "WriteBack into a way whose fill is not written";
+        llc[m.line].state := LLC_DIRTY;
+        llc[m.line].fresh := m.fresh;
+      elsif allocate & !active_any(m.line) & llc_can_allocate(m.line) then
+        llc_allocate(m.line, LLC_DIRTY, m.fresh);
+      else
+        mem_fresh[m.line] := m.fresh;
       end;
+    end;
+
+    hit := filter_hit(m.line) & filter[m.line].presence[c];
+    if hit then
+      filter[m.line].presence[c] := false;
+      if presence_empty(m.line) then clear_filter(m.line); end;
     end;
 
     -- notify the ACTIVE entries of the line
@@ -842,7 +999,7 @@ ruleset c : core_t do
   end;
 
   rule "node takes snoop response"
-    srsp_ch[c].count > 0
+    allocate & srsp_ch[c].count > 0
   ==>
   var m : srsp_msg_t;
   var l : line_t;
@@ -858,7 +1015,7 @@ ruleset c : core_t do
 
     if m.kind = DATA_SHARED | m.kind = DATA_INVALID then
       assert trk[l][k].owner_snooped & trk[l][k].owner = c "data from a core that is not the owner";
-      if m.dirty then mem_fresh[l] := m.fresh; end;
+      if m.dirty then write_dirty(l, k, m.fresh); end;
       if !is_bi(k) then
         trk[l][k].have_data := true;
         trk[l][k].fresh := m.fresh;
@@ -874,17 +1031,32 @@ ruleset c : core_t do
 
 end;
 
-ruleset l : line_t; c : core_t do
+ruleset l : line_t; c : core_t; allocate : boolean do
 
   rule "node lookup"
-    trk[l][c].state = WAITING
+    trk[l][c].state = WAITING & (allocate | LLC_ALLOC_OPTIONAL)
   ==>
   begin
-    lookup(l, c);
+    lookup(l, c, allocate);
+  end;
+
+end;
+
+ruleset l : line_t; c : core_t do
+
+  -- The fill joins the way's queue before the response that lets the requester
+  -- write the line, so the model writes it first.
+  rule "node writes fill"
+    trk[l][c].state = ACTIVE & trk[l][c].fill_pending
+  ==>
+  begin
+    assert llc_held(l) & llc[l].filling "fill for a way that does not hold its line";
+    llc[l].filling := false;
+    trk[l][c].fill_pending := false;
   end;
 
   rule "node sends response"
-    trk[l][c].state = ACTIVE & !trk[l][c].rsp_sent & !trk[l][c].wait_rel &
+    trk[l][c].state = ACTIVE & !trk[l][c].rsp_sent & !trk[l][c].wait_rel & !trk[l][c].fill_pending &
     (forall i : core_t do !trk[l][c].expect[i] end) &
     (trk[l][c].rsp = COMP_E | trk[l][c].have_data)
   ==>
@@ -940,21 +1112,18 @@ end;
 
 ruleset l : line_t do
   rule "move sweeps line"
-    phase = MOVE_SWEEP & filter_hit(l) & filter.presence[MOVER] &
+    phase = MOVE_SWEEP & filter_hit(l) & filter[l].presence[MOVER] &
     general_used() < GENERAL_ENTRIES
   ==>
   var t : cvec_t;
   var owned : boolean;
   begin
-    owned := filter.owned & filter_owner() = MOVER;
+    owned := filter[l].owned & filter_owner(l) = MOVER;
     for i : core_t do t[i] := i = MOVER; end;
     create_bi(l, SWEEP_BI, t, owned, MOVER);
-    filter.presence[MOVER] := false;
-    if owned then filter.owned := false; end;
-    if presence_empty() then
-      undefine filter;
-      filter.valid := false;
-    end;
+    filter[l].presence[MOVER] := false;
+    if owned then filter[l].owned := false; end;
+    if presence_empty(l) then clear_filter(l); end;
   end;
 end;
 
@@ -998,9 +1167,8 @@ rule "window sweeps line"
   window_phase = WIN_SWEEP & filter_hit(NEW_LINE) & general_used() < GENERAL_ENTRIES
 ==>
 begin
-  create_bi(NEW_LINE, SWEEP_BI, filter.presence, filter.owned, filter_owner());
-  undefine filter;
-  filter.valid := false;
+  create_bi(NEW_LINE, SWEEP_BI, filter[NEW_LINE].presence, filter[NEW_LINE].owned, filter_owner(NEW_LINE));
+  clear_filter(NEW_LINE);
 end;
 
 rule "window sweep done"
@@ -1019,7 +1187,7 @@ begin
     assert !holds_copy(l1[c][NEW_LINE])
       "a core holds a line of the window as it goes live";
   end;
-  assert mem_fresh[NEW_LINE] "memory is stale as the window goes live";
+  assert store_fresh(NEW_LINE) "memory and the slice are stale as the window goes live";
   window_phase := WIN_LIVE;
 end;
 
@@ -1064,7 +1232,11 @@ ruleset l : line_t do
       trk[l][BYPASS_KEY].state := ACTIVE;
       if !bypass.write then
         trk[l][BYPASS_KEY].have_data := true;
-        trk[l][BYPASS_KEY].fresh := mem_fresh[l];
+        trk[l][BYPASS_KEY].fresh := store_fresh(l);
+      elsif llc_held(l) then
+        trk[l][BYPASS_KEY].llc_pin := true;
+        trk[l][BYPASS_KEY].llc_keep := true;
+        llc[l].state := LLC_DIRTY;
       end;
     end;
   end;
@@ -1076,7 +1248,7 @@ ruleset l : line_t do
     assert bypass.stage = BYP_ADMITTED & bypass.line = l "bypass piece with no access";
     if bypass.write then
       make_stale(l, 0, false);
-      mem_fresh[l] := true;
+      write_dirty(l, BYPASS_KEY, true);
     else
       assert trk[l][BYPASS_KEY].fresh "bypass read returns stale data";
     end;
@@ -1098,7 +1270,8 @@ invariant "every copy holds the latest data"
     holds_copy(l1[c][l]) -> l1_fresh[c][l]
   end end;
 
-invariant "memory is latest when no dirty copy exists"
+-- A clean way always matches memory, so the store is latest in both places.
+invariant "memory and the slice are latest when no dirty copy exists"
   forall l : line_t do
     ((forall c : core_t do
         l1[c][l] != L1_M &
@@ -1107,13 +1280,23 @@ invariant "memory is latest when no dirty copy exists"
            (i < srsp_ch[c].count -> !(srsp_ch[c].msg[i].line = l & srsp_ch[c].msg[i].dirty))
          end)
       end))
-    -> mem_fresh[l]
+    -> (store_fresh(l) & (llc_held(l) -> (llc[l].state = LLC_DIRTY | mem_fresh[l])))
   end;
+
+invariant "a clean way matches memory"
+  forall l : line_t do
+    (llc_held(l) & llc[l].state = LLC_CLEAN) -> llc[l].fresh = mem_fresh[l]
+  end;
+
+invariant "a pinned way holds its line"
+  forall l : line_t do forall k : key_t do
+    (trk[l][k].state = ACTIVE & trk[l][k].llc_pin) -> llc_held(l)
+  end end;
 
 invariant "inclusion"
   forall l : line_t do forall c : core_t do
     holds_copy(l1[c][l]) ->
-      ((filter_hit(l) & filter.presence[c]) |
+      ((filter_hit(l) & filter[l].presence[c]) |
        exists k : key_t do
          trk[l][k].state = ACTIVE &
          (trk[l][k].expect[c] | (trk[l][k].start_pending & trk[l][k].targets[c]))
@@ -1121,9 +1304,14 @@ invariant "inclusion"
   end end;
 
 invariant "owned entry has one holder"
-  filter.valid -> (!presence_empty() &
-    (filter.owned -> forall a : core_t do forall b : core_t do
-       (a != b & filter.presence[a]) -> !filter.presence[b] end end));
+  forall l : line_t do
+    filter[l].valid -> (!presence_empty(l) &
+      (filter[l].owned -> forall a : core_t do forall b : core_t do
+         (a != b & filter[l].presence[a]) -> !filter[l].presence[b] end end))
+  end;
+
+invariant "filter and slice within their ways"
+  filter_used() <= FILTER_WAYS & llc_used() <= LLC_WAYS;
 
 invariant "one ACTIVE request per line and it is the oldest request"
   forall l : line_t do forall a : core_t do
