@@ -2306,7 +2306,10 @@ means that a held line is not evicted while:
 - a BI of it is active,
 - a bypass write piece that hit it has not completed.
 
-A release of the line itself still writes a pinned way. Because the victim
+A BI pins its line's way in the lookup that makes it, before that lookup
+allocates. A request whose filter victim is held in the slice therefore never
+takes the victim's way for its own line, and allocates nothing when every
+other way is pinned. A release of the line itself still writes a pinned way. Because the victim
 choice is free, a line held before another allocation in its set may or may
 not be held after it. A line is certain to be held while no allocation,
 clean-invalidate or tag error has touched its set since it entered the slice.
@@ -2360,6 +2363,13 @@ a WriteBack at its release's lookup, not when its data arrives.
    * - WriteBack of the owner looked up before the request
      - The WriteBack is kept in the slice (hit or allocated), the request
        does not snoop the owner and hits, getting the WriteBack's data.
+     - fixed
+   * - WriteBack of a holder crossing a BI of its line
+     - On a hit the BI pinned the way and marked it dirty, and the
+       WriteBack's data is written into the way in either order of its
+       RelComp and the BI's SnpInvalid. On a miss the release finds the BI
+       active, so the WriteBack is written to memory once and nothing is
+       allocated. A later read of the line gets the WriteBack's data.
      - fixed
    * - Bypass partial write of line X and an eviction of X
      - Looked up first, the piece pins X's way until it completes, so a later

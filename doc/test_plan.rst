@@ -366,9 +366,9 @@ Invariants
      - make test
    * - The protocol, reconfiguration and the WriteBack-snoop race are
        model-checked
-     - message model runs ``messages``, ``window``, ``window_queued`` and
-       ``window_open``, pipeline model runs ``pipeline``,
-       ``pipeline_one_way`` and ``pipeline_sweep``
+     - message model runs ``messages``, ``window``, ``window_queued``,
+       ``window_open``, ``llc_hit`` and ``llc_miss``, pipeline model runs
+       ``pipeline``, ``pipeline_one_way`` and ``pipeline_sweep``
      - make model
    * - Hazard ordering and quiesce progress are proved within a stated bound
        on the formal build
@@ -2832,6 +2832,17 @@ Top-level tests
    * - ``test_llc_wb_crossing_snoop_miss``
      - The same orders on a line not held: one AW, any AR after its B, the
        WriteBack's data to the requester and nothing allocated
+     - Where requests meet in the slice
+   * - ``test_llc_wb_crossing_bi_hit``
+     - A full filter set whose dirty lines, one holder each, are held by the
+       slice, then a newcomer whose BI takes one of them while every dirty
+       holder writes back with its SNP port held, RelComp first, snoop first
+       and close together: no AW of the BI's line before its RelComp, and a
+       later read hits with the WriteBack's data
+     - Where requests meet in the slice
+   * - ``test_llc_wb_crossing_bi_miss``
+     - The same with the dirty lines not held: one AW of the BI's line with
+       the WriteBack's data, and a later read gets that data
      - Where requests meet in the slice
    * - ``test_llc_bypass_partial_write_meets_eviction``
      - A strobed bypass write of a held line and a forced eviction of it at

@@ -5,7 +5,7 @@ import cocotb
 from common import expect, reads, seed, top_test, watchdog
 from env.bypass import OKAY, RESP_NAMES
 from env.channels import (
-    REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, line_bank, line_set, make_line,
+    REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, line_bank, line_set, make_line,
 )
 from test_llc_bypass import line_burst, open_window, window_lines
 from test_llc_common import note_bypass_write, start_slice, start_slice_bypass
@@ -151,6 +151,90 @@ async def test_llc_wb_crossing_snoop_hit(dut):
 @watchdog(120000)
 async def test_llc_wb_crossing_snoop_miss(dut):
     await crossing_test(dut, held=False)
+
+
+async def bi_crossing_round(bench, llc, set_index, victim_held, delay, relcomp_hold):
+    """Sixteen lines fill one filter set and eight of them are held by the slice. The lines of one kind are dirty
+    with one holder and the others clean with two, so a newcomer's BI takes a dirty line. Every dirty holder then
+    writes its line back while its SNP port is held. Returns the number of WriteBacks that crossed their BI."""
+    held = [make_line(0, set_index, 0x200 + index) for index in range(8)]
+    unheld = [make_line(0, set_index, 0x300 + index) for index in range(8)]
+    dirty_lines, clean_lines = (held, unheld) if victim_held else (unheld, held)
+    for line in held:
+        await llc.held_clean(0, line)
+    await llc.alloc_disable(True)
+    values = {}
+    for core, line in enumerate(dirty_lines):
+        await bench.acquire(core, REQ_READ_UNIQUE, line)
+        values[line] = bench.random.getrandbits(512)
+        bench.l1[core].write(line, values[line])
+    for index, line in enumerate(clean_lines):
+        await bench.acquire(8 + index, REQ_READ_SHARED, line)
+        await bench.acquire(8 + (index + 1) % 8, REQ_READ_SHARED, line)
+    await llc.alloc_disable(False)
+
+    owners = [bench.l1[core] for core in range(8)]
+    for l1 in owners:
+        l1.snp_block = True
+    newcomer = bench.request(15, REQ_READ_SHARED, make_line(0, set_index, 0x500))
+    await bench.wait_until(lambda: newcomer.accepted >= 0, 500, "the newcomer")
+    await bench.cycles(delay)
+    for l1 in owners:
+        l1.rsp_block = relcomp_hold > 0
+    releases = [bench.release(core, line) for core, line in enumerate(dirty_lines)]
+    await bench.cycles(20)
+    for l1 in owners:
+        l1.snp_block = False
+    await bench.cycles(relcomp_hold)
+    for l1 in owners:
+        l1.rsp_block = False
+    await bench.wait_done([newcomer] + releases)
+    await bench.cycles(bench.latency + 40)
+
+    crossed = 0
+    for core, (line, release) in enumerate(zip(dirty_lines, releases)):
+        if not [snp for _, snp in bench.snoops_to(core, newcomer.accepted, line) if snp.opcode == SNP_INVALID]:
+            continue
+        crossed += 1
+        if victim_held:
+            llc.no_write(line, newcomer.accepted, release.done, "held, its WriteBack crossing its BI, ")
+        else:
+            llc.writes(line, newcomer.accepted, 1, what="not held, its WriteBack crossing its BI, ")
+            llc.expect(bench.mems[0].read_line(line) == values[line],
+                       f"memory of line {line:#x} is not the WriteBack that crossed its BI")
+        record = await bench.acquire(14, REQ_READ_SHARED, line)
+        expect(record.data == values[line], f"{record} did not get the WriteBack that crossed its BI")
+        if victim_held:
+            llc.no_read(record, "after a WriteBack crossed the BI of its held line ")
+        await bench.wait_done([bench.release(14, line)])
+    return crossed
+
+
+async def bi_crossing_test(dut, victim_held):
+    rounds = ((0, 0), (0, 120), (6, 3))
+    sets = [0x2A0 + 2 * index for index in range(len(rounds))]
+    tags = list(range(0x200, 0x208)) + list(range(0x300, 0x308)) + [0x500]
+    bench, llc = await start_slice(dut, [make_line(0, set_index, tag) for set_index in sets for tag in tags],
+                                   srsp_delay=(0, 0))
+    crossed = 0
+    for set_index, (delay, relcomp_hold) in zip(sets, rounds):
+        crossed += await bi_crossing_round(bench, llc, set_index, victim_held, delay, relcomp_hold)
+    llc.expect(crossed, "no WriteBack crossed the BI of its line")
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_wb_crossing_bi_hit(dut):
+    await bi_crossing_test(dut, victim_held=True)
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_wb_crossing_bi_miss(dut):
+    await bi_crossing_test(dut, victim_held=False)
 
 
 @cocotb.test()
