@@ -304,7 +304,8 @@ and records no result. Results of runs are reported in the README.
        memory, not when its data arrives. The filter lists the releaser until
        then, so coherent reads snoop it and wait.
      - ``test_llc_writeback_behind_victim``,
-       ``test_random_llc_small_footprint_writebacks``; in the memory master's
+       ``test_random_llc_small_footprint_writebacks``, message Murphi model
+       run ``llc_miss``; in the memory master's
        testbench ``llc_slot_joins_at_s3`` (a kept WriteBack joins behind a
        victim of its line taken earlier)
      - not recorded
@@ -652,7 +653,7 @@ list once it passed.
 Model runs
 ----------
 
-``make model`` runs the two Murphi models with rumur, outside CI, in seven
+``make model`` runs the two Murphi models with rumur, outside CI, in nine
 runs. The last run of each found no error. What each run leaves out and the
 counterexamples are in the model notes, and each counterexample has a
 directed test in the test plan.
@@ -687,6 +688,16 @@ directed test in the test plan.
        while the holds are on
      - WINDOW holds against traffic BIs
      - no error in 1,104,403 states (make model)
+   * - ``llc_hit``
+     - Message model with the slice holding both lines, so every lookup
+       hits, and traffic BIs of held lines
+     - The WriteBack crossing a snoop and a BI on a held, pinned way
+     - no error in 1,655,023 states (make model)
+   * - ``llc_miss``
+     - Message model with two filter ways and one slice way, allocation
+       optional, and the MOVE's sweep BIs
+     - DR21, and the crossing on a line that the slice does not hold
+     - no error in 741,117 states (make model)
    * - ``pipeline``
      - Pipeline model, two ways. Stages A to S4 cycle by cycle, tracker
        states, CAM, forwarding and replay, with only the stalls and bypasses

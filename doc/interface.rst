@@ -2309,7 +2309,9 @@ means that a held line is not evicted while:
 A BI pins its line's way in the lookup that makes it, before that lookup
 allocates. A request whose filter victim is held in the slice therefore never
 takes the victim's way for its own line, and allocates nothing when every
-other way is pinned. A release of the line itself still writes a pinned way. Because the victim
+other way is pinned.
+
+A release of the line itself still writes a pinned way. Because the victim
 choice is free, a line held before another allocation in its set may or may
 not be held after it. A line is certain to be held while no allocation,
 clean-invalidate or tag error has touched its set since it entered the slice.

@@ -6,8 +6,8 @@ bank at the level of whole messages. Two cores, each with its own MESI state per
 line, talk to the home node over the five core channels. Each channel is a FIFO
 per core, and nothing orders one channel against another, so a snoop can overtake
 a RelComp and a snoop response can overtake a WriteBack. The node holds a filter
-of one set with one way, so a miss to one line evicts the other and starts a
-back-invalidation (BI). Lookups, release ops and snoop-response handling are
+of one set with one way in every run but ``llc_miss``, so a miss to one line
+evicts the other and starts a back-invalidation (BI). Lookups, release ops and snoop-response handling are
 atomic steps, taken in any order the rules allow.
 
 A bypass agent (the DMA side) makes one line access at a time, a read or a
@@ -17,6 +17,13 @@ A read takes memory's value at its lookup, and a write reaches memory when the
 piece completes. One WINDOW command moves the bypass window from line 1 (the
 old range) to line 0 (the new range), or opens a window on line 0 when no
 window was active.
+
+The LLC runs add the bank's slice of the last-level cache, one set shared by
+both lines. A line is absent from it, clean or dirty, and its way is pinned
+while an ACTIVE entry depends on it. In these runs every memory read and
+write passes through the slice as the specification's outcome table for the
+slice gives, and the slice's copy is one more place that holds a value of the
+line.
 
 What it covers
 --------------
@@ -48,6 +55,21 @@ What it covers
   again, and makes the window live.
 * Bypass reads and writes in the old window while the command runs, and in
   the new window after it.
+* In the slice, requests with no owner to snoop read a held line or fill the
+  way they allocate, and requests that snoop an owner pin a held way and mark
+  it dirty, so the owner's dirty data, or the read after an answer without
+  data, uses the way. After a miss they use memory as before.
+* WriteBacks write a held way, allocate a way on a miss when no entry of the
+  line is ACTIVE, and otherwise go to memory. Evicts leave the slice alone.
+* BIs, of a victim or of a MOVE sweep, pin a held way and mark it dirty, and
+  send dirty data to memory after a miss.
+* Allocation takes a free way or the set's unpinned line. A dirty victim is
+  written to memory at the lookup that chooses it. A miss may also allocate
+  nothing, which stands for ALLOC_DIS and for a dirty victim with no free
+  writeback slot.
+* The WriteBack crossing a snoop or a BI on both paths, with the slot of a
+  WriteBack that misses joining the line's memory order at its release's
+  lookup, behind any victim of the line chosen earlier (DR21).
 
 Every message that a state does not expect stops the run with an error, on the
 core side (a DataE with no request, a CompE after the copy was lost) and on the
@@ -58,11 +80,16 @@ Checks
 ------
 
 * At most one core holds a line in E or M.
-* Data. A store marks every other copy of the line stale (memory, caches, data
-  in flight and line-data slots). Every DataE and DataS must carry the latest
-  value, every valid copy must be latest, and memory must be latest whenever no
+* Data. A store marks every other copy of the line stale (memory, the slice,
+  caches, data in flight and line-data slots). Every DataE and DataS must
+  carry the latest value, and every valid copy must be latest. Whenever no
   core holds the line in M and no WriteBack or dirty snoop response is in
-  flight.
+  flight, the slice must hold the latest value if it holds the line, and
+  memory must hold it if the line is absent or clean in the slice.
+* A clean way always holds what memory holds, a pinned way holds its entry's
+  line, and neither the filter nor the slice holds more lines than its ways.
+* A fill, dirty data or a read aimed at a way that no longer holds its line
+  stops the run, as does a victim whose fill has not been written.
 * Inclusion: every valid copy has its presence bit, or an ACTIVE entry still
   awaits that core's snoop response.
 * An owned filter entry has exactly one holder.
@@ -80,13 +107,14 @@ Checks
 Sizes and results
 -----------------
 
-Two cores and two lines share the one-way set. Line 1 is used by core 0 only,
-to force BIs of line 0 and to give core 0 traffic in another line during a move.
-The tracker has four general entries, one traffic BI entry and one sweep BI
-entry per line, and one entry key for the bypass piece. Each channel holds two
-messages, which no legal run exceeds.
+Two cores and two lines share one filter set, which has one way except in
+``llc_miss``. Line 1 is used by core 0 only, to force BIs of line 0 and to
+give core 0 traffic in another line during a move. The tracker has four
+general entries, one traffic BI entry and one sweep BI entry per line, and
+one entry key for the bypass piece. Each channel holds two messages, which no
+legal run exceeds.
 
-``make model`` runs the same source four times, with constants changed by the
+``make model`` runs the same source six times, with constants changed by the
 run's sed expressions in ``model/Makefile.inc``:
 
 * ``messages`` has the MOVE and no window. The bypass agent stays idle,
@@ -104,20 +132,41 @@ run's sed expressions in ``model/Makefile.inc``:
   no MOVE. Core 0 keeps using line 1 during the command, so its misses evict
   line 0 and start traffic BIs in the range while the holds are on. The checks
   are those of ``window_queued``.
+* ``llc_hit`` gives the slice two ways and holds both lines clean in it from
+  the start, so every lookup hits. The filter keeps its one way, so every
+  miss of the filter makes a traffic BI of a held line. There is no MOVE.
+* ``llc_miss`` gives the filter two ways and the slice one, so an allocation
+  of one line evicts the other, and any miss may also allocate nothing. The
+  MOVE runs, so its sweep BIs meet line 0 both held and absent. This is the
+  smallest size at which DR21 can happen: core 1 has line 0 in M and its
+  WriteBack in flight while core 0's miss of line 1 evicts line 0's dirty
+  way, and core 0 then reads line 0.
 
-=================  ==========  ===================  =====================
-run                states      checker time         ``make`` wall time
-=================  ==========  ===================  =====================
-``messages``       1,795,425   63 s to 173 s        95 s
-``window``         782,207     32 s to 82 s         54 s
-``window_queued``  664,241     32 s to 84 s         57 s
-``window_open``    1,104,403   59 s to 108 s        81 s
-=================  ==========  ===================  =====================
+A hand run with one filter way and one slice way, no MOVE and optional
+allocation reaches the lookup whose filter victim is the slice's only other
+line. It found no error in 2,174,628 states (656 s with three threads on the
+loaded machine). ``make model`` does not repeat it, because it is larger than
+``messages``.
 
-The checker runs eight threads on a machine shared with other jobs, so its
-time varies from run to run, and the table gives the range seen over several
-runs. The wall time is one run of ``make model`` with ``MODEL_RUNS`` set to
-that run alone, C generation and compilation included.
+=================  ==========  ==============
+run                states      checker time
+=================  ==========  ==============
+``messages``       1,795,425   495 s
+``window``         782,207     230 s
+``window_queued``  664,241     148 s
+``window_open``    1,104,403   325 s
+``llc_hit``        1,655,023   396 s
+``llc_miss``       741,117     196 s
+=================  ==========  ==============
+
+The table is the ``make model`` run of this revision. It ran two checkers at
+a time with two threads each, on the 8-core development machine while other
+jobs kept its load average near 25, so the times are several times those of
+an idle machine, and three of the six exceed the five-minute limit that
+``MODEL_TIMEOUT`` sets. That run raised ``MODEL_TIMEOUT`` to one hour. On the
+idle machine with eight threads the four runs before the slice took 32 s to
+173 s. The two slice runs are smaller than ``messages``, so we expect them to
+stay within the limit there, but that was not measured.
 
 What it leaves out
 ------------------
@@ -149,6 +198,16 @@ What it leaves out
 * MAINT, and a second WINDOW.
 * The statuses that reach the reconfiguration engine one or two cycles late.
   Each wait in the model sees the tracker and the bypass agent as they are.
+* In the slice: LLC MAINT and its revisits of pinned ways (DR23), the pLRU
+  choice, tag and data errors (DR19, DR22), and the data unit's queues, entry
+  places and pool (DR20). A hit read, a dirty-data write into a way and a
+  victim write are single steps, so the order of data ops on one way is
+  checked only as far as the steps of one line are ordered.
+* The slice beside a window. The bypass piece reads through the slice and a
+  write that hits pins its way and writes it, but no run has both.
+* A lookup whose filter victim is the only other line held in the slice. The
+  ``llc_hit`` run has a way for each line and ``llc_miss`` a filter way for
+  each line, so only the hand run with one way in each reached it.
 
 Each run leaves out more:
 
@@ -161,6 +220,9 @@ Each run leaves out more:
 * ``window_open``: the MOVE, an old window with a bypass access decoded under
   it, and every bypass access, since line 0 is the only window and nothing is
   checked after it goes live.
+* ``llc_hit``: every miss of the slice and the MOVE, so sweep BIs. The BIs are
+  those of the filter's victims.
+* ``llc_miss``: traffic BIs, since the filter holds both lines.
 
 The hazard rule for bypass pieces is in every window run, but no run depends
 on it. The holds, the two drains and the wait for the old window's accesses
@@ -194,6 +256,16 @@ Decisions made for the model
   release still in flight when the window goes live (an Evict whose op has
   not run, or a WriteBack waiting for its RelComp) is allowed, because memory
   must already hold its data.
+* The slice holds one value per line. A fill takes memory's value at the
+  request's lookup and is written in a step of its own before the response,
+  because it joins the way's queue ahead of that response.
+* A dirty victim reaches memory at the lookup that chooses it, and a WriteBack
+  that misses at its release's lookup. Memory is therefore always the last
+  write that joined the line's order, which is the memory master's rule.
+* An owner's clean answer to a request that hit is dropped. The way, already
+  marked dirty, keeps its data, which is the owner's.
+* A lookup that makes a BI of a held line pins that way before it allocates,
+  so it never evicts the line it is back-invalidating.
 * A MOVE and a WINDOW never run together. A MOVE can end while one of its
   sweep BIs still waits for a moving core's WriteBack (step 4 waits only for
   snoops), and the WINDOW's first drain then waits for that BI.
@@ -241,6 +313,15 @@ the range to stay uncached must see every core access to it complete before
 it writes WINDOW. The ``window`` run keeps that rule, and the
 ``window_queued`` and ``window_open`` runs check the range only as it goes
 live.
+
+**Slice runs.** ``llc_hit``, ``llc_miss`` and the hand run found no
+counterexample. One rule was not stated and had to be settled for the model:
+a BI pins its way in the lookup that makes it, ahead of that lookup's own
+allocation, so a request never evicts the line it back-invalidates. With the
+other choice the hand run fails (see the model checks below). The
+specification's LLC allocation section now states the rule, and its meeting
+table gives the crossing of a WriteBack and a BI on both paths, which follows
+from the rules already there.
 
 Model checks
 ------------
@@ -307,6 +388,45 @@ Hand runs of ``window_queued`` and ``window_open`` with one and two general
 entries, in which the sweep BI, the bypass piece and requests compete for
 entries, found no error (165,757 and 497,390 states, and 465,372 and 962,227).
 
+The slice's rules were checked the same way, each change on one run. "Stale
+store" is the check that memory and the slice hold the latest value when no
+dirty copy exists.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Run
+     - Result
+   * - a WriteBack that misses takes its place in memory order when its data
+       arrives, so a dirty victim of its line chosen before its lookup is
+       written after it (DR21)
+     - ``llc_miss``
+     - stale store
+   * - a crossing WriteBack that misses allocates although the request is
+       ACTIVE
+     - ``llc_miss``
+     - DataE carries stale data
+   * - a request that snoops an owner and hits does not pin the way
+     - ``llc_miss``
+     - read of a way that no longer holds its line
+   * - a BI that hits does not pin the way
+     - ``llc_miss``
+     - dirty data for a way that no longer holds its line
+   * - a fill does not pin the way
+     - ``llc_miss``
+     - victim whose fill is not written
+   * - a dirty victim is dropped instead of written to memory
+     - ``llc_miss``
+     - stale store
+   * - a request that snoops an owner and hits leaves the way clean
+     - ``llc_hit``
+     - stale store
+   * - a BI's pin starts only when its snoops start, so the lookup that makes
+       it can evict its line
+     - the hand run
+     - a pinned way that does not hold its line
+
 Directed tests
 --------------
 
@@ -333,3 +453,12 @@ No core may hold a line of the range at CMD_DONE, the window must go live
 with the staged base, limit and NC, memory must then hold the last written
 value of every line of the range that no core holds in M, and every queued
 request must complete afterwards.
+
+``test_llc_wb_crossing_bi_hit`` and ``test_llc_wb_crossing_bi_miss`` take
+the crossing of a WriteBack and a BI that the LLC runs check. Sixteen lines
+fill one filter set, and the dirty ones, each with one holder, are held by the
+slice in the first test and not in the second. A newcomer's BI takes a dirty
+line while every dirty holder writes back with its SNP port held, in three
+orders of RelComp and the snoop. A held line must get no AW before its
+RelComp, and a line not held exactly one AW with the WriteBack's data. A later
+read must get the WriteBack's data, with no AR when the line is held.

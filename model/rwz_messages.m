@@ -1270,7 +1270,8 @@ invariant "every copy holds the latest data"
     holds_copy(l1[c][l]) -> l1_fresh[c][l]
   end end;
 
--- A clean way always matches memory, so the store is latest in both places.
+-- With no dirty copy outside the node, a held line is latest in the slice, and
+-- in memory too unless its way is dirty.
 invariant "memory and the slice are latest when no dirty copy exists"
   forall l : line_t do
     ((forall c : core_t do
