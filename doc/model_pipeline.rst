@@ -77,7 +77,10 @@ run                      ways    lines  entries     passes  states        time (
 ``pipeline_sweep``       1       3      2 + 1 BI    1       2,533,141     41 s to 57 s
 =======================  ======  =====  ==========  ======  ============  ================
 
-The longer times were measured on a loaded machine.
+The longer times were measured on a loaded machine. This revision's
+``make model`` ran two checkers at a time with two threads each while other
+jobs kept the machine's load average near 25, and took 655 s, 72 s and 465 s
+for the three runs, with the same state counts.
 
 What it leaves out
 ------------------

@@ -150,7 +150,7 @@ every process of a part.
 
 Figures from the runs of this revision on the development machine (8 cores). Targets are the
 requirements'. The last-level cache slice came into this revision, and the parts of `make ci` ran on
-it. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model`, `make seeds`
+it, as did `make model`. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make seeds`
 and `make mutants-equiv` were not run with the slice: their rows give the figures of the revision
 before it, marked "(before the slice)".
 
@@ -172,7 +172,7 @@ before it, marked "(before the slice)".
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
 | the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 (even, odd) and 2,065 (random) cycles on seed 1, 2,067 on seed 5; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
 | accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.760 (bank 0) and 0.744 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 202 passed | `make test` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 202 passed; the two tests added since (`test_llc_wb_crossing_bi_hit`, `test_llc_wb_crossing_bi_miss`) passed when run alone without coverage | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,170 of 2,171 (100.0%), branches 1,760 of 1,762 (99.9%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 88 of 88 hit | `make coverage` |
@@ -180,8 +180,8 @@ before it, marked "(before the slice)".
 | quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
 | the two waived mutants | shown equivalent | (before the slice) `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
-| Murphi message model, runs messages, window, window_queued, window_open | no error | (before the slice) 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
-| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | (before the slice) 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
+| Murphi message model, runs messages, window, window_queued, window_open, llc_hit, llc_miss | no error | 1,795,425, 782,207, 664,241, 1,104,403, 1,655,023 and 741,117 states, no error (495, 230, 148, 325, 396 and 196 s, on a loaded machine with the 300 s limit raised, Known issues) | `make model` |
+| Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | 3,880,430, 293,776 and 2,533,141 states, no error (655, 72 and 465 s in the same run) | `make model` |
 | synthesis of the full build, slow corner | 2.78 ns | (before the slice) 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
 | layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
 | hold buffers per bank, after the clock tree and global routing | none | (before the slice) 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
@@ -243,8 +243,7 @@ corruption or a hang.
 - LLC slice, not yet done: the closing work of the slice has not run. There are no proofs of the
   pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
   bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
-  drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
-  the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
+  drawn in the slice's units, and no synthesis or layout with the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
   before the slice (Measured results).
 - Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
   last pipeline fix and the tracker's tie-offs, misses 2.78 ns before repair by 515.0 ps at worst
@@ -393,5 +392,10 @@ corruption or a hang.
 - The message model never depends on the bypass hazard order, so a fault there is not caught by it.
   The pipeline model lets a victim BI and a sweep BI of one line both be active, so the rule that one
   entry of a line snoops at a time is checked by directed tests only. Both Murphi models are cut down
-  to stay under five minutes; their notes say what each leaves out.
+  to stay under five minutes; their notes say what each leaves out. The message model's slice runs
+  leave out LLC MAINT, the slice's errors and the data unit's queues.
+- `make model` on this revision ran on a machine that other jobs kept at a load average near 25, with
+  `-j2 RUMUR_FLAGS='--threads 2' MODEL_TIMEOUT=3600`. Five of the nine runs took longer than the
+  five-minute limit there, and the whole target took 36 minutes. Its times are not comparable with an
+  idle machine's.
 - RAM use: the line-data buffer's 8 macros per bank are half filled, the bypass RAMs about a quarter.
