@@ -462,3 +462,9 @@ line while every dirty holder writes back with its SNP port held, in three
 orders of RelComp and the snoop. A held line must get no AW before its
 RelComp, and a line not held exactly one AW with the WriteBack's data. A later
 read must get the WriteBack's data, with no AR when the line is held.
+
+``test_llc_bi_victim_keeps_its_way`` takes the rule that the hand run settled.
+The filter's victim is the only line of a full filter set with one sharer,
+and it is held by the slice while fills held at R pin the seven other ways of
+the slice's set. The newcomer whose BI takes it must allocate nothing, so the
+victim must still hit afterwards and the newcomer's line must miss once.

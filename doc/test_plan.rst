@@ -2844,6 +2844,12 @@ Top-level tests
      - The same with the dirty lines not held: one AW of the BI's line with
        the WriteBack's data, and a later read gets that data
      - Where requests meet in the slice
+   * - ``test_llc_bi_victim_keeps_its_way``
+     - A full filter set whose only line with one sharer is held by the
+       slice, the other seven ways of the slice's set pinned by fills held
+       at R, then a newcomer whose BI takes that line: the line still hits
+       afterwards, and the newcomer's line, which found no way, misses once
+     - LLC allocation
    * - ``test_llc_bypass_partial_write_meets_eviction``
      - A strobed bypass write of a held line and a forced eviction of it at
        offsets of 0 to 12 cycles: the line reads back and ends in memory as

@@ -240,6 +240,48 @@ async def test_llc_wb_crossing_bi_miss(dut):
 @cocotb.test()
 @top_test
 @watchdog(150000)
+async def test_llc_bi_victim_keeps_its_way(dut):
+    """The filter's victim V is held by the slice and the other seven ways of its set are pinned by fills held at
+    R. The newcomer whose BI takes V must leave V's way alone, so it allocates nothing, and V still hits after."""
+    bank, set_index = 1, 0x1C0
+    victim = make_line(bank, set_index, 0x60)
+    shared = [make_line(bank, set_index, 0x70 + index) for index in range(8)]
+    newcomer = make_line(bank, set_index, 0x50)
+    fill_tags = range(0x40, 0x47)
+    bench, llc = await start_slice(dut, [victim, newcomer] + shared +
+                                   [make_line(bank, set_index, tag) for tag in fill_tags])
+    await llc.held_clean(0, victim)
+    await bench.acquire(1, REQ_READ_SHARED, victim)
+    await llc.alloc_disable(True)
+    for index, line in enumerate(shared):
+        await bench.acquire(2 + index, REQ_READ_SHARED, line)
+        await bench.acquire(10 + index % 4, REQ_READ_SHARED, line)
+    await llc.alloc_disable(False)
+
+    fills = await llc.pin_fills(bank, set_index, fill_tags, (0, 14))
+    record = bench.request(15, REQ_READ_SHARED, newcomer)
+    await bench.wait_until(lambda: record.accepted >= 0 and reads(bench, newcomer, record.accepted), 2000,
+                           "the AR of the newcomer")
+    await bench.cycles(20)
+    llc.hold_reads(bank, False)
+    await bench.wait_done(fills + [record])
+    await bench.cycles(bench.latency + 40)
+    found = [snp for _, snp in bench.snoops_to(1, record.accepted, victim) if snp.opcode == SNP_INVALID]
+    expect(found, f"the newcomer's BI did not take line {victim:#x}, the set's only line with one sharer")
+
+    for fill in fills + [record]:
+        await bench.wait_done([bench.release(fill.core, fill.line)])
+    again = await bench.acquire(14, REQ_READ_SHARED, victim)
+    llc.no_read(again, "back-invalidated by a lookup that found every other way pinned ")
+    await bench.wait_done([bench.release(14, victim)])
+    again = await bench.acquire(13, REQ_READ_SHARED, newcomer)
+    llc.one_read(again, "whose first miss found every way pinned or kept by its BI ")
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(150000)
 async def test_llc_bypass_partial_write_meets_eviction(dut):
     """A strobed bypass write of a held line and the eviction of that line, the evicting miss sent at several
     offsets from the burst. Either order must leave the old line with the piece's bytes."""
