@@ -5,7 +5,7 @@ import cocotb
 from common import expect, reads, seed, top_test, watchdog
 from env.bypass import OKAY, RESP_NAMES
 from env.channels import (
-    REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, line_bank, line_set, make_line,
+    REQ_READ_SHARED, REQ_READ_UNIQUE, RSP_DATA_E, RSP_DATA_S, RSP_NAMES, SNP_INVALID, line_bank, line_set, make_line,
 )
 from test_llc_bypass import line_burst, open_window, window_lines
 from test_llc_common import note_bypass_write, start_slice, start_slice_bypass
@@ -151,6 +151,132 @@ async def test_llc_wb_crossing_snoop_hit(dut):
 @watchdog(120000)
 async def test_llc_wb_crossing_snoop_miss(dut):
     await crossing_test(dut, held=False)
+
+
+async def bi_crossing_round(bench, llc, set_index, victim_held, delay, relcomp_hold):
+    """Sixteen lines fill one filter set and eight of them are held by the slice. The lines of one kind are dirty
+    with one holder and the others clean with two, so a newcomer's BI takes a dirty line. Every dirty holder then
+    writes its line back while its SNP port is held. Returns the number of WriteBacks that crossed their BI."""
+    held = [make_line(0, set_index, 0x200 + index) for index in range(8)]
+    unheld = [make_line(0, set_index, 0x300 + index) for index in range(8)]
+    dirty_lines, clean_lines = (held, unheld) if victim_held else (unheld, held)
+    for line in held:
+        await llc.held_clean(0, line)
+    await llc.alloc_disable(True)
+    values = {}
+    for core, line in enumerate(dirty_lines):
+        await bench.acquire(core, REQ_READ_UNIQUE, line)
+        values[line] = bench.random.getrandbits(512)
+        bench.l1[core].write(line, values[line])
+    for index, line in enumerate(clean_lines):
+        await bench.acquire(8 + index, REQ_READ_SHARED, line)
+        await bench.acquire(8 + (index + 1) % 8, REQ_READ_SHARED, line)
+    await llc.alloc_disable(False)
+
+    owners = [bench.l1[core] for core in range(8)]
+    for l1 in owners:
+        l1.snp_block = True
+    newcomer = bench.request(15, REQ_READ_SHARED, make_line(0, set_index, 0x500))
+    await bench.wait_until(lambda: newcomer.accepted >= 0, 500, "the newcomer")
+    await bench.cycles(delay)
+    for l1 in owners:
+        l1.rsp_block = relcomp_hold > 0
+    releases = [bench.release(core, line) for core, line in enumerate(dirty_lines)]
+    await bench.cycles(20)
+    for l1 in owners:
+        l1.snp_block = False
+    await bench.cycles(relcomp_hold)
+    for l1 in owners:
+        l1.rsp_block = False
+    await bench.wait_done([newcomer] + releases)
+    await bench.cycles(bench.latency + 40)
+
+    crossed = 0
+    for core, (line, release) in enumerate(zip(dirty_lines, releases)):
+        if not [snp for _, snp in bench.snoops_to(core, newcomer.accepted, line) if snp.opcode == SNP_INVALID]:
+            continue
+        crossed += 1
+        if victim_held:
+            llc.no_write(line, newcomer.accepted, release.done, "held, its WriteBack crossing its BI, ")
+        else:
+            llc.writes(line, newcomer.accepted, 1, what="not held, its WriteBack crossing its BI, ")
+            llc.expect(bench.mems[0].read_line(line) == values[line],
+                       f"memory of line {line:#x} is not the WriteBack that crossed its BI")
+        record = await bench.acquire(14, REQ_READ_SHARED, line)
+        expect(record.data == values[line], f"{record} did not get the WriteBack that crossed its BI")
+        if victim_held:
+            llc.no_read(record, "after a WriteBack crossed the BI of its held line ")
+        await bench.wait_done([bench.release(14, line)])
+    return crossed
+
+
+async def bi_crossing_test(dut, victim_held):
+    rounds = ((0, 0), (0, 120), (6, 3))
+    sets = [0x2A0 + 2 * index for index in range(len(rounds))]
+    tags = list(range(0x200, 0x208)) + list(range(0x300, 0x308)) + [0x500]
+    bench, llc = await start_slice(dut, [make_line(0, set_index, tag) for set_index in sets for tag in tags],
+                                   srsp_delay=(0, 0))
+    crossed = 0
+    for set_index, (delay, relcomp_hold) in zip(sets, rounds):
+        crossed += await bi_crossing_round(bench, llc, set_index, victim_held, delay, relcomp_hold)
+    llc.expect(crossed, "no WriteBack crossed the BI of its line")
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_wb_crossing_bi_hit(dut):
+    await bi_crossing_test(dut, victim_held=True)
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_wb_crossing_bi_miss(dut):
+    await bi_crossing_test(dut, victim_held=False)
+
+
+@cocotb.test()
+@top_test
+@watchdog(150000)
+async def test_llc_bi_victim_keeps_its_way(dut):
+    """The filter's victim V is held by the slice and the other seven ways of its set are pinned by fills held at
+    R. The newcomer whose BI takes V must leave V's way alone, so it allocates nothing, and V still hits after."""
+    bank, set_index = 1, 0x1C0
+    victim = make_line(bank, set_index, 0x60)
+    shared = [make_line(bank, set_index, 0x70 + index) for index in range(8)]
+    newcomer = make_line(bank, set_index, 0x50)
+    fill_tags = range(0x40, 0x47)
+    bench, llc = await start_slice(dut, [victim, newcomer] + shared +
+                                   [make_line(bank, set_index, tag) for tag in fill_tags])
+    await llc.held_clean(0, victim)
+    await bench.acquire(1, REQ_READ_SHARED, victim)
+    await llc.alloc_disable(True)
+    for index, line in enumerate(shared):
+        await bench.acquire(2 + index, REQ_READ_SHARED, line)
+        await bench.acquire(10 + index % 4, REQ_READ_SHARED, line)
+    await llc.alloc_disable(False)
+
+    fills = await llc.pin_fills(bank, set_index, fill_tags, (0, 14))
+    record = bench.request(15, REQ_READ_SHARED, newcomer)
+    await bench.wait_until(lambda: record.accepted >= 0 and reads(bench, newcomer, record.accepted), 2000,
+                           "the AR of the newcomer")
+    await bench.cycles(20)
+    llc.hold_reads(bank, False)
+    await bench.wait_done(fills + [record])
+    await bench.cycles(bench.latency + 40)
+    found = [snp for _, snp in bench.snoops_to(1, record.accepted, victim) if snp.opcode == SNP_INVALID]
+    expect(found, f"the newcomer's BI did not take line {victim:#x}, the set's only line with one sharer")
+
+    for fill in fills + [record]:
+        await bench.wait_done([bench.release(fill.core, fill.line)])
+    again = await bench.acquire(14, REQ_READ_SHARED, victim)
+    llc.no_read(again, "back-invalidated by a lookup that found every other way pinned ")
+    await bench.wait_done([bench.release(14, victim)])
+    again = await bench.acquire(13, REQ_READ_SHARED, newcomer)
+    llc.one_read(again, "whose first miss found every way pinned or kept by its BI ")
+    await llc.finish()
 
 
 @cocotb.test()
