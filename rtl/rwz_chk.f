@@ -15,6 +15,7 @@ chk/rwz_regs_llc_chk.sv
 chk/rwz_byp_chk.sv
 chk/rwz_cover_bank.sv
 chk/rwz_cover_top.sv
+chk/rwz_cover_llc.sv
 chk/rwz_quiesce_chk.sv
 chk/rwz_trk_prop_chk.sv
 chk/rwz_snp_prop_chk.sv
@@ -37,6 +38,7 @@ chk/rwz_byp_bind.sv
 chk/rwz_rcfg_bind.sv
 chk/rwz_cover_bank_bind.sv
 chk/rwz_cover_top_bind.sv
+chk/rwz_cover_llc_bind.sv
 chk/rwz_quiesce_bind.sv
 chk/rwz_trk_prop_bind.sv
 chk/rwz_snp_prop_bind.sv
