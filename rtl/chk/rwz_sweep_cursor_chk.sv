@@ -1,7 +1,9 @@
 // Assertions on one sweep cursor.
 module rwz_sweep_cursor_chk #(
     parameter  int unsigned QUEUE_DEPTH = 4,
-    localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1)
+    parameter  int unsigned LAG_LIMIT   = 3,
+    localparam int unsigned COUNT_W     = $clog2(QUEUE_DEPTH + 1),
+    localparam int unsigned LAG_W       = $clog2(4 * (LAG_LIMIT + 2))
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -10,7 +12,8 @@ module rwz_sweep_cursor_chk #(
     input logic               pass_done_valid,
     input logic               pass_done_revisit,
     input logic [COUNT_W-1:0] flight_q,
-    input logic [COUNT_W-1:0] queued
+    input logic [COUNT_W-1:0] queued,
+    input logic [  LAG_W:0] paid_sum
 );
 
   // ARMING AFTER A RANDOM START
@@ -35,6 +38,11 @@ module rwz_sweep_cursor_chk #(
   a_slots_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       (COUNT_W + 1)'(flight_q) + (COUNT_W + 1)'(queued) <= (COUNT_W + 1)'(QUEUE_DEPTH));
+
+  // The paid lag is at least one pass below the largest count and a step adds at most two, so its
+  // saturation arm is never taken. It is excluded from coverage on this assertion.
+  a_paid_lag_never_saturates :
+  assert property (@(posedge clk) disable iff (!checks_on) !paid_sum[LAG_W]);
 
   /* verilator lint_on SYNCASYNCNET */
 
