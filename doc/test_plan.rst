@@ -78,7 +78,7 @@ Verilator only.
    * - ``test_rcfg_target``
      - The MOVE target, with 1,024 lines tracked for the moving core
    * - ``test_rcfg_close``, ``test_cover_errors``, ``test_cover_bypass``,
-       ``test_cover_snoops``, ``test_cover_reset``
+       ``test_cover_snoops``, ``test_cover_reset``, ``test_cover_llc``
      - Sixteen MOVEs around the close of an idle core, and the tests added
        for cover points, kept off the second simulator for run time
    * - ``test_bypass_random_mixed``, ``test_bypass_bandwidth``,
@@ -1726,7 +1726,7 @@ before it applies the exclusion. An exclusion whose text has moved is not
 applied and fails the target, and the message gives the line where the text
 is now, so an edit above the range cannot move the exclusion onto other code.
 
-Six ranges of shipped RTL are excluded as unreachable:
+Eight ranges of shipped RTL are excluded as unreachable:
 
 - the two constant functions of the SECDED encoder and decoder, which run
   only at elaboration,
@@ -1734,7 +1734,9 @@ Six ranges of shipped RTL are excluded as unreachable:
 - an empty default of the shadow window field decode, which an unmapped
   address never reaches,
 - the hold of stage A's sweep pass wait counter at its maximum of 6,
-- the free of a sweep BI picked with empty targets.
+- the free of a sweep BI picked with empty targets,
+- the default arm of the traffic lane's LLC op class in S3,
+- the saturation of a sweep cursor's paid lag.
 
 The last two were uncovered branches, and we excluded them once we could show
 why no stimulus reaches them. The counter reaches 6 only in a cycle after one
@@ -1748,6 +1750,18 @@ targets into the entry, and nothing else writes an entry's targets while it
 holds a sweep BI. Both arguments are also checked in every top-level run, by
 the assertions ``a_pass_wait_never_holds`` and ``a_sweep_bi_never_empty`` in
 ``rtl/chk/rwz_cover_bank.sv``. Should one of them fail, the exclusion is wrong.
+
+The last two came with the slice and were the only points that the first
+full run with it left uncovered. Stage A builds traffic-lane ops only as
+requests, bypass pieces and releases, and each has its own arm of the LLC op
+class, so a sweep pass never reaches that lane. The default arm can be taken
+only while the lane's S3 register still holds its power-up value, before its
+first op, and the class is then unused. The paid lag of a cursor is its count
+less one pass (4), so it is at most the largest count less 4, and a step adds
+at most 2. The sum therefore never carries into the saturation. Both are
+checked in every top-level run, by ``a_traffic_lane_never_sweeps`` in
+``rtl/chk/rwz_cover_llc.sv`` and ``a_paid_lag_never_saturates`` in
+``rtl/chk/rwz_sweep_cursor_chk.sv``.
 
 The target fails when a data file is missing or empty, a line of the merged
 data cannot be parsed, a folder of the full build has no points, an
@@ -1923,10 +1937,10 @@ on 8 cores, so the simulated cycles are the steadier figure.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are ``cover property`` statements in two bound modules,
-``rtl/chk/rwz_cover_bank.sv`` (one instance per bank) and
-``rtl/chk/rwz_cover_top.sv``. Each is counted from the coverage data, summed
-over both banks and all runs.
+The cover points are ``cover property`` statements in three bound modules,
+``rtl/chk/rwz_cover_bank.sv`` and ``rtl/chk/rwz_cover_llc.sv`` (one instance
+of each per bank) and ``rtl/chk/rwz_cover_top.sv``. Each is counted from the
+coverage data, summed over both banks and all runs.
 
 .. list-table::
    :header-rows: 1
@@ -1976,6 +1990,20 @@ over both banks and all runs.
        ``cover_mem_s3_and_tracker_read``, ``cover_mem_read_waits_for_b``
    * - Core ports
      - ``cover_snp_both_banks_one_core``, ``cover_rsp_beat1_held``
+   * - LLC outcome rows
+     - ``cover_llc_{read,owner,comp,byp_read}_{hit,miss}``,
+       ``cover_llc_write_back_hit``, ``cover_llc_write_back_miss_alloc``,
+       ``cover_llc_write_back_miss_line_active``,
+       ``cover_llc_evict_{hit,miss}``, ``cover_llc_{victim,sweep}_bi_{hit,miss}``,
+       ``cover_llc_byp_write_{partial,full}_{hit,miss}``,
+       ``cover_llc_maint_{clean,clean_inv}_{dirty,clean}`` and
+       ``cover_llc_maint_miss`` (below)
+   * - LLC allocation and pins
+     - ``cover_llc_refused_all_pinned``, ``cover_llc_refused_disabled``,
+       ``cover_llc_refused_no_wb_slot``, ``cover_llc_pinned_way_own_release``,
+       ``cover_llc_pinned_way_maint_pass``
+   * - LLC data unit
+     - ``cover_llc_scrub_skipped_younger_write``, ``cover_llc_errored_fill_hit``
 
 The three orders of a release crossing a snoop are: RelComp reached the core
 before the snoop (the answer is NO_COPY and the release was looked up), the
@@ -1986,6 +2014,34 @@ release that set each release-seen bit. The third order is counted when the
 late release is looked up, because only then is its opcode known. A MAINT
 refused for a core index of 16 or more has no cover point, because the 4-bit
 argument cannot express it outside the formal build.
+
+The LLC points are taken from the slice's decision in S3 of each lane, for a
+lookup that stands, and from the data sub-arrays. A row is a hit when the
+op's line is held at its lookup. The request rows are the three op classes of
+the traffic lane: a request that needs data and snoops no owner, one that
+snoops an owner, and a CleanUnique granted CompE. A WriteBack that misses is
+counted as allocated, or as sent to memory because an ACTIVE entry holds its
+line. The BI rows take the victim BI of the traffic lane and the sweep BI of
+the second lane, hit when the BI's line is held in the set. A bypass write
+piece is full when all 64 bytes are strobed. The decision does not see the
+strobes, so the piece is counted at its last data beat into the writeback
+buffer, which carries the hit and both beats' strobes. An LLC maintenance
+pass counts a dirty line written by a clean or a clean-invalidate, a clean
+line in range (kept by a clean with no dirty line beside it, dropped by a
+clean-invalidate) and a set with no line in range.
+
+An allocation is refused when a request read or a WriteBack with no ACTIVE
+entry of its line misses and every way is pinned, or allocation is disabled,
+or the victim is dirty and the writeback buffer has no free slot. Each reason
+has a point, counted only when the reasons before it do not hold. A pinned
+way is met by its own release when a WriteBack hits a way that the lookup
+sees pinned, and by a maintenance pass when a way in range is pinned and the
+pass would have written or dropped it. A scrub is skipped when a hit read
+that corrected its line reaches the write-back stage with a write of the same
+way at the head of its queue. An errored fill is hit later when a hit read
+finds every word uncorrectable in a line whose last array write was a fill
+from an R with an error. The cover module keeps one bit per line of each data
+sub-array for this.
 
 A snoop answer is counted once, at its last transfer, and only when it was
 expected. It comes from the owner when the entry snooped the line's owner and
@@ -2139,6 +2195,105 @@ ReadUnique's snoop with a WriteBack and with an Evict, and by
 ``test_cover_release_crossings``. Neither BI crossing test reached the order
 in which the core answers RELEASE_PENDING before the BI has seen its release,
 which ``test_cover_release_crossings`` reaches.
+
+We ran the 56 tests of the LLC modules (``test_llc_*`` and
+``test_cover_llc``) with coverage on Verilator, three at a time, on the final
+cover modules, and read each test's own data file. All 56 passed and each of
+the 33 LLC points was hit. The table names the test written for each point's
+case and the number of those 56 tests that hit the point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 44 14
+
+   * - Cover point
+     - Test
+     - Tests that hit it
+   * - ``cover_llc_read_hit``, ``cover_llc_read_miss``
+     - ``test_llc_read_no_owner_hit``, ``test_llc_read_no_owner_miss``
+     - 38, 55
+   * - ``cover_llc_owner_hit``, ``cover_llc_owner_miss``
+     - ``test_llc_read_owner_hit``, ``test_llc_read_owner_miss``
+     - 20, 6
+   * - ``cover_llc_comp_hit``
+     - ``test_llc_clean_unique_comp_e``
+     - 5
+   * - ``cover_llc_comp_miss``
+     - ``test_random_llc_small_footprint_writebacks``
+     - 1
+   * - ``cover_llc_write_back_hit``, ``cover_llc_write_back_miss_alloc``
+     - ``test_llc_writeback_hit``, ``test_llc_writeback_miss``
+     - 27, 6
+   * - ``cover_llc_write_back_miss_line_active``
+     - ``test_llc_wb_crossing_snoop_miss``
+     - 3
+   * - ``cover_llc_evict_hit``, ``cover_llc_evict_miss``
+     - ``test_llc_evict``
+     - 52, 17
+   * - ``cover_llc_victim_bi_hit``, ``cover_llc_victim_bi_miss``
+     - ``test_llc_victim_bi_hit``, ``test_llc_victim_bi_miss``
+     - 1, 1
+   * - ``cover_llc_sweep_bi_hit``, ``cover_llc_sweep_bi_miss``
+     - ``test_llc_sweep_bi_hit``, ``test_llc_sweep_bi_miss``
+     - 5, 3
+   * - ``cover_llc_byp_read_hit``, ``cover_llc_byp_read_miss``
+     - ``test_llc_bypass_read_hit``, ``test_llc_bypass_read_miss``
+     - 9, 7
+   * - ``cover_llc_byp_write_partial_hit``,
+       ``cover_llc_byp_write_partial_miss``
+     - ``test_llc_bypass_partial_write_hit``,
+       ``test_llc_bypass_partial_write_miss``
+     - 3, 5
+   * - ``cover_llc_byp_write_full_hit``, ``cover_llc_byp_write_full_miss``
+     - ``test_llc_bypass_full_write_hit``, ``test_llc_bypass_full_write_miss``
+     - 2, 4
+   * - ``cover_llc_maint_clean_dirty``, ``cover_llc_maint_clean_clean``,
+       ``cover_llc_maint_clean_inv_dirty``,
+       ``cover_llc_maint_clean_inv_clean``, ``cover_llc_maint_miss``
+     - ``test_llc_maint_pass_outcomes``
+     - 33, 35, 2, 3, 55
+   * - ``cover_llc_refused_all_pinned``
+     - ``test_llc_set_all_pinned``
+     - 3
+   * - ``cover_llc_refused_disabled``
+     - ``test_llc_alloc_disabled``
+     - 9
+   * - ``cover_llc_refused_no_wb_slot``
+     - ``test_llc_writeback_buffer_full``
+     - 1
+   * - ``cover_llc_pinned_way_own_release``
+     - ``test_llc_owner_snoops_cross_writebacks``,
+       ``test_llc_wb_crossing_snoop_hit``
+     - 11
+   * - ``cover_llc_pinned_way_maint_pass``
+     - ``test_llc_clean_with_pinned_dirty_way``
+     - 3
+   * - ``cover_llc_scrub_skipped_younger_write``
+     - ``test_cover_llc_scrub_skipped_for_writeback``
+     - 1
+   * - ``cover_llc_errored_fill_hit``
+     - ``test_llc_errored_fill_then_hit``
+     - 1
+
+The scrub skip was the one LLC point that no earlier test reached.
+``test_llc_scrub_skipped_by_write`` writes the line back from the reading
+core, so its WriteBack is looked up long after the scrub has been written.
+By our reading of the data unit, a write of the way is at the head of the
+queue when the read's scrub is due only if its lookup follows the read's by
+about three cycles or less, and a core's read cannot be followed that
+closely by a WriteBack of the same line. A bypass read is not
+ordered against a core's release, so ``test_cover_llc_scrub_skipped_for_writeback``
+sends the owner's WriteBack 0 to 15 cycles after a bypass read of the line.
+In the run above the read was looked up first in 14 of the 16 cases, and the
+scrub was skipped in 2 of them. ``cover_llc_comp_miss`` is reached only by a
+random test on its fixed seed, since the directed CompE test uses a held line.
+
+The same run gives line and branch figures for the LLC modules alone, with
+no unit testbench data: lines 2,116 of 2,164 (97.8%) and branches 1,681 of
+1,752 (95.9%), with every exclusion matched. 76 of the 121 cover points were
+hit, the 45 others belonging to cases that only the other modules reach. The
+whole suite has not been run with the LLC cover module, so this plan gives
+no figures of one ``make coverage`` run over all 121 points.
 
 The sweep-rate and sweep-loss tests have no cover point of their own. No
 cover point counts a cursor that reached its lag limit and took its sub-array
@@ -2736,6 +2891,104 @@ out of the slice. The model's memory write check accepts a line written
 again with the version memory already holds, because a line marked dirty by
 an owner snoop can be written back unchanged.
 
+Requirements of the slice
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each requirement of the slice is listed below by its section of the interface
+specification, with the tests that check it and the cover points that show
+its cases were reached. All of them run under ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Requirement
+     - Tests
+     - Cover points
+   * - Performance targets: an unloaded hit within 12 cycles, 0.6 hits per
+       cycle per bank, 0.45 AR lines per cycle with the slice allocating, a
+       read that misses both with ARVALID within 5 cycles
+     - ``test_llc_hit_latency``, ``test_llc_hit_throughput``,
+       ``test_llc_memory_port_throughput``, ``test_llc_read_miss_latency``
+     - none
+   * - Outcomes, request with data and no owner to snoop
+     - ``test_llc_read_no_owner_hit``, ``test_llc_read_no_owner_miss``
+     - ``cover_llc_read_{hit,miss}``
+   * - Outcomes, request that snoops an owner
+     - ``test_llc_read_owner_hit``, ``test_llc_read_owner_miss``
+     - ``cover_llc_owner_{hit,miss}``
+   * - Outcomes, CleanUnique granted CompE
+     - ``test_llc_clean_unique_comp_e``
+     - ``cover_llc_comp_{hit,miss}``
+   * - Outcomes, WriteBack and Evict
+     - ``test_llc_writeback_hit``, ``test_llc_writeback_miss``,
+       ``test_llc_wb_crossing_snoop_miss``, ``test_llc_evict``
+     - ``cover_llc_write_back_*``, ``cover_llc_evict_{hit,miss}``
+   * - Outcomes, BI of a victim or of a sweep
+     - ``test_llc_victim_bi_hit``, ``test_llc_victim_bi_miss``,
+       ``test_llc_sweep_bi_hit``, ``test_llc_sweep_bi_miss``
+     - ``cover_llc_{victim,sweep}_bi_{hit,miss}``
+   * - Outcomes, bypass read and write pieces
+     - ``test_llc_bypass_read_{hit,miss}``,
+       ``test_llc_bypass_partial_write_{hit,miss}``,
+       ``test_llc_bypass_full_write_{hit,miss}``
+     - ``cover_llc_byp_read_*``, ``cover_llc_byp_write_*``
+   * - Outcomes, LLC maintenance pass
+     - ``test_llc_maint_pass_outcomes``
+     - ``cover_llc_maint_*``
+   * - LLC allocation: the way taken, the three refusals, the dirty victim
+       written after the allocating lookup, allocation disabled
+     - ``test_llc_dirty_victim_write``, ``test_llc_set_all_pinned``,
+       ``test_llc_writeback_buffer_full``, ``test_llc_alloc_disabled``,
+       ``test_llc_writeback_miss``
+     - ``cover_llc_refused_*``, ``cover_llc_write_back_miss_alloc``
+   * - LLC allocation, pinning: a held line kept while its fill, an owner
+       snoop, a BI or a bypass write piece depends on it, and written by a
+       release of its own line
+     - ``test_llc_fill_meets_eviction``,
+       ``test_llc_bypass_partial_write_meets_eviction``,
+       ``test_llc_wb_crossing_snoop_hit``,
+       ``test_llc_owner_snoops_cross_writebacks``, ``test_llc_set_all_pinned``
+     - ``cover_llc_pinned_way_own_release``, ``cover_llc_refused_all_pinned``
+   * - Where requests meet in the slice
+     - ``test_llc_fill_meets_eviction``, ``test_llc_wb_crossing_snoop_hit``,
+       ``test_llc_wb_crossing_snoop_miss``,
+       ``test_llc_bypass_partial_write_meets_eviction``,
+       ``test_llc_writeback_behind_victim``, ``test_llc_clean_with_pinned_dirty_way``,
+       ``test_random_llc_small_footprint_writebacks``
+     - ``cover_llc_pinned_way_{own_release,maint_pass}``
+   * - Memory contents
+     - ``test_llc_maint_clean_random_traffic``,
+       ``test_llc_maint_clean_inv_random_traffic``,
+       ``test_llc_filter_clean_then_llc_clean``, ``test_llc_sweep_bi_hit``,
+       and the LLC clean and memory compare that end every test
+     - ``cover_llc_maint_*``
+   * - LLC maintenance: range scope only, revisits of a pinned way, CMD_DONE
+       after every write
+     - ``test_llc_maint_pass_outcomes``, ``test_llc_clean_with_pinned_dirty_way``,
+       ``test_llc_maint_scope_refused``, ``test_llc_maint_clean_random_traffic``,
+       ``test_llc_maint_clean_inv_random_traffic``
+     - ``cover_llc_maint_*``, ``cover_llc_pinned_way_maint_pass``
+   * - LLC errors: tag classes 8 and 9, data classes 10 and 11, scrub, victim
+       and merge errors, the errored fill
+     - ``test_llc_ecc_tag_{corrected,uncorrected}``,
+       ``test_llc_ecc_data_{corrected,uncorrected}``,
+       ``test_llc_dirty_victim_data_error``, ``test_llc_merge_data_error``,
+       ``test_llc_victim_error_under_writeback``,
+       ``test_llc_scrub_skipped_by_write``,
+       ``test_cover_llc_scrub_skipped_for_writeback``,
+       ``test_llc_errored_fill_then_hit``
+     - ``cover_llc_scrub_skipped_younger_write``,
+       ``cover_llc_errored_fill_hit``
+   * - LLC registers: RWZ_LLC_CTRL, the counters, the capture, ECC injection,
+       RWZ_BUILD
+     - ``test_llc_registers``, ``test_llc_alloc_disabled``, the
+       ``test_llc_ecc_*`` tests
+     - ``cover_llc_refused_disabled``
+   * - Reset of the slice
+     - ``test_llc_reset_mid_fill``, ``test_llc_reset_mid_victim``
+     - none
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -2847,6 +3100,14 @@ Top-level tests
    * - ``test_llc_scrub_skipped_by_write``
      - A hit that corrects an error, followed at once by a WriteBack of the
        same line by the reader: later hits return the WriteBack's data
+     - DR19
+   * - ``test_cover_llc_scrub_skipped_for_writeback``
+     - A bypass read of a held line whose fill took a corrected error, with
+       the owner's WriteBack of the line sent 0 to 15 cycles after it: the
+       read returns the held line (or the WriteBack's data when looked up
+       after it) with OKAY and no AR, the WriteBack makes no AW, later core
+       reads hit with no error, and class 10 counts one per read that found
+       the held line
      - DR19
    * - ``test_llc_owner_snoops_cross_writebacks``
      - Sixteen ReadShared requests hit held lines of even sets owned dirty

@@ -71,7 +71,7 @@ with one active-low reset.
 - APB4 register block with an interrupt, an error log that captures the first error and counts every
   event of eight classes, and ECC error injection.
 - Bound checker modules with concurrent assertions on every unit, top-level quiesce checks for MOVE and
-  WINDOW, and cover points for the outcome table, errors, commands, bypass responses and corner cases.
+  WINDOW, and cover points for the outcome table, the slice's outcomes, errors, commands, bypass responses and corner cases.
 
 The interface (ports, channel protocol, outcome table, ordering, register map, errors, reset) is
 specified in `doc/interface.rst`. The microarchitecture is in `doc/architecture.rst`, the design review
@@ -175,7 +175,7 @@ before it, marked "(before the slice)".
 | top-level suite on Verilator with assertions and coverage, random start state | all pass | 202 passed | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,170 of 2,171 (100.0%), branches 1,760 of 1,762 (99.9%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
-| cover points of the test plan | every one hit | 88 of 88 hit | `make coverage` |
+| cover points of the test plan | every one hit | 88 of 88 hit, before the 33 LLC points; each LLC point hit by the LLC modules alone (test plan) | `make coverage` |
 | proofs on the formal build | all pass | all pass: S3 ownership (k-induction), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
@@ -242,8 +242,7 @@ corruption or a hang.
 
 - LLC slice, not yet done: the closing work of the slice has not run. There are no proofs of the
   pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
-  bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
-  drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
+  bound checkers assert them in simulation), no mutants drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
   the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
   before the slice (Measured results).
 - Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
@@ -335,10 +334,13 @@ corruption or a hang.
   six leaves four cycles of margin. This was not proved.
 - Coverage: Verilator gives continuous assignments no line point, so the line figure counts procedural
   code only. Besides the checkers and the macro model, the exclusions are three functions that run only
-  at elaboration, two default arms that only keep a case full, and two unreachable branch arms, each
-  with an assertion that it is never taken. With the slice, three points are not hit and not excluded:
-  the default arm of the traffic lane's LLC op class in S3 (`rwz_sf_pipe.sv`, line and branch; every
-  op kind has its own arm) and the saturation of a sweep cursor's paid lag (`rwz_sweep_cursor.sv`).
+  at elaboration, three default arms that only keep a case full, and three unreachable branch arms.
+  The unreachable arms and the default arm of the traffic lane's LLC op class each have an assertion
+  that they are never taken. The coverage figures in Measured results come from the run before the
+  33 LLC cover points and the last two exclusions. Those were run with the LLC modules alone (56
+  tests, all LLC points hit, test plan), not with the whole suite. One LLC point, the scrub skipped
+  for a younger write, is reached by `test_cover_llc_scrub_skipped_for_writeback` alone, and
+  `cover_llc_comp_miss` only by a random test on its fixed seed.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
   `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
   tests, the specification tests but `test_spec_narrow_read_lanes`, the MAINT scope, MOVE swap,
