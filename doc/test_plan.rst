@@ -2285,7 +2285,7 @@ closely by a WriteBack of the same line. A bypass read is not
 ordered against a core's release, so ``test_cover_llc_scrub_skipped_for_writeback``
 sends the owner's WriteBack 0 to 15 cycles after a bypass read of the line.
 In the run above the read was looked up first in 14 of the 16 cases, and the
-scrub was skipped in 2 of them. ``cover_llc_comp_miss`` is reached only by a
+scrub was skipped in 2 of them. Runs on seeds 2 and 3 gave the same counts. ``cover_llc_comp_miss`` is reached only by a
 random test on its fixed seed, since the directed CompE test uses a held line.
 
 The same run gives line and branch figures for the LLC modules alone, with
