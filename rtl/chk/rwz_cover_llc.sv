@@ -6,14 +6,14 @@ module rwz_cover_llc
     input logic rst_n,
 
     // S3 DECISION, per lane
-    input logic         [1:0] decide_valid,      // the lookup stands
+    input logic         [1:0] decide_valid,         // the lookup stands
     input llc_cls_e     [1:0] decide_cls,
     input llc_way_vec_t [1:0] decide_hit_vec,
     input llc_way_vec_t [1:0] decide_pinned,
     input llc_way_vec_t [1:0] decide_in_range,
     input llc_way_vec_t [1:0] decide_dirty,
     input logic         [1:0] decide_line_active,
-    input logic         [1:0] decide_alloc_ok,   // some way is not pinned
+    input logic         [1:0] decide_alloc_ok,      // some way is not pinned
     input logic         [1:0] decide_victim_dirty,
     input logic         [1:0] decide_wb_free,
     input logic         [1:0] decide_bi_valid,
@@ -37,11 +37,11 @@ module rwz_cover_llc
     input llc_op_e       [SUBARRAYS-1:0] data_write_kind,
     input llc_line_idx_t [SUBARRAYS-1:0] data_write_line,
     input logic          [SUBARRAYS-1:0] data_write_fill_err,
-    input logic          [SUBARRAYS-1:0] data_rewrite,        // scrub or merge write from R
+    input logic          [SUBARRAYS-1:0] data_rewrite,            // scrub or merge write from R
     input llc_line_idx_t [SUBARRAYS-1:0] data_rewrite_line,
-    input logic          [SUBARRAYS-1:0] data_scrub_pending,  // R holds a scrub still to write
+    input logic          [SUBARRAYS-1:0] data_scrub_pending,      // R holds a scrub still to write
     input logic          [SUBARRAYS-1:0] data_scrub_skip,
-    input logic          [SUBARRAYS-1:0] data_read_first,     // first cycle of a read in R
+    input logic          [SUBARRAYS-1:0] data_read_first,         // first cycle of a read in R
     input llc_op_e       [SUBARRAYS-1:0] data_read_kind,
     input llc_line_idx_t [SUBARRAYS-1:0] data_read_line,
     input llc_word_vec_t [SUBARRAYS-1:0] data_read_uncorrectable
@@ -73,16 +73,16 @@ module rwz_cover_llc
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      hit[lane]        = decide_hit_vec[lane] != '0;
-      read[lane]       = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_READ);
-      owner[lane]      = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_OWNER);
-      comp[lane]       = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_COMP);
+      hit[lane] = decide_hit_vec[lane] != '0;
+      read[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_READ);
+      owner[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_OWNER);
+      comp[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_COMP);
       write_back[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_WRITEBACK);
-      evict[lane]      = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_EVICT);
-      byp_read[lane]   = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_BYP_READ);
-      maint[lane]      = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_MAINT);
-      bi[lane]         = decide_valid[lane] && decide_bi_valid[lane];
-      bi_hit[lane]     = decide_bi_hit_vec[lane] != '0;
+      evict[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_EVICT);
+      byp_read[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_BYP_READ);
+      maint[lane] = decide_valid[lane] && (decide_cls[lane] == LLC_CLS_MAINT);
+      bi[lane] = decide_valid[lane] && decide_bi_valid[lane];
+      bi_hit[lane] = decide_bi_hit_vec[lane] != '0;
       alloc_try[lane]  = (read[lane] && !hit[lane]) ||
           (write_back[lane] && !hit[lane] && !decide_line_active[lane]);
     end

@@ -13,7 +13,7 @@ module rwz_sweep_cursor_chk #(
     input logic               pass_done_revisit,
     input logic [COUNT_W-1:0] flight_q,
     input logic [COUNT_W-1:0] queued,
-    input logic [  LAG_W:0] paid_sum
+    input logic [    LAG_W:0] paid_sum
 );
 
   // ARMING AFTER A RANDOM START
@@ -39,8 +39,8 @@ module rwz_sweep_cursor_chk #(
   assert property (@(posedge clk) disable iff (!checks_on)
       (COUNT_W + 1)'(flight_q) + (COUNT_W + 1)'(queued) <= (COUNT_W + 1)'(QUEUE_DEPTH));
 
-  // The paid lag is at least one pass below the largest count and a step adds at most two, so its
-  // saturation arm is never taken. It is excluded from coverage on this assertion.
+  // The paid lag is at least one pass below the largest count and a step adds at most two, so the
+  // saturation arm is never taken. Coverage excludes that arm, and this keeps the reason checked.
   a_paid_lag_never_saturates :
   assert property (@(posedge clk) disable iff (!checks_on) !paid_sum[LAG_W]);
 
