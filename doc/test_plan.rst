@@ -2290,10 +2290,13 @@ random test on its fixed seed, since the directed CompE test uses a held line.
 
 The same run gives line and branch figures for the LLC modules alone, with
 no unit testbench data: lines 2,116 of 2,164 (97.8%) and branches 1,681 of
-1,752 (95.9%), with every exclusion matched. 76 of the 121 cover points were
-hit, the 45 others belonging to cases that only the other modules reach. The
-whole suite has not been run with the LLC cover module, so this plan gives
-no figures of one ``make coverage`` run over all 121 points.
+1,752 (95.9%), with every exclusion matched. Merged with the data of the
+LLC, LLC data unit and reconfiguration unit testbenches it gives lines 2,125
+of 2,170 (97.9%) and branches 1,694 of 1,760 (96.2%). 76 of the 121 cover
+points were hit, and the 45 others belong to cases that only the other
+modules reach. The whole suite has not been run with the LLC cover module,
+so this plan gives no figures of one ``make coverage`` run over all 121
+points.
 
 The sweep-rate and sweep-loss tests have no cover point of their own. No
 cover point counts a cursor that reached its lag limit and took its sub-array
