@@ -2085,7 +2085,10 @@ full build) and takes up to four pushes a cycle, in this order:
 * the tracker's join of an entry's later op,
 * a fill whose line the fill buffer has just completed.
 
-The ops of one cycle always touch different ways, so this order is free. An
+The victim read and the write of a WriteBack that evicts a dirty line touch
+the same way, and the port order puts the read first. Other ops of one cycle
+touch different ways. The pool size ``LLC_POOL_PLACES`` is set by the build's
+configuration package (16 in every shipped build). An
 entry's later op is placed in S3 (``pipe_llc_hold_s3``, up to three a cycle:
 the request, the BI of its filter victim and a sweep BI), which records its
 set and way. It joins when the tracker has its data or answer

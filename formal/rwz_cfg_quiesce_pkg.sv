@@ -7,5 +7,6 @@ package rwz_cfg_pkg;
   // Addresses are cut to 13 bits, the least that keeps one page and one tag bit, because the harness
   // draws lines from two values and the unused address bits more than doubled the proof's state.
   localparam int unsigned PA_W = 13;
+  localparam int unsigned LLC_POOL_PLACES = 16;  // pool places of each LLC data sub-array's queue
 
 endpackage

@@ -136,7 +136,7 @@ package rwz_pkg;
 
   // LLC DATA UNIT
   // A line in the data arrays is {check, data}, check bits of word i at [8i+7:8i] of the check half.
-  localparam int unsigned LLC_POOL_PLACES = 16;  // pool places of each sub-array's queue
+  localparam int unsigned LLC_POOL_PLACES = rwz_cfg_pkg::LLC_POOL_PLACES;
   localparam int unsigned LLC_POOL_OP_MAX = 2;  // data ops that one S4 can push
   localparam int unsigned LLC_HOLD_PORTS = 3;  // S3 places a cycle: request, its victim's BI, sweep BI
   localparam int unsigned LLC_POOL_CNT_W = 2;
