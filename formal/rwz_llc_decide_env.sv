@@ -137,4 +137,33 @@ module rwz_llc_decide_env
   p_dirty_victim_has_slot :
   assert property (@(posedge clk) !wb_take_valid || wb_free);
 
+  // VICTIMS AND MAINTENANCE
+  // p_pinned_kept lets a way that holds the op's line change, so these say outright that a pinned way is
+  // never a miss's victim nor read out as one, and that a maintenance pass changes no pinned way but the
+  // BI's, whatever its line.
+  logic allocated;
+  llc_way_vec_t victim_read;
+  llc_way_vec_t bi_allowed;
+
+  assign allocated = update.fill || (update.rel_keep && !update.hit);
+
+  always_comb begin
+    victim_read = '0;
+    bi_allowed  = '0;
+    for (int port = 0; port < LLC_POOL_OP_MAX; port++) begin
+      if (push_valid[port] && (push[port].kind == LLC_OP_VICTIM_READ)) begin
+        victim_read[push[port].line[LLC_WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (update.bi_pin) begin
+      bi_allowed[update.bi_way] = 1'b1;
+    end
+  end
+
+  p_pinned_not_victim :
+  assert property (@(posedge clk) (!allocated || !pinned[update.way]) && ((victim_read & pinned) == '0));
+  p_maint_keeps_pinned :
+  assert property (@(posedge clk) !(valid && (cls == LLC_CLS_MAINT))
+      || ((changed & pinned & ~bi_allowed) == '0));
+
 endmodule

@@ -15,7 +15,8 @@ bind rwz_sf_pipe rwz_llc_decide_chk u_llc_decide_chk0 (
     .wb_take_valid(g_llc[0].u_decide.wb_take_valid),
     .hold_valid   (g_llc[0].u_decide.hold_valid),
     .hold         (g_llc[0].u_decide.hold),
-    .push_valid   (g_llc[0].u_decide.push_valid)
+    .push_valid   (g_llc[0].u_decide.push_valid),
+    .push         (g_llc[0].u_decide.push)
 );
 bind rwz_sf_pipe rwz_llc_decide_chk u_llc_decide_chk1 (
     .clk          (clk),
@@ -32,5 +33,6 @@ bind rwz_sf_pipe rwz_llc_decide_chk u_llc_decide_chk1 (
     .wb_take_valid(g_llc[1].u_decide.wb_take_valid),
     .hold_valid   (g_llc[1].u_decide.hold_valid),
     .hold         (g_llc[1].u_decide.hold),
-    .push_valid   (g_llc[1].u_decide.push_valid)
+    .push_valid   (g_llc[1].u_decide.push_valid),
+    .push         (g_llc[1].u_decide.push)
 );

@@ -19,7 +19,8 @@ module rwz_llc_decide_chk
     input logic                                 wb_take_valid,
     input logic                                 hold_valid,
     input llc_data_hold_t                       hold,
-    input logic           [LLC_POOL_OP_MAX-1:0] push_valid
+    input logic           [LLC_POOL_OP_MAX-1:0] push_valid,
+    input llc_data_op_t   [LLC_POOL_OP_MAX-1:0] push
 );
 
   // ASSERTION ARMING
@@ -69,6 +70,35 @@ module rwz_llc_decide_chk
   assert property (@(posedge clk) disable iff (!checks_on)
                    (valid && update.bi_pin && (update.fill || (update.rel_keep && !update.hit))) |->
                    (update.way != update.bi_way));
+
+  // A miss never allocates a pinned way nor reads one out as its victim, and a maintenance pass
+  // changes no pinned way but the BI's.
+  logic allocated;
+  llc_way_vec_t victim_read;
+  llc_way_vec_t bi_allowed;
+
+  assign allocated = update.fill || (update.rel_keep && !update.hit);
+
+  always_comb begin
+    victim_read = '0;
+    bi_allowed  = '0;
+    for (int port = 0; port < LLC_POOL_OP_MAX; port++) begin
+      if (push_valid[port] && (push[port].kind == LLC_OP_VICTIM_READ)) begin
+        victim_read[push[port].line[LLC_WAY_W-1:0]] = 1'b1;
+      end
+    end
+    if (update.bi_pin) begin
+      bi_allowed[update.bi_way] = 1'b1;
+    end
+  end
+
+  a_pinned_not_victim :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   valid |-> (!allocated || !pinned[update.way]) && ((victim_read & pinned) == '0));
+
+  a_maint_keeps_pinned :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid && (cls == LLC_CLS_MAINT)) |-> ((way_write & pinned & ~bi_allowed) == '0));
 
   a_fill_not_pinned :
   assert property (@(posedge clk) disable iff (!checks_on)
