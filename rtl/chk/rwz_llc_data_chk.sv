@@ -76,6 +76,10 @@ module rwz_llc_data_chk
     may_write_back = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_MERGE);
   endfunction
 
+  function automatic logic is_read(input llc_op_e kind);
+    is_read = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_VICTIM_READ) || (kind == LLC_OP_MERGE);
+  endfunction
+
   // Assertions are disabled by the asynchronous reset, which the linter reports as a synchronous use.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -111,6 +115,9 @@ module rwz_llc_data_chk
     pool_push_reserved :
     assert property (@(posedge clk) disable iff (!checks_on)
         s4_pushes <= 4'(pipe_llc_pool_give_s4[sub]));
+    pool_give_taken :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        8'(pipe_llc_pool_give_s4[sub]) <= pool_reserved[sub]);
     pool_no_overflow :
     assert property (@(posedge clk) disable iff (!checks_on)
         (9'(pool_reserved[sub]) + 9'(pool_used[sub])) <= 9'(LLC_POOL_PLACES));
@@ -180,6 +187,60 @@ module rwz_llc_data_chk
         end
       end
     end
+
+    // ACCESS ORDER ON A WAY
+    // With ops popped in push order, the count of earlier pops numbers each op in push order. The number
+    // and line follow a read through X, D and R, and every access of a line, issue or write-back, must
+    // carry a number no lower than the last access of that line.
+    longint unsigned issued_q;
+    longint unsigned x_seq_q;
+    longint unsigned d_seq_q;
+    longint unsigned r_seq_q;
+    llc_line_idx_t x_line_q;
+    llc_line_idx_t d_line_q;
+    llc_line_idx_t r_line_q;
+    longint unsigned last_seq_q[LLC_LINES_PER_SUBARRAY];
+    logic access_valid;
+    longint unsigned access_seq;
+    llc_line_idx_t access_line;
+
+    assign access_valid = issue[sub] || r_ram_write[sub];
+    assign access_seq = r_ram_write[sub] ? r_seq_q : issued_q;
+    assign access_line = r_ram_write[sub] ? r_op[sub].line : head[sub].op.line;
+
+    always_ff @(posedge clk) begin
+      if (!checks_on) begin
+        issued_q <= 0;
+        for (int line = 0; line < LLC_LINES_PER_SUBARRAY; line++) begin
+          last_seq_q[line] <= 0;
+        end
+      end else begin
+        if (issue[sub]) begin
+          issued_q <= issued_q + 1;
+        end
+        if (access_valid) begin
+          last_seq_q[access_line] <= access_seq;
+        end
+      end
+      if (issue[sub] && is_read(head[sub].op.kind)) begin
+        x_seq_q  <= issued_q;
+        x_line_q <= head[sub].op.line;
+      end
+      if (x_valid[sub]) begin
+        d_seq_q  <= x_seq_q;
+        d_line_q <= x_line_q;
+      end
+      if (d_advance[sub]) begin
+        r_seq_q  <= d_seq_q;
+        r_line_q <= d_line_q;
+      end
+    end
+
+    a_way_order :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        access_valid |-> access_seq >= last_seq_q[access_line]);
+    a_write_back_line :
+    assert property (@(posedge clk) disable iff (!checks_on) r_ram_write[sub] |-> r_op[sub].line == r_line_q);
   end
 
   // ENTRY PLACES
@@ -234,6 +295,32 @@ module rwz_llc_data_chk
   assert property (@(posedge clk) disable iff (!checks_on) (held_set & (held_q | queued_q)) == '0);
   place_joined_when_held :
   assert property (@(posedge clk) disable iff (!checks_on) (held_clear & ~held_q) == '0);
+  // A join or fill goes to the set and way that the entry's S3 placed.
+  set_idx_t place_set_q[TRK_ENTRIES];
+  llc_way_idx_t place_way_q[TRK_ENTRIES];
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < HOLD_PORTS; port++) begin
+      if (pipe_llc_hold_valid_s3[port]) begin
+        place_set_q[pipe_llc_hold_s3[port].entry] <= pipe_llc_hold_s3[port].set;
+        place_way_q[pipe_llc_hold_s3[port].entry] <= pipe_llc_hold_s3[port].way;
+      end
+    end
+  end
+
+  for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_place
+    for (genvar port = LLC_POOL_OP_MAX; port < PUSH_PORTS; port++) begin : g_later
+      trk_idx_t entry;
+
+      assign entry = push[sub][port].op.entry;
+
+      later_at_place :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          push_valid[sub][port] |-> (place_set_q[entry][0] == 1'(sub))
+          && (push[sub][port].op.line == {place_set_q[entry][SET_W-1:1], place_way_q[entry]}));
+    end
+  end
+
   place_one_hold_a_cycle :
   assert property (@(posedge clk) disable iff (!checks_on) $countones(
       held_set
