@@ -195,7 +195,8 @@ coverage-report: | $(BUILD)
 
 # FORMAL
 # Each proof is a task of a SymbiYosys file in formal/. Any result but PASS fails the target.
-FORMAL_TASKS ?= sf:prove llc_decide:prove snp:prove trk:safety trk:safety_bmc trk:quiesce_inv
+FORMAL_TASKS ?= sf:prove llc_decide:prove llc_data:lane llc_data:lane_cover llc_data:places llc_data:places_cover \
+  snp:prove trk:safety trk:safety_bmc trk:quiesce_inv
 FORMAL_JOBS ?= 3
 
 formal: | $(BUILD)
