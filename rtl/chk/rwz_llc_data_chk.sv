@@ -118,6 +118,10 @@ module rwz_llc_data_chk
     pool_give_taken :
     assert property (@(posedge clk) disable iff (!checks_on)
         8'(pipe_llc_pool_give_s4[sub]) <= pool_reserved[sub]);
+    pool_ready_room :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        llc_pipe_pool_ready[sub] |-> (9'(pool_reserved[sub]) + 9'(pool_used[sub]))
+        <= 9'(LLC_POOL_PLACES - LLC_POOL_OP_MAX));
     pool_no_overflow :
     assert property (@(posedge clk) disable iff (!checks_on)
         (9'(pool_reserved[sub]) + 9'(pool_used[sub])) <= 9'(LLC_POOL_PLACES));
