@@ -2205,7 +2205,10 @@ bookkeeping to the tracker and have nothing to compare in the node. Any result
 other than PASS (a failed, undecided or timed-out proof) fails the target. The
 times below are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
 machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
-``make formal-quiesce`` run, which took 17 minutes 31 seconds.
+``make formal-quiesce`` run, which took 17 minutes 31 seconds. The times of the
+LLC rows are from a later ``make formal`` run with ``FORMAL_JOBS=3`` under a
+load average near 27, which passed in about 6 minutes in all (the snoop engine
+took 240 s of it).
 
 .. list-table::
    :header-rows: 1
@@ -2223,15 +2226,49 @@ machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
      - 11 s
      - proved
    * - ``p_one_way_per_line``, ``p_pinned_kept``, ``p_alloc_not_bi_way``,
-       ``p_parked_changes_nothing``, ``p_dirty_victim_has_slot``
+       ``p_parked_changes_nothing``, ``p_dirty_victim_has_slot``,
+       ``p_pinned_not_victim``, ``p_maint_keeps_pinned``
        (``llc_decide:prove``)
      - The LLC decision leaves each line in at most one way, changes no
        pinned way other than the BI's and one that holds the op's line, never
        allocates the BI's way, changes nothing for a parked op and takes a
-       slot only when one is offered.
+       slot only when one is offered. A pinned way is never allocated by a
+       miss nor read out as a victim, and a maintenance pass changes no pinned
+       way but the BI's, even one that holds the pass's own line.
      - k-induction, smtbmc with bitwuzla
-     - 12 to 15 s
+     - 69 s
      - proved
+   * - ``p_push_order``, ``p_way_order``, ``p_access_line``
+       (``llc_data:lane``)
+     - Ops leave a data sub-array's queue in push order. On one way, every
+       array access of an op (its issue, and the scrub or merge write-back of
+       a hit read or merge) comes before any access of an op pushed behind it.
+       Each access is on the line that its op was pushed with.
+     - k-induction, depth 3, smtbmc with yices, one sub-array, 2 tracker
+       entries and 3 pool places
+     - 31 s, all of ``llc_data:lane``
+     - proved
+   * - ``p_pool_bound``, ``p_queue_bound`` (``llc_data:lane``)
+     - The places reserved by stage A and used by pushed ops never pass the
+       pool, and the queue never holds more than ``LLC_QUEUE_DEPTH`` ops.
+     - (same run)
+     - (same run)
+     - proved
+   * - ``p_later_at_place``, ``p_later_once`` (``llc_data:places``)
+     - The later op of a tracker entry, from its join or its fill, joins the
+       queue of the sub-array, set and way that its S3 placed, and a place
+       gives one op at most.
+     - unbounded, abc pdr, the whole data unit with 2 tracker entries
+     - 51 s
+     - proved
+   * - ``c_way_order``, ``c_way_after_write_back`` (``llc_data:lane_cover``),
+       ``c_later_join``, ``c_later_fill`` (``llc_data:places_cover``)
+     - Cover points that keep the two proofs from passing vacuously: an
+       access behind an op of its way, one behind that op's write-back, and a
+       later op from a join and from a fill.
+     - cover, depth 16, smtbmc with yices
+     - 22 s and 39 s
+     - reached in steps 4, 7, 4 and 6
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
      - Each target of a started snoop is sent once, each answer is counted
@@ -2309,6 +2346,30 @@ address to 13 bits, which leaves a 4-bit tag. The harness draws lines from two
 values, and at 40 bits the unused line bits of the entries, the CAM search
 stages and the read queue more than doubled the state (831 latches against
 372 in the model that abc reads).
+
+The LLC data unit proofs run on ``formal/rwz_cfg_llc_data_pkg.sv``: the 4 cores
+and 4 sets of the formal build, 2 tracker entries, 3 pool places and 13-bit
+addresses, so each sub-array's queue holds 5 ops. The pool size is a value of
+the configuration package for this reason, and every shipped build keeps 16.
+On the formal build's 16 pool places and 16 entries (a queue of 32) abc pdr
+had not finished after 15 minutes, on 4 places and 2 entries not after 8, and
+on one sub-array with 3 places not after 6, each on a machine loaded by other
+jobs. The strengthening invariants below made the sub-array's proof an
+induction of depth 3. The proof script cuts the read data of the data and check
+arrays and the flags of the line decoder (yosys ``cutpoint``), so a read may
+find any word corrected or uncorrectable and a hit read may scrub. The proofs
+follow the order of the accesses, not the data. The harnesses follow two ops
+by writing markers into the tag field, which the data unit carries only for
+its error reports. ``llc_data:lane`` proves one sub-array (``rwz_llc_data_lane``)
+by k-induction, with strengthening invariants on the ring pointers, the place
+of each marked op in the queue and read stages, the pool counters and the later
+ops in flight (``p_inv_*`` in ``rwz_llc_data_lane_prop`` and
+``rwz_llc_data_lane_env``). Only ``p_inv_pool_ready`` has a twin
+(``pool_ready_room``). The others follow the harness's markers and counters, or
+the ring pointers, which ``queue_no_overflow`` and ``pop_in_push_order`` cover
+in simulation. ``llc_data:places`` proves the whole unit with every
+op on the even sub-array, and the lanes' fill-slot frees are cut, so the lanes
+drop out of the model.
 
 An induction step starts from any state in which the properties hold, and the
 tracker's properties alone fail from states that it never reaches, so the
@@ -2421,6 +2482,21 @@ The harnesses assume the following.
   offer and BI is free. The lane's early compares and the merge are not
   covered here, but a bound checker compares them with the merged ways in
   every pipeline test.
+- LLC data sub-array (``formal/rwz_llc_data_lane_env.sv``): stage A takes at
+  most two places and only while the pool is ready, S4 gives back no more
+  places than were taken in earlier cycles and pushes no more pool ops than it
+  gives, from port 0 up. S4 pushes hit reads, victim reads and writes, the
+  join port a hit read, write or merge, and the fill port a fill. At most
+  ``TRK_ENTRIES`` later ops are in the sub-array at once, counted from their
+  push to their completion. A shared port grants only a lane that asks and may
+  hold it back for any time.
+- LLC data unit (``formal/rwz_llc_data_env.sv``): the pool assumptions above
+  for the S4 ports, every op and place on the even sub-array, holds of
+  distinct free entries, one join for each place that does not fill, and the
+  line of each fill returned once, first beat then last. An entry takes a new
+  place once its last one has joined or filled, which is looser than the
+  tracker's rule (no new place until the op is done). A lane frees only a fill
+  slot whose line is complete.
 - S3 decision (``formal/rwz_sf_env.sv``): the valid tags of a set are
   distinct, and every way read satisfies the property itself. Together with
   the init walk, which writes every way invalid, this is the step of an
@@ -2529,8 +2605,41 @@ is still live 33 cycles after the close. Whether that start is reachable was
 not settled. The bmc3 run shows that an entry of the closed core can live more
 than 24 cycles after the close, so the smallest bound lies between 25 and 40.
 
-The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk`` and
-``rwz_sf_prop_chk``. The tracker twin keeps its own admission order, apart from
+The data unit proofs leave the following to other checks.
+
+- Lookup order. The data unit keeps push order on each way. An S4 push is in
+  lookup order, but a later op joins when its data or answer is in, so its
+  place in the order of a way rests on the pin of that way from its S3 until
+  the entry frees. ``llc_decide:prove`` shows that a pinned way is never a
+  victim nor changed by a maintenance pass. The release of the pinned line
+  itself writes the way ahead of the entry's later read, as the architecture
+  notes intend. That the pipeline and tracker hold every other op off a pinned
+  way is checked in simulation only (``a_pinned_way_untouched``).
+- Data values, the SECDED code, the fill buffer's data path and the shared
+  ports' data.
+- The odd sub-array, which is the same module with ``SUBARRAY`` set, a
+  parameter that changes only the set bit of its error reports.
+
+A proof run on a copy with the lane's hazard on the decode stage removed
+failed ``p_way_order`` at step 6 (a bounded run to depth 14), and one with the
+join's place read from entry 0 failed ``p_later_at_place`` at step 4. A copy
+without the result stage's hazard still passed, because a write-back always
+takes the array port in its first result cycle and blocks every issue then,
+and a skipped scrub writes nothing.
+
+The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk``,
+``rwz_sf_prop_chk``, ``rwz_llc_decide_chk`` and ``rwz_llc_data_chk``. In the
+data checker, ``a_way_order`` numbers each op by its pop, which
+``pop_in_push_order`` ties to push order, and requires every access of a line
+to carry a number no lower than the last one. ``a_write_back_line``,
+``pool_no_overflow``, ``queue_no_overflow``, ``later_at_place`` and
+``place_joined_when_held`` stand for ``p_access_line``, the two bounds and the
+two place properties. The environment's assumptions on the pool, places and
+fill beats are asserted there too (``pool_take_with_room``,
+``pool_give_taken``, ``pool_push_reserved``, ``place_taken_once``,
+``fill_first_beat_once``, ``fill_last_after_first``,
+``fill_free_only_full``). The decision's new properties are
+``a_pinned_not_victim`` and ``a_maint_keeps_pinned``. The tracker twin keeps its own admission order, apart from
 the tracker's age matrix, as the harness does. Like every other bound checker,
 the twins and ``rwz_quiesce_chk`` are armed at the first reset, so no assertion
 samples the random start state. The proofs read their harnesses, not these

@@ -176,7 +176,7 @@ before it, marked "(before the slice)".
 | top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
 | line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,170 of 2,171 (100.0%), branches 1,760 of 1,762 (99.9%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 88 of 88 hit | `make coverage` |
-| proofs on the formal build | all pass | all pass: S3 ownership (k-induction), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
+| proofs on the formal build | all pass | all pass: S3 ownership (k-induction), LLC decision keeping one way per line and leaving pinned ways alone, never a victim nor changed by a maintenance pass (k-induction), LLC data unit per-way op order and queue and pool bounds (k-induction on one sub-array, 2 tracker entries and 3 pool places) and entry places (abc pdr), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
 | mutants (30 drawn, deliberate test faults) | all killed, at most 2 waived | 28 killed, 2 waived with reasons in `dv/mutants/waived.tsv` | `make mutants` |
 | the two waived mutants | shown equivalent | (before the slice) `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
@@ -240,9 +240,10 @@ Each line is a missed target, a failing test, a check not run or a known weaknes
 Every feature of release 1.0 and the last-level cache slice is built, and no known issue is a data
 corruption or a hang.
 
-- LLC slice, not yet done: the closing work of the slice has not run. There are no proofs of the
-  pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
-  bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
+- LLC slice, not yet done: the closing work of the slice has not run. The pinning rule and one valid
+  way per line are proved on the S3 decision, and the per-way op order on the data unit, but only on a
+  cut configuration whose arrays hold no data (see the formal line below). There are no cover points
+  for the LLC outcome rows, no mutants
   drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
   the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
   before the slice (Measured results).
@@ -319,6 +320,12 @@ corruption or a hang.
   A first run of the 40-cycle bound under a load average near 30 hit its 2,700 s time-out, and the
   bound passed when run again alone at a higher priority. No proof covers S2 forwarding, the S4 write or the writeback buffer's
   memory order.
+- Formal, LLC data unit: the order and bound proofs cover one sub-array with 2 tracker entries and 3
+  pool places (a queue of 5), and the place proof the whole unit with every op on the even sub-array.
+  The arrays' read data and the line decoder are cut, so data values and the SECDED code are not
+  proved. The unit keeps push order on each way. That a later op also runs in lookup order rests on
+  the pin of its way, which is proved on the decision only for victims and maintenance passes, and
+  in simulation for the rest. On the formal build's sizes abc pdr did not finish in 15 minutes.
 - Timing margins before repair: every unit of `make synth` now has positive slack, the least being the
   reconfiguration engine (+126.3 ps) and the sweep walker (+150.1 ps). Results of `make synth` have moved
   by up to about 300 ps between runs in units that no change touched, so a margin below that is not
