@@ -2638,8 +2638,9 @@ two place properties. The environment's assumptions on the pool, places and
 fill beats are asserted there too (``pool_take_with_room``,
 ``pool_give_taken``, ``pool_push_reserved``, ``place_taken_once``,
 ``fill_first_beat_once``, ``fill_last_after_first``,
-``fill_free_only_full``). The decision's new properties are
-``a_pinned_not_victim`` and ``a_maint_keeps_pinned``. The tracker twin keeps its own admission order, apart from
+``fill_free_only_full``). The decision checker's ``a_pinned_not_victim`` and
+``a_maint_keeps_pinned`` are the twins of the decision's two new properties.
+The tracker twin keeps its own admission order, apart from
 the tracker's age matrix, as the harness does. Like every other bound checker,
 the twins and ``rwz_quiesce_chk`` are armed at the first reset, so no assertion
 samples the random start state. The proofs read their harnesses, not these
