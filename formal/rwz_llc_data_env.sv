@@ -27,7 +27,6 @@ module rwz_llc_data_env
 );
 
   localparam tag_t MARK_A = tag_t'(1);
-  localparam tag_t MARK_B = tag_t'(2);
   localparam int unsigned OUTSTANDING_W = $clog2(LLC_POOL_PLACES + 1) + 1;
 
   // The proof script cuts the read data of the data and check arrays and the flags of the line decoder, so
@@ -146,39 +145,31 @@ module rwz_llc_data_env
   end
 
   // MARKERS
-  // One op or place at most carries each marker, so the properties can follow it.
+  // One op or place at most carries the marker, so the properties can follow it.
   logic [SUBARRAYS*LLC_POOL_OP_MAX+LLC_HOLD_PORTS-1:0] mark_a;
-  logic [SUBARRAYS*LLC_POOL_OP_MAX+LLC_HOLD_PORTS-1:0] mark_b;
   logic mark_a_used_q;
-  logic mark_b_used_q;
 
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       for (int port = 0; port < LLC_POOL_OP_MAX; port++) begin
         mark_a[sub*LLC_POOL_OP_MAX+port] = push_valid_s4[sub][port] && (push_s4[sub][port].tag == MARK_A);
-        mark_b[sub*LLC_POOL_OP_MAX+port] = push_valid_s4[sub][port] && (push_s4[sub][port].tag == MARK_B);
       end
     end
     for (int port = 0; port < LLC_HOLD_PORTS; port++) begin
       mark_a[SUBARRAYS*LLC_POOL_OP_MAX+port] = hold_valid_s3[port] && (hold_s3[port].tag == MARK_A);
-      mark_b[SUBARRAYS*LLC_POOL_OP_MAX+port] = hold_valid_s3[port] && (hold_s3[port].tag == MARK_B);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mark_a_used_q <= 1'b0;
-      mark_b_used_q <= 1'b0;
     end else begin
       mark_a_used_q <= mark_a_used_q || (mark_a != '0);
-      mark_b_used_q <= mark_b_used_q || (mark_b != '0);
     end
   end
 
   a_mark_a_once :
   assume property (@(posedge clk) ($countones(mark_a) <= 1) && !(mark_a_used_q && (mark_a != '0)));
-  a_mark_b_once :
-  assume property (@(posedge clk) ($countones(mark_b) <= 1) && !(mark_b_used_q && (mark_b != '0)));
 
   // ENTRIES
   // An entry takes a new place only once its last one has joined or its fill line is in, and it joins
@@ -268,7 +259,8 @@ module rwz_llc_data_env
   // unused outputs
   logic unused_outputs;
 
-  assign unused_outputs = ^{ldb_valid, ldb, wb_rd_valid, wb_rd_slot, wb_wr_valid, wb_wr, inj_done,
+  assign unused_outputs = ^{rd_done_valid, rd_done, wr_done_valid, wr_done, ldb_valid, ldb, wb_rd_valid,
+                            wb_rd_slot, wb_wr_valid, wb_wr, inj_done,
                             err_valid, err};
 
 endmodule
