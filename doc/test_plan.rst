@@ -2207,8 +2207,8 @@ times below are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
 machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
 ``make formal-quiesce`` run, which took 17 minutes 31 seconds. The times of the
 LLC rows are from a later ``make formal`` run with ``FORMAL_JOBS=3`` under a
-load average near 27, which passed in about 6 minutes in all (the snoop engine
-took 240 s of it).
+load average near 20, which passed in 4 minutes 4 seconds in all, as long as
+its longest task (``snp:prove``, 244 s).
 
 .. list-table::
    :header-rows: 1
@@ -2236,7 +2236,7 @@ took 240 s of it).
        miss nor read out as a victim, and a maintenance pass changes no pinned
        way but the BI's, even one that holds the pass's own line.
      - k-induction, smtbmc with bitwuzla
-     - 69 s
+     - 52 s
      - proved
    * - ``p_push_order``, ``p_way_order``, ``p_access_line``
        (``llc_data:lane``)
@@ -2246,7 +2246,7 @@ took 240 s of it).
        Each access is on the line that its op was pushed with.
      - k-induction, depth 3, smtbmc with yices, one sub-array, 2 tracker
        entries and 3 pool places
-     - 31 s, all of ``llc_data:lane``
+     - 24 s, all of ``llc_data:lane``
      - proved
    * - ``p_pool_bound``, ``p_queue_bound`` (``llc_data:lane``)
      - The places reserved by stage A and used by pushed ops never pass the
@@ -2259,7 +2259,7 @@ took 240 s of it).
        queue of the sub-array, set and way that its S3 placed, and a place
        gives one op at most.
      - unbounded, abc pdr, the whole data unit with 2 tracker entries
-     - 51 s
+     - 31 s
      - proved
    * - ``c_way_order``, ``c_way_after_write_back`` (``llc_data:lane_cover``),
        ``c_later_join``, ``c_later_fill`` (``llc_data:places_cover``)
@@ -2267,7 +2267,7 @@ took 240 s of it).
        access behind an op of its way, one behind that op's write-back, and a
        later op from a join and from a fill.
      - cover, depth 16, smtbmc with yices
-     - 22 s and 39 s
+     - 19 s and 27 s
      - reached in steps 4, 7, 4 and 6
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
