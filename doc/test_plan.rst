@@ -2736,6 +2736,230 @@ out of the slice. The model's memory write check accepts a line written
 again with the version memory already holds, because a line marked dirty by
 an owner snoop can be written back unchanged.
 
+Requirements of the slice
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each requirement of the slice, from the interface specification and the four
+targets of the slice, is listed below with the top-level tests whose checks
+we read, then the unit tests that add to them. Tests of ``test_llc_plan.py``
+were written for the requirements that had no test when we made this map, and
+their results are given under `Runs of the slice's tests`_. A requirement that
+still has no test says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 48 16
+
+   * - Requirement
+     - Tests
+     - Run by
+   * - Unloaded hit with no snoop, REQ transfer to the first RSP transfer in
+       12 cycles or fewer
+     - ``test_llc_hit_latency``
+     - make test
+   * - 0.6 data responses per cycle per bank or more served without an AR, on
+       a footprint that the slice holds
+     - ``test_llc_hit_throughput``, ``test_hit_read_rate`` (data unit)
+     - make test
+   * - 0.45 AR lines per cycle per bank or more on a footprint far larger
+       than the slice
+     - ``test_llc_memory_port_throughput``
+     - make test
+   * - Unloaded read that misses the filter and the slice raises ARVALID
+       within 5 cycles
+     - ``test_llc_read_miss_latency``, and after reset
+       ``test_llc_reset_mid_fill`` and ``test_llc_reset_mid_victim``
+     - make test
+   * - Request with no owner to snoop (ReadShared, ReadUnique) on a hit: no
+       AR, the held line
+     - ``test_llc_read_no_owner_hit`` (filter miss, shared holder, owner
+       skipped)
+     - make test
+   * - CleanUnique that lost its copy and needs data, hit and miss
+     - ``test_llc_clean_unique_lost_hit``, ``test_llc_clean_unique_lost_miss``
+       (new)
+     - make test
+   * - Request with no owner on a miss: one AR, the line allocated and
+       filled, no AW
+     - ``test_llc_read_no_owner_miss``
+     - make test
+   * - Request that snoops an owner, hit and miss, with dirty, clean and no
+       data
+     - ``test_llc_read_owner_hit``, ``test_llc_read_owner_miss``
+     - make test
+   * - CleanUnique granted CompE touches neither port nor counter
+     - ``test_llc_clean_unique_comp_e``
+     - make test
+   * - WriteBack hit kept, WriteBack miss allocated with no AW
+     - ``test_llc_writeback_hit``, ``test_llc_writeback_miss``
+     - make test
+   * - WriteBack miss written to memory when a request or BI of the line is
+       active at its lookup, or when no way can be allocated
+     - request: ``test_llc_wb_crossing_snoop_miss``. BI:
+       ``test_llc_wb_crossing_sweep_bi_miss`` (new). Allocation disabled:
+       ``test_llc_writeback_miss``. Every way pinned:
+       ``test_llc_owner_pin_blocks_allocation`` and
+       ``test_llc_bi_pin_blocks_allocation`` (new). An active bypass piece and
+       a dirty victim with no free slot have no test.
+     - make test
+   * - Evict changes nothing in the slice
+     - ``test_llc_evict``
+     - make test
+   * - BI of a victim or of a sweep keeps dirty data on a hit and writes it
+       on a miss
+     - ``test_llc_victim_bi_hit``, ``test_llc_victim_bi_miss``,
+       ``test_llc_sweep_bi_hit``, ``test_llc_sweep_bi_miss``
+     - make test
+   * - WriteBack crossing a BI of its line, hit and miss
+     - ``test_llc_wb_crossing_sweep_bi_hit``,
+       ``test_llc_wb_crossing_sweep_bi_miss`` (new)
+     - make test
+   * - Bypass read, partial write and full write pieces, hit and miss
+     - ``test_llc_bypass_read_hit``, ``test_llc_bypass_read_miss``,
+       ``test_llc_bypass_partial_write_hit``,
+       ``test_llc_bypass_partial_write_miss``,
+       ``test_llc_bypass_full_write_hit``, ``test_llc_bypass_full_write_miss``
+     - make test
+   * - LLC maintenance pass over dirty, clean and out-of-range lines
+     - ``test_llc_maint_pass_outcomes``, ``test_maintenance_pass`` (LLC
+       decision unit)
+     - make test
+   * - No allocation when every way is pinned, when ALLOC_DIS is set, or when
+       the victim is dirty and no writeback slot is free
+     - ``test_llc_set_all_pinned``, ``test_llc_owner_pin_blocks_allocation``,
+       ``test_llc_bi_pin_blocks_allocation`` (new),
+       ``test_llc_alloc_disabled``, ``test_llc_writeback_buffer_full``
+     - make test
+   * - A dirty victim is one full-line AW after the allocating lookup, a clean
+       victim is not written
+     - ``test_llc_dirty_victim_write``
+     - make test
+   * - A held line is not evicted while its fill is pending, while a request
+       that snooped its owner or a BI of it is active, or while a bypass write
+       piece that hit it has not completed
+     - fill: ``test_llc_fill_meets_eviction``, ``test_llc_set_all_pinned``.
+       Owner snoop: ``test_llc_owner_pin_blocks_allocation`` (new). BI:
+       ``test_llc_bi_pin_blocks_allocation`` (new). Bypass piece:
+       ``test_llc_bypass_partial_write_meets_eviction``. In the tracker unit
+       ``llc_requests`` and ``llc_bis_and_pieces``.
+     - make test
+   * - A release of the line writes its pinned way
+     - ``test_llc_wb_crossing_snoop_hit``,
+       ``test_llc_owner_snoops_cross_writebacks``,
+       ``test_llc_wb_crossing_sweep_bi_hit`` (new)
+     - make test
+   * - The way last hit or allocated is not the victim while another way can
+       be
+     - ``test_llc_recent_way_kept`` (new), ``test_plru_touch_protects_way``
+       (LLC decision unit)
+     - make test
+   * - Accesses of one line leave the memory port in order, each after the B
+       of an earlier write of the line
+     - ``test_llc_fill_meets_eviction``, ``test_llc_wb_crossing_snoop_miss``,
+       ``test_llc_bypass_partial_write_meets_eviction``
+     - make test
+   * - A dirty victim joins its line's write order at the evicting lookup and
+       a WriteBack at its release's lookup (DR21)
+     - ``test_llc_writeback_behind_victim``,
+       ``test_random_llc_small_footprint_writebacks``, ``llc_slot_joins_at_s3``
+       (memory master unit)
+     - make test
+   * - A bypass access and a WriteBack of one line (order free)
+     - no test. The random tests keep DMA in a window of its own.
+     -
+   * - MAINT with TARGET = LLC takes only a range scope, others refused as
+       class 7
+     - ``test_llc_maint_scope_refused``
+     - make test
+   * - Memory at CMD_DONE holds the last data that reached the node before
+       the command write
+     - ``test_llc_maint_clean_random_traffic``,
+       ``test_llc_maint_clean_inv_random_traffic``
+     - make test
+   * - An LLC MAINT snoops no core, leaves the filter alone and takes at least
+       2,048 cycles
+     - ``test_llc_clean_waits_for_writes`` (new)
+     - make test
+   * - A pass revisits a set for a pinned way that it must handle (dirty for
+       clean, any for clean-invalidate) and when no writeback slot is free
+     - ``test_llc_clean_with_pinned_dirty_way``,
+       ``test_llc_clean_inv_waits_for_pinned_fill`` (new),
+       ``test_llc_clean_waits_for_writes`` (new)
+     - make test
+   * - CMD_DONE waits for the B of every write of the sweep, and no AW of the
+       sweep leaves after it
+     - ``test_llc_clean_waits_for_writes`` (new), ``snapshot_waits_for_b``
+       (memory master unit)
+     - make test
+   * - A filter MAINT or WINDOW leaves dirty lines in the slice, and DMA reads
+       them through it
+     - ``test_llc_filter_clean_then_llc_clean``, ``test_llc_sweep_bi_hit``
+     - make test
+   * - The time of an LLC MAINT beside traffic
+     - not measured (README, Known issues)
+     -
+   * - Tag errors, corrected (class 8) and uncorrected (class 9), with capture
+       and interrupt
+     - ``test_llc_ecc_tag_corrected``, ``test_llc_ecc_tag_uncorrected``
+     - make test
+   * - An uncorrected tag error loses a dirty line's data, and memory keeps
+       its older value
+     - ``test_llc_tag_uncorrected_drops_dirty_line`` (new)
+     - make test
+   * - Data errors on hit reads for a core and for the bypass port, scrub of
+       a corrected line, ``err`` and SLVERR for an uncorrectable one
+     - ``test_llc_ecc_data_corrected``, ``test_llc_ecc_data_uncorrected``
+     - make test
+   * - A victim read and a maintenance read never scrub, and a hit's scrub
+       yields to a younger write of its way (DR19)
+     - ``test_llc_victim_error_under_writeback``,
+       ``test_llc_scrub_skipped_by_write``,
+       ``test_llc_clean_keeps_stored_error`` (new)
+     - make test
+   * - A dirty victim or a clean write with a data error is written as one
+       full line, corrected or with the other words intact
+     - victim: ``test_llc_dirty_victim_data_error``. Clean write:
+       ``test_llc_clean_keeps_stored_error`` (new)
+     - make test
+   * - A merge into a line with an uncorrectable word answers SLVERR
+     - ``test_llc_merge_data_error``
+     - make test
+   * - A fill from an R that is not OKAY is read back with the error (DR22)
+     - ``test_llc_errored_fill_then_hit`` (a core hit). A bypass read of such
+       a line has no test.
+     - make test
+   * - A memory write error on a victim or clean write is class 5 with the
+       line
+     - ``test_llc_write_errors_logged`` (new)
+     - make test
+   * - Several bad tag ways in one lookup, the capture order of classes 8 to
+       11, and when an event shows in the registers
+     - ``test_llc_err_log`` and ``test_llc_event_timing`` (register unit). The
+       injection registers cannot make several bad ways at the top level.
+     - make test
+   * - LLC registers: reset values, access, RWZ_BUILD, RWZ_IRQ_ENABLE and
+       TARGET
+     - ``test_llc_registers``, ``test_llc_ctrl_and_target`` (register unit)
+     - make test
+   * - Hits and misses count the lookups of data requests, WriteBacks and
+       bypass pieces, and nothing else. A dirty eviction counts one victim
+       AW, and LLC MAINT writes are not counted.
+     - ``test_llc_registers`` (random traffic), ``test_llc_clean_unique_comp_e``,
+       ``test_llc_dirty_victim_write``, ``test_llc_writeback_buffer_full``,
+       ``test_llc_clean_waits_for_writes`` (new, MAINT writes and passes),
+       and the end check of every test that closes with the bench's own
+       finish (hits and misses against the lookups counted at the ports)
+     - make test
+   * - ALLOC_DIS stops new allocations only
+     - ``test_llc_alloc_disabled``, ``test_llc_writeback_miss``. When a
+       write of ALLOC_DIS starts to apply (two cycles) has no test.
+     - make test
+   * - Reset loses the slice's contents, no port accepts during reset, and a
+       request in the first cycle after it misses
+     - ``test_llc_reset_mid_fill``, ``test_llc_reset_mid_victim``,
+       ``test_llc_init_invalid`` (pipeline unit)
+     - make test
+
 Top-level tests
 ~~~~~~~~~~~~~~~
 
@@ -2970,6 +3194,55 @@ Top-level tests
      - A read that misses the filter and the slice raises ARVALID within 5
        cycles
      - Performance targets
+   * - ``test_llc_clean_unique_lost_hit``,
+       ``test_llc_clean_unique_lost_miss``
+     - A CleanUnique sent after a filter clean-invalidate cleared its bit,
+       held or not by the slice: DataE, no AR on a hit, one AR and an
+       allocation on a miss, so a later read hits
+     - Outcomes in the slice
+   * - ``test_llc_wb_crossing_sweep_bi_hit``,
+       ``test_llc_wb_crossing_sweep_bi_miss``
+     - The owner's WriteBack looked up while a sweep BI of its line waits at
+       the owner's SNP port: on a hit no AW and the line kept dirty until the
+       LLC clean, on a miss one AW of the WriteBack and nothing allocated
+     - Outcomes in the slice
+   * - ``test_llc_owner_pin_blocks_allocation``,
+       ``test_llc_bi_pin_blocks_allocation``
+     - Seven fills with R held and an owner snoop or a sweep BI pin every way
+       of a set: a miss reads memory and allocates nothing, a WriteBack of
+       another line is written to memory, and the pinned dirty line is never
+       written and still hits afterwards
+     - LLC allocation
+   * - ``test_llc_recent_way_kept``
+     - A full set and six new lines: the way last hit, and the way last
+       allocated, still hit after the next miss in the set, as the model
+       predicts
+     - LLC allocation
+   * - ``test_llc_clean_waits_for_writes``
+     - An LLC clean over 96 dirty lines of one bank with B held: no CMD_DONE
+       and fewer writes than lines while B is held, every dirty line written
+       once by CMD_DONE with its B, none after it, at least 2,048 cycles, no
+       snoop, the M lines of the range still in their cores, and no count
+       moved
+     - LLC maintenance
+   * - ``test_llc_clean_inv_waits_for_pinned_fill``
+     - A fill with R held: a clean of its range completes while R waits, a
+       clean-invalidate does not, and the line misses after it
+     - LLC maintenance
+   * - ``test_llc_clean_keeps_stored_error``
+     - LLC clean of dirty lines with a corrected and an uncorrectable word:
+       memory gets the corrected line or the intact words, class 10 or 11
+       with its capture, and the next reads find the stored error (corrected
+       and scrubbed once, or flagged each time)
+     - LLC errors
+   * - ``test_llc_tag_uncorrected_drops_dirty_line``
+     - A WriteBack allocated under a two-bit tag flip: the next read misses,
+       gets the older memory value the model gives, and class 9 counts once
+     - LLC errors
+   * - ``test_llc_write_errors_logged``
+     - SLVERR on the B of a dirty victim write and of an LLC clean write:
+       class 5 counted and captured with the line and bank
+     - LLC errors
 
 Unit tests
 ~~~~~~~~~~
