@@ -249,9 +249,11 @@ One reviewer read the requirements and the plan with the LLC slice added and
 recomputed its budgets. The lookup slots, the data sub-arrays, the line-data
 buffer's write ports and the 12-cycle hit came out within budget, and DR19 to
 DR24 were found. DR25 comes from the measured sweep rate of the built node.
-The plan was fixed for each of them. For DR19 to DR23 the table names the
-top-level tests that exercise each row, followed by the unit tests that do,
-and records no result. Results of runs are reported in the README.
+The plan was fixed for each of them. The table names the top-level tests
+that exercise each row, followed by the unit tests that do. We ran every
+named test by name on this revision, the top-level ones on Verilator through
+``dv/tests/run.py`` and the unit ones through their make targets, and Status
+gives the result.
 
 .. list-table::
    :header-rows: 1
@@ -274,10 +276,13 @@ and records no result. Results of runs are reported in the README.
      - ``test_llc_victim_error_under_writeback`` (a corrected error in a
        dirty victim whose way a WriteBack takes),
        ``test_llc_scrub_skipped_by_write`` (a correcting hit read followed
-       at once by a WriteBack into its way); in the data unit's testbench
-       (``dv/unit/llc_data``) ``test_dr19_victim_error_then_writeback`` and
+       at once by a WriteBack into its way),
+       ``test_llc_clean_keeps_stored_error`` (an LLC clean's read of a
+       corrected line writes no scrub, so the next hit corrects it again); in
+       the data unit's testbench (``dv/unit/llc_data``)
+       ``test_dr19_victim_error_then_writeback`` and
        ``test_dr19_scrub_then_younger_write``
-     - not recorded
+     - passes (make test, make unit-llc-data)
    * - DR20
      - high
      - Sixteen ReadShared requests hit pinned ways of even sets and each
@@ -293,7 +298,7 @@ and records no result. Results of runs are reported in the README.
        entry's join taken while stage A is refused for a full pool), and the
        pipeline's LLC checker (``a_pool_hold_bounded``: a pool stays without
        room for at most 325 cycles while an op waits for it)
-     - not recorded
+     - passes (make test, make unit-llc-data)
    * - DR21
      - high
      - Z is dirty in the LLC and core A holds a newer Z in M. A's WriteBack
@@ -307,7 +312,7 @@ and records no result. Results of runs are reported in the README.
        ``test_random_llc_small_footprint_writebacks``; in the memory master's
        testbench ``llc_slot_joins_at_s3`` (a kept WriteBack joins behind a
        victim of its line taken earlier)
-     - not recorded
+     - passes (make test, make unit-mem)
    * - DR22
      - medium
      - A fill from an R with SLVERR writes undefined data under good check
@@ -317,7 +322,7 @@ and records no result. Results of runs are reported in the README.
        every word, so every later hit flags the error.
      - ``test_llc_errored_fill_then_hit``; in the data unit's testbench
        ``test_dr22_errored_fill``
-     - not recorded
+     - passes (make test, make unit-llc-data)
    * - DR23
      - medium
      - An LLC clean runs over a range while a BI of a line in it pins its
@@ -329,9 +334,15 @@ and records no result. Results of runs are reported in the README.
        by an owner snoop rather than a BI),
        ``test_llc_maint_clean_random_traffic`` and
        ``test_llc_maint_clean_inv_random_traffic`` (memory checked at
-       CMD_DONE beside random traffic); in the LLC decision unit's testbench
-       ``test_maintenance_pass`` (passes over dirty, clean and pinned ways)
-     - not recorded
+       CMD_DONE beside random traffic), ``test_llc_clean_inv_waits_for_pinned_fill``
+       (a clean-invalidate revisits a way pinned by a fill),
+       ``test_llc_clean_waits_for_writes`` (revisits with the writeback buffer
+       full, CMD_DONE after every B); in the LLC decision unit's testbench
+       ``test_maintenance_pass`` (passes over dirty, clean and pinned ways).
+       No test pins the way by a BI, as the failing case has it. A sweep BI
+       cannot meet an LLC MAINT, since one command runs at a time, and no test
+       arranges a victim BI of a dirty range line during an LLC clean.
+     - passes (make test, make unit-llc-decide)
    * - DR24
      - medium
      - With WriteBacks moving from the writeback buffer into the LLC and
@@ -342,7 +353,8 @@ and records no result. Results of runs are reported in the README.
      - ``test_llc_memory_port_throughput``; in the memory
        master's testbench ``kept_lines_whole_line_ports`` (whole-line reads
        and writes of the beat RAMs)
-     - unit test passes (make unit-mem); throughput not measured
+     - passes (make test, 0.491 and 0.490 AR lines per cycle in banks 0
+       and 1, and make unit-mem)
    * - DR25
      - high
      - Random traffic held on the even sub-array. The odd cursor finishes in
@@ -357,7 +369,9 @@ and records no result. Results of runs are reported in the README.
        ``test_sweep_loss_odd_subarray``, the seed sweep of ``make seeds``,
        ``test_rcfg_move_target``, and the walker checker's
        ``a_lag_within_limit``
-     - passes (make test)
+     - the six sweep-rate and loss tests pass (make test, 2,064 to 2,065
+       cycles a sweep). ``test_rcfg_move_target`` and ``make seeds`` were not
+       run again for this table.
 
 Cases of the second review
 --------------------------
