@@ -3351,3 +3351,83 @@ Unit tests
        classes 8 to 11 with capture order 9, 11, 8, 10 and bank 0 first,
        injection per array and bank, ALLOC_DIS and the TARGET field
      - LLC registers, LLC errors
+
+Runs of the slice's tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We ran the twelve tests of ``test_llc_plan.py`` on Verilator, and they all
+pass. We also ran by name every top-level test that the design review names
+for DR19 to DR25, apart from ``test_rcfg_move_target`` and the seed sweep,
+and the three unit testbenches it names (``make unit-llc-data``,
+``make unit-mem``, ``make unit-llc-decide``). All of them pass, and the
+design review gives the figures. No test of the slice is listed in
+``dv/tests/known_issues.txt``.
+
+The directed modules of the slice and its two latency tests also ran on the
+second simulator, through ``make test-alt`` with ``ALT_TESTS`` set to them on
+the command line and two tests at a time. Every one of the 61 tests passed,
+and the latency tests gave 11 cycles for the hit and 5 for the miss, as on
+Verilator. The machine was shared with other runs, at a load average of 20 to
+33 on 8 cores. Two tests of ``ALT_TESTS`` run on the same simulator in the
+same hour (``test_table_read_shared_miss`` and ``test_table_releases``) took
+2.36 times their time in ``dv/tests/durations.tsv`` together, so the last
+column divides the measured time by 2.36. It is an estimate from two tests,
+not a measurement on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 20 24
+
+   * - Module
+     - Passed
+     - Time here, s
+     - Estimated time on an idle machine, s
+   * - ``test_llc_outcomes``
+     - 12 of 12
+     - 1,792
+     - 759
+   * - ``test_llc_meetings``
+     - 5 of 5
+     - 740
+     - 313
+   * - ``test_llc_review``
+     - 6 of 6
+     - 778
+     - 329
+   * - ``test_llc_buffers``
+     - 3 of 3
+     - 580
+     - 245
+   * - ``test_llc_bypass``
+     - 7 of 7
+     - 1,303
+     - 552
+   * - ``test_llc_ecc``
+     - 6 of 6
+     - 809
+     - 342
+   * - ``test_llc_maint``
+     - 5 of 5
+     - 1,353
+     - 573
+   * - ``test_llc_registers``
+     - 1 of 1
+     - 478
+     - 202
+   * - ``test_llc_reset``
+     - 2 of 2
+     - 499
+     - 211
+   * - ``test_llc_plan``
+     - 12 of 12
+     - 1,294
+     - 548
+   * - ``test_llc_hit_latency``, ``test_llc_read_miss_latency``
+     - 2 of 2
+     - 147
+     - 62
+
+The estimates add up to about 4,140 seconds. ``make test-alt`` runs one test
+per core, so on 8 cores the whole set would add about 8.6 minutes to it, and
+a share of about 2,400 seconds would add about five minutes. The modules are
+not in ``ALT_TESTS`` on this revision.
