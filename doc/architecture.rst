@@ -331,6 +331,10 @@ at the slow corner:
   lowest bad way of each error class, and S3 counts the bad ways.
 - Stage A keeps all 16 domain masks for S1 rather than picking one by the
   request's core index, which comes late out of the ingress arbiter.
+- Each lane registers both of its stage A candidates in every cycle, the
+  release and its own other op, and S1 selects between them by a registered
+  pick. The pick comes late out of the release arbitration, so it loads one
+  flop rather than the enable and select of every op bit.
 - The pLRU write mask comes from one flop per slot, decoded in S3, and the
   walker's init rows are registered before the write ports. The first op
   still reads after the last init row is written.
@@ -824,9 +828,15 @@ choice add to S3. These choices keep the compares out of the S3 decision:
   compared against the scope of one cycle, and a scope change at a sweep
   start cannot leave a vector mixed from two scopes in a run of same-set
   ops.
-- The BI's tag comes late from the filter's victim choice. S3 therefore makes
-  the own line's way choice once for each way that the BI could pin, and once
-  for no BI, and the BI's compare only selects among the nine.
+- The BI's line is the line of one filter way, the victim or the swept way,
+  and that way is known only late in S3. S3 therefore compares the tag of
+  every filter way with the LLC ways beside the filter decision, and the
+  BI's one-hot filter way picks its row, so no tag compare follows the victim
+  choice.
+- S3 makes the own line's way choice once for each way that the BI could
+  pin, and once for no BI, and the BI's ways only select among the nine. The
+  second lane makes BIs for filter sweep passes alone, which allocate
+  nothing, so its decision keeps the no-BI choice and nothing else.
 
 A request read that hits only masks the valid of the memory read, so the
 5-cycle AR path keeps its stages. The pipeline was synthesized alone in the

@@ -25,6 +25,7 @@ module rwz_llc_decide_env
 
   llc_way_vec_t hit_vec;
   llc_way_vec_t in_range;
+  llc_way_vec_t bi_ways;
   llc_entry_t [LLC_WAYS-1:0] way_entry;
   llc_plru_t plru_next;
   logic read_hit;
@@ -51,6 +52,7 @@ module rwz_llc_decide_env
       .clean_only   (clean_only),
       .bi_valid     (bi_valid),
       .bi_tag       (bi_tag),
+      .bi_ways      (bi_ways),
       .bi_entry     (bi_entry),
       .hit_vec      (hit_vec),
       .in_range     (in_range),
@@ -93,13 +95,15 @@ module rwz_llc_decide_env
   endfunction
 
   // LANE COMPARE
-  // The lane compares the op's line on the same ways, and the BI is of another line of the set.
+  // The lane compares the op's line and the BI's on the same ways, and the BI is of another line of
+  // the set.
   always_comb begin
     for (int w = 0; w < LLC_WAYS; w++) begin
       page_t page;
       page = page_t'({entry[w].tag, op_line[LINE_TAG_LSB-1:0]} >> (PAGE_LSB - LINE_OFFSET_W));
       hit_vec[w] = entry[w].valid && (entry[w].tag == op_line[LINE_ADDR_W-1:LINE_TAG_LSB]);
       in_range[w] = entry[w].valid && (page >= range_base) && (page <= range_limit);
+      bi_ways[w] = entry[w].valid && (entry[w].tag == bi_tag);
     end
   end
 

@@ -11,6 +11,9 @@ module rwz_llc_decide_chk
     input llc_cls_e                             cls,
     input line_addr_t                           op_line,
     input llc_way_vec_t                         hit_vec,
+    input logic                                 bi_valid,
+    input tag_t                                 bi_tag,
+    input llc_way_vec_t                         bi_ways,
     input llc_entry_t     [       LLC_WAYS-1:0] entry,
     input llc_way_vec_t                         pinned,
     input llc_way_vec_t                         way_write,
@@ -46,6 +49,7 @@ module rwz_llc_decide_chk
   // pinned. Any other write of a pinned way is a victim, a fill or a maintenance change.
   llc_way_vec_t pinned_allowed;
   llc_way_vec_t holds;
+  llc_way_vec_t bi_holds;
 
   always_comb begin
     pinned_allowed = '0;
@@ -57,6 +61,7 @@ module rwz_llc_decide_chk
     end
     for (int w = 0; w < LLC_WAYS; w++) begin
       holds[w] = entry[w].valid && (entry[w].tag == op_line[LINE_ADDR_W-1:LINE_TAG_LSB]);
+      bi_holds[w] = entry[w].valid && (entry[w].tag == bi_tag);
     end
   end
 
@@ -79,6 +84,10 @@ module rwz_llc_decide_chk
   a_early_compare :
   assert property (@(posedge clk) disable iff (!checks_on)
                    (valid && (cls != LLC_CLS_MAINT) && (cls != LLC_CLS_NONE)) |-> (hit_vec == holds));
+
+  a_bi_compare :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   (valid && bi_valid) |-> (bi_ways == bi_holds));
 
   a_one_way_per_line :
   assert property (@(posedge clk) disable iff (!checks_on) (valid && distinct_lines(

@@ -2,7 +2,8 @@
 module rwz_llc_decide
   import rwz_pkg::*;
 #(
-    parameter logic [BANK_W-1:0] BANK = '0
+    parameter logic [BANK_W-1:0] BANK = '0,
+    parameter bit BI_WITH_ALLOC = 1'b1  // a BI can share its S3 with an allocating miss
 ) (
     // OP
     input logic       valid,      // the lookup stands
@@ -13,9 +14,10 @@ module rwz_llc_decide
     input logic       clean_only, // maintenance clean, else clean-invalidate
 
     // BI MADE IN THIS S3
-    input logic     bi_valid,
-    input tag_t     bi_tag,    // same set as the op
-    input trk_idx_t bi_entry,
+    input logic         bi_valid,
+    input tag_t         bi_tag,    // same set as the op
+    input llc_way_vec_t bi_ways,   // ways that hold the BI's line
+    input trk_idx_t     bi_entry,
 
     // SET STATE
     input llc_way_vec_t                hit_vec,     // ways that hold the op's line
@@ -82,10 +84,9 @@ module rwz_llc_decide
   assign row    = set[SET_W-1:1];
   assign op_tag = op_line[LINE_ADDR_W-1:LINE_TAG_LSB];
 
-  // TAG COMPARE
+  // WAYS
   llc_way_vec_t way_valid;
   llc_way_vec_t way_dirty;
-  llc_way_vec_t bi_hit_vec;
   llc_way_idx_t hit_way;
   llc_way_idx_t bi_way;
   logic hit;
@@ -93,22 +94,23 @@ module rwz_llc_decide
 
   always_comb begin
     for (int w = 0; w < LLC_WAYS; w++) begin
-      way_valid[w]  = entry[w].valid;
-      way_dirty[w]  = entry[w].valid && entry[w].dirty;
-      bi_hit_vec[w] = entry[w].valid && (entry[w].tag == bi_tag);
+      way_valid[w] = entry[w].valid;
+      way_dirty[w] = entry[w].valid && entry[w].dirty;
     end
   end
 
   assign hit     = |hit_vec;
   assign hit_way = way_index(hit_vec);
-  assign bi_way  = way_index(bi_hit_vec);
-  assign bi_hit  = valid && bi_valid && (|bi_hit_vec);
+  assign bi_way  = way_index(bi_ways);
+  assign bi_hit  = valid && bi_valid && (|bi_ways);
 
   // VICTIM CHOICE
-  // The BI's way is pinned first, so the own line never takes it. The BI's tag comes late from the
+  // The BI's way is pinned first, so the own line never takes it. The BI's ways come late from the
   // filter's victim choice, so a way is chosen ahead for each way that the BI could hold, and for
-  // none, and the BI's compare only selects among them.
-  localparam int unsigned CHOICES = LLC_WAYS + 1;  // BI in way 0 to 7, then no BI
+  // none, and the BI's ways only select among them. A lane whose BIs never meet an allocation
+  // keeps the last choice alone.
+  localparam int unsigned BI_CHOICES = BI_WITH_ALLOC ? LLC_WAYS : 0;
+  localparam int unsigned CHOICES = BI_CHOICES + 1;  // BI in way 0 to 7, then no BI
 
   logic         [CHOICES-1:0] choice_ok;
   llc_way_idx_t [CHOICES-1:0] choice_way;
@@ -126,7 +128,7 @@ module rwz_llc_decide
   for (genvar choice = 0; choice < CHOICES; choice++) begin : g_choice
     llc_way_vec_t choice_pinned;
 
-    assign choice_pinned = pinned | llc_way_vec_t'((choice < LLC_WAYS) ? (1 << choice) : 0);
+    assign choice_pinned = pinned | llc_way_vec_t'((choice < BI_CHOICES) ? (1 << choice) : 0);
 
     rwz_llc_replace u_replace (
         .way_valid   (way_valid),
@@ -139,7 +141,11 @@ module rwz_llc_decide
     );
   end
 
-  assign choice_select = bi_hit ? {1'b0, bi_hit_vec} : {1'b1, llc_way_vec_t'(0)};
+  if (BI_WITH_ALLOC) begin : g_bi_choice
+    assign choice_select = bi_hit ? {1'b0, bi_ways} : {1'b1, llc_way_vec_t'(0)};
+  end else begin : g_no_bi_choice
+    assign choice_select = 1'b1;
+  end
 
   always_comb begin
     alloc_ok     = 1'b0;

@@ -10,7 +10,9 @@ module rwz_sf_lane
 
     // STAGE A
     input logic   valid_a,
-    input sf_op_t op_a,
+    input logic   rel_a,       // the lane takes the release
+    input sf_op_t rel_op_a,
+    input sf_op_t other_op_a,
 
     // DOMAIN MASKS OF STAGE A
     input core_vec_t [NUM_CORES-1:0] core_dmask,
@@ -87,11 +89,20 @@ module rwz_sf_lane
     end
   end
 
+  // Both candidates are registered in every cycle and stage A's pick selects between them in S1.
+  // The pick comes late out of the release arbitration, and this way it loads one flop rather than
+  // the enable and select of the whole op.
+  logic rel_s1_q;
+  sf_op_t rel_op_s1_q;
+  sf_op_t other_op_s1_q;
+
   always_ff @(posedge clk) begin
-    if (valid_a) begin
-      op_s1 <= op_a;
-    end
+    rel_s1_q      <= rel_a;
+    rel_op_s1_q   <= rel_op_a;
+    other_op_s1_q <= other_op_a;
   end
+
+  assign op_s1 = rel_s1_q ? rel_op_s1_q : other_op_s1_q;
 
   // A piece checks only its LLC ways. It still reads the filter row, so its set state stays whole
   // for the checker and the LLC decision.

@@ -125,7 +125,10 @@ module rwz_sf_pipe
 
   // STAGE A
   logic          [LANES-1:0] lane_valid_a;
-  sf_op_t        [LANES-1:0] lane_op_a;
+  sf_op_t        [LANES-1:0] lane_op_a;  // read by the checker
+  logic          [LANES-1:0] lane_rel_a;
+  sf_op_t                    rel_op_a;
+  sf_op_t        [LANES-1:0] lane_other_a;
   llc_pool_cnt_t [LANES-1:0] lane_pool_a;
 
   rwz_sf_stage_a #(
@@ -157,7 +160,10 @@ module rwz_sf_pipe
       .pipe_llc_pool_take_a (pipe_llc_pool_take_a),
       .lane_pool_a          (lane_pool_a),
       .lane_valid_a         (lane_valid_a),
-      .lane_op_a            (lane_op_a)
+      .lane_op_a            (lane_op_a),
+      .lane_rel_a           (lane_rel_a),
+      .rel_op_a             (rel_op_a),
+      .lane_other_a         (lane_other_a)
   );
 
   // DOMAIN MASKS
@@ -226,7 +232,9 @@ module rwz_sf_pipe
         .clk              (clk),
         .rst_n            (rst_n),
         .valid_a          (lane_valid_a[lane]),
-        .op_a             (lane_op_a[lane]),
+        .rel_a            (lane_rel_a[lane]),
+        .rel_op_a         (rel_op_a),
+        .other_op_a       (lane_other_a[lane]),
         .core_dmask       (core_dmask_s1_q),
         .valid_s1         (valid_s1[lane]),
         .op_s1            (op_s1[lane]),
@@ -631,6 +639,28 @@ module rwz_sf_pipe
     endcase
   end
 
+  // LLC WAYS OF THE BI
+  // The BI's line is the line of one filter way, the victim or the swept way. Every filter way is
+  // compared with the LLC ways beside the filter decision, and the BI's one-hot way then picks its
+  // row, so no tag compare follows the victim choice.
+  llc_way_vec_t [LANES-1:0][NUM_WAYS-1:0] llc_twin_s3;
+  llc_way_vec_t [LANES-1:0]               llc_bi_ways_s3;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      llc_bi_ways_s3[lane] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int v = 0; v < LLC_WAYS; v++) begin
+          llc_twin_s3[lane][w][v] = merged_s3[lane].llc_entry[v].valid &&
+                                    (merged_s3[lane].llc_entry[v].tag == merged_s3[lane].entry[w].tag);
+        end
+        if (way_hot_s3[lane][w]) begin
+          llc_bi_ways_s3[lane] = llc_bi_ways_s3[lane] | llc_twin_s3[lane][w];
+        end
+      end
+    end
+  end
+
   assign llc_bi_valid_s3[TRAFFIC] = update_s3.bi_valid;
   assign llc_bi_valid_s3[SECOND] = update2_s3.bi_valid;
   assign llc_bi_tag_s3[TRAFFIC] = update_s3.bi_line[LINE_ADDR_W-1:LINE_TAG_LSB];
@@ -675,8 +705,11 @@ module rwz_sf_pipe
         (llc_update_s3[lane].rel_keep && !llc_update_s3[lane].hit)) ?
         llc_way_vec_t'(1 << llc_update_s3[lane].way) : '0;
 
+    // Only the traffic lane makes a BI beside an allocation. The second lane's BIs come from
+    // sweep passes, which allocate nothing.
     rwz_llc_decide #(
-        .BANK(BANK)
+        .BANK         (BANK),
+        .BI_WITH_ALLOC(lane == TRAFFIC)
     ) u_decide (
         .valid        (llc_stand_s3[lane]),
         .cls          (llc_cls_s3[lane]),
@@ -686,6 +719,7 @@ module rwz_sf_pipe
         .clean_only   (scope_q.clean_only),
         .bi_valid     (llc_bi_valid_s3[lane]),
         .bi_tag       (llc_bi_tag_s3[lane]),
+        .bi_ways      (llc_bi_ways_s3[lane]),
         .bi_entry     (llc_bi_entry_s3[lane]),
         .hit_vec      (llc_hit_vec_s3[lane]),
         .in_range     (llc_range_vec_s3[lane]),

@@ -40,7 +40,10 @@ module rwz_sf_stage_a
 
     // OPS INTO S1
     output logic   [1:0] lane_valid_a,
-    output sf_op_t [1:0] lane_op_a
+    output sf_op_t [1:0] lane_op_a,
+    output logic   [1:0] lane_rel_a,    // the lane takes the release
+    output sf_op_t       rel_op_a,
+    output sf_op_t [1:0] lane_other_a   // the lane's op when it takes no release
 );
 
   localparam int unsigned REL_RUN_W = 2;
@@ -268,6 +271,12 @@ module rwz_sf_stage_a
     pass_op.line = line_addr_t'({swp_pipe_pass_row[pass_sub], pass_sub, BANK});
   end
 
+  assign rel_op_a = rel_op;
+  assign lane_other_a[TRAFFIC] = traffic_op;
+  assign lane_other_a[SECOND] = pass_op;
+  assign lane_rel_a[TRAFFIC] = (traffic_pick == PICK_REL);
+  assign lane_rel_a[SECOND] = (second_pick == PICK_REL);
+
   assign lane_valid_a[TRAFFIC] = (traffic_pick != PICK_NONE);
   assign lane_op_a[TRAFFIC]    = (traffic_pick == PICK_REL) ? rel_op : traffic_op;
   assign lane_valid_a[SECOND]  = (second_pick != PICK_NONE);
@@ -289,13 +298,18 @@ module rwz_sf_stage_a
   assign lane_pool_a[SECOND] = (second_pick == PICK_REL) ? rel_pool :
                                (second_pick == PICK_OTHER) ? pass_pool : '0;
 
+  // Each source's own sub-array bit is used, so the take skips the lane's op select.
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       pipe_llc_pool_take_a[sub] = '0;
-      for (int lane = 0; lane < 2; lane++) begin
-        if (lane_op_a[lane].line[LINE_SET_LSB] == 1'(sub)) begin
-          pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | lane_pool_a[lane];
-        end
+      if (rel_take && (rel_sub == 1'(sub))) begin
+        pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | rel_pool;
+      end
+      if ((traffic_pick == PICK_OTHER) && (traffic_sub == 1'(sub))) begin
+        pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | traffic_pool;
+      end
+      if (pass_take && (pass_sub == 1'(sub))) begin
+        pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | pass_pool;
       end
     end
   end

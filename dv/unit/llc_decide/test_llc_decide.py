@@ -42,6 +42,8 @@ def drive(dut, op):
     dut.clean_only.value = op.clean_only
     dut.bi_valid.value = op.bi_valid
     dut.bi_tag.value = op.bi_tag
+    # the lane's compare of the BI's line, made on every filter way
+    dut.bi_ways.value = sum(1 << w for w, way in enumerate(op.ways) if way.valid and way.tag == op.bi_tag)
     dut.bi_entry.value = op.bi_entry
     word = 0
     for way in reversed(op.ways):
