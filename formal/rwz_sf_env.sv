@@ -27,6 +27,26 @@ module rwz_sf_env
   logic                    policy_err_valid;
   err_class_e              policy_err_cls;
 
+  logic     free_found;
+  way_idx_t alloc_way;
+  way_vec_t alloc_hot;
+  way_vec_t way_valid;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      way_valid[w] = entry[w].valid;
+    end
+  end
+
+  rwz_sf_replace u_replace (
+      .way_valid (way_valid),
+      .sharers   (sharers),
+      .plru      (plru),
+      .free_found(free_found),
+      .way       (alloc_way),
+      .way_hot   (alloc_hot)
+  );
+
   rwz_sf_lookup u_lookup (
       .op_kind         (op_kind),
       .op_entry        (op_entry),
@@ -38,6 +58,9 @@ module rwz_sf_env
       .entry           (entry),
       .sharers         (sharers),
       .plru            (plru),
+      .free_found      (free_found),
+      .alloc_way       (alloc_way),
+      .alloc_hot       (alloc_hot),
       .way_write       (way_write),
       .way             (way),
       .way_hot         (way_hot),

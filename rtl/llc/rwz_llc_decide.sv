@@ -116,11 +116,12 @@ module rwz_llc_decide
   llc_way_idx_t [CHOICES-1:0] choice_way;
   llc_way_vec_t [CHOICES-1:0] choice_hot;
   logic         [CHOICES-1:0] choice_victim;
+  tag_t         [CHOICES-1:0] choice_victim_tag;
+  logic         [CHOICES-1:0] choice_may_alloc;
+  logic         [CHOICES-1:0] choice_victim_dirty;
   logic         [CHOICES-1:0] choice_select;
-  logic                       alloc_ok;
   llc_way_idx_t               alloc_way;
   llc_way_vec_t               alloc_hot;
-  logic                       victim_valid;
   logic                       victim_dirty;
   tag_t                       victim_tag;
   logic                       may_alloc;
@@ -139,6 +140,22 @@ module rwz_llc_decide
         .alloc_hot   (choice_hot[choice]),
         .victim_valid(choice_victim[choice])
     );
+
+    // The victim's tag and dirty bit, and whether the op may allocate, are found per choice, so
+    // the BI's ways select them rather than start them.
+    always_comb begin
+      choice_victim_tag[choice] = '0;
+      for (int w = 0; w < LLC_WAYS; w++) begin
+        if (choice_hot[choice][w]) begin
+          choice_victim_tag[choice] = choice_victim_tag[choice] | entry[w].tag;
+        end
+      end
+    end
+
+    assign choice_victim_dirty[choice] = choice_victim[choice] &&
+                                         ((choice_hot[choice] & way_dirty) != '0);
+    assign choice_may_alloc[choice] = choice_ok[choice] && !alloc_dis &&
+                                      (!choice_victim_dirty[choice] || wb_free);
   end
 
   if (BI_WITH_ALLOC) begin : g_bi_choice
@@ -148,31 +165,21 @@ module rwz_llc_decide
   end
 
   always_comb begin
-    alloc_ok     = 1'b0;
     alloc_way    = '0;
     alloc_hot    = '0;
-    victim_valid = 1'b0;
+    victim_tag   = '0;
+    victim_dirty = 1'b0;
+    may_alloc    = 1'b0;
     for (int choice = 0; choice < CHOICES; choice++) begin
       if (choice_select[choice]) begin
-        alloc_ok     = alloc_ok | choice_ok[choice];
         alloc_way    = alloc_way | choice_way[choice];
         alloc_hot    = alloc_hot | choice_hot[choice];
-        victim_valid = victim_valid | choice_victim[choice];
+        victim_tag   = victim_tag | choice_victim_tag[choice];
+        victim_dirty = victim_dirty | choice_victim_dirty[choice];
+        may_alloc    = may_alloc | choice_may_alloc[choice];
       end
     end
   end
-
-  always_comb begin
-    victim_tag = '0;
-    for (int w = 0; w < LLC_WAYS; w++) begin
-      if (alloc_hot[w]) begin
-        victim_tag = victim_tag | entry[w].tag;
-      end
-    end
-  end
-
-  assign victim_dirty = victim_valid && ((alloc_hot & way_dirty) != '0);
-  assign may_alloc    = alloc_ok && !alloc_dis && (!victim_dirty || wb_free);
 
   // MAINTENANCE SELECTION
   llc_way_vec_t dirty_open;

@@ -49,6 +49,11 @@ module rwz_sf_lane
     input  llc_entry_t  [LLC_WAYS-1:0] llc_entry_next_s3,
     input  llc_plru_t                  llc_plru_next_s3,
 
+    // S3 VICTIM of the traffic lookup
+    output logic     victim_free_s3,  // an invalid way is taken
+    output way_idx_t victim_way_s3,
+    output way_vec_t victim_hot_s3,
+
     // S3 LLC COMPARE
     input page_t llc_range_base,  // LLC maintenance range, stable during a sweep
     input page_t llc_range_limit,
@@ -456,6 +461,57 @@ module rwz_sf_lane
                            (llc_kept_ahead_s4[lane] & llc_range_s3_q);
         llc_hit_vec_s3 = llc_hit_vec_s3 |
             llc_holds(lane_state_s4[lane].llc_entry, op_s3.line[LINE_ADDR_W-1:LINE_TAG_LSB]);
+      end
+    end
+  end
+
+  // VICTIM OF EACH SOURCE
+  // The victim is chosen on the read state and on the S4 state of each lane at once, each from its
+  // own flops, and the merge selects then pick one result. The selects fan out to the whole set, so
+  // the victim choice no longer waits behind them. They are the same for every way, so the first
+  // one stands for all.
+  logic     [LANES:0] source_free;
+  way_idx_t [LANES:0] source_way;
+  way_vec_t [LANES:0] source_hot;
+
+  for (genvar source = 0; source <= LANES; source++) begin : g_victim
+    sharer_cnt_t [NUM_WAYS-1:0] source_sharers;
+    plru_t                      source_plru;
+    way_vec_t                   source_valid;
+
+    if (source == LANES) begin : g_read
+      assign source_sharers = state_s3_q.sharers;
+      assign source_plru    = state_s3_q.plru;
+      for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+        assign source_valid[w] = state_s3_q.entry[w].valid;
+      end
+    end else begin : g_ahead
+      assign source_sharers = lane_state_s4[source].sharers;
+      assign source_plru    = lane_state_s4[source].plru;
+      for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
+        assign source_valid[w] = lane_state_s4[source].entry[w].valid;
+      end
+    end
+
+    rwz_sf_replace u_replace (
+        .way_valid (source_valid),
+        .sharers   (source_sharers),
+        .plru      (source_plru),
+        .free_found(source_free[source]),
+        .way       (source_way[source]),
+        .way_hot   (source_hot[source])
+    );
+  end
+
+  always_comb begin
+    victim_free_s3 = keep_s3_q[0] && source_free[LANES];
+    victim_way_s3  = keep_s3_q[0] ? source_way[LANES] : '0;
+    victim_hot_s3  = keep_s3_q[0] ? source_hot[LANES] : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (take_s3_q[lane][0]) begin
+        victim_free_s3 = victim_free_s3 | source_free[lane];
+        victim_way_s3  = victim_way_s3 | source_way[lane];
+        victim_hot_s3  = victim_hot_s3 | source_hot[lane];
       end
     end
   end

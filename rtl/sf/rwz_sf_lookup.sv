@@ -14,6 +14,9 @@ module rwz_sf_lookup
     input sf_entry_t [NUM_WAYS-1:0] entry,
     input logic [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
     input plru_t plru,
+    input logic free_found,  // victim choice on the same ways
+    input way_idx_t alloc_way,
+    input way_vec_t alloc_hot,
     output logic way_write,  // the op changes one way
     output way_idx_t way,
     output way_vec_t way_hot,  // the same way, one-hot
@@ -48,7 +51,6 @@ module rwz_sf_lookup
     return result;
   endfunction
 
-  way_vec_t way_valid;
   way_vec_t hit_vec;
   logic hit;
   way_idx_t hit_way;
@@ -66,9 +68,6 @@ module rwz_sf_lookup
   logic requester_holds;
   logic owner_targeted;
 
-  logic free_found;
-  way_idx_t alloc_way;
-  way_vec_t alloc_hot;
   sf_entry_t victim;
 
   sf_entry_t old_entry;
@@ -81,8 +80,7 @@ module rwz_sf_lookup
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      way_valid[w] = entry[w].valid;
-      hit_vec[w]   = entry[w].valid && (entry[w].tag == op_tag);
+      hit_vec[w] = entry[w].valid && (entry[w].tag == op_tag);
     end
   end
 
@@ -114,15 +112,6 @@ module rwz_sf_lookup
   assign owner_targeted  = hit && hit_entry.owned && (targets != '0);
 
   // VICTIM
-  rwz_sf_replace u_replace (
-      .way_valid (way_valid),
-      .sharers   (sharers),
-      .plru      (plru),
-      .free_found(free_found),
-      .way       (alloc_way),
-      .way_hot   (alloc_hot)
-  );
-
   always_comb begin
     victim = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin

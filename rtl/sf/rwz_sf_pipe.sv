@@ -178,6 +178,12 @@ module rwz_sf_pipe
   end
 
   // LANES
+  // the second lane makes no victim choice
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [    LANES-1:0]               victim_free_s3;
+  way_idx_t     [    LANES-1:0]               victim_way_s3;
+  way_vec_t     [    LANES-1:0]               victim_hot_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [    LANES-1:0]               valid_s1;
   sf_op_t       [    LANES-1:0]               op_s1;
   logic         [    LANES-1:0]               read_s1;
@@ -269,6 +275,9 @@ module rwz_sf_pipe
         .llc_alloc_range_next_s4(llc_alloc_range_next_s4[lane]),
         .llc_entry_next_s3(llc_entry_next_s3[lane]),
         .llc_plru_next_s3 (llc_plru_next_s3[lane]),
+        .victim_free_s3   (victim_free_s3[lane]),
+        .victim_way_s3    (victim_way_s3[lane]),
+        .victim_hot_s3    (victim_hot_s3[lane]),
         .valid_s4         (valid_s4[lane]),
         .park_s4          (park_s4[lane]),
         .op_s4            (op_s4[lane]),
@@ -498,6 +507,9 @@ module rwz_sf_pipe
       .entry           (merged_s3[TRAFFIC].entry),
       .sharers         (merged_s3[TRAFFIC].sharers),
       .plru            (merged_s3[TRAFFIC].plru),
+      .free_found      (victim_free_s3[TRAFFIC]),
+      .alloc_way       (victim_way_s3[TRAFFIC]),
+      .alloc_hot       (victim_hot_s3[TRAFFIC]),
       .way_write       (lookup_way_write_s3),
       .way             (way_s3[TRAFFIC]),
       .way_hot         (way_hot_s3[TRAFFIC]),
