@@ -322,6 +322,10 @@ at the slow corner:
   vector. The victim is chosen one-hot as well: every pLRU node is decided at
   once and a way wins when each node on its path points toward it. The
   second lane picks its way with a one-hot lowest-bit search.
+- The traffic victim is chosen three times, on the read state and on the S4
+  state of each lane, each straight from its flops, and the merge selects
+  then pick one result. The selects fan out to every bit of the set, so the
+  victim choice does not wait behind them.
 - The second lane's page range compares are balanced trees of greater and
   equal pairs. Its new sharer count comes from the chosen way's count, or
   from a way choice by core alone, so the range compares do not feed the
@@ -834,7 +838,9 @@ choice add to S3. These choices keep the compares out of the S3 decision:
   BI's one-hot filter way picks its row, so no tag compare follows the victim
   choice.
 - S3 makes the own line's way choice once for each way that the BI could
-  pin, and once for no BI, and the BI's ways only select among the nine. The
+  pin, and once for no BI, each with its victim's tag and dirty bit and
+  whether the op may allocate, and the BI's ways only select among the
+  nine. The
   second lane makes BIs for filter sweep passes alone, which allocate
   nothing, so its decision keeps the no-BI choice and nothing else.
 
