@@ -58,6 +58,10 @@ module rwz_sf_pipe_chk
     input logic       [          1:0] valid_s1,
     input sf_op_t     [          1:0] op_s1,
     input logic       [          1:0] valid_s3,
+    input set_state_t [          1:0] merged_s3,
+    input logic       [          1:0] victim_free_s3,
+    input way_idx_t   [          1:0] victim_way_s3,
+    input way_vec_t   [          1:0] victim_hot_s3,
     input logic       [          1:0] park_s3,
     input logic                       request_s3,
     input logic                       bypass_s3,
@@ -194,6 +198,15 @@ module rwz_sf_pipe_chk
   a_s1_reads_different_subarrays :
   assert property (@(posedge clk) disable iff (!checks_on)
                    (&valid_s1) |-> op_s1[TRAFFIC].line[LINE_SET_LSB] != op_s1[SECOND].line[LINE_SET_LSB]);
+
+  // Each lane registers stage A's candidates apart and selects in S1.
+  a_s1_op_from_stage_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   $past(lane_valid_a[TRAFFIC]) |-> (op_s1[TRAFFIC] == $past(lane_op_a[TRAFFIC])));
+
+  a_s1_second_op_from_stage_a :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   $past(lane_valid_a[SECOND]) |-> (op_s1[SECOND] == $past(lane_op_a[SECOND])));
 
   a_second_lane_kinds :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -499,6 +512,35 @@ module rwz_sf_pipe_chk
     assert property (@(posedge clk) disable iff (!checks_on)
       fwd_s4[sub].valid |-> (wr_set_s4_q[sub] == fwd_s4[sub].set));
   end
+
+  // VICTIM
+  // The traffic victim is chosen on each merge source apart, and must equal the choice on the
+  // merged set.
+  way_vec_t merged_valid;
+  logic merged_free;
+  way_idx_t merged_way;
+  way_vec_t merged_hot;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      merged_valid[w] = merged_s3[TRAFFIC].entry[w].valid;
+    end
+  end
+
+  rwz_sf_replace u_merged_victim (
+      .way_valid (merged_valid),
+      .sharers   (merged_s3[TRAFFIC].sharers),
+      .plru      (merged_s3[TRAFFIC].plru),
+      .free_found(merged_free),
+      .way       (merged_way),
+      .way_hot   (merged_hot)
+  );
+
+  a_victim_of_merged_set :
+  assert property (@(posedge clk) disable iff (!checks_on)
+                   valid_s3[TRAFFIC] |-> ((victim_free_s3[TRAFFIC] == merged_free) &&
+                                          (victim_way_s3[TRAFFIC] == merged_way) &&
+                                          (victim_hot_s3[TRAFFIC] == merged_hot)));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
