@@ -58,6 +58,8 @@ module rwz_sf_pipe_chk
     input logic       [          1:0] valid_s1,
     input sf_op_t     [          1:0] op_s1,
     input logic       [          1:0] valid_s3,
+    input sf_op_t     [          1:0] op_s3,
+    input logic       [1:0][      1:0] ahead_s3,
     input set_state_t [          1:0] merged_s3,
     input logic       [          1:0] victim_free_s3,
     input way_idx_t   [          1:0] victim_way_s3,
@@ -511,6 +513,20 @@ module rwz_sf_pipe_chk
     a_write_row_source :
     assert property (@(posedge clk) disable iff (!checks_on)
       fwd_s4[sub].valid |-> (wr_set_s4_q[sub] == fwd_s4[sub].set));
+  end
+
+  // OP AHEAD
+  // S2 finds the op that stands directly ahead on the same set, for the merge and the pin and
+  // activation corrections in S3.
+  for (genvar lane = 0; lane < 2; lane++) begin : g_ahead
+    for (genvar ahead = 0; ahead < 2; ahead++) begin : g_from
+      a_ahead_on_same_set :
+      assert property (@(posedge clk) disable iff (!checks_on)
+                       valid_s3[lane] |-> (ahead_s3[lane][ahead] ==
+                           (valid_s4[ahead] && !park_s4[ahead] &&
+                            (op_s4[ahead].line[LINE_TAG_LSB-1:LINE_SET_LSB] ==
+                             op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB]))));
+    end
   end
 
   // VICTIM

@@ -49,6 +49,8 @@ module rwz_sf_lane
     input  llc_entry_t  [LLC_WAYS-1:0] llc_entry_next_s3,
     input  llc_plru_t                  llc_plru_next_s3,
 
+    output logic [LANES-1:0] ahead_s3,  // the op directly ahead, on the same set, in that lane's S4
+
     // S3 VICTIM of the traffic lookup
     output logic     victim_free_s3,  // an invalid way is taken
     output way_idx_t victim_way_s3,
@@ -388,6 +390,10 @@ module rwz_sf_lane
   end
 
   assign valid_s3 = valid_s3_q;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_ahead
+    assign ahead_s3[lane] = llc_take_s3_q[lane][0];
+  end
 
   // LLC TAG COMPARE
   // The own line is compared in S2 on the corrected and forwarded ways, beside the sharer counts.

@@ -184,6 +184,7 @@ module rwz_sf_pipe
   way_idx_t     [    LANES-1:0]               victim_way_s3;
   way_vec_t     [    LANES-1:0]               victim_hot_s3;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    LANES-1:0][LANES-1:0]    ahead_s3;
   logic         [    LANES-1:0]               valid_s1;
   sf_op_t       [    LANES-1:0]               op_s1;
   logic         [    LANES-1:0]               read_s1;
@@ -275,6 +276,7 @@ module rwz_sf_pipe
         .llc_alloc_range_next_s4(llc_alloc_range_next_s4[lane]),
         .llc_entry_next_s3(llc_entry_next_s3[lane]),
         .llc_plru_next_s3 (llc_plru_next_s3[lane]),
+        .ahead_s3         (ahead_s3[lane]),
         .victim_free_s3   (victim_free_s3[lane]),
         .victim_way_s3    (victim_way_s3[lane]),
         .victim_hot_s3    (victim_hot_s3[lane]),
@@ -682,14 +684,13 @@ module rwz_sf_pipe
 
   // The tracker's answers hold every S4 update of earlier cycles. The op directly ahead on the
   // sub-array is in S4 now, so its pins, its activation and the BI that it makes are added here.
+  // Whether it stood on the same set was found in S2, for the merge.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       llc_pinned_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_pinned_s3 : trk_pipe_llc_pinned2_s3;
       llc_active_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_active_s3 : trk_pipe_llc_active2_s3;
       for (int ahead = 0; ahead < LANES; ahead++) begin
-        if (valid_s4[ahead] && !park_s4[ahead] &&
-            (op_s4[ahead].line[LINE_TAG_LSB-1:LINE_SET_LSB] ==
-             op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB])) begin
+        if (ahead_s3[lane][ahead]) begin
           llc_pinned_s3[lane] = llc_pinned_s3[lane] | update_pins(
             lane_update_s4[ahead].llc.pin,
             lane_update_s4[ahead].llc.way,
