@@ -30,6 +30,7 @@ module rwz_llc_decide_env
   llc_plru_t plru_next;
   logic read_hit;
   llc_update_t update;
+  llc_way_vec_t pin_ways;
   llc_count_t count;
   logic revisit;
   logic wb_take_valid;
@@ -67,6 +68,7 @@ module rwz_llc_decide_env
       .plru_next    (plru_next),
       .read_hit     (read_hit),
       .update       (update),
+      .pin_ways     (pin_ways),
       .count        (count),
       .revisit      (revisit),
       .wb_take_valid(wb_take_valid),
@@ -138,6 +140,10 @@ module rwz_llc_decide_env
   p_parked_changes_nothing :
   assert property (@(posedge clk) valid || ((changed == '0) && !wb_take_valid && !wb_join_valid
       && !hold_valid && !bi_hold_valid && (push_valid == '0)));
+  p_pin_ways :
+  assert property (@(posedge clk) pin_ways ==
+      ((update.pin ? llc_way_vec_t'(1 << update.way) : '0) |
+       (update.bi_pin ? llc_way_vec_t'(1 << update.bi_way) : '0)));
   p_dirty_victim_has_slot :
   assert property (@(posedge clk) !wb_take_valid || wb_free);
 

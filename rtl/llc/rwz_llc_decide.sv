@@ -39,6 +39,7 @@ module rwz_llc_decide
     // OUTCOME
     output logic        read_hit,  // request or bypass read served by a hit read
     output llc_update_t update,
+    output llc_way_vec_t pin_ways,  // ways that the op and its BI pin, as update gives them
     output llc_count_t  count,
     output logic        revisit,   // maintenance pass left work in the set
 
@@ -365,6 +366,10 @@ module rwz_llc_decide
     update.way        = (hit || alloc) ? own_way : '0;
     count.dirty_evict = alloc && victim_dirty;
   end
+
+  // The ops behind on the set add these pins, from a register of their own, since the update's
+  // pin fields also fan out across the tracker.
+  assign pin_ways = (update.pin ? (hit ? hit_vec : alloc_hot) : '0) | (bi_hit ? bi_ways : '0);
 
   // PLRU
   llc_plru_t plru_touched;

@@ -604,6 +604,8 @@ module rwz_sf_pipe
   logic           [LANES-1:0]                      llc_active_s3;
   logic           [LANES-1:0]                      llc_read_hit_s3;
   llc_update_t    [LANES-1:0]                      llc_update_s3;
+  llc_way_vec_t   [LANES-1:0]                      llc_pin_ways_s3;
+  llc_way_vec_t   [LANES-1:0]                      llc_pin_ways_s4_q;
   llc_count_t     [LANES-1:0]                      llc_count_s3;
   logic           [LANES-1:0]                      llc_revisit_s3;
   logic           [LANES-1:0]                      llc_hold_valid_s3;
@@ -613,19 +615,6 @@ module rwz_sf_pipe
   logic           [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_valid_s3;
   llc_data_op_t   [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_s3;
   trk_update_t    [LANES-1:0]                      lane_update_s4;
-
-  function automatic llc_way_vec_t update_pins(logic pin, llc_way_idx_t way, logic bi_pin,
-                                               llc_way_idx_t bi_way);
-    llc_way_vec_t pins;
-    pins = '0;
-    if (pin) begin
-      pins[way] = 1'b1;
-    end
-    if (bi_pin) begin
-      pins[bi_way] = 1'b1;
-    end
-    return pins;
-  endfunction
 
   function automatic llc_cls_e release_cls(rel_opcode_e opcode);
     return (opcode == REL_WRITE_BACK) ? LLC_CLS_WRITEBACK : LLC_CLS_EVICT;
@@ -691,12 +680,7 @@ module rwz_sf_pipe
       llc_active_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_active_s3 : trk_pipe_llc_active2_s3;
       for (int ahead = 0; ahead < LANES; ahead++) begin
         if (ahead_s3[lane][ahead]) begin
-          llc_pinned_s3[lane] = llc_pinned_s3[lane] | update_pins(
-            lane_update_s4[ahead].llc.pin,
-            lane_update_s4[ahead].llc.way,
-            lane_update_s4[ahead].llc.bi_pin,
-            lane_update_s4[ahead].llc.bi_way
-          );
+          llc_pinned_s3[lane] = llc_pinned_s3[lane] | llc_pin_ways_s4_q[ahead];
           if (((op_s4[ahead].kind == OP_REQ) || (op_s4[ahead].kind == OP_BYP)) &&
               (op_s4[ahead].line == op_s3[lane].line)) begin
             llc_active_s3[lane] = 1'b1;
@@ -747,6 +731,7 @@ module rwz_sf_pipe
         .plru_next    (llc_plru_next_s3[lane]),
         .read_hit     (llc_read_hit_s3[lane]),
         .update       (llc_update_s3[lane]),
+        .pin_ways     (llc_pin_ways_s3[lane]),
         .count        (llc_count_s3[lane]),
         .revisit      (llc_revisit_s3[lane]),
         .wb_take_valid(pipe_mem_wb_take_valid_s3[lane]),
@@ -851,7 +836,8 @@ module rwz_sf_pipe
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (valid_s3[lane]) begin
-        llc_push_s4_q[lane] <= llc_push_s3[lane];
+        llc_push_s4_q[lane]     <= llc_push_s3[lane];
+        llc_pin_ways_s4_q[lane] <= llc_pin_ways_s3[lane];
       end
     end
   end
