@@ -128,19 +128,32 @@ module rwz_sf_stage_a
     end
   end
 
+  // PASS SUB-ARRAY
+  // A forced pass takes its own sub-array, and a pass beside a traffic op the other one. With the
+  // traffic lane idle the pass avoids the release's sub-array where it can, else it goes by turn.
+  // The release comes last out of the ingress arbiter, so it drives only the final select here, on
+  // the way to the walker's ready.
+  logic pass_sub_fixed;
+  logic pass_sub_by_rel;
+  logic pass_sub_by_turn;
+
+  assign pass_sub_fixed   = pass_force ? force_sub : !traffic_sub;
+  assign pass_sub_by_rel  = rel_sub ? !pass_offer[0] : pass_offer[1];
+  assign pass_sub_by_turn = pass_offer[pass_turn_q] ? pass_turn_q : !pass_turn_q;
+  assign pass_sub = (pass_force || traffic_offer) ? pass_sub_fixed :
+                    (rel_offer ? pass_sub_by_rel : pass_sub_by_turn);
+
   // LANE CHOICE
   // Sub-arrays are single-ported, so the two lanes always work on different ones. A release goes to
   // the second lane when its sub-array is free there, else to the traffic lane ahead of requests.
   always_comb begin
     traffic_pick = PICK_NONE;
     second_pick  = PICK_NONE;
-    pass_sub     = 1'b0;
     if (pass_force) begin
       // The traffic op on the forced sub-array waits a cycle. The lane left free goes to a release
       // of the other sub-array ahead of a traffic op there, as without the pass, so the release
       // test does not wait for the traffic op's sub-array.
       second_pick = PICK_OTHER;
-      pass_sub    = force_sub;
       if (rel_offer && (rel_sub != force_sub) && !rel_yield) begin
         traffic_pick = PICK_REL;
       end else if (traffic_offer && (traffic_sub != force_sub)) begin
@@ -152,19 +165,12 @@ module rwz_sf_stage_a
       end else begin
         traffic_pick = PICK_OTHER;
       end
-      pass_sub = !traffic_sub;
       if (pass_offer[!traffic_sub]) begin
         second_pick = PICK_OTHER;
       end else if (rel_offer && (rel_sub != traffic_sub)) begin
         second_pick = PICK_REL;
       end
     end else if (any_pass) begin
-      // with the traffic lane free, the pass avoids the release's sub-array where it can
-      if (rel_offer) begin
-        pass_sub = pass_offer[!rel_sub] ? !rel_sub : rel_sub;
-      end else begin
-        pass_sub = pass_offer[pass_turn_q] ? pass_turn_q : !pass_turn_q;
-      end
       second_pick = PICK_OTHER;
       if (rel_offer && (rel_sub != pass_sub)) begin
         traffic_pick = PICK_REL;
@@ -183,7 +189,8 @@ module rwz_sf_stage_a
   assign rel_take    = (traffic_pick == PICK_REL) || (second_pick == PICK_REL);
   assign replay_take = (traffic_pick == PICK_OTHER) && replay_offer;
   assign req_take    = (traffic_pick == PICK_OTHER) && !replay_offer;
-  assign pass_take   = (second_pick == PICK_OTHER);
+  // the same as a second-lane pick of the pass, without the release
+  assign pass_take   = pass_force || (traffic_offer ? pass_offer[!traffic_sub] : any_pass);
 
   assign pipe_ing_rel_ready    = rel_take;
   assign pipe_trk_replay_ready = replay_take;
