@@ -14,12 +14,9 @@ module rwz_sf_replace
   localparam int unsigned HALF_WAYS = NUM_WAYS / 2;
   localparam int unsigned HALF_W = WAY_W - 1;
 
-  typedef logic [SHARER_CNT_W-1:0] sharer_cnt_t;
-
   way_vec_t free_hot;
   logic older_half;
-  sharer_cnt_t [HALF_WAYS-1:0] half_sharers;
-  logic [HALF_WAYS-1:0] fewest;
+  way_vec_t fewest_in_half;
   way_vec_t candidate;
   plru_t node_dir;
   way_vec_t victim_hot;
@@ -35,20 +32,16 @@ module rwz_sf_replace
   assign free_found = !(&way_valid);
 
   // FEWEST SHARERS IN THE OLDER HALF
+  // Both halves are compared at once and the pLRU root then keeps one. The root comes late from a
+  // merged set, so it selects the compare results rather than the compare inputs.
   assign older_half = plru[0];
 
   always_comb begin
-    for (int k = 0; k < HALF_WAYS; k++) begin
-      half_sharers[k] = sharers[{older_half, HALF_W'(k)}];
-    end
-  end
-
-  always_comb begin
-    for (int k = 0; k < HALF_WAYS; k++) begin
-      fewest[k] = 1'b1;
-      for (int m = 0; m < HALF_WAYS; m++) begin
-        if (half_sharers[m] < half_sharers[k]) begin
-          fewest[k] = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      fewest_in_half[w] = 1'b1;
+      for (int k = 0; k < HALF_WAYS; k++) begin
+        if (sharers[{w[WAY_W-1], HALF_W'(k)}] < sharers[w]) begin
+          fewest_in_half[w] = 1'b0;
         end
       end
     end
@@ -56,7 +49,7 @@ module rwz_sf_replace
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      candidate[w] = (w[WAY_W-1] == older_half) && fewest[w[HALF_W-1:0]];
+      candidate[w] = (w[WAY_W-1] == older_half) && fewest_in_half[w];
     end
   end
 
