@@ -347,7 +347,9 @@ at the slow corner:
 
 With these, ``make synth`` gave the pipeline a worst setup slack of +43.5 ps
 in bank 0 and +39.6 ps in bank 1 (ideal clocks, before repair) on the
-released RTL.
+released RTL. With the LLC slice the traffic lane's S3 is longer, and the
+pipeline still misses before repair, although the layout estimate meets the
+clock (README, Known issues).
 
 ECC injection
 ~~~~~~~~~~~~~

@@ -150,9 +150,9 @@ every process of a part.
 
 Figures from the runs of this revision on the development machine (8 cores). Targets are the
 requirements'. The last-level cache slice came into this revision, and the parts of `make ci` ran on
-it. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model`, `make seeds`
-and `make mutants-equiv` were not run with the slice: their rows give the figures of the revision
-before it, marked "(before the slice)".
+it, and so did `make synth`. `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model`,
+`make seeds` and `make mutants-equiv` were not run with the slice: their rows give the figures of the
+revision before it, marked "(before the slice)".
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -182,29 +182,30 @@ before it, marked "(before the slice)".
 | the two waived mutants | shown equivalent | (before the slice) `trk-04` equivalent by the equivalence check, `rcfg-03` proved by a SymbiYosys miter (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open | no error | (before the slice) 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | (before the slice) 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | (before the slice) 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
+| synthesis of the full build, slow corner | 2.78 ns | 1,123,582 cells (178,398 registers), 639,963.4 um2; met by the layout estimate (+3 ps); before repair the pipeline, data unit, memory master, reconfiguration engine and sweep walker have negative slack, the worst -565.5 ps in the pipeline (below, and Known issues) | `make synth` |
 | layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
 | hold buffers per bank, after the clock tree and global routing | none | (before the slice) 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
 
-Worst setup slack per unit from the synthesis report of `make synth` on the revision before the slice (ideal clocks,
-wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 346 ps to
-spare, and its latest path runs in the pipeline's second lane, from the tag array's registered row to
-the S3 check bits (`ecc_s3_q`).
+Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
+wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 3 ps to
+spare, and its latest path runs in a lane of the pipeline, from the S2 op register to the S3 check bits
+(`ecc_s3_q`).
 
 | unit | cells (bank 0 / bank 1) | worst slack, ps |
 |---|---|---|
-| pipeline `u_sf_pipe` | 51,667 / 51,111 | +222.9 / +177.3 |
-| tracker `u_trk` | 83,804 / 83,804 | +238.4 / +281.7 |
-| memory master `u_mem_master` | 51,280 / 51,257 | +331.8 / +331.8 |
-| snoop engine `u_snp_eng` | 67,799 / 67,566 | +558.6 / +558.6 |
-| ingress `u_ingress` | 98,524 | +210.2 |
-| response router `u_rsp_router` | 21,739 | +758.6 |
-| bypass unit `u_byp` | 29,129 | +170.0 |
-| register block `u_regs` | 5,453 | +488.8 |
-| reconfiguration engine `u_rcfg` | 1,934 | +126.3 |
-| sweep walker `u_sweep` | 1,261 | +150.1 |
-| decode `u_decode` | 3,141 | +1,589.9 |
-| outputs | | +942.8 |
+| pipeline `u_sf_pipe` | 113,122 / 115,699 | -565.5 / -347.0 |
+| LLC data unit `u_llc_data` | 103,611 / 103,611 | -348.4 / -300.2 |
+| memory master `u_mem_master` | 73,794 / 73,902 | -550.4 / -311.1 |
+| tracker `u_trk` | 92,759 / 92,759 | +241.0 / +241.0 |
+| snoop engine `u_snp_eng` | 66,482 / 66,464 | +560.1 / +546.5 |
+| ingress `u_ingress` | 96,997 | +157.0 |
+| response router `u_rsp_router` | 21,523 | +822.7 |
+| bypass unit `u_byp` | 29,267 | +155.0 |
+| register block `u_regs` | 8,650 | +369.5 |
+| reconfiguration engine `u_rcfg` | 1,975 | -172.6 |
+| sweep walker `u_sweep` | 1,280 | -3.2 |
+| decode `u_decode` | 3,126 | +1,588.2 |
+| outputs | | +960.3 |
 
 ## Physical design
 
@@ -246,12 +247,25 @@ corruption or a hang.
   drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
   the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
   before the slice (Measured results).
-- Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
-  last pipeline fix and the tracker's tie-offs, misses 2.78 ns before repair by 515.0 ps at worst
-  (589.2 ps before the hit-path change), and its layout estimate misses by 135 ps. The late paths are
-  the pipeline's S3-to-S4 paths, the data unit's entry places and pool-ready flag, the memory master
-  and the sweep walker. The hit path's new logic keeps positive slack (array inputs +1,150.6 ps,
-  router +933.9 ps). The release's figures in Measured results no longer describe the node. RWZ_ID still reads 1.0. The LLC top-level tests run on
+- Timing with the slice: `make synth` of the full build still misses 2.78 ns before repair (Measured
+  results), although its layout estimate now meets it (+3 ps, against -77 ps on the revision before
+  the pipeline changes below). The pipeline misses by 565.5 ps (bank 0) and 347.0 ps (bank 1). Its
+  latest paths run in the traffic lane's S3, from the set state through the filter victim choice and
+  the LLC way choice that the BI's ways select, to the S4 data ops (`llc_push_s4_q`), the written LLC
+  ways (`state_s4_q`), the allocated-way flags and the tracker update. The same S3 decision feeds the
+  memory master's slot reservation and write order (-550.4 ps) and the data unit's entry places. The
+  data unit also misses on its own paths (-348.4 ps), and the reconfiguration engine (-172.6 ps) and
+  the sweep walker (-3.2 ps, a path from the ingress release arbiter through stage A) miss too. The
+  pipeline changes of this revision are in the architecture notes (Snoop-filter pipeline, Timing, and
+  the LLC Lookup): the BI's LLC ways from a compare of every filter way, no BI choices in the second
+  lane, the traffic victim chosen per merge source, per-choice victim tags, the op ahead taken from
+  S2 with its pins from a register of their own, and stage A's candidates registered before the
+  pick. Runs of `make synth` move a unit's worst slack by up to about 300 ps with no change to it
+  (the two banks differ by up to 280 ps, and the reconfiguration engine went from +38.6 to -172.6 ps
+  between the last two runs, whose only change was in the filter's replacement), so a figure here
+  is one run, not a bound. An earlier run gave the hit path's new logic positive slack (array inputs
+  +1,150.6 ps, router +933.9 ps), which this run did not look at. The release's figures in Measured
+  results no longer describe the node. RWZ_ID still reads 1.0. The LLC top-level tests run on
   Verilator only, for run time.
 - LLC data pool: stage A admits an op only when its sub-array's data pool has room for what its S4
   pushes, so the pool can hold a release, request, replay or LLC MAINT pass back. The pipeline's
@@ -319,10 +333,6 @@ corruption or a hang.
   A first run of the 40-cycle bound under a load average near 30 hit its 2,700 s time-out, and the
   bound passed when run again alone at a higher priority. No proof covers S2 forwarding, the S4 write or the writeback buffer's
   memory order.
-- Timing margins before repair: every unit of `make synth` now has positive slack, the least being the
-  reconfiguration engine (+126.3 ps) and the sweep walker (+150.1 ps). Results of `make synth` have moved
-  by up to about 300 ps between runs in units that no change touched, so a margin below that is not
-  assured for the next revision.
 - Layout: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in the
   layout. The platform has one library for the register file macro, read for both WC and BC. Routed
   hold at BC is met by +8.8 and +9.7 ps with no repair margin. The bank outputs whose logic exceeds a
