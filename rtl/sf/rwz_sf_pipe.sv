@@ -125,7 +125,10 @@ module rwz_sf_pipe
 
   // STAGE A
   logic          [LANES-1:0] lane_valid_a;
-  sf_op_t        [LANES-1:0] lane_op_a;
+  sf_op_t        [LANES-1:0] lane_op_a;  // read by the checker
+  logic          [LANES-1:0] lane_rel_a;
+  sf_op_t                    rel_op_a;
+  sf_op_t        [LANES-1:0] lane_other_a;
   llc_pool_cnt_t [LANES-1:0] lane_pool_a;
 
   rwz_sf_stage_a #(
@@ -157,7 +160,10 @@ module rwz_sf_pipe
       .pipe_llc_pool_take_a (pipe_llc_pool_take_a),
       .lane_pool_a          (lane_pool_a),
       .lane_valid_a         (lane_valid_a),
-      .lane_op_a            (lane_op_a)
+      .lane_op_a            (lane_op_a),
+      .lane_rel_a           (lane_rel_a),
+      .rel_op_a             (rel_op_a),
+      .lane_other_a         (lane_other_a)
   );
 
   // DOMAIN MASKS
@@ -172,6 +178,13 @@ module rwz_sf_pipe
   end
 
   // LANES
+  // the second lane makes no victim choice
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [    LANES-1:0]               victim_free_s3;
+  way_idx_t     [    LANES-1:0]               victim_way_s3;
+  way_vec_t     [    LANES-1:0]               victim_hot_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    LANES-1:0][LANES-1:0]    ahead_s3;
   logic         [    LANES-1:0]               valid_s1;
   sf_op_t       [    LANES-1:0]               op_s1;
   logic         [    LANES-1:0]               read_s1;
@@ -226,7 +239,9 @@ module rwz_sf_pipe
         .clk              (clk),
         .rst_n            (rst_n),
         .valid_a          (lane_valid_a[lane]),
-        .op_a             (lane_op_a[lane]),
+        .rel_a            (lane_rel_a[lane]),
+        .rel_op_a         (rel_op_a),
+        .other_op_a       (lane_other_a[lane]),
         .core_dmask       (core_dmask_s1_q),
         .valid_s1         (valid_s1[lane]),
         .op_s1            (op_s1[lane]),
@@ -261,6 +276,10 @@ module rwz_sf_pipe
         .llc_alloc_range_next_s4(llc_alloc_range_next_s4[lane]),
         .llc_entry_next_s3(llc_entry_next_s3[lane]),
         .llc_plru_next_s3 (llc_plru_next_s3[lane]),
+        .ahead_s3         (ahead_s3[lane]),
+        .victim_free_s3   (victim_free_s3[lane]),
+        .victim_way_s3    (victim_way_s3[lane]),
+        .victim_hot_s3    (victim_hot_s3[lane]),
         .valid_s4         (valid_s4[lane]),
         .park_s4          (park_s4[lane]),
         .op_s4            (op_s4[lane]),
@@ -490,6 +509,9 @@ module rwz_sf_pipe
       .entry           (merged_s3[TRAFFIC].entry),
       .sharers         (merged_s3[TRAFFIC].sharers),
       .plru            (merged_s3[TRAFFIC].plru),
+      .free_found      (victim_free_s3[TRAFFIC]),
+      .alloc_way       (victim_way_s3[TRAFFIC]),
+      .alloc_hot       (victim_hot_s3[TRAFFIC]),
       .way_write       (lookup_way_write_s3),
       .way             (way_s3[TRAFFIC]),
       .way_hot         (way_hot_s3[TRAFFIC]),
@@ -582,6 +604,8 @@ module rwz_sf_pipe
   logic           [LANES-1:0]                      llc_active_s3;
   logic           [LANES-1:0]                      llc_read_hit_s3;
   llc_update_t    [LANES-1:0]                      llc_update_s3;
+  llc_way_vec_t   [LANES-1:0]                      llc_pin_ways_s3;
+  llc_way_vec_t   [LANES-1:0]                      llc_pin_ways_s4_q;
   llc_count_t     [LANES-1:0]                      llc_count_s3;
   logic           [LANES-1:0]                      llc_revisit_s3;
   logic           [LANES-1:0]                      llc_hold_valid_s3;
@@ -591,19 +615,6 @@ module rwz_sf_pipe
   logic           [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_valid_s3;
   llc_data_op_t   [LANES-1:0][LLC_POOL_OP_MAX-1:0] llc_push_s3;
   trk_update_t    [LANES-1:0]                      lane_update_s4;
-
-  function automatic llc_way_vec_t update_pins(logic pin, llc_way_idx_t way, logic bi_pin,
-                                               llc_way_idx_t bi_way);
-    llc_way_vec_t pins;
-    pins = '0;
-    if (pin) begin
-      pins[way] = 1'b1;
-    end
-    if (bi_pin) begin
-      pins[bi_way] = 1'b1;
-    end
-    return pins;
-  endfunction
 
   function automatic llc_cls_e release_cls(rel_opcode_e opcode);
     return (opcode == REL_WRITE_BACK) ? LLC_CLS_WRITEBACK : LLC_CLS_EVICT;
@@ -631,6 +642,28 @@ module rwz_sf_pipe
     endcase
   end
 
+  // LLC WAYS OF THE BI
+  // The BI's line is the line of one filter way, the victim or the swept way. Every filter way is
+  // compared with the LLC ways beside the filter decision, and the BI's one-hot way then picks its
+  // row, so no tag compare follows the victim choice.
+  llc_way_vec_t [LANES-1:0][NUM_WAYS-1:0] llc_twin_s3;
+  llc_way_vec_t [LANES-1:0]               llc_bi_ways_s3;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      llc_bi_ways_s3[lane] = '0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        for (int v = 0; v < LLC_WAYS; v++) begin
+          llc_twin_s3[lane][w][v] = merged_s3[lane].llc_entry[v].valid &&
+                                    (merged_s3[lane].llc_entry[v].tag == merged_s3[lane].entry[w].tag);
+        end
+        if (way_hot_s3[lane][w]) begin
+          llc_bi_ways_s3[lane] = llc_bi_ways_s3[lane] | llc_twin_s3[lane][w];
+        end
+      end
+    end
+  end
+
   assign llc_bi_valid_s3[TRAFFIC] = update_s3.bi_valid;
   assign llc_bi_valid_s3[SECOND] = update2_s3.bi_valid;
   assign llc_bi_tag_s3[TRAFFIC] = update_s3.bi_line[LINE_ADDR_W-1:LINE_TAG_LSB];
@@ -640,20 +673,14 @@ module rwz_sf_pipe
 
   // The tracker's answers hold every S4 update of earlier cycles. The op directly ahead on the
   // sub-array is in S4 now, so its pins, its activation and the BI that it makes are added here.
+  // Whether it stood on the same set was found in S2, for the merge.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       llc_pinned_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_pinned_s3 : trk_pipe_llc_pinned2_s3;
       llc_active_s3[lane] = (lane == TRAFFIC) ? trk_pipe_llc_active_s3 : trk_pipe_llc_active2_s3;
       for (int ahead = 0; ahead < LANES; ahead++) begin
-        if (valid_s4[ahead] && !park_s4[ahead] &&
-            (op_s4[ahead].line[LINE_TAG_LSB-1:LINE_SET_LSB] ==
-             op_s3[lane].line[LINE_TAG_LSB-1:LINE_SET_LSB])) begin
-          llc_pinned_s3[lane] = llc_pinned_s3[lane] | update_pins(
-            lane_update_s4[ahead].llc.pin,
-            lane_update_s4[ahead].llc.way,
-            lane_update_s4[ahead].llc.bi_pin,
-            lane_update_s4[ahead].llc.bi_way
-          );
+        if (ahead_s3[lane][ahead]) begin
+          llc_pinned_s3[lane] = llc_pinned_s3[lane] | llc_pin_ways_s4_q[ahead];
           if (((op_s4[ahead].kind == OP_REQ) || (op_s4[ahead].kind == OP_BYP)) &&
               (op_s4[ahead].line == op_s3[lane].line)) begin
             llc_active_s3[lane] = 1'b1;
@@ -675,8 +702,11 @@ module rwz_sf_pipe
         (llc_update_s3[lane].rel_keep && !llc_update_s3[lane].hit)) ?
         llc_way_vec_t'(1 << llc_update_s3[lane].way) : '0;
 
+    // Only the traffic lane makes a BI beside an allocation. The second lane's BIs come from
+    // sweep passes, which allocate nothing.
     rwz_llc_decide #(
-        .BANK(BANK)
+        .BANK         (BANK),
+        .BI_WITH_ALLOC(lane == TRAFFIC)
     ) u_decide (
         .valid        (llc_stand_s3[lane]),
         .cls          (llc_cls_s3[lane]),
@@ -686,6 +716,7 @@ module rwz_sf_pipe
         .clean_only   (scope_q.clean_only),
         .bi_valid     (llc_bi_valid_s3[lane]),
         .bi_tag       (llc_bi_tag_s3[lane]),
+        .bi_ways      (llc_bi_ways_s3[lane]),
         .bi_entry     (llc_bi_entry_s3[lane]),
         .hit_vec      (llc_hit_vec_s3[lane]),
         .in_range     (llc_range_vec_s3[lane]),
@@ -700,6 +731,7 @@ module rwz_sf_pipe
         .plru_next    (llc_plru_next_s3[lane]),
         .read_hit     (llc_read_hit_s3[lane]),
         .update       (llc_update_s3[lane]),
+        .pin_ways     (llc_pin_ways_s3[lane]),
         .count        (llc_count_s3[lane]),
         .revisit      (llc_revisit_s3[lane]),
         .wb_take_valid(pipe_mem_wb_take_valid_s3[lane]),
@@ -804,7 +836,8 @@ module rwz_sf_pipe
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (valid_s3[lane]) begin
-        llc_push_s4_q[lane] <= llc_push_s3[lane];
+        llc_push_s4_q[lane]     <= llc_push_s3[lane];
+        llc_pin_ways_s4_q[lane] <= llc_pin_ways_s3[lane];
       end
     end
   end

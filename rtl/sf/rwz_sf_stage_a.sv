@@ -40,7 +40,10 @@ module rwz_sf_stage_a
 
     // OPS INTO S1
     output logic   [1:0] lane_valid_a,
-    output sf_op_t [1:0] lane_op_a
+    output sf_op_t [1:0] lane_op_a,
+    output logic   [1:0] lane_rel_a,    // the lane takes the release
+    output sf_op_t       rel_op_a,
+    output sf_op_t [1:0] lane_other_a   // the lane's op when it takes no release
 );
 
   localparam int unsigned REL_RUN_W = 2;
@@ -125,19 +128,32 @@ module rwz_sf_stage_a
     end
   end
 
+  // PASS SUB-ARRAY
+  // A forced pass takes its own sub-array, and a pass beside a traffic op the other one. With the
+  // traffic lane idle the pass avoids the release's sub-array where it can, else it goes by turn.
+  // The release comes last out of the ingress arbiter, so it drives only the final select here, on
+  // the way to the walker's ready.
+  logic pass_sub_fixed;
+  logic pass_sub_by_rel;
+  logic pass_sub_by_turn;
+
+  assign pass_sub_fixed   = pass_force ? force_sub : !traffic_sub;
+  assign pass_sub_by_rel  = rel_sub ? !pass_offer[0] : pass_offer[1];
+  assign pass_sub_by_turn = pass_offer[pass_turn_q] ? pass_turn_q : !pass_turn_q;
+  assign pass_sub = (pass_force || traffic_offer) ? pass_sub_fixed :
+                    (rel_offer ? pass_sub_by_rel : pass_sub_by_turn);
+
   // LANE CHOICE
   // Sub-arrays are single-ported, so the two lanes always work on different ones. A release goes to
   // the second lane when its sub-array is free there, else to the traffic lane ahead of requests.
   always_comb begin
     traffic_pick = PICK_NONE;
     second_pick  = PICK_NONE;
-    pass_sub     = 1'b0;
     if (pass_force) begin
       // The traffic op on the forced sub-array waits a cycle. The lane left free goes to a release
       // of the other sub-array ahead of a traffic op there, as without the pass, so the release
       // test does not wait for the traffic op's sub-array.
       second_pick = PICK_OTHER;
-      pass_sub    = force_sub;
       if (rel_offer && (rel_sub != force_sub) && !rel_yield) begin
         traffic_pick = PICK_REL;
       end else if (traffic_offer && (traffic_sub != force_sub)) begin
@@ -149,19 +165,12 @@ module rwz_sf_stage_a
       end else begin
         traffic_pick = PICK_OTHER;
       end
-      pass_sub = !traffic_sub;
       if (pass_offer[!traffic_sub]) begin
         second_pick = PICK_OTHER;
       end else if (rel_offer && (rel_sub != traffic_sub)) begin
         second_pick = PICK_REL;
       end
     end else if (any_pass) begin
-      // with the traffic lane free, the pass avoids the release's sub-array where it can
-      if (rel_offer) begin
-        pass_sub = pass_offer[!rel_sub] ? !rel_sub : rel_sub;
-      end else begin
-        pass_sub = pass_offer[pass_turn_q] ? pass_turn_q : !pass_turn_q;
-      end
       second_pick = PICK_OTHER;
       if (rel_offer && (rel_sub != pass_sub)) begin
         traffic_pick = PICK_REL;
@@ -180,7 +189,8 @@ module rwz_sf_stage_a
   assign rel_take    = (traffic_pick == PICK_REL) || (second_pick == PICK_REL);
   assign replay_take = (traffic_pick == PICK_OTHER) && replay_offer;
   assign req_take    = (traffic_pick == PICK_OTHER) && !replay_offer;
-  assign pass_take   = (second_pick == PICK_OTHER);
+  // the same as a second-lane pick of the pass, without the release
+  assign pass_take   = pass_force || (traffic_offer ? pass_offer[!traffic_sub] : any_pass);
 
   assign pipe_ing_rel_ready    = rel_take;
   assign pipe_trk_replay_ready = replay_take;
@@ -268,6 +278,12 @@ module rwz_sf_stage_a
     pass_op.line = line_addr_t'({swp_pipe_pass_row[pass_sub], pass_sub, BANK});
   end
 
+  assign rel_op_a = rel_op;
+  assign lane_other_a[TRAFFIC] = traffic_op;
+  assign lane_other_a[SECOND] = pass_op;
+  assign lane_rel_a[TRAFFIC] = (traffic_pick == PICK_REL);
+  assign lane_rel_a[SECOND] = (second_pick == PICK_REL);
+
   assign lane_valid_a[TRAFFIC] = (traffic_pick != PICK_NONE);
   assign lane_op_a[TRAFFIC]    = (traffic_pick == PICK_REL) ? rel_op : traffic_op;
   assign lane_valid_a[SECOND]  = (second_pick != PICK_NONE);
@@ -289,13 +305,18 @@ module rwz_sf_stage_a
   assign lane_pool_a[SECOND] = (second_pick == PICK_REL) ? rel_pool :
                                (second_pick == PICK_OTHER) ? pass_pool : '0;
 
+  // Each source's own sub-array bit is used, so the take skips the lane's op select.
   always_comb begin
     for (int sub = 0; sub < SUBARRAYS; sub++) begin
       pipe_llc_pool_take_a[sub] = '0;
-      for (int lane = 0; lane < 2; lane++) begin
-        if (lane_op_a[lane].line[LINE_SET_LSB] == 1'(sub)) begin
-          pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | lane_pool_a[lane];
-        end
+      if (rel_take && (rel_sub == 1'(sub))) begin
+        pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | rel_pool;
+      end
+      if ((traffic_pick == PICK_OTHER) && (traffic_sub == 1'(sub))) begin
+        pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | traffic_pool;
+      end
+      if (pass_take && (pass_sub == 1'(sub))) begin
+        pipe_llc_pool_take_a[sub] = pipe_llc_pool_take_a[sub] | pass_pool;
       end
     end
   end
