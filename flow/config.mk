@@ -37,9 +37,9 @@ export PLACE_DENSITY = 0.60
 # delay, so they time data pins only. The reset is timed again from clock tree synthesis on, after the
 # placer's repair has buffered it.
 export PRE_FLOORPLAN_TCL = $(FLOW_CONFIG_DIR)/reset_untimed.tcl
-# The register file macro's M4 pins sit on one side edge, and its own M4 rails end 48 nm inside it.
-# Where an M5 or M3 track falls just inside that edge, the router finds no clean access to the pins and
-# leaves hundreds of violations there. After macro placement each macro is moved along x by less than
+# The register file and RAM macros have their M4 pins on one side edge, and their M4 rails end 48 nm
+# inside it. Where an M5 or M3 track falls just inside that edge, the router finds no clean access to the
+# pins and leaves hundreds of violations there. After macro placement each macro is moved along x by less than
 # 0.1 um, so that an M5 track lies 16 nm outside the pin edge and no M3 track lies 2 to 16 nm inside it.
 export POST_MACRO_PLACE_TCL = $(FLOW_CONFIG_DIR)/macro_align.tcl
 export PRE_CTS_TCL = $(FLOW_CONFIG_DIR)/reset_timed.tcl
