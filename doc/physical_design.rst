@@ -1,7 +1,8 @@
 Physical design
 ===============
 
-Each bank (``rwz_bank``: pipeline, tracker, snoop engine and memory master) is
+Each bank (``rwz_bank``: pipeline, tracker, snoop engine, memory master and
+the LLC slice's data unit) is
 placed and routed at 256 sets per bank, which is the layout build of
 ``rtl/rwz_layout.f`` with ``rtl/pkg/rwz_cfg_layout_pkg.sv``. ``make pnr``
 synthesizes the bank against ``syn/rwz_bank.sdc`` and then runs the stock
@@ -23,13 +24,49 @@ Flow set-up
 - Corners WC and BC (``CORNER = WC``, ``CORNERS = WC BC``), each with its RVT
   cell libraries and the macro library. The platform gives the macro one
   library only, so the same file serves both corners.
-- Every array over 4,096 bits goes through ``rtl/lib/rwz_ram_1r1w.sv`` to the
-  platform's ``fakeregfile_128x64`` (one read and one write port, bit write
-  mask), with ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``. A
-  bank holds 39 of them: 26 for the two tag sub-arrays, 8 for the line-data
-  buffer and 5 for the writeback buffer. The pLRU arrays hold 1,920 bits each
-  at 256 sets and stay in flops. The macro's simulation model is our own
-  (``rtl/models/``).
+- Every two-port array over 4,096 bits goes through ``rtl/lib/rwz_ram_1r1w.sv``
+  to the platform's ``fakeregfile_128x64`` (one read and one write port, bit
+  write mask), and the LLC data sub-arrays go through ``rtl/lib/rwz_ram_1p.sv``
+  to the one-port ``fakeram7_256x256`` and ``fakeram7_256x32``. All three are
+  listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, with
+  ``MACRO_PLACE_HALO = 2 2`` and ``GDS_ALLOW_EMPTY = fake.*``. The pLRU arrays
+  of the filter and the LLC stay in flops at 256 sets. The macros' simulation
+  models are our own (``rtl/models/``).
+- A bank holds 90 macros, as synthesis counts them:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Array
+       - Macro
+       - Count
+     * - filter tag, two sub-arrays
+       - ``fakeregfile_128x64``
+       - 26
+     * - LLC tag, two sub-arrays
+       - ``fakeregfile_128x64``
+       - 10
+     * - line-data buffer
+       - ``fakeregfile_128x64``
+       - 8
+     * - writeback buffer, data and strobes
+       - ``fakeregfile_128x64``
+       - 10
+     * - LLC fill buffer
+       - ``fakeregfile_128x64``
+       - 4
+     * - LLC data, two sub-arrays
+       - ``fakeram7_256x256``
+       - 16
+     * - LLC check bits, two sub-arrays
+       - ``fakeram7_256x32``
+       - 16
+
+- The core is sized by ``CORE_UTILIZATION = 50`` with an aspect ratio of 1,
+  which gives a die of 508 um by 508 um. The data macros are about half of the
+  bank's area, and at 50% the cells keep roughly the density of the banks
+  before the slice in the space that the macros and halos leave.
+- The flow's macro placer places every macro.
 - One clock of 2.78 ns, with 50 ps of uncertainty for setup and 20 ps for
   hold. Every input and output port has a maximum delay of 30% of the period
   and a minimum delay of its own group (see Port constraints), counted from
@@ -38,11 +75,13 @@ Flow set-up
 - The clock tree is built to a skew limit of 60 ps.
 - After macro placement, ``flow/macro_align.tcl`` moves each macro along x by
   less than 0.1 um, so that an M5 track lies 16 nm outside its pin edge and no
-  M3 track lies 2 to 16 nm inside it (see below). The halo stays at 2 um, and
-  the power grid is the platform's.
-- Hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``) after the
-  clock tree and after global routing, because extraction after detailed
-  routing moves some paths by a few picoseconds (see Results).
+  M3 track lies 2 to 16 nm inside it (see below). The one-port macros have the
+  register file's pin geometry (24 nm M4 pins along one side edge, M4 rails
+  ending 48 nm inside it), so the hook treats them alike. The halo stays at
+  2 um, and the power grid is the platform's.
+- Hold is repaired after the clock tree and after global routing with no
+  margin (``HOLD_SLACK_MARGIN`` is not set). A 10 ps margin was tried on an
+  earlier revision (see Hold margin).
 - After detailed routing, ``flow/route_check.tcl`` runs the router's own
   mending pass (``ROUTE_MEND_TCL``, set in ``tools/``) on what the router left
   when its count of violations stopped falling, and then writes the DRC report
@@ -264,15 +303,137 @@ We then took three steps:
 Results
 -------
 
-With the set-up above, both banks route with no DRC violation, meet setup and
-hold at WC and BC, and are proved equal to their RTL. The first run below was
-made on this revision, with the port delays and hold uncertainty of
-``syn/rwz_bank.sdc`` and no hold repair margin. The release run was made on the
-released RTL with the earlier constraints. The two runs after it were made on
-the RTL before the last read-through and the tracker's free-pick change, and
-show what the hold margin changed.
+The banks with their LLC slice have not yet been through the whole of
+``make pnr``. The first run below, on this revision, had reached the repair
+after clock tree synthesis when these notes were written, so it gives no
+routed figure, no report check and no equivalence proof. Without the slice, both banks routed with no DRC violation,
+met setup and hold at WC and BC, and were proved equal to their RTL. That run
+was made with the port delays and hold uncertainty of ``syn/rwz_bank.sdc`` and
+no hold repair margin. The release run was made on the released RTL with the
+earlier constraints. The two runs after it were made on the RTL before the
+last read-through and the tracker's free-pick change, and show what the hold
+margin changed.
 
-Run on this revision
+Run with the LLC slice
+~~~~~~~~~~~~~~~~~~~~~~
+
+We ran ``make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2`` on the RTL as the slice
+landed, both banks side by side. Timing work on the slice's RTL has gone on
+since, so a later revision will need its own run. The machine was shared with
+other builds and tests throughout, at a load average of 27 to 32 on its 8
+cores, and every stage ran at nice 10. After 100 minutes both banks were in
+the repair that follows clock tree synthesis, and the notes give the figures
+up to that point. The times below are wall times of
+the finished steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Bank 0, minutes
+     - Bank 1, minutes
+   * - Synthesis
+     - 21
+     - 21
+   * - Floorplan
+     - 4.5
+     - 4.4
+   * - Macro placement and alignment
+     - 10.0
+     - 9.8
+   * - Tap cells and power grid
+     - 0.5
+     - 0.3
+   * - Global placement, both passes, and pin placement
+     - 26.9
+     - 30.0
+   * - Repair after placement
+     - 6.6
+     - 6.6
+   * - Detailed placement
+     - 8.0
+     - 7.3
+   * - Clock tree build (the repair after it not yet finished)
+     - 6.0
+     - 5.8
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis, macros included
+     - 438,516, 64,150, 125,924.6 um2
+     - 437,280, 64,152, 125,875.0 um2
+   * - Layout estimate of synthesis
+     - met, +5 ps
+     - met, +11 ps
+   * - Worst setup slack before repair by unit, ideal clocks: pipeline,
+       LLC data unit, memory master, tracker, snoop engine
+     - -174.9, -109.9, -130.6, -7.7, +367.6 ps
+     - -346.0, -135.0, -171.6, -74.9, +208.3 ps
+   * - Macros, of which one-port
+     - 90, 32
+     - 90, 32
+   * - Die, core area
+     - 508.0 um square, 253,916 um2
+     - 507.9 um square, 253,726 um2
+   * - Rows left by the macros, cell area to place
+     - 163,494 um2, 61,022 um2
+     - 166,507 um2, 60,972 um2
+   * - Global placement: final overflow, hottest 1% of routing against its
+       target
+     - 0.099, 1.03
+     - 0.099, 1.00
+   * - Worst setup slack by the placer's last timing estimate
+     - -227.8 ps
+     - -118.8 ps
+   * - Repair after placement: buffers inserted, cells resized
+     - 1,188, 959
+     - 1,166, 888
+   * - Design area after that repair, utilisation of the core
+     - 132,755 um2, 52%
+     - 132,610 um2, 52%
+   * - Largest move of a cell in legalisation
+     - 57.6 um
+     - 62.4 um
+   * - Clock tree: buffers, latency and skew
+     - 2,831, 559.3 to 593.5 ps, 34.2 ps
+     - 2,050, 580.5 to 611.4 ps, 30.9 ps
+   * - Worst setup slack after the clock tree, before and after its setup
+       repair (placement wires)
+     - -223.1 ps (37 ends), +185.4 ps
+     - -241.9 ps (117 ends), +260.9 ps
+
+The worst end of bank 0 before that repair was a reset pin in the tracker
+(``u_trk/u_status/range_q[81]``), because the reset is timed again from the
+clock tree on, and that of bank 1 was in the snoop engine's send pick.
+Sizing and pin swaps alone met bank 0's ends, while bank 1's repair also
+removed and inserted buffers.
+
+The routed slacks at WC and BC, the DRC count, the unrouted nets and the
+equivalence proof were not reached, so the pass criteria of ``make pnr`` are
+unmet on this revision for want of a result, not by a failed check.
+
+The flow's macro placer took 10 minutes per bank. It put the 32 one-port
+macros and the line-data, writeback and fill buffer macros in the left half of
+the die, with the sub-array of lane 0 above that of lane 1, and the filter and
+LLC tag macros in the right half, along its lower and right edges. The large
+macros form no rows or columns. In both banks every ``fakeram7_256x256`` has
+its pin edge (523 signal pins on 84 um) within 2.3 to 15.4 um of another
+macro, and 22 of the 32 within 3.5 um, just over the halo, so their pins leave
+only on M5 in that gap and then over the neighbouring macro. Whether those
+gaps route is known only after routing. If they do not, we will place the
+one-port macros with a placement hook (``MACRO_PLACEMENT_TCL``) in columns
+with their pin edges toward the cells, and leave the rest to the macro
+placer.
+
+The alignment hook moved each of the 90 macros by 48 nm or less and left no
+M3 track 2 to 16 nm inside a pin edge. It reads the pin edge of every block,
+so it needed no change for the one-port macros.
+
+Run before the slice
 ~~~~~~~~~~~~~~~~~~~~
 
 ``make -j2 pnr PNR_CORES=3`` passed on both banks, side by side, in 56

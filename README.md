@@ -150,9 +150,9 @@ every process of a part.
 
 Figures from the runs of this revision on the development machine (8 cores). Targets are the
 requirements'. The last-level cache slice came into this revision, and the parts of `make ci` ran on
-it. `make synth`, `make pnr`, `make netlist-sim`, `make formal-quiesce`, `make model`, `make seeds`
-and `make mutants-equiv` were not run with the slice: their rows give the figures of the revision
-before it, marked "(before the slice)".
+it. `make pnr` was started with the slice and had not finished (Physical design). `make synth`,
+`make netlist-sim`, `make formal-quiesce`, `make model`, `make seeds` and `make mutants-equiv` were
+not run with the slice. Rows of the revision before it are marked "(before the slice)".
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
@@ -183,7 +183,7 @@ before it, marked "(before the slice)".
 | Murphi message model, runs messages, window, window_queued, window_open | no error | (before the slice) 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | (before the slice) 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
 | synthesis of the full build, slow corner | 2.78 ns | (before the slice) 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
-| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
+| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | with the slice, not reached: the run had reached the repair after clock tree synthesis after 100 minutes (Physical design); (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
 | hold buffers per bank, after the clock tree and global routing | none | (before the slice) 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on the revision before the slice (ideal clocks,
@@ -208,31 +208,42 @@ the S3 check bits (`ecc_s3_q`).
 
 ## Physical design
 
-`make pnr` places and routes each bank (`rwz_bank`: pipeline, tracker, snoop engine and memory
-master) at 256 sets per bank, the layout build, from one config file (`flow/config.mk`) and one SDC
-(`syn/rwz_bank.sdc`) under the stock OpenROAD-flow-scripts on ASAP7, with the router taking
-OpenROAD's place. The shared units (ingress, decode, response router, registers, reconfiguration
-engine, sweep walker and bypass) are not laid out; `make synth` times them at full size. The flow
-set-up, the earlier attempts and the equivalence runs are in `doc/physical_design.rst`.
+`make pnr` places and routes each bank (`rwz_bank`: pipeline, tracker, snoop engine, memory master
+and the LLC slice's data unit) at 256 sets per bank, the layout build, from one config file
+(`flow/config.mk`) and one SDC (`syn/rwz_bank.sdc`) under the stock OpenROAD-flow-scripts on ASAP7,
+with the router taking OpenROAD's place. A bank holds 90 macros: 58 register files and the 32
+one-port macros of its LLC data (16 `fakeram7_256x256`, 16 `fakeram7_256x32`). The shared units
+(ingress, decode, response router, registers, reconfiguration engine, sweep walker and bypass) are
+not laid out; `make synth` times them at full size. The flow set-up, the earlier attempts and the
+equivalence runs are in `doc/physical_design.rst`.
 
-Figures of `make -j2 pnr PNR_CORES=3` on the revision before the slice (the banks with their slice have not been laid out), both banks side by side (56 minutes in all on
-a loaded machine, synthesis and the equivalence proofs included), and of `make netlist-sim`. Routed
-figures come from the flow's final reports through `flow/check_reports.py`. The minimum port delays of
-`syn/rwz_bank.sdc` come from the full build as synthesized (`make port-delays`), hold has its own 20 ps
-uncertainty, and the flow runs with no hold repair margin.
+`make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2` was started on this revision as the slice landed, both
+banks side by side on a loaded machine. When these figures were taken it had run 100 minutes and
+reached the repair after clock tree synthesis, so there are no routed figures, report check or
+equivalence proof with the slice yet. The routed rows are from `make -j2 pnr PNR_CORES=3` on the
+revision before the slice (56 minutes in all, synthesis and the equivalence proofs included), which
+passed on both banks.
+Routed figures come from the flow's final reports through `flow/check_reports.py`. The minimum port
+delays of `syn/rwz_bank.sdc` come from the full build as synthesized (`make port-delays`), hold has
+its own 20 ps uncertainty, and the flow runs with no hold repair margin.
 
 | figure | bank 0 | bank 1 | make target |
 |---|---|---|---|
-| cells, registers, area of the bank's synthesis | 271,432, 38,228, 48,093.9 um2 | 271,089, 38,230, 48,096.2 um2 | `make pnr` |
-| routed cells, macros, core utilisation | 315,254, 39, 48.6% | 313,292, 39, 48.3% | `make pnr` |
-| die area | 110,003.0 um2 | 110,008.3 um2 | `make pnr` |
-| hold buffers after the clock tree, after global routing | 1,723, 1,958 | 2,212, 2,460 | `make pnr` |
-| DRC violations after routing, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| routed setup slack, WC / BC | +440.1 / +750.6 ps | +552.4 / +798.1 ps | `make pnr` |
-| routed hold slack, WC / BC | +10.8 / +8.8 ps | +32.3 / +9.7 ps | `make pnr` |
-| routed netlist against its RTL | equivalent | equivalent | `make pnr` |
-| directed test on the layout build's synthesized top | pass | | `make netlist-test` |
-| control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
+| cells, registers, area of the bank's synthesis, macros included | 438,516, 64,150, 125,924.6 um2 | 437,280, 64,152, 125,875.0 um2 | `make pnr` |
+| layout estimate of synthesis | met, +5 ps | met, +11 ps | `make pnr` |
+| macros, die | 90, 508.0 um square | 90, 507.9 um square | `make pnr` |
+| design area after the repair that follows placement, core utilisation | 132,755 um2, 52% | 132,610 um2, 52% | `make pnr` |
+| clock tree latency and skew | 559.3 to 593.5 ps, 34.2 ps | 580.5 to 611.4 ps, 30.9 ps | `make pnr` |
+| worst setup slack after the clock tree and its setup repair (placement wires) | +185.4 ps | +260.9 ps | `make pnr` |
+| routed cells, macros, core utilisation | (before the slice) 315,254, 39, 48.6% | (before the slice) 313,292, 39, 48.3% | `make pnr` |
+| die area | (before the slice) 110,003.0 um2 | (before the slice) 110,008.3 um2 | `make pnr` |
+| hold buffers after the clock tree, after global routing | (before the slice) 1,723, 1,958 | (before the slice) 2,212, 2,460 | `make pnr` |
+| DRC violations after routing, unrouted nets | (before the slice) 0, 0 | (before the slice) 0, 0 | `make pnr` |
+| routed setup slack, WC / BC | (before the slice) +440.1 / +750.6 ps | (before the slice) +552.4 / +798.1 ps | `make pnr` |
+| routed hold slack, WC / BC | (before the slice) +10.8 / +8.8 ps | (before the slice) +32.3 / +9.7 ps | `make pnr` |
+| routed netlist against its RTL | (before the slice) equivalent | (before the slice) equivalent | `make pnr` |
+| directed test on the layout build's synthesized top | (before the slice) pass | | `make netlist-test` |
+| control outputs known from X after reset | (before the slice) pass, from cycle 1 to 615 | | `make netlist-reset` |
 
 ## Known issues
 
@@ -243,9 +254,9 @@ corruption or a hang.
 - LLC slice, not yet done: the closing work of the slice has not run. There are no proofs of the
   pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
   bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
-  drawn in the slice's units, no LLC copy in the Murphi message model, and no synthesis or layout with
-  the LLC macros. `make synth`, `make pnr` and the other runs outside CI give figures of the revision
-  before the slice (Measured results).
+  drawn in the slice's units, and no LLC copy in the Murphi message model. `make pnr` with the LLC
+  macros had reached the repair after clock tree synthesis and has no result yet (Physical design). The other runs outside CI give
+  figures of the revision before the slice (Measured results).
 - Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
   last pipeline fix and the tracker's tie-offs, misses 2.78 ns before repair by 515.0 ps at worst
   (589.2 ps before the hit-path change), and its layout estimate misses by 135 ps. The late paths are
@@ -324,8 +335,10 @@ corruption or a hang.
   by up to about 300 ps between runs in units that no change touched, so a margin below that is not
   assured for the next revision.
 - Layout: at 256 sets the pLRU arrays are flops, so the pLRU macros of the full build are not in the
-  layout. The platform has one library for the register file macro, read for both WC and BC. Routed
-  hold at BC is met by +8.8 and +9.7 ps with no repair margin. The bank outputs whose logic exceeds a
+  layout. The platform has one library for each macro, read for both WC and BC. Before the slice,
+  routed hold at BC was met by +8.8 and +9.7 ps with no repair margin. With the slice, the flow's
+  macro placer leaves every `fakeram7_256x256` with its pin edge 2.3 to 15.4 um from another macro,
+  most just over the 2 um halo, and whether those gaps route is not yet known. The bank outputs whose logic exceeds a
   third of the period (927 ps), before and after this revision's changes, are listed in
   `doc/physical_design.rst` (Logic depth at the outputs); with the project's constraints each meets its
   output budget, and with the budget set to exactly 927 ps each meets it by 304 ps or more.
