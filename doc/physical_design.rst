@@ -320,7 +320,7 @@ Run with the LLC slice
 We ran ``make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2`` on the RTL as the slice
 landed, both banks side by side. Timing work on the slice's RTL has gone on
 since, so a later revision will need its own run. The machine was shared with
-other builds and tests throughout, at a load average of 27 to 32 on its 8
+other builds and tests throughout, at a load average of 19 to 32 on its 8
 cores, and every stage ran at nice 10. After 100 minutes both banks were in
 the repair that follows clock tree synthesis, and the notes give the figures
 up to that point. The times below are wall times of
