@@ -304,9 +304,9 @@ Results
 -------
 
 The banks with their LLC slice have not yet been through the whole of
-``make pnr``. The first run below, on this revision, had reached the repair
-after clock tree synthesis when these notes were written, so it gives no
-routed figure, no report check and no equivalence proof. Without the slice, both banks routed with no DRC violation,
+``make pnr``. The first run below, on this revision, had reached global
+routing when these notes were written, so it gives no routed figure, no report
+check and no equivalence proof. Without the slice, both banks routed with no DRC violation,
 met setup and hold at WC and BC, and were proved equal to their RTL. That run
 was made with the port delays and hold uncertainty of ``syn/rwz_bank.sdc`` and
 no hold repair margin. The release run was made on the released RTL with the
@@ -321,9 +321,8 @@ We ran ``make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2`` on the RTL as the slice
 landed, both banks side by side. Timing work on the slice's RTL has gone on
 since, so a later revision will need its own run. The machine was shared with
 other builds and tests throughout, at a load average of 19 to 32 on its 8
-cores, and every stage ran at nice 10. After 100 minutes both banks were in
-the repair that follows clock tree synthesis, and the notes give the figures
-up to that point. The times below are wall times of
+cores, and every stage ran at nice 10. After 108 minutes both banks were in
+global routing, and the notes give the figures up to that point. The times below are wall times of
 the finished steps.
 
 .. list-table::
@@ -353,9 +352,9 @@ the finished steps.
    * - Detailed placement
      - 8.0
      - 7.3
-   * - Clock tree build (the repair after it not yet finished)
-     - 6.0
-     - 5.8
+   * - Clock tree and its repair
+     - 23.2
+     - 23.5
 
 .. list-table::
    :header-rows: 1
@@ -405,12 +404,24 @@ the finished steps.
        repair (placement wires)
      - -223.1 ps (37 ends), +185.4 ps
      - -241.9 ps (117 ends), +260.9 ps
+   * - Hold buffers after the clock tree, for ends with hold violations
+     - 3,706, 1,089
+     - 2,290, 743
+   * - Design area after the clock tree and its repair, utilisation
+     - 134,106 um2, 53%
+     - 133,326 um2, 53%
+   * - Setup slack at WC and hold slack at BC after the clock tree and its
+       repair (placement wires)
+     - +235.7 / +3.2 ps
+     - +320.2 / +9.7 ps
 
 The worst end of bank 0 before that repair was a reset pin in the tracker
 (``u_trk/u_status/range_q[81]``), because the reset is timed again from the
 clock tree on, and that of bank 1 was in the snoop engine's send pick.
 Sizing and pin swaps alone met bank 0's ends, while bank 1's repair also
-removed and inserted buffers.
+removed and inserted buffers. Bank 0's worst hold end after the repair is the
+write data of a ``fakeram7_256x256`` in lane 0, from the wrapper's own
+register.
 
 The routed slacks at WC and BC, the DRC count, the unrouted nets and the
 equivalence proof were not reached, so the pass criteria of ``make pnr`` are
