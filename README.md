@@ -256,8 +256,8 @@ corruption or a hang.
   pinning rule, of one valid way per line per set or of the per-way op order on the formal build (the
   bound checkers assert them in simulation), no cover points for the LLC outcome rows, no mutants
   drawn in the slice's units, and no LLC copy in the Murphi message model. `make pnr` with the LLC
-  macros had reached global routing and has no result yet (Physical design). The other runs outside CI give
-  figures of the revision before the slice (Measured results).
+  macros had reached global routing and has no result yet (Physical design). The other runs outside
+  CI give figures of the revision before the slice (Measured results).
 - Timing with the slice: a `make synth` run of the full build with the slice, on the RTL before the
   last pipeline fix and the tracker's tie-offs, misses 2.78 ns before repair by 515.0 ps at worst
   (589.2 ps before the hit-path change), and its layout estimate misses by 135 ps. The late paths are
