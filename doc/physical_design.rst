@@ -321,8 +321,10 @@ We ran ``make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2`` on the RTL as the slice
 landed, both banks side by side. Timing work on the slice's RTL has gone on
 since, so a later revision will need its own run. The machine was shared with
 other builds and tests throughout, at a load average of 19 to 32 on its 8
-cores, and every stage ran at nice 10. After 108 minutes both banks were in
-global routing, and the notes give the figures up to that point. The times below are wall times of
+cores, and every stage ran at nice 10. After 116 minutes both banks were in
+global routing, and the notes give the figures up to that point. Both global
+routes ended their congestion passes with overflow left, so the gaps beside
+the one-port macros may not route cleanly. The times below are wall times of
 the finished steps.
 
 .. list-table::
@@ -414,6 +416,13 @@ the finished steps.
        repair (placement wires)
      - +235.7 / +3.2 ps
      - +320.2 / +9.7 ps
+   * - Global routing: overflow left after its congestion passes, usage of
+       the routing resources
+     - 1,196, 34.3%
+     - 629, 33.5%
+   * - Hold buffers after global routing
+     - 5,580
+     - not reached
 
 The worst end of bank 0 before that repair was a reset pin in the tracker
 (``u_trk/u_status/range_q[81]``), because the reset is timed again from the

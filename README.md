@@ -183,7 +183,7 @@ not run with the slice. Rows of the revision before it are marked "(before the s
 | Murphi message model, runs messages, window, window_queued, window_open | no error | (before the slice) 1,795,425, 782,207, 664,241 and 1,104,403 states, no error | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error | (before the slice) 3,880,430, 293,776 and 2,533,141 states, no error (each of the seven runs under 70 s, against a 300 s limit) | `make model` |
 | synthesis of the full build, slow corner | 2.78 ns | (before the slice) 700,128 cells (114,269 registers), 162,582.7 um2; met by the layout estimate (+346 ps); before repair every unit has positive slack, the worst +126.3 ps in the reconfiguration engine (below) | `make synth` |
-| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | with the slice, not reached: the run had reached global routing after 108 minutes (Physical design); (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
+| layout of each bank at 256 sets, both corners | every net routed, no DRC violation, no negative slack | with the slice, not reached: the run had reached global routing after 116 minutes (Physical design); (before the slice) both banks pass: every net routed, no DRC violation, worst routed setup slack +440.1 ps (WC) and hold slack +8.8 ps (BC), both routed netlists proved equal to their RTL | `make pnr` |
 | hold buffers per bank, after the clock tree and global routing | none | (before the slice) 3,681 and 4,672, against 41,816 and 41,875 with the release's port constraints and hold margin | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on the revision before the slice (ideal clocks,
@@ -218,7 +218,7 @@ not laid out; `make synth` times them at full size. The flow set-up, the earlier
 equivalence runs are in `doc/physical_design.rst`.
 
 `make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2` was started on this revision as the slice landed, both
-banks side by side on a loaded machine. When these figures were taken it had run 108 minutes and
+banks side by side on a loaded machine. When these figures were taken it had run 116 minutes and
 reached global routing, so there are no routed figures, report check or equivalence proof with
 the slice yet. The routed rows are from `make -j2 pnr PNR_CORES=3` on the
 revision before the slice (56 minutes in all, synthesis and the equivalence proofs included), which
@@ -236,6 +236,7 @@ its own 20 ps uncertainty, and the flow runs with no hold repair margin.
 | clock tree latency and skew | 559.3 to 593.5 ps, 34.2 ps | 580.5 to 611.4 ps, 30.9 ps | `make pnr` |
 | setup slack at WC and hold slack at BC after the clock tree and its repair (placement wires) | +235.7 / +3.2 ps | +320.2 / +9.7 ps | `make pnr` |
 | hold buffers after the clock tree | 3,706 | 2,290 | `make pnr` |
+| global routing overflow left after its congestion passes | 1,196 | 629 | `make pnr` |
 | routed cells, macros, core utilisation | (before the slice) 315,254, 39, 48.6% | (before the slice) 313,292, 39, 48.3% | `make pnr` |
 | die area | (before the slice) 110,003.0 um2 | (before the slice) 110,008.3 um2 | `make pnr` |
 | hold buffers after the clock tree, after global routing | (before the slice) 1,723, 1,958 | (before the slice) 2,212, 2,460 | `make pnr` |
