@@ -9,13 +9,16 @@ bind rwz_bank rwz_cover_llc u_cover_llc (
     .decide_in_range({u_sf_pipe.g_llc[1].u_decide.in_range, u_sf_pipe.g_llc[0].u_decide.in_range}),
     .decide_dirty({u_sf_pipe.g_llc[1].u_decide.way_dirty, u_sf_pipe.g_llc[0].u_decide.way_dirty}),
     .decide_line_active({u_sf_pipe.g_llc[1].u_decide.line_active, u_sf_pipe.g_llc[0].u_decide.line_active}),
-    .decide_alloc_ok({u_sf_pipe.g_llc[1].u_decide.alloc_ok, u_sf_pipe.g_llc[0].u_decide.alloc_ok}),
+    .decide_alloc_ok({
+      |(u_sf_pipe.g_llc[1].u_decide.choice_ok & u_sf_pipe.g_llc[1].u_decide.choice_select),
+      |(u_sf_pipe.g_llc[0].u_decide.choice_ok & u_sf_pipe.g_llc[0].u_decide.choice_select)
+    }),
     .decide_victim_dirty({
       u_sf_pipe.g_llc[1].u_decide.victim_dirty, u_sf_pipe.g_llc[0].u_decide.victim_dirty
     }),
     .decide_wb_free({u_sf_pipe.g_llc[1].u_decide.wb_free, u_sf_pipe.g_llc[0].u_decide.wb_free}),
     .decide_bi_valid({u_sf_pipe.g_llc[1].u_decide.bi_valid, u_sf_pipe.g_llc[0].u_decide.bi_valid}),
-    .decide_bi_hit_vec({u_sf_pipe.g_llc[1].u_decide.bi_hit_vec, u_sf_pipe.g_llc[0].u_decide.bi_hit_vec}),
+    .decide_bi_hit_vec({u_sf_pipe.g_llc[1].u_decide.bi_ways, u_sf_pipe.g_llc[0].u_decide.bi_ways}),
     .decide_maint_write({u_sf_pipe.g_llc[1].u_decide.maint_write, u_sf_pipe.g_llc[0].u_decide.maint_write}),
     .clean_only(u_sf_pipe.scope_q.clean_only),
     .alloc_dis(u_sf_pipe.reg_pipe_llc_alloc_dis),
