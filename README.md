@@ -255,9 +255,15 @@ Each line is a missed target, a failing test, a check not run or a known weaknes
 Every feature of release 1.0 and the last-level cache slice is built, and no known issue is a data
 corruption or a hang.
 
-- Layout with the slice: `make pnr` with the LLC data macros had reached global routing in both
-  banks after 116 minutes on a loaded machine when it was stopped, so there is no routed result, DRC
-  count or equivalence proof of a bank with its slice (Physical design gives the figures reached).
+- Release 1.1 is not complete. RWZ_ID reads 1.1 and the slice's proofs, cover points, mutants and
+  message model are in, but `make pnr` has no result for a bank with its slice and `make synth` still
+  has negative slack before repair (the next two lines).
+- Layout with the slice (one attempt): `make pnr` with the LLC data macros, run on the RTL before the
+  last pipeline timing changes, had reached global routing in both banks after 116 minutes on a
+  loaded machine when it was stopped, so there is no routed result, DRC count or equivalence proof of
+  a bank with its slice. The flow's macro placer scattered the one-port data macros, 22 of 32 within
+  3.5 um of another macro's pin edge, and global routing left overflow (1,196 and 629 in banks 0 and
+  1), so routing may fail there. Physical design gives the figures reached.
 - Mutants: four survivors are waived, two over the limit of two waivers. `trk-06` and `trk-07`,
   drawn in the tracker's pin logic, survive their unit testbench, and `make mutants-equiv` proves both
   equivalent where the node reads the changed registers, as it does for `trk-04` and `rcfg-03`. No
@@ -282,9 +288,11 @@ corruption or a hang.
   (the two banks differ by up to 280 ps, and the reconfiguration engine went from +38.6 to -172.6 ps
   between the last two runs, whose only change was in the filter's replacement), so a figure here
   is one run, not a bound. An earlier run gave the hit path's new logic positive slack (array inputs
-  +1,150.6 ps, router +933.9 ps), which this run did not look at. The release's figures in Measured
-  results no longer describe the node. RWZ_ID still reads 1.0. The LLC top-level tests run on
-  Verilator only, for run time.
+  +1,150.6 ps, router +933.9 ps), which this run did not look at. Changes to the data unit and the
+  memory master were also tried (the pool flag counting stage A's take a cycle late, joins and fills
+  pushed from registers, the writeback slot take registered). In one run they brought the data unit
+  to +57.3 and -42.2 ps, but the memory master stayed late on its registers fed from S3, and with them
+  the data unit's order proof (`llc_data:lane`) no longer closed, so they are not in this revision.
 - LLC data pool: stage A admits an op only when its sub-array's data pool has room for what its S4
   pushes, so the pool can hold a release, request, replay or LLC MAINT pass back. The pipeline's
   release bounds (a release waits at most three cycles, at most two releases in a row) count from the
@@ -381,8 +389,11 @@ corruption or a hang.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
   `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
   tests, the specification tests but `test_spec_narrow_read_lanes`, the MAINT scope, MOVE swap,
-  release path and codeword tests, and the bypass module's random and bandwidth tests run on Verilator
-  only, for run time (the test plan gives the figures).
+  release path and codeword tests, the bypass module's random and bandwidth tests, and the LLC
+  modules `test_llc_bypass`, `test_llc_maint`, `test_llc_registers`, `test_llc_plan`,
+  `test_llc_random` and `test_llc_metrics` (but for its two latency tests) run on Verilator only, for
+  run time (the test plan gives the figures). Every directed LLC module passed on the second simulator
+  when run once by name (test plan).
 - The epoch wrap is checked only by long tests outside `make test`: `test_epoch_wrap` (655,920 cycles,
   339 to 660 s), run by name or with `dv/tests/run.py --long`, and the reconfiguration unit
   testbench's `--long` option.
