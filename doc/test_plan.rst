@@ -54,7 +54,8 @@ Runs
 Makefile on the second simulator. These are the outcome table, crossings,
 sets, errors, reset, model traces, fairness, RelComp order, registers,
 firmware calls, review cases, bypass port, the arbiter's credit and grant
-bound, and the narrow read lanes. The modules below run on
+bound, the narrow read lanes, and the slice's outcomes, meetings, review
+cases, ECC, buffers, reset and latencies. The modules below run on
 Verilator only.
 
 .. list-table::
@@ -88,6 +89,12 @@ Verilator only.
        ``test_bypass_reset_mid_traffic`` alone 827
    * - ``test_epoch``
      - A long test, run only by name
+   * - ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers``,
+       ``test_llc_plan``, ``test_llc_random``, ``test_llc_metrics`` (but for
+       its two latency tests)
+     - The slice's bypass, maintenance, register and plan modules, its random
+       runs and its throughput figures, kept off for run time (Runs of the
+       slice's tests)
 
 These modules hold most of the suite's simulated cycles. The second simulator
 runs a test two to four times slower than Verilator and compiles the design
@@ -3944,5 +3951,9 @@ not a measurement on an idle machine.
 
 The estimates add up to about 4,140 seconds. ``make test-alt`` runs one test
 per core, so on 8 cores the whole set would add about 8.6 minutes to it, and
-a share of about 2,400 seconds would add about five minutes. The modules are
-not in ``ALT_TESTS`` on this revision.
+a share of about 2,400 seconds would add about five minutes. We took such a
+share into ``ALT_TESTS``: ``test_llc_outcomes``, ``test_llc_meetings``,
+``test_llc_review``, ``test_llc_ecc``, ``test_llc_buffers``,
+``test_llc_reset`` and the two latency tests, about 2,260 seconds by the
+estimate. ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers`` and
+``test_llc_plan`` stay on Verilator only.
