@@ -219,10 +219,10 @@ one-port macros of its LLC data (16 `fakeram7_256x256`, 16 `fakeram7_256x32`). T
 not laid out; `make synth` times them at full size. The flow set-up, the earlier attempts and the
 equivalence runs are in `doc/physical_design.rst`.
 
-`make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2` was started on this revision as the slice landed, both
-banks side by side on a loaded machine. When these figures were taken it had run 116 minutes and
-reached global routing, so there are no routed figures, report check or equivalence proof with
-the slice yet. The routed rows are from `make -j2 pnr PNR_CORES=3` on the
+`make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2` ran on the RTL before this revision's pipeline timing
+changes, both banks side by side on a loaded machine. It had reached global routing after 116
+minutes and was stopped there, so there are no routed figures, report check or equivalence proof
+with the slice yet. The routed rows are from `make -j2 pnr PNR_CORES=3` on the
 revision before the slice (56 minutes in all, synthesis and the equivalence proofs included), which
 passed on both banks.
 Routed figures come from the flow's final reports through `flow/check_reports.py`. The minimum port
