@@ -201,14 +201,15 @@ module rwz_sf_pipe_chk
   assert property (@(posedge clk) disable iff (!checks_on)
                    (&valid_s1) |-> op_s1[TRAFFIC].line[LINE_SET_LSB] != op_s1[SECOND].line[LINE_SET_LSB]);
 
-  // Each lane registers stage A's candidates apart and selects in S1.
+  // Each lane registers stage A's candidates apart and selects in S1. The compare is a case
+  // equality because fields that an op kind leaves unused may be unknown in four-state simulation.
   a_s1_op_from_stage_a :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   $past(lane_valid_a[TRAFFIC]) |-> (op_s1[TRAFFIC] == $past(lane_op_a[TRAFFIC])));
+                   $past(lane_valid_a[TRAFFIC]) |-> (op_s1[TRAFFIC] === $past(lane_op_a[TRAFFIC])));
 
   a_s1_second_op_from_stage_a :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   $past(lane_valid_a[SECOND]) |-> (op_s1[SECOND] == $past(lane_op_a[SECOND])));
+                   $past(lane_valid_a[SECOND]) |-> (op_s1[SECOND] === $past(lane_op_a[SECOND])));
 
   a_second_lane_kinds :
   assert property (@(posedge clk) disable iff (!checks_on)
