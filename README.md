@@ -105,7 +105,7 @@ virtual environment and calls it.
 | `make lint` | Verilator `-Wall` and slang on the full, layout and formal builds with checkers; waivers with reasons in `rtl/lint/waivers.vlt` and next to the code |
 | `make elab` | synthesis reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-tests, the unit testbenches side by side, and the top-level suite on Verilator with assertions on, all built with line coverage and the cover points |
-| `make test-alt` | the top-level tests listed in `ALT_TESTS` (the directed modules and `test_random_seed_1`) on the second simulator, each ended by its first failed assertion |
+| `make test-alt` | the top-level tests listed in `ALT_TESTS` (the directed modules, the slice's directed modules and latency tests, and `test_random_seed_1`) on the second simulator, each ended by its first failed assertion |
 | `make coverage` | `make test`, then the merged line and branch coverage per unit and the cover points, against the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs of the formal build |
 | `make mutants` | the 42 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
@@ -130,9 +130,11 @@ time each part starts and ends, then a table of each part's result, seconds and 
 last lines of any failed part's log. A failing part stops no other part, and `make ci` fails if any
 part fails. Tests marked as long (`test_epoch_wrap`) run only when named or with `run.py --long`.
 
-We timed `make ci` in the clean-clone `.ci/run` of this revision, with an empty HOME, on the 8-core
-development machine with no other load. It passed in 2,355 s (39.3 minutes). The CPU seconds add up
-every process of a part.
+We timed `make ci` in the clean-clone `.ci/run` of the revision before the slice's closing work, with
+an empty HOME, on the 8-core development machine with no other load. It passed in 2,355 s (39.3
+minutes). The CPU seconds add up every process of a part. This revision adds the slice's proofs,
+mutants, cover points and second-simulator tests; its parts ran on a machine loaded by other runs, so
+their times are not given here.
 
 | part of `make ci` | wall time, s | CPU time, s |
 |---|---|---|
