@@ -175,9 +175,9 @@ marked "(before the slice)".
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
 | the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 (even, odd) and 2,065 (random) cycles on seed 1, 2,067 on seed 5; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
 | accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.760 (bank 0) and 0.744 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 202 passed; the three tests added since (`test_llc_wb_crossing_bi_hit`, `test_llc_wb_crossing_bi_miss`, `test_llc_bi_victim_keeps_its_way`) passed when run alone without coverage | `make test` |
-| top-level tests on the second simulator with assertions | all pass | 68 passed (the directed modules in `ALT_TESTS` and `test_random_seed_1`) | `make test-alt` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,170 of 2,171 (100.0%), branches 1,760 of 1,762 (99.9%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 202 passed on the revision before the slice's closing work. On this revision's clean-clone run, the 64 tests that had finished (the longest first) passed and none failed; the run was stopped there for time, so the rest of the 218 (16 new) did not finish in it | `make test` |
+| top-level tests on the second simulator with assertions | all pass | 107 passed (the directed modules in `ALT_TESTS`, the slice's directed modules and latency tests, and `test_random_seed_1`) | `make test-alt` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | (revision before the closing work; not measured on this revision's whole suite) lines 2,170 of 2,171 (100.0%), branches 1,760 of 1,762 (99.9%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 88 of 88 hit, before the 33 LLC points; each LLC point hit by the LLC modules alone (test plan) | `make coverage` |
 | proofs on the formal build | all pass | all pass: S3 ownership (k-induction), LLC decision keeping one way per line and leaving pinned ways alone, never a victim nor changed by a maintenance pass (k-induction), LLC data unit per-way op order and queue and pool bounds (k-induction on one sub-array, 2 tracker entries and 3 pool places) and entry places (abc pdr), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries) | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | (before the slice) proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle, and within 64 when units take up to two (k-induction, 6 tracker entries, 13-bit addresses); its requests still queued in ingress are not covered | `make formal-quiesce` |
