@@ -231,7 +231,8 @@ mutants: | $(BUILD)
 
 # Surviving mutants, each proved equal to the RTL at the top named with it (outside CI). The equivalence
 # check gave no answer on rcfg-03 within its budget, and trk-06 differs at its module's port until the
-# first search reaches S3, so SymbiYosys miters prove those two.
+# first search reaches S3, so SymbiYosys miters prove those two. The rcfg-03 miter compares the engine
+# together with the decode, through a wrapper that instantiates both.
 MUTANTS_EQUIV ?= trk-04:rwz_trk_bi trk-07:rwz_trk_llc
 
 mutants-equiv: | $(BUILD)
@@ -239,8 +240,9 @@ mutants-equiv: | $(BUILD)
 	  echo "equivalence $$m"; \
 	  $(MUTANT_EQUIV_CMD) $(BUILD)/mutants_equiv $${m%%:*} $${m##*:} rtl/rwz_formal.f || exit 1; \
 	done
-	formal/rcfg_eq.sh $(abspath $(BUILD))/mutants_equiv/rcfg-03
-	formal/trk_pins_eq.sh $(abspath $(BUILD))/mutants_equiv/trk-06
+	formal/mutant_eq.sh $(BUILD)/mutants_equiv rcfg-03 formal/rwz_rcfg_eq_miter.sv \
+	  onehot=rtl/rcfg/rwz_rcfg_domains.sv rtl/ingress/rwz_decode.sv wrapper=formal/rwz_rcfg_decode_eq.sv
+	formal/mutant_eq.sh $(BUILD)/mutants_equiv trk-06 formal/rwz_trk_pins_eq_miter.sv
 
 # SYNTHESIS
 SYNTH_BUILD ?= full

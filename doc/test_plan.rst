@@ -3032,10 +3032,11 @@ makes four waivers against a limit of two, a miss that the README lists;
   in the S3 of a search, by which time that search's own S2 has overwritten
   them. The equivalence check of ``rwz_trk_pins`` finds a difference at
   ``pinned_s3`` in that first cycle, so a SymbiYosys miter
-  (``formal/trk_pins_eq.sh``, abc pdr) proves instead that both copies give
-  the same pins, the same way for every pinned entry, and the same pinned
-  ways in the S3 cycle of every search, from reset. The same miter fails on
-  ``trk-08``, as it should.
+  (``formal/rwz_trk_pins_eq_miter.sv``, run by ``formal/mutant_eq.sh``
+  with abc pdr) proves instead that both copies give the same pins, the
+  same way for every pinned entry, and the same pinned ways in the S3 cycle
+  of every search, from reset. The same miter fails on ``trk-08``, as it
+  should.
 - ``trk-07`` changes a default that the pick of the lowest ready entry
   overwrites in the same cycle, since a ready vector that is not zero has
   exactly one lowest entry. The equivalence check proves the mutated
