@@ -1,4 +1,4 @@
-// Proof environment of one LLC data sub-array: the pipeline, tracker, fill buffer and shared ports, as assumptions.
+// Proof environment of one LLC data sub-array, with the units around it as assumptions.
 module rwz_llc_data_lane_env
   import rwz_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Reconfiguration engine and decode as rwz_top joins them, the scope of the rcfg-03 equivalence check.
+// Reconfiguration engine and decode as rwz_top joins them, compared whole by the rcfg-03 miter.
 module rwz_rcfg_decode_eq
   import rwz_pkg::*;
 (

@@ -2,17 +2,17 @@
 module rwz_sf_env
   import rwz_pkg::*;
 (
-    input logic                                   clk,
-    input op_kind_e                               op_kind,
-    input trk_idx_t                               op_entry,
-    input core_idx_t                              op_core,
-    input req_opcode_e                            op_opcode,
-    input line_addr_t                             op_line,
-    input core_vec_t                              op_domain_mask,
-    input logic                                   op_strict,
-    input sf_entry_t    [NUM_WAYS-1:0]            entry,
-    input logic         [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
-    input plru_t                                  plru
+    input logic                                         clk,
+    input op_kind_e                                     op_kind,
+    input trk_idx_t                                     op_entry,
+    input core_idx_t                                    op_core,
+    input req_opcode_e                                  op_opcode,
+    input line_addr_t                                   op_line,
+    input core_vec_t                                    op_domain_mask,
+    input logic                                         op_strict,
+    input sf_entry_t   [NUM_WAYS-1:0]                   entry,
+    input logic        [NUM_WAYS-1:0][SHARER_CNT_W-1:0] sharers,
+    input plru_t                                        plru
 );
 
   logic                    way_write;

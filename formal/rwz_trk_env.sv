@@ -2,11 +2,11 @@
 module rwz_trk_env
   import rwz_pkg::*;
 #(
-    parameter int unsigned LINE_BITS = 2,    // lines are drawn from 2**LINE_BITS values
-    parameter int unsigned DELAY     = 3,    // cycles any unit may take to answer
-    parameter bit          CLOSE     = 1'b0, // core 0 is closed and must drain (progress proof)
+    parameter int unsigned LINE_BITS  = 2,     // lines are drawn from 2**LINE_BITS values
+    parameter int unsigned DELAY      = 3,     // cycles a unit may take to answer (progress proof)
+    parameter bit          CLOSE      = 1'b0,  // CLOSE_CORE closes and must drain (progress proof)
     parameter int unsigned CLOSE_CORE = 0,
-    parameter int unsigned BOUND     = 40    // cycles from the close to an empty tracker
+    parameter int unsigned BOUND      = 40     // cycles from the close to its last request entry
 ) (
     input logic clk,
 
@@ -239,7 +239,7 @@ module rwz_trk_env
   assign update_valid_s4 = op_s4.valid;
 
   // STAGE A RULES
-  // Stage A takes one op per cycle, replays ahead of new requests, with a tracker credit for each
+  // Stage A takes one op per cycle, a replay in the cycle it is offered, a tracker credit with each
   // request, and lines from a small set so that ops collide.
   a_one_op :
   assume property (@(posedge clk) (32'(alloc_take) + 32'(replay_taken) + 32'(release_take)) <= 1);

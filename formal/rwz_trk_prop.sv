@@ -173,6 +173,7 @@ module rwz_trk_prop
   p_go_entry :
   assert property (@(posedge clk) !rst_n
       || (!go_outside && ((go_onehot & ~(request_active & byp_q & byp_write_q)) == '0)));
+
   // DEFERRED READS
   // Each read in the two-slot queue belongs to its own ACTIVE entry, which counts it as busy.
   gen_vec_t queued_reads;
