@@ -2391,15 +2391,16 @@ its longest task (``snp:prove``, 244 s).
      - 11 s
      - proved
    * - ``p_one_way_per_line``, ``p_pinned_kept``, ``p_alloc_not_bi_way``,
-       ``p_parked_changes_nothing``, ``p_dirty_victim_has_slot``,
-       ``p_pinned_not_victim``, ``p_maint_keeps_pinned``
-       (``llc_decide:prove``)
+       ``p_parked_changes_nothing``, ``p_pin_ways``,
+       ``p_dirty_victim_has_slot``, ``p_pinned_not_victim``,
+       ``p_maint_keeps_pinned`` (``llc_decide:prove``)
      - The LLC decision leaves each line in at most one way, changes no
        pinned way other than the BI's and one that holds the op's line, never
-       allocates the BI's way, changes nothing for a parked op and takes a
-       slot only when one is offered. A pinned way is never allocated by a
-       miss nor read out as a victim, and a maintenance pass changes no pinned
-       way but the BI's, even one that holds the pass's own line.
+       allocates the BI's way, changes nothing for a parked op, names as new
+       pins exactly its own pinned way and the BI's, and takes a slot only
+       when one is offered. A pinned way is never allocated by a miss nor
+       read out as a victim, and a maintenance pass changes no pinned way but
+       the BI's, even one that holds the pass's own line.
      - k-induction, smtbmc with bitwuzla
      - 52 s
      - proved
@@ -2570,6 +2571,20 @@ same run and, where it speaks of the tracker alone, has a twin in
        entry with its line.
      - ``a_snoop_busy``, ``a_read_wanted``, ``a_read_queue``,
        ``a_go_entry``
+   * - ``p_replay_offer``
+     - The registered replay offer names one parked entry queued for replay
+       and carries that entry's fields.
+     - ``replay_only_parked`` (entry, readiness and line only)
+   * - ``p_credit_counts``
+     - The registered credit counts and the kept flag match the open entries
+       and the KEPT state of the same cycle.
+     - none (``credit_only_with_free_entry`` and
+       ``credit_with_two_free_entries`` check the credit, not the registers)
+   * - ``p_slice_idle``
+     - Harness invariant. With the slice tied off, the tracker's LLC state
+       stays empty, and a BI whose snoop has ended is still active, past
+       its start, with no snoop out.
+     - none (the slice is tied off in the harness)
    * - ``p_pipe_entries``, ``p_search_follows``, ``p_rsp_out_entry``,
        ``p_write_out_entry``, ``p_read_out_entry``, ``p_snoop_out_entry``,
        ``p_no_sweep_bi``
@@ -2805,6 +2820,7 @@ fill beats are asserted there too (``pool_take_with_room``,
 ``fill_first_beat_once``, ``fill_last_after_first``,
 ``fill_free_only_full``). The decision checker's ``a_pinned_not_victim`` and
 ``a_maint_keeps_pinned`` are the twins of the decision's two new properties.
+``p_pin_ways``, and ``p_credit_counts`` of the tracker harness, have no twin.
 The tracker twin keeps its own admission order, apart from
 the tracker's age matrix, as the harness does. Like every other bound checker,
 the twins and ``rwz_quiesce_chk`` are armed at the first reset, so no assertion
