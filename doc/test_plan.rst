@@ -2635,8 +2635,11 @@ delays bounded (``trk:quiesce_inv``), together with the invariants above.
 The harnesses assume the following.
 
 - Tracker (``formal/rwz_trk_env.sv``): the pipeline is abstracted. An op moves
-  from stage A to S4 in four cycles, one op per cycle, replays ahead of new
-  requests, each new request with a credit and the entry the tracker offers.
+  from stage A to S4 in four cycles, one op per cycle, each new request with
+  a credit and the entry the tracker offers. No new request is taken while
+  a replay is offered. The offer may wait any number of cycles in the safety
+  tasks, as it does behind a stalled stage A, and is taken at once in the
+  quiesce tasks.
   S4 parks an op on the hazard sampled in S3, or on a wanted victim with no BI
   entry offered, as the pipeline does. Lines come from four values (two in
   the quiesce tasks) so that ops meet. Releases use the traffic lane, the

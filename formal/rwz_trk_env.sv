@@ -239,14 +239,15 @@ module rwz_trk_env
   assign update_valid_s4 = op_s4.valid;
 
   // STAGE A RULES
-  // Stage A takes one op per cycle, a replay in the cycle it is offered, a tracker credit with each
-  // request, and lines from a small set so that ops collide.
+  // Stage A takes one op per cycle, a tracker credit with each request, and lines from a small set so
+  // that ops collide. A replay offer blocks new requests. It can wait for a stalled stage A in the
+  // safety proofs, while the progress proof takes it at once.
   a_one_op :
   assume property (@(posedge clk) (32'(alloc_take) + 32'(replay_taken) + 32'(release_take)) <= 1);
   a_credit :
   assume property (@(posedge clk) !alloc_take || (trk_pipe_credit && (alloc.entry == trk_pipe_alloc_entry)));
   a_replay_first :
-  assume property (@(posedge clk) !trk_pipe_replay_valid || replay_take);
+  assume property (@(posedge clk) !trk_pipe_replay_valid || replay_take || (!CLOSE && !alloc_take));
   a_alloc_line :
   assume property (@(posedge clk) (alloc.line >> LINE_BITS) == '0);
   a_release_line :
