@@ -2443,6 +2443,12 @@ its longest task (``snp:prove``, 244 s).
      - unbounded, abc pdr
      - 127 s
      - proved
+   * - ``c_done_two_targets`` (``snp:cover``)
+     - A cover point that keeps the snoop proof from passing vacuously: a
+       start with two targets reaches its done.
+     - cover, depth 16, smtbmc with yices
+     - 34 s, in a separate run of the task under a load average near 30
+     - reached in step 10
    * - ``p_order``, ``p_piece_order`` (``trk:safety``)
      - An entry passes the CAM only when no entry of its line admitted before
        it is still waiting or parked, and a bypass piece only when every

@@ -94,4 +94,20 @@ module rwz_snp_prop
   p_done_after_all :
   assert property (@(posedge clk) !rst_n || !done_wrong);
 
+  // COVER
+  // A start with two targets reaches its done, so the proof does not pass for want of answers.
+  logic done_two_targets;
+
+  always_comb begin
+    done_two_targets = 1'b0;
+    for (int e = 0; e < TRK_ENTRIES; e++) begin
+      if (done_now[e] && ($countones(target_q[e]) > 1)) begin
+        done_two_targets = 1'b1;
+      end
+    end
+  end
+
+  c_done_two_targets :
+  cover property (@(posedge clk) rst_n && done_two_targets);
+
 endmodule
