@@ -198,8 +198,8 @@ coverage-report: | $(BUILD)
 # FORMAL
 # Each proof is a task of a SymbiYosys file in formal/. Any result but PASS fails the target.
 # The longest tasks start first.
-FORMAL_TASKS ?= snp:prove trk:safety_bmc trk:safety sf:prove llc_decide:prove snp:cover llc_data:lane \
-  llc_data:lane_cover llc_data:places llc_data:places_cover trk:quiesce_inv
+FORMAL_TASKS ?= snp:prove trk:safety_bmc trk:safety llc_decide:prove snp:cover trk:quiesce_inv llc_data:places \
+  llc_data:places_cover sf:prove llc_data:lane llc_data:lane_cover
 FORMAL_JOBS ?= 3
 
 formal: | $(BUILD)
