@@ -7,6 +7,11 @@ fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 id=$2
 miter=$3
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
+if [ -z "$id" ] || [ -z "$row" ]; then
+  echo "no mutant '$id'" >&2
+  exit 1
+fi
 out=$(realpath -m "$1")/$id
 shift 3
 rm -rf "$out"
@@ -16,11 +21,6 @@ mkdir -p "$out"
 # The row names the RTL file, and the file its one module. A wrapper of that module gets a copy
 # that instantiates the mutant, and the miter instantiates both wrappers. Yosys reads no $onehot,
 # so an onehot= file is replaced on both sides by a copy with the test written out.
-row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
-if [ -z "$row" ]; then
-  echo "no mutant $id" >&2
-  exit 1
-fi
 OLD=$(cut -f6 <<< "$row") NEW=$(cut -f7 <<< "$row") python3 - "$root" "$out" "$(cut -f3 <<< "$row")" \
   "$miter" "$@" <<'PY'
 import os, re, sys
