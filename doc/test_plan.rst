@@ -2391,15 +2391,16 @@ its longest task (``snp:prove``, 244 s).
      - 11 s
      - proved
    * - ``p_one_way_per_line``, ``p_pinned_kept``, ``p_alloc_not_bi_way``,
-       ``p_parked_changes_nothing``, ``p_dirty_victim_has_slot``,
-       ``p_pinned_not_victim``, ``p_maint_keeps_pinned``
-       (``llc_decide:prove``)
+       ``p_parked_changes_nothing``, ``p_pin_ways``,
+       ``p_dirty_victim_has_slot``, ``p_pinned_not_victim``,
+       ``p_maint_keeps_pinned`` (``llc_decide:prove``)
      - The LLC decision leaves each line in at most one way, changes no
        pinned way other than the BI's and one that holds the op's line, never
-       allocates the BI's way, changes nothing for a parked op and takes a
-       slot only when one is offered. A pinned way is never allocated by a
-       miss nor read out as a victim, and a maintenance pass changes no pinned
-       way but the BI's, even one that holds the pass's own line.
+       allocates the BI's way, changes nothing for a parked op, names as new
+       pins exactly its own pinned way and the BI's, and takes a slot only
+       when one is offered. A pinned way is never allocated by a miss nor
+       read out as a victim, and a maintenance pass changes no pinned way but
+       the BI's, even one that holds the pass's own line.
      - k-induction, smtbmc with bitwuzla
      - 52 s
      - proved
@@ -2442,6 +2443,12 @@ its longest task (``snp:prove``, 244 s).
      - unbounded, abc pdr
      - 127 s
      - proved
+   * - ``c_done_two_targets`` (``snp:cover``)
+     - A cover point that keeps the snoop proof from passing vacuously: a
+       start with two targets reaches its done.
+     - cover, depth 16, smtbmc with yices
+     - 34 s, in a separate run of the task under a load average near 30
+     - reached in step 10
    * - ``p_order``, ``p_piece_order`` (``trk:safety``)
      - An entry passes the CAM only when no entry of its line admitted before
        it is still waiting or parked, and a bypass piece only when every
@@ -2570,6 +2577,20 @@ same run and, where it speaks of the tracker alone, has a twin in
        entry with its line.
      - ``a_snoop_busy``, ``a_read_wanted``, ``a_read_queue``,
        ``a_go_entry``
+   * - ``p_replay_offer``
+     - The registered replay offer names one parked entry queued for replay
+       and carries that entry's fields.
+     - ``replay_only_parked`` (entry, readiness and line only)
+   * - ``p_credit_counts``
+     - The registered credit counts and the kept flag match the open entries
+       and the KEPT state of the same cycle.
+     - none (``credit_only_with_free_entry`` and
+       ``credit_with_two_free_entries`` check the credit, not the registers)
+   * - ``p_slice_idle``
+     - Harness invariant. With the slice tied off, the tracker's LLC state
+       stays empty, and a BI whose snoop has ended is still active, past
+       its start, with no snoop out.
+     - none (the slice is tied off in the harness)
    * - ``p_pipe_entries``, ``p_search_follows``, ``p_rsp_out_entry``,
        ``p_write_out_entry``, ``p_read_out_entry``, ``p_snoop_out_entry``,
        ``p_no_sweep_bi``
@@ -2620,8 +2641,11 @@ delays bounded (``trk:quiesce_inv``), together with the invariants above.
 The harnesses assume the following.
 
 - Tracker (``formal/rwz_trk_env.sv``): the pipeline is abstracted. An op moves
-  from stage A to S4 in four cycles, one op per cycle, replays ahead of new
-  requests, each new request with a credit and the entry the tracker offers.
+  from stage A to S4 in four cycles, one op per cycle, each new request with
+  a credit and the entry the tracker offers. No new request is taken while
+  a replay is offered. The offer may wait any number of cycles in the safety
+  tasks, as it does behind a stalled stage A, and is taken at once in the
+  quiesce tasks.
   S4 parks an op on the hazard sampled in S3, or on a wanted victim with no BI
   entry offered, as the pipeline does. Lines come from four values (two in
   the quiesce tasks) so that ops meet. Releases use the traffic lane, the
@@ -2805,6 +2829,7 @@ fill beats are asserted there too (``pool_take_with_room``,
 ``fill_first_beat_once``, ``fill_last_after_first``,
 ``fill_free_only_full``). The decision checker's ``a_pinned_not_victim`` and
 ``a_maint_keeps_pinned`` are the twins of the decision's two new properties.
+``p_pin_ways``, and ``p_credit_counts`` of the tracker harness, have no twin.
 The tracker twin keeps its own admission order, apart from
 the tracker's age matrix, as the harness does. Like every other bound checker,
 the twins and ``rwz_quiesce_chk`` are armed at the first reset, so no assertion
@@ -3032,10 +3057,11 @@ makes four waivers against a limit of two, a miss that the README lists;
   in the S3 of a search, by which time that search's own S2 has overwritten
   them. The equivalence check of ``rwz_trk_pins`` finds a difference at
   ``pinned_s3`` in that first cycle, so a SymbiYosys miter
-  (``formal/trk_pins_eq.sh``, abc pdr) proves instead that both copies give
-  the same pins, the same way for every pinned entry, and the same pinned
-  ways in the S3 cycle of every search, from reset. The same miter fails on
-  ``trk-08``, as it should.
+  (``formal/rwz_trk_pins_eq_miter.sv``, run by ``formal/mutant_eq.sh``
+  with abc pdr) proves instead that both copies give the same pins, the
+  same way for every pinned entry, and the same pinned ways in the S3 cycle
+  of every search, from reset. The same miter fails on ``trk-08``, as it
+  should.
 - ``trk-07`` changes a default that the pick of the lowest ready entry
   overwrites in the same cycle, since a ready vector that is not zero has
   exactly one lowest entry. The equivalence check proves the mutated

@@ -2,11 +2,11 @@
 module rwz_trk_env
   import rwz_pkg::*;
 #(
-    parameter int unsigned LINE_BITS = 2,    // lines are drawn from 2**LINE_BITS values
-    parameter int unsigned DELAY     = 3,    // cycles any unit may take to answer
-    parameter bit          CLOSE     = 1'b0, // core 0 is closed and must drain (progress proof)
+    parameter int unsigned LINE_BITS  = 2,     // lines are drawn from 2**LINE_BITS values
+    parameter int unsigned DELAY      = 3,     // cycles a unit may take to answer (progress proof)
+    parameter bit          CLOSE      = 1'b0,  // CLOSE_CORE closes and must drain (progress proof)
     parameter int unsigned CLOSE_CORE = 0,
-    parameter int unsigned BOUND     = 40    // cycles from the close to an empty tracker
+    parameter int unsigned BOUND      = 40     // cycles from the close to its last request entry
 ) (
     input logic clk,
 
@@ -239,14 +239,15 @@ module rwz_trk_env
   assign update_valid_s4 = op_s4.valid;
 
   // STAGE A RULES
-  // Stage A takes one op per cycle, replays ahead of new requests, with a tracker credit for each
-  // request, and lines from a small set so that ops collide.
+  // Stage A takes one op per cycle, a tracker credit with each request, and lines from a small set so
+  // that ops collide. A replay offer blocks new requests. It can wait for a stalled stage A in the
+  // safety proofs, while the progress proof takes it at once.
   a_one_op :
   assume property (@(posedge clk) (32'(alloc_take) + 32'(replay_taken) + 32'(release_take)) <= 1);
   a_credit :
   assume property (@(posedge clk) !alloc_take || (trk_pipe_credit && (alloc.entry == trk_pipe_alloc_entry)));
   a_replay_first :
-  assume property (@(posedge clk) !trk_pipe_replay_valid || replay_take);
+  assume property (@(posedge clk) !trk_pipe_replay_valid || replay_take || (!CLOSE && !alloc_take));
   a_alloc_line :
   assume property (@(posedge clk) (alloc.line >> LINE_BITS) == '0);
   a_release_line :
