@@ -1,0 +1,461 @@
+import random
+
+import cocotb
+
+from common import expect, reads, seed, top_test, watchdog
+from env.bench import _u
+from env.bypass import LINE_BYTES, OKAY, RESP_NAMES, SLVERR
+from env.channels import CORE_MAX_RELS, NUM_CORES, REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, make_line
+from env.firmware import ERR_MEM_READ, RWZ_IRQ_STATUS
+from test_llc_buffers import make_dirty
+from test_llc_bypass import line_burst, open_window, window_lines
+from test_llc_common import (
+    ALLOC_DIS, LLC_DATA_UNCORRECTED, RWZ_LLC_CTRL, irq_bit, line_range, start_slice, start_slice_bypass,
+)
+from test_llc_ecc import expect_capture
+from test_llc_plan import check_read
+
+WRITEBACK_SLOTS = 64
+WRITEBACK_CLASS_SLOTS = 62     # WriteBacks, snoop data and bypass writes
+ALLOC_DIS_DELAY = 2            # REQ transfers this many cycles after the write's access cycle see the new value
+
+
+def piece_of(burst, line):
+    """The line's data and byte strobe from one write burst, as the slice model takes a bypass write piece."""
+    data = strobe = 0
+    for address, value in burst.written().items():
+        if address // LINE_BYTES == line:
+            data |= value << (8 * (address % LINE_BYTES))
+            strobe |= 1 << (address % LINE_BYTES)
+    return data, strobe
+
+
+def merged(old, data, strobe):
+    mask = sum(0xFF << (8 * byte) for byte in range(LINE_BYTES) if strobe >> byte & 1)
+    return old & ~mask | data & mask
+
+
+def read_value(burst):
+    """The line as a two-beat full-width read burst returned it."""
+    return sum(data << (256 * index) for index, (data, _, _) in enumerate(burst.rdata))
+
+
+def set_image(bench, line, value):
+    bench.image[line] = bytearray(value.to_bytes(LINE_BYTES, "little"))
+    bench.image_history.setdefault(line, []).append(value)
+
+
+class ApbWrites:
+    """Access cycles of APB writes to one register, sampled with the bench's other monitors."""
+
+    def __init__(self, bench, offset):
+        self.offset = offset
+        self.cycles = []
+        self.dut = bench.dut
+        bench.monitors.append(self)
+
+    def sample(self, cycle):
+        dut = self.dut
+        if (_u(dut.apb_psel) and _u(dut.apb_penable) and _u(dut.apb_pready) and _u(dut.apb_pwrite)
+                and _u(dut.apb_paddr) == self.offset):
+            self.cycles.append(cycle)
+
+
+# WRITEBACK BESIDE AN ACTIVE BYPASS PIECE
+@cocotb.test()
+@top_test
+@watchdog(120000)
+async def test_llc_wb_miss_beside_bypass_piece(dut):
+    """Core 1 holds a window line in M that the slice does not hold. A bypass piece of the line is kept active
+    by holding its memory answer (B of a partial write, R of a read), and core 1 writes the line back. The
+    WriteBack must go to memory, behind the piece, and allocate nothing."""
+    written_line, read_line = window_lines(0x100, 4)[::2]
+    bench, llc = await start_slice_bypass(dut, [written_line, read_line])
+    rng = random.Random(seed() * 53 + 1)
+    await open_window(bench)
+    model = bench.llc_reference()
+
+    for line, write in ((written_line, True), (read_line, False)):
+        bank = line_bank(line)
+        old = bench.model.golden(line)
+        model.set_alloc_dis(True)
+        lookup = model.request(line)
+        await llc.owned_unheld(1, line, write=False)
+        model.done(lookup)
+        model.set_alloc_dis(False)
+        value = bench.random.getrandbits(512)
+        bench.l1[1].write(line, value)
+
+        burst = line_burst(rng, write, line, full=False)
+        if write:
+            llc.hold_write_answers(bank, True)
+            piece = model.bypass_write(line, *piece_of(burst, line))
+            task = bench.start_burst(burst)
+            await llc.wait_for(lambda: llc.ports.writes(line, burst.queued), 1000,
+                               f"the memory write of the bypass piece of line {line:#x}")
+        else:
+            llc.hold_reads(bank, True)
+            piece = model.bypass_read(line)
+            task = bench.start_burst(burst)
+            await llc.wait_for(lambda: reads(bench, line, burst.queued), 1000,
+                               f"the memory read of the bypass piece of line {line:#x}")
+            # the memory model takes R data when it falls due, so the WriteBack waits until then
+            await bench.cycles(bench.latency + 20)
+        llc.expect(piece.hit is False, f"the model holds line {line:#x} for its bypass piece")
+
+        release = bench.release(1, line)
+        await bench.wait_until(lambda: release.accepted >= 0, 1000, "the WriteBack transfer")
+        await bench.cycles(60)
+        written_back = model.writeback(line, value, active=True)
+        llc.expect(written_back.aw is True and written_back.allocated is False,
+                   f"the model kept the WriteBack of line {line:#x} beside an active bypass piece")
+        found = llc.ports.writes(line, release.queued)
+        if write:
+            llc.expect(not found, f"the WriteBack of line {line:#x} was written at {found} before the B of the "
+                                  "bypass piece's write")
+            llc.hold_write_answers(bank, False)
+        else:
+            llc.hold_reads(bank, False)
+        await task
+        await bench.wait_done([release], 4000)
+        model.done(piece)
+        await bench.cycles(bench.latency + 40)
+
+        expect(burst.resp == OKAY, f"{burst} answered {RESP_NAMES.get(burst.resp)}")
+        llc.writes(line, release.queued, 1, what="written back beside an active bypass piece, ")
+        if write:
+            ends = llc.ports.write_ends(line, burst.queued)
+            found = llc.ports.writes(line, release.queued)
+            llc.expect(ends and found and found[0] > ends[0],
+                       f"the WriteBack of line {line:#x} was written at {found}, the B of the piece came at {ends}")
+        else:
+            expect(read_value(burst) == old, f"{burst} did not return the line as it was before the WriteBack")
+        expect(bench.mems[bank].read_line(line) == value, f"memory of line {line:#x} is not the WriteBack's data")
+        set_image(bench, line, value)
+
+        lookup = model.request(line)
+        record = await bench.acquire(2, REQ_READ_SHARED, line)
+        model.done(lookup)
+        check_read(llc, record, lookup, "after a WriteBack that allocated nothing ")
+        expect(record.data == value, f"{record} did not get the WriteBack's data")
+        await bench.wait_done([bench.release(2, line)])
+        model.evict(line)
+    await llc.finish(image_lines=[written_line, read_line])
+
+
+# WRITEBACK WITH NO FREE SLOT FOR ITS DIRTY VICTIM
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_wb_miss_no_slot_for_victim(dut):
+    """Set S holds eight dirty lines. With B held on bank 0, two dirty victim writes and 61 WriteBacks to memory
+    take 63 slots, and a WriteBack of a new line of S takes the last. Its lookup finds a dirty victim and no
+    free slot, so it must allocate nothing and go to memory, and a read miss of S then allocates nothing too."""
+    bank, full_set = 0, 0x260
+    victim_sets = (0x262, 0x264)
+    stored = [make_line(bank, full_set, 0x10 + way) for way in range(8)]
+    others = [make_line(bank, set_index, 0x10 + way) for set_index in victim_sets for way in range(8)]
+    newcomers = [make_line(bank, set_index, 0x60) for set_index in victim_sets]
+    late = make_line(bank, full_set, 0x50)
+    reader = make_line(bank, full_set, 0x51)
+    spilled = [make_line(bank, 0x280 + index, 0x30) for index in range(WRITEBACK_CLASS_SLOTS - 1)]
+    bench, llc = await start_slice(dut, stored + others + newcomers + [late, reader] + spilled)
+    model = bench.llc_reference()
+
+    await make_dirty(bench, stored + others)
+    for line in stored:
+        lookup = model.request(line)
+        model.done(lookup)
+        model.writeback(line, bench.model.golden(line))
+
+    # lines owned in M that the slice does not hold
+    await llc.alloc_disable(True)
+    model.set_alloc_dis(True)
+    owners = [0] + list(range(3, NUM_CORES))
+    records = [bench.request(owners[index % len(owners)], REQ_READ_UNIQUE, line) for index, line in enumerate(spilled)]
+    records.append(bench.request(1, REQ_READ_UNIQUE, late))
+    await bench.wait_done(records, 8000)
+    lookup = model.request(late)
+    model.done(lookup)
+    model.set_alloc_dis(False)
+    for record in records:
+        bench.l1[record.core].write(record.line)
+    value = bench.model.golden(late)
+    await bench.cycles(bench.latency + 40)
+
+    before = await llc.counts()
+    llc.hold_write_answers(bank, True)
+    begin = bench.cycle
+    await llc.alloc_disable(False)
+    misses = [bench.request(2, REQ_READ_SHARED, line) for line in newcomers]
+    await bench.wait_done(misses)
+    await llc.wait_for(lambda: len([c for c, _, line in llc.ports.aw if c >= begin and line in others]) >= 2, 1000,
+                       "the two dirty victim writes")
+    victims = [line for cycle, _, line in llc.ports.aw if cycle >= begin and line in others]
+    llc.expect(len(victims) == 2, f"the misses into the victim sets wrote {len(victims)} dirty victims, expected 2")
+
+    # WriteBacks to memory, released in rounds within each core's release limit
+    await llc.alloc_disable(True)
+    pending = list(records[:-1])
+    while pending:
+        batch, pending = pending[:len(owners) * CORE_MAX_RELS], pending[len(owners) * CORE_MAX_RELS:]
+        await bench.wait_done([bench.release(record.core, record.line) for record in batch], 4000)
+    await llc.wait_for(lambda: all(llc.ports.writes(line, begin) for line in spilled), 2000,
+                       "the memory writes of the WriteBacks sent with allocation disabled")
+    await llc.alloc_disable(False)
+
+    release = bench.release(1, late)
+    await bench.wait_done([release], 4000)
+    written_back = model.writeback(late, value, slot_free=False)
+    llc.expect(written_back.allocated is False and written_back.aw is True,
+               "the model allocated a WriteBack whose victim is dirty with no slot free")
+    await llc.wait_for(lambda: llc.ports.writes(late, release.queued), 1000,
+                       f"the memory write of the WriteBack of line {late:#x}")
+    lookup = model.request(reader, slot_free=False)
+    record = await bench.acquire(2, REQ_READ_SHARED, reader)
+    model.done(lookup)
+    llc.expect(lookup.allocated is False, "the model allocated a read miss whose victim is dirty with no slot free")
+    check_read(llc, record, lookup, "with no slot free for a dirty victim ")
+    await bench.cycles(60)
+    unanswered = llc.ports.unanswered(bank)
+    bench.log.info("%d writes wait for B on bank %d", unanswered, bank)
+    llc.expect(unanswered == WRITEBACK_SLOTS, f"{unanswered} writes wait for B, expected all {WRITEBACK_SLOTS} "
+                                              "slots in use")
+    for line in stored:
+        llc.no_write(line, release.queued, what="dirty in a set whose allocations found no free slot, ")
+
+    llc.hold_write_answers(bank, False)
+    await bench.cycles(bench.latency + 200)
+    expect(bench.mems[bank].read_line(late) == value, f"memory of line {late:#x} is not its WriteBack's data")
+    after = await llc.counts()
+    llc.expect(after[("dirty", bank)] - before[("dirty", bank)] == 2,
+               f"dirty evictions counted {after[('dirty', bank)] - before[('dirty', bank)]}, expected the 2 victims")
+    await bench.wait_done([bench.release(2, reader)])
+    model.evict(reader)
+
+    for core, line in ((4, late), (5, reader)):
+        lookup = model.request(line)
+        record = await bench.acquire(core, REQ_READ_SHARED, line)
+        model.done(lookup)
+        check_read(llc, record, lookup, "after a miss that found no slot for its victim ")
+        expect(record.data == bench.model.golden(line), f"{record} did not get the line's data")
+        await bench.wait_done([bench.release(core, line)])
+        model.evict(line)
+    await llc.finish(timeout=60000)
+
+
+# BYPASS ACCESS AND WRITEBACK OF ONE LINE
+async def meet(bench, llc, rng, line, write, held, offset):
+    """Core 1 writes the line back while a bypass piece of it arrives, the burst sent offset cycles after the
+    release (before it when negative). Returns the final value and which allowed outcome was seen."""
+    if held:
+        await llc.held_clean(0, line)
+        await bench.acquire(1, REQ_READ_UNIQUE, line)
+    else:
+        await llc.owned_unheld(1, line, write=False)
+    old = bench.model.golden(line)
+    value = bench.random.getrandbits(512)
+    bench.l1[1].write(line, value)
+    burst = line_burst(rng, write, line, full=not write)
+    if write:
+        # the final value is free, so the reference model cannot check the line from here on
+        bench.model.mark_incoherent(line)
+
+    release = None
+    if offset < 0:
+        task = cocotb.start_soon(bench.run_burst(burst, check=False))
+        await bench.cycles(-offset)
+        release = bench.release(1, line)
+    else:
+        release = bench.release(1, line)
+        await bench.cycles(offset)
+        task = cocotb.start_soon(bench.run_burst(burst, check=False))
+    await task
+    await bench.wait_done([release], 4000)
+    await bench.cycles(bench.latency + 40)
+
+    expect(burst.resp == OKAY, f"{burst} answered {RESP_NAMES.get(burst.resp)}")
+    if write:
+        data, strobe = piece_of(burst, line)
+        allowed = {value: "piece first", merged(value, data, strobe): "WriteBack first"}
+    else:
+        allowed = {old: "piece first", value: "WriteBack first"}
+        seen = read_value(burst)
+        llc.expect(seen in allowed, f"{burst} at offset {offset} returned a line that is neither the old line nor "
+                                    "the WriteBack's")
+    check = line_burst(rng, False, line)
+    await bench.run_burst(check, check=False)
+    final = read_value(check)
+    if write:
+        llc.expect(final in allowed, f"line {line:#x} at offset {offset} ends neither as the WriteBack nor as the "
+                                     "WriteBack with the piece's bytes")
+        outcome = allowed.get(final, "neither")
+    else:
+        llc.expect(final == value, f"line {line:#x} at offset {offset} does not end as the WriteBack")
+        outcome = allowed.get(seen, "neither")
+    record = await bench.acquire(2, REQ_READ_SHARED, line)
+    llc.expect(record.data == final, f"{record} and a bypass read disagree on line {line:#x} at offset {offset}")
+    await bench.wait_done([bench.release(2, line)])
+    set_image(bench, line, final)
+    return final, outcome
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_bypass_meets_writeback(dut):
+    """Bypass writes and reads of a window line that core 1 writes back at the same time, held and not held by
+    the slice, at several offsets. Each must end in an order that the specification allows, and the line's
+    final value must be the same for a core, the bypass port and memory after an LLC clean."""
+    offsets = (-12, -4, 0, 4, 12)
+    rounds = [(write, held, offset) for write in (True, False) for held in (True, False) for offset in offsets]
+    lines = window_lines(0x140, 2 * len(rounds))[::2]
+    bench, llc = await start_slice_bypass(dut, lines)
+    rng = random.Random(seed() * 53 + 3)
+    await open_window(bench)
+    finals = {}
+    seen = {}
+    for line, (write, held, offset) in zip(lines, rounds):
+        finals[line], outcome = await meet(bench, llc, rng, line, write, held, offset)
+        key = ("write" if write else "read", "hit" if held else "miss")
+        seen.setdefault(key, []).append((offset, outcome))
+    for key, outcomes in seen.items():
+        bench.log.info("%s %s: %s", *key, outcomes)
+
+    base, limit = line_range(lines)
+    await llc.clean("clean", base, limit)
+    for line, final in finals.items():
+        expect(bench.mems[line_bank(line)].read_line(line) == final,
+               f"memory of line {line:#x} after the LLC clean is not the value the ports saw")
+    incoherent = [line for line, (write, _, _) in zip(lines, rounds) if write]
+    await llc.finish(skip=incoherent, image_lines=lines)
+
+
+# BYPASS READ OF A LINE FILLED FROM A FAILED READ
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_errored_fill_then_bypass_read(dut):
+    """A core's read miss fills a window line from an R with SLVERR. Each later bypass read of the line hits and
+    must get SLVERR on every beat and count class 11, until a clean-invalidate removes the line."""
+    line = window_lines(0x180, 1)[0]
+    bank = line_bank(line)
+    bench, llc = await start_slice_bypass(dut, [line])
+    rng = random.Random(seed() * 53 + 5)
+    await open_window(bench)
+    model = bench.llc_reference()
+    await llc.clear_counts()
+    before = await llc.counts()
+
+    memory = bench.mems[bank]
+    memory.read_if.error_lines.add(line)
+    bench.error_lines.add(line)
+    lookup = model.request(line)
+    record = await bench.acquire(1, REQ_READ_SHARED, line)
+    model.fill_error(lookup)
+    model.done(lookup)
+    memory.read_if.error_lines.discard(line)
+    bench.error_lines.discard(line)
+    await bench.wait_done([bench.release(1, line)])
+    model.evict(line)
+    counts = await llc.counts()
+    expect(counts[ERR_MEM_READ] - before[ERR_MEM_READ] == 1, "the failed fill read was not counted as class 4")
+    llc.expect(record.err_beats == [1, 1], f"{record} err flags {record.err_beats}, expected both set")
+
+    for repeat in range(2):
+        lookup = model.bypass_read(line)
+        llc.expect(lookup.hit is True and lookup.err, "the model does not flag a hit of a line filled from a failed "
+                                                      "read")
+        burst = line_burst(rng, False, line)
+        burst.expect_resp = SLVERR
+        await bench.run_burst(burst)
+        resps = [resp for _, resp, _ in burst.rdata]
+        llc.expect(resps == [SLVERR] * burst.length, f"{burst} answered {resps}, expected SLVERR on every beat")
+        found = [cycle for cycle in reads(bench, line, burst.queued) if cycle <= burst.done]
+        llc.expect(not found, f"{burst} made AR at {found}, expected a hit")
+        later = await llc.counts()
+        rose = later[LLC_DATA_UNCORRECTED] - counts[LLC_DATA_UNCORRECTED]
+        llc.expect(rose == 1, f"class 11 rose by {rose} on bypass read {repeat}, expected 1")
+        counts = later
+        await expect_capture(llc, LLC_DATA_UNCORRECTED, bank, line, f"after bypass read {repeat}", word=0)
+        await llc.clear_counts()
+        counts = await llc.counts()
+
+    base, limit = line_range([line])
+    written, done = await llc.clean("clean_inv", base, limit)
+    model.maint("clean_inv", base >> 12, limit >> 12)
+    llc.no_write(line, written, done, "clean with a failed fill, clean-invalidated, but ")
+    lookup = model.bypass_read(line)
+    burst = line_burst(rng, False, line)
+    await bench.run_burst(burst)
+    found = [cycle for cycle in reads(bench, line, burst.queued) if cycle <= burst.done]
+    llc.expect(lookup.ar is True and len(found) == 1, f"{burst} after the clean-invalidate made ARs at {found}")
+    await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
+    await llc.finish()
+
+
+# WHEN ALLOC_DIS APPLIES
+async def alloc_switch(bench, llc, model, lines, disable):
+    """One miss per core, one REQ transfer a cycle, with the write of ALLOC_DIS in the middle of the stream.
+    Returns the write's access cycle and the misses."""
+    watch = ApbWrites(bench, RWZ_LLC_CTRL)
+    records = []
+    writer = None
+    for index, line in enumerate(lines):
+        if index == len(lines) // 2 - 2:
+            writer = cocotb.start_soon(llc.write(RWZ_LLC_CTRL, ALLOC_DIS if disable else 0))
+        records.append(bench.request(index % NUM_CORES, REQ_READ_SHARED, line))
+        await bench.cycles(1)
+    await writer
+    await bench.wait_done(records)
+    bench.monitors.remove(watch)
+    expect(len(watch.cycles) == 1, f"APB writes of RWZ_LLC_CTRL seen at {watch.cycles}, expected one")
+    access = watch.cycles[0]
+
+    for record in sorted(records, key=lambda r: r.accepted):
+        late = record.accepted - access >= ALLOC_DIS_DELAY
+        model.set_alloc_dis(disable if late else None)
+        lookup = model.request(record.line)
+        model.done(lookup)
+        record.lookup = lookup
+    model.set_alloc_dis(disable)
+    for record in records:
+        await bench.wait_done([bench.release(record.core, record.line)])
+        model.evict(record.line)
+    return access, records
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_alloc_dis_timing(dut):
+    """Misses from all 16 cores, one REQ transfer a cycle, while ALLOC_DIS is set and later cleared. A miss whose
+    REQ transfer comes two or more cycles after the write's access cycle must follow the new value, and an
+    earlier one may follow either. A second read of each line shows whether it was allocated."""
+    lines = {disable: [make_line(index & 1, 0x300 + 2 * index + disable, 0x70) for index in range(NUM_CORES)]
+             for disable in (True, False)}
+    bench, llc = await start_slice(dut, lines[True] + lines[False])
+    model = bench.llc_reference()
+    for disable in (True, False):
+        access, records = await alloc_switch(bench, llc, model, lines[disable], disable)
+        offsets = sorted(record.accepted - access for record in records)
+        bench.log.info("ALLOC_DIS=%d written at cycle %d, REQ transfers at offsets %s", disable, access, offsets)
+        llc.expect(min(offsets) < ALLOC_DIS_DELAY <= max(offsets),
+                   f"REQ transfers at offsets {offsets} from the write do not span the second cycle after it")
+        for index, record in enumerate(records):
+            offset = record.accepted - access
+            if offset >= ALLOC_DIS_DELAY:
+                wanted = not disable
+                llc.expect(record.lookup.allocated is wanted, f"the model gives allocated "
+                                                              f"{record.lookup.allocated} at offset {offset}")
+            lookup = model.request(record.line)
+            again = await bench.acquire((index + 5) % NUM_CORES, REQ_READ_SHARED, record.line)
+            model.done(lookup)
+            check_read(llc, again, lookup, f"after a miss at offset {offset} from the write of ALLOC_DIS="
+                                           f"{int(disable)} ")
+            held = not [cycle for cycle in reads(bench, record.line, again.accepted) if cycle <= again.done]
+            bench.log.info("miss at offset %d from the write of ALLOC_DIS=%d: %s", offset, disable,
+                           "allocated" if held else "not allocated")
+            await bench.wait_done([bench.release(again.core, record.line)])
+            model.evict(record.line)
+    await llc.finish()
