@@ -329,7 +329,7 @@ async def test_llc_bypass_meets_writeback(dut):
     """Bypass writes and reads of a window line that core 1 writes back at the same time, held and not held by
     the slice, at several offsets. Each must end in an order that the specification allows, and the line's
     final value must be the same for a core, the bypass port and memory after an LLC clean."""
-    offsets = (-12, -4, 0, 4, 12)
+    offsets = (-24, -12, -4, 0, 4, 12)
     rounds = [(write, held, offset) for write in (True, False) for held in (True, False) for offset in offsets]
     lines = window_lines(0x140, 2 * len(rounds))[::2]
     bench, llc = await start_slice_bypass(dut, lines)
