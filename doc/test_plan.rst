@@ -112,7 +112,9 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. No test is listed there on this revision.
+does not fail on it. On this revision it lists one test,
+``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
+slice's tests`_.
 
 Requirements and tests
 ----------------------
@@ -3137,8 +3139,9 @@ Each requirement of the slice, from the interface specification and the four
 targets of the slice, is listed below with the top-level tests whose checks
 we read, then the unit tests that add to them. Tests of ``test_llc_plan.py``
 were written for the requirements that had no test when we made this map, and
-their results are given under `Runs of the slice's tests`_. A requirement that
-still has no test says so.
+``test_llc_gaps.py`` for the five that were still left after it. Their results
+are given under `Runs of the slice's tests`_. A requirement that still has no
+test says so.
 
 .. list-table::
    :header-rows: 1
@@ -3187,14 +3190,18 @@ still has no test says so.
    * - WriteBack hit kept, WriteBack miss allocated with no AW
      - ``test_llc_writeback_hit``, ``test_llc_writeback_miss``
      - make test
-   * - WriteBack miss written to memory when a request or BI of the line is
-       active at its lookup, or when no way can be allocated
+   * - WriteBack miss written to memory when a request, bypass piece or BI
+       of the line is active at its lookup, or when no way can be allocated
      - request: ``test_llc_wb_crossing_snoop_miss``. BI:
-       ``test_llc_wb_crossing_sweep_bi_miss`` (new). Allocation disabled:
+       ``test_llc_wb_crossing_sweep_bi_miss`` (new). Bypass piece:
+       ``test_llc_wb_miss_beside_bypass_piece`` (new), strict for a read
+       piece held at R. A write piece that missed and waits for its memory B
+       is taken either way there, because the specification does not say when
+       such a piece stops being active. Allocation disabled:
        ``test_llc_writeback_miss``. Every way pinned:
        ``test_llc_owner_pin_blocks_allocation`` and
-       ``test_llc_bi_pin_blocks_allocation`` (new). An active bypass piece and
-       a dirty victim with no free slot have no test.
+       ``test_llc_bi_pin_blocks_allocation`` (new). Dirty victim with no free
+       slot: ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
      - make test
    * - Evict changes nothing in the slice
      - ``test_llc_evict``
@@ -3222,7 +3229,8 @@ still has no test says so.
        the victim is dirty and no writeback slot is free
      - ``test_llc_set_all_pinned``, ``test_llc_owner_pin_blocks_allocation``,
        ``test_llc_bi_pin_blocks_allocation`` (new),
-       ``test_llc_alloc_disabled``, ``test_llc_writeback_buffer_full``
+       ``test_llc_alloc_disabled``, ``test_llc_writeback_buffer_full``,
+       ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
      - make test
    * - A dirty victim is one full-line AW after the allocating lookup, a clean
        victim is not written
@@ -3259,8 +3267,9 @@ still has no test says so.
        (memory master unit)
      - make test
    * - A bypass access and a WriteBack of one line (order free)
-     - no test. The random tests keep DMA in a window of its own.
-     -
+     - ``test_llc_bypass_meets_writeback`` (new). The random tests keep DMA
+       in a window of its own.
+     - make test
    * - MAINT with TARGET = LLC takes only a range scope, others refused as
        class 7
      - ``test_llc_maint_scope_refused``
@@ -3319,8 +3328,8 @@ still has no test says so.
      - ``test_llc_merge_data_error``
      - make test
    * - A fill from an R that is not OKAY is read back with the error (DR22)
-     - ``test_llc_errored_fill_then_hit`` (a core hit). A bypass read of such
-       a line has no test.
+     - ``test_llc_errored_fill_then_hit`` (a core hit),
+       ``test_llc_errored_fill_then_bypass_read`` (new)
      - make test
    * - A memory write error on a victim or clean write is class 5 with the
        line
@@ -3346,7 +3355,8 @@ still has no test says so.
      - make test
    * - ALLOC_DIS stops new allocations only
      - ``test_llc_alloc_disabled``, ``test_llc_writeback_miss``. When a
-       write of ALLOC_DIS starts to apply (two cycles) has no test.
+       write of ALLOC_DIS starts to apply (two cycles):
+       ``test_llc_alloc_dis_timing`` (new)
      - make test
    * - Reset loses the slice's contents, no port accepts during reset, and a
        request in the first cycle after it misses
@@ -3760,6 +3770,38 @@ Top-level tests
      - SLVERR on the B of a dirty victim write and of an LLC clean write:
        class 5 counted and captured with the line and bank
      - LLC errors
+   * - ``test_llc_wb_miss_beside_bypass_piece``
+     - A WriteBack of a window line that the slice does not hold, looked up
+       while a bypass read piece of the line waits for R: one AW after the
+       piece's read, nothing allocated, the piece returns the old line and a
+       later read misses. The same with a write piece whose memory B is
+       held, where the WriteBack must follow that B if it is written
+     - Outcomes in the slice
+   * - ``test_llc_miss_no_slot_for_victim``
+     - B held on bank 0 and 72 misses into sets of eight dirty lines: every
+       slot is taken by a victim write before a miss allocates nothing, a
+       miss that writes no victim is not held afterwards, a read miss into a
+       dirty set then allocates nothing, and a WriteBack into it either waits
+       for a slot and allocates or goes to memory
+     - LLC allocation
+   * - ``test_llc_bypass_meets_writeback``
+     - A partial bypass write or a bypass read of a window line and the
+       owner's WriteBack of it, held and not held, sent up to 24 cycles apart
+       in either order: the write ends as the WriteBack or the WriteBack
+       with the piece's bytes, the read returns the old line or the
+       WriteBack, and a core, the bypass port and memory after an LLC clean
+       agree on the final value
+     - Where requests meet in the slice
+   * - ``test_llc_errored_fill_then_bypass_read``
+     - A fill from an R with SLVERR, then two bypass reads: SLVERR on every
+       beat, no AR, class 11 counted once each and captured with word 0, and
+       after a clean-invalidate a bypass read misses with OKAY
+     - LLC errors, DR22
+   * - ``test_llc_alloc_dis_timing``
+     - Sixteen misses, one REQ transfer a cycle, around a write that sets and
+       then clears ALLOC_DIS: every miss two or more cycles after the access
+       cycle follows the new value, shown by a second read of its line
+     - LLC registers
 
 Unit tests
 ~~~~~~~~~~
@@ -3882,7 +3924,7 @@ pass. We also ran by name every top-level test that the design review names
 for DR19 to DR25, apart from ``test_rcfg_move_target`` and the seed sweep,
 and the three unit testbenches it names (``make unit-llc-data``,
 ``make unit-mem``, ``make unit-llc-decide``). All of them pass, and the
-design review gives the figures. No test of the slice is listed in
+design review gives the figures. None of these tests is listed in
 ``dv/tests/known_issues.txt``.
 
 The directed modules of the slice and its two latency tests also ran on the
@@ -3957,3 +3999,71 @@ share into ``ALT_TESTS``: ``test_llc_outcomes``, ``test_llc_meetings``,
 ``test_llc_reset`` and the two latency tests, about 2,260 seconds by the
 estimate. ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers`` and
 ``test_llc_plan`` stay on Verilator only.
+
+The five tests of ``test_llc_gaps.py`` ran once on Verilator and once on the
+second simulator, each run on its own build folder beside other jobs on the
+shared machine (load average about 30 on 8 cores). The times below are those
+runs and are also in ``dv/tests/durations.tsv``. Four tests pass on both, and
+``test_llc_miss_no_slot_for_victim`` fails on both with the same checks and
+cycles, so the module was added to ``ALT_TESTS`` with that test listed as a
+known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Result
+     - Verilator, s
+     - Second simulator, s
+   * - ``test_llc_wb_miss_beside_bypass_piece``
+     - pass
+     - 84
+     - 126
+   * - ``test_llc_miss_no_slot_for_victim``
+     - fail (known issue)
+     - 109
+     - 315
+   * - ``test_llc_bypass_meets_writeback``
+     - pass
+     - 270
+     - 378
+   * - ``test_llc_errored_fill_then_bypass_read``
+     - pass
+     - 301
+     - 420
+   * - ``test_llc_alloc_dis_timing``
+     - pass
+     - 104
+     - 267
+
+In ``test_llc_bypass_meets_writeback`` both orders were reached in each of
+its four groups (write or read, hit or miss). The piece came first when its
+burst was sent 24 cycles before the release for a write hit, 12 for a write
+miss and 4 for a read. In ``test_llc_alloc_dis_timing`` the new value
+already held for REQ transfers from 3 cycles before the access cycle of the
+write, which the specification allows. In
+``test_llc_wb_miss_beside_bypass_piece`` the WriteBack beside a write piece
+whose memory B was held was kept in the slice, so the design treats such a
+piece as no longer active once its write has gone to the memory master. The
+interface specification does not say when a write piece that missed stops
+being active, and the test takes either outcome until it does.
+
+The failing case of ``test_llc_miss_no_slot_for_victim`` is as follows:
+
+- Driven: 72 sets of bank 0 with eight dirty lines each, B held on
+  ``mem0``, then one ReadShared miss into each set in groups of 16.
+- First wrong event: ten misses, the first two accepted at cycle 4525,
+  write no victim and allocate nothing, and the check at cycle 4858 finds
+  only 62 writes waiting for B, so two of the 64 write IDs stayed free.
+- Specification (LLC allocation, and the write IDs under Memory ports): a
+  miss whose victim is dirty allocates unless the writeback buffer has no
+  free slot, and the two IDs that WriteBacks, snoop data and bypass writes
+  never use are kept for dirty victims and LLC maintenance writes.
+- Follow-on checks fail the same way: a read miss into a further dirty set
+  allocates nothing, and a WriteBack into that set is written to memory at
+  cycle 4967, both with two slots free.
+
+Either the design lets victims take the last two slots, or the
+specification says that a victim needs more than one free slot. Which one is
+fixed is for the specification to decide.
