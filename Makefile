@@ -174,7 +174,7 @@ ALT_TESTS ?= test_table test_crossing test_sets test_errors test_reset test_mode
   test_bypass_outstanding_order test_bypass_coherent_order test_bypass_window_change_in_flight \
   test_bypass_memory_error test_random_seed_1 test_arbiter test_spec_narrow_read_lanes \
   test_llc_outcomes test_llc_meetings test_llc_review test_llc_ecc test_llc_buffers test_llc_reset \
-  test_llc_hit_latency test_llc_read_miss_latency test_llc_gaps
+  test_llc_hit_latency test_llc_read_miss_latency
 
 test-alt: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv_alt --jobs $(JOBS) --simulator alt \

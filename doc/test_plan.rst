@@ -91,10 +91,10 @@ Verilator only.
      - A long test, run only by name
    * - ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers``,
        ``test_llc_plan``, ``test_llc_random``, ``test_llc_metrics`` (but for
-       its two latency tests)
-     - The slice's bypass, maintenance, register and plan modules, its random
-       runs and its throughput figures, kept off for run time (Runs of the
-       slice's tests)
+       its two latency tests), ``test_llc_gaps``
+     - The slice's bypass, maintenance, register, plan and gap modules, its
+       random runs and its throughput figures, kept off for run time (Runs of
+       the slice's tests)
 
 These modules hold most of the suite's simulated cycles. The second simulator
 runs a test two to four times slower than Verilator and compiles the design
@@ -4031,8 +4031,8 @@ second simulator, each run on its own build folder beside other jobs on the
 shared machine (load average about 30 on 8 cores). The times below are those
 runs and are also in ``dv/tests/durations.tsv``. Four tests pass on both, and
 ``test_llc_miss_no_slot_for_victim`` fails on both with the same checks and
-cycles, so the module was added to ``ALT_TESTS`` with that test listed as a
-known issue.
+cycles, and it is listed as a known issue. The module stays off ``ALT_TESTS``
+for the run time of ``make ci``, so ``make test-alt`` does not run it.
 
 .. list-table::
    :header-rows: 1
