@@ -33,12 +33,11 @@ class BypassTransfer(NamedTuple):
 
 def _lanes(handle, width, cores):
     """Per-core elements of a packed array port as (value, mask of unknown bits)."""
-    value = handle.value
     try:
-        word = int(value)
+        word = int(handle._handle.get_signal_val_binstr(), 2)
         return {core: ((word >> (core * width)) & ((1 << width) - 1), 0) for core in cores}
     except ValueError:
-        text = str(value)
+        text = str(handle.value)
         size = len(text)
         lanes = {}
         for core in cores:

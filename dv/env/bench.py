@@ -36,6 +36,12 @@ _unknown_seen = set()
 
 
 def _u(handle):
+    # The bit string is read straight from the simulator handle, which skips building a LogicArray for
+    # every sampled port. Unknown bits take the slow path below.
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
+        pass
     value = handle.value
     try:
         return int(value)
