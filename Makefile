@@ -108,6 +108,15 @@ elab: | $(BUILD)
 # TESTS
 test: test-unit test-top
 
+# Every Verilator build compiles the simulator's runtime files again, and a mutant's copy of a unit
+# compiles again every module that it leaves alone. A compiler cache in the build folder serves those
+# from the first build that made them, for the top level, the unit testbenches and the mutants alike.
+CCACHE := $(shell command -v ccache 2>/dev/null)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
+
 # The top level runs its longest tests first, by the times recorded in dv/tests/durations.tsv.
 test-top: | $(BUILD)
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD)/dv --jobs $(JOBS) --coverage
