@@ -156,6 +156,8 @@ unit-mem:
 unit-llc-data:
 	cd dv/unit/llc_data && RWZ_BUILD_DIR=$(UNIT_DIR)/llc_data $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
+# The coverage report reads no data of the decision testbench, so it builds without coverage.
+unit-llc-decide: export RWZ_COVERAGE = 0
 unit-llc-decide:
 	cd dv/unit/llc_decide && RWZ_BUILD_DIR=$(UNIT_DIR)/llc_decide $(PYTHON) -m pytest -q -p no:cacheprovider test_runner.py
 
