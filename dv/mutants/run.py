@@ -214,6 +214,21 @@ def run_one(row, build, timeout, alt_cmd):
     return row, status, time.time() - started, "Verilator" if row["test"].startswith("top:") else ""
 
 
+def in_rounds(rows, durations):
+    """Orders the rows longest first within each catching test, then takes one row of every test in turn.
+
+    Rows of one unit testbench share most of their compiled files through the compiler cache, so the first
+    row of each testbench fills the cache before the next one of it starts.
+    """
+    rows = sorted(rows, key=lambda row: -durations.get(row["id"], float("inf")))
+    rank = {}
+    taken = {}
+    for row in rows:
+        rank[row["id"]] = taken.get(row["test"], 0)
+        taken[row["test"]] = rank[row["id"]] + 1
+    return sorted(rows, key=lambda row: rank[row["id"]])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
@@ -236,7 +251,7 @@ def main():
         raise SystemExit("no mutants selected")
     waived = read_waived()
     durations = read_durations()
-    rows.sort(key=lambda row: -durations.get(row["id"], float("inf")))
+    rows = in_rounds(rows, durations)
 
     slots = JobSlots(options.jobs)
     finished = queue.Queue()
