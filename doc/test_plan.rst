@@ -3094,6 +3094,17 @@ assertion, and fails a run whose output holds an error line. Before that
 change, ``make test-alt`` did not fail on a failed assertion. None of the 64
 logs of its last run before the change held an error line.
 
+Every Verilator build goes through ccache where it is installed (``.ci/run``
+installs it), with its store in ``$(BUILD)/ccache``. A mutant of a unit then
+compiles only the files of the module it changes, and each build after the
+first takes the simulator's runtime files from the store. The runner takes
+the rows one catching test at a time, longest first within each, so that the
+first row of a unit testbench fills the store before the next row of it
+starts. On a loaded machine, ``regs-02`` took 17 CPU seconds after
+``regs-01`` had filled the store, where ``regs-01`` took 60 without it, and
+``llc_data-02`` took 30 after ``llc_data-01``, which filled it in 97. A CI
+machine starts from an empty store, so the saving comes within one run.
+
 Murphi counterexamples
 ----------------------
 
