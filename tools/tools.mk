@@ -79,10 +79,11 @@ EQUIV_BANK_CMD = tools/equiv_bank.sh $(1) $(2) $(3) $(4) $(EQUIV_BUDGET_S) $(SYN
 
 # NETLIST SIMULATION
 # Writes file list $(2) for netlist $(1) with the platform's RVT cell models, timing checks off, and the
-# project's own macro model.
+# project's own macro models, taken from rtl/rwz_sim.f so that a new macro is not missed.
 NETLIST_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST_MACRO_MODELS = $(addprefix $(abspath rtl)/,$(filter models/%,$(shell cat rtl/rwz_sim.f)))
 NETLIST_SIM_LIST = printf '%s\n' -nospecify $(wildcard $(NETLIST_CELL_DIR)/*RVT*.v) \
-  $(NETLIST_CELL_DIR)/empty.v $(abspath rtl/models/fakeregfile_128x64.sv) $(abspath $(1)) > $(2)
+  $(NETLIST_CELL_DIR)/empty.v $(NETLIST_MACRO_MODELS) $(abspath $(1)) > $(2)
 
 # Runs testbench top $(2) from sources $(3) and netlist list $(1), with every register unknown at the
 # start. An $$error fails the run.
