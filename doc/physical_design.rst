@@ -935,7 +935,8 @@ Netlist simulation
 
 ``make netlist-sim`` synthesizes the top of the layout build (256 sets per
 bank, ``syn/rwz_top.sdc``) and runs the netlist in the second simulator with
-the platform's RVT cell models, timing checks off, and our macro model. The
+the platform's RVT cell models, timing checks off, and our models of the
+register file and the two one-port RAM macros. The
 layout build's init walk takes 128 cycles instead of 512
 (``RWZ_INIT_WALK_CYCLES`` tells the testbench), which keeps the run short.
 
@@ -948,6 +949,24 @@ layout build's init walk takes 128 cycles instead of 512
   the core ports, the AXI masters and the bypass slave, PREADY, PSLVERR and the
   interrupt must be known from the second reset cycle to 600 cycles after
   release, which covers the init walk.
+
+On this revision, with the LLC slice, synthesis of the layout build's top
+passed, but neither simulation finished, so this sign-off item is open.
+
+- Synthesis gave 1,102,708 cells (175,712 registers) and 287,738 um2
+  in 25 minutes, on a machine loaded by other runs (load average 20 to 33).
+- The first ``make netlist-test`` stopped in elaboration at the first
+  ``fakeram7_256x256`` instance, because the file list named only the
+  register file model. The list now takes every macro model of
+  ``rtl/rwz_sim.f``.
+- In the second run the simulator elaborated the netlist and started the
+  test, but it held 7.5 GB and got 11.6 minutes of CPU in 42 minutes behind
+  a layout run at normal priority. We stopped it before the test ended, to
+  leave that layout run its memory.
+- ``make netlist-reset`` was not run on this revision, for the same reason,
+  since it elaborates the same netlist.
+
+The table gives the last results, from the revision before the slice.
 
 .. list-table::
    :header-rows: 1
@@ -964,9 +983,9 @@ layout build's init walk takes 128 cycles instead of 512
      - pass, outputs known from cycle 1 to 615
      - 58 s
 
-Both ran on the released RTL, and before that on the RTL of the two earlier
-layout runs and on the RTL before the last timing changes, and passed each
-time. The reset check was also run once, on that
+Before the slice both checks ran on the released RTL, and before that on the
+RTL of the two earlier layout runs and on the RTL before the last timing
+changes, and passed each time. The reset check was also run once, on that
 earlier RTL, on a copy of its testbench that never asserts reset, where it
 failed on every control output from the first cycle, so the netlist does start
 from X.

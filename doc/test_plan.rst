@@ -384,8 +384,9 @@ Invariants
        (k-induction on 6 entries): a closed core's tracker entries are gone
        40 cycles after the close when every unit answers in the next cycle,
        and 64 cycles after it when every unit takes up to two. Requests
-       still in the ingress queue at the close are not in the proof (see
-       Formal).
+       still in the ingress queue at the close and the LLC slice are not in
+       the proof (see Formal). On this revision the 40-cycle bound was proved
+       again, and the run of the 64-cycle bound reached its time limit.
      - make formal, make formal-quiesce
 
 Corner cases
@@ -2369,8 +2370,11 @@ the harness invariants below, which tie the harness's own pipeline model and
 bookkeeping to the tracker and have nothing to compare in the node. Any result
 other than PASS (a failed, undecided or timed-out proof) fails the target. The
 times below are from one ``make formal`` run with ``FORMAL_JOBS=2`` on a
-machine shared with other jobs, which took 2 minutes 7 seconds in all, and one
-``make formal-quiesce`` run, which took 17 minutes 31 seconds. The times of the
+machine shared with other jobs, which took 2 minutes 7 seconds in all. The
+quiesce rows marked ``make formal-quiesce`` are from that target's run on this
+revision, with the LLC slice, under a load average of 20 to 33 with its tasks
+at low priority. It took 69 minutes and failed, because ``trk:quiesce_d2``
+reached its 2,700 s limit (Quiesce bound). The times of the
 LLC rows are from a later ``make formal`` run with ``FORMAL_JOBS=3`` under a
 load average near 20, which passed in 4 minutes 4 seconds in all, as long as
 its longest task (``snp:prove``, 244 s).
@@ -2474,28 +2478,29 @@ its longest task (``snp:prove``, 244 s).
        hold one line.
      - k-induction, depth 3, smtbmc with yices, 6 tracker entries and
        13-bit addresses
-     - 7 s (4 s under ``make formal-quiesce``)
+     - 7 s (22 s under ``make formal-quiesce``)
      - proved
    * - ``p_quiesce`` (``trk:quiesce``, ``make formal-quiesce``)
      - 40 cycles after core 0 closes, no request entry of core 0 is left.
      - k-induction, depth 44, smtbmc with bitwuzla, 6 tracker entries and
        13-bit addresses, with the invariants of ``trk:quiesce_inv`` assumed
-     - 491 s
+     - 1,318 s
      - proved
    * - progress invariants and ``p_bi_one_per_line``
        (``trk:quiesce_inv_d2``, ``make formal-quiesce``)
      - As ``trk:quiesce_inv``, with every unit taking up to two cycles.
      - k-induction, depth 6, smtbmc with yices, 6 tracker entries and
        13-bit addresses
-     - 7 s
+     - 102 s
      - proved
    * - ``p_quiesce`` (``trk:quiesce_d2``, ``make formal-quiesce``)
      - 64 cycles after core 0 closes, no request entry of core 0 is left,
        with every unit taking up to two cycles.
      - k-induction, depth 68, smtbmc with bitwuzla, with the invariants of
        ``trk:quiesce_inv_d2`` assumed
-     - 549 s
-     - proved
+     - 2,704 s
+     - timed out: induction step passed, base case passed to step 54 of
+       68 (proved before the slice in 549 s)
 
 The unbounded tracker proofs run on their own configuration packages, which
 keep the 4 cores and 4 sets of the formal build and cut the tracker:
@@ -2699,6 +2704,9 @@ The proof does not cover the following.
   priority that drains the queue is checked in simulation only, by the
   quiesce checker's ``a_closed_drained`` (1,000 cycles).
 - Units slower than two cycles. No run was made with ``DELAY`` above 2.
+- The LLC slice. The harness ties the tracker's slice inputs to no hit and no
+  pin, and the slice's data unit never answers it, so no entry waits on a
+  fill, an LLC write or a hit read.
 - Sweep BIs, the second lane and more than two general entries. With many
   general entries one case found by reading is outside the bound: a reserved
   BI's snoop start yields to a request's snoop start in the same cycle, so
@@ -2720,11 +2728,23 @@ induction at depth 3 failed on ``p_request_moves``.
      - Time
      - Result
    * - 40
-     - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``)
+     - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``
+       on this revision)
+     - 1,318 s (induction step 10.5 minutes, base case 22 minutes)
+     - proved
+   * - 64, two-cycle answers
+     - k-induction, depth 68, smtbmc with bitwuzla (``make formal-quiesce``
+       on this revision)
+     - stopped at the 2,700 s limit, induction step 29 minutes
+     - not decided: induction step passed, base case passed to step 54
+   * - 40
+     - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``
+       before the slice)
      - 491 s
      - proved
    * - 64, two-cycle answers
-     - k-induction, depth 68, smtbmc with bitwuzla (``make formal-quiesce``)
+     - k-induction, depth 68, smtbmc with bitwuzla (``make formal-quiesce``
+       before the slice)
      - 549 s
      - proved
    * - 64, two-cycle answers
