@@ -950,11 +950,11 @@ layout build's init walk takes 128 cycles instead of 512
   interrupt must be known from the second reset cycle to 600 cycles after
   release, which covers the init walk.
 
-On this revision, with the LLC slice, synthesis of the layout build's top
-passed, but neither simulation finished, so this sign-off item is open.
+On this revision, with the LLC slice, synthesis and the reset check passed,
+but the directed test did not finish, so this sign-off item is open.
 
 - Synthesis gave 1,102,708 cells (175,712 registers) and 287,738 um2
-  in 25 minutes, on a machine loaded by other runs (load average 20 to 33).
+  in 25 minutes, on a machine loaded by other runs (load average 17 to 33).
 - The first ``make netlist-test`` stopped in elaboration at the first
   ``fakeram7_256x256`` instance, because the file list named only the
   register file model. The list now takes every macro model of
@@ -963,10 +963,8 @@ passed, but neither simulation finished, so this sign-off item is open.
   test, but it held 7.5 GB and got 11.6 minutes of CPU in 42 minutes behind
   a layout run at normal priority. We stopped it before the test ended, to
   leave that layout run its memory.
-- ``make netlist-reset`` was not run on this revision, for the same reason,
-  since it elaborates the same netlist.
-
-The table gives the last results, from the revision before the slice.
+- ``make netlist-reset`` passed. Without the cocotb interface the simulator
+  held at most 2.8 GB.
 
 .. list-table::
    :header-rows: 1
@@ -974,18 +972,28 @@ The table gives the last results, from the revision before the slice.
    * - Check
      - Result
      - Time
-   * - ``make netlist-test``: ``test_table_read_shared_owned`` on the layout
-       build's top netlist (729,931 cells, 511 cycles)
+   * - ``make netlist-test`` on this revision (1,102,708 cells)
+     - not finished, stopped
+     - 25 min synthesis, 42 min simulation
+   * - ``make netlist-reset`` on this revision: control outputs known from X,
+       reset 16 cycles, 600 cycles after release
+     - pass, outputs known from cycle 1 to 615
+     - 3 min 24 s
+   * - ``make netlist-test`` before the slice: ``test_table_read_shared_owned``
+       on the layout build's top netlist (729,931 cells, 511 cycles)
      - pass
      - 15 min synthesis, 7 min simulation
-   * - ``make netlist-reset``: control outputs known from X, reset 16 cycles,
-       600 cycles after release
+   * - ``make netlist-reset`` before the slice
      - pass, outputs known from cycle 1 to 615
      - 58 s
 
 Before the slice both checks ran on the released RTL, and before that on the
 RTL of the two earlier layout runs and on the RTL before the last timing
-changes, and passed each time. The reset check was also run once, on that
-earlier RTL, on a copy of its testbench that never asserts reset, where it
-failed on every control output from the first cycle, so the netlist does start
-from X.
+changes, and passed each time.
+
+To show that the netlist does start from X, the reset check was also run on a
+copy of its testbench that never asserts reset. On the earlier RTL it failed
+on every control output from the first cycle. On this revision it failed on
+21 of the 23 control outputs from the first cycle, 19 of them to the last
+(PREADY and PSLVERR stayed known, and the two BREADY outputs became known
+after two cycles).
