@@ -129,8 +129,9 @@ the complete node.
        with one-cycle answers and 64 with two-cycle answers, k-induction)
      - passes (make test, make test-alt for the first test, make model,
        make formal-quiesce before the slice). On this revision the 40-cycle
-       bound passed again, and the 64-cycle run reached its time limit (test
-       plan, Quiesce bound).
+       bound passed again. The 64-cycle run reached its time limit with its
+       induction step passed, and its base case passed in a run of its own
+       (test plan, Quiesce bound).
    * - DR9
      - medium
      - The AR register is loaded from S3 and also by reads issued after

@@ -386,7 +386,8 @@ Invariants
        and 64 cycles after it when every unit takes up to two. Requests
        still in the ingress queue at the close and the LLC slice are not in
        the proof (see Formal). On this revision the 40-cycle bound was proved
-       again, and the run of the 64-cycle bound reached its time limit.
+       again. The run of the 64-cycle bound reached its time limit with its
+       induction step passed, and its base case passed in a run of its own.
      - make formal, make formal-quiesce
 
 Corner cases
@@ -2498,9 +2499,10 @@ its longest task (``snp:prove``, 244 s).
        with every unit taking up to two cycles.
      - k-induction, depth 68, smtbmc with bitwuzla, with the invariants of
        ``trk:quiesce_inv_d2`` assumed
-     - 2,704 s
-     - timed out: induction step passed, base case passed to step 54 of
-       68 (proved before the slice in 549 s)
+     - 2,704 s, then 2,037 s for the base case alone
+     - timed out with the induction step passed. The base case, run again
+       alone as a bounded check to depth 68 with no time limit, passed.
+       Proved before the slice in 549 s.
 
 The unbounded tracker proofs run on their own configuration packages, which
 keep the 4 cores and 4 sets of the formal build and cut the tracker:
@@ -2736,7 +2738,12 @@ induction at depth 3 failed on ``p_request_moves``.
      - k-induction, depth 68, smtbmc with bitwuzla (``make formal-quiesce``
        on this revision)
      - stopped at the 2,700 s limit, induction step 29 minutes
-     - not decided: induction step passed, base case passed to step 54
+     - induction step passed, base case passed to step 54 when stopped
+   * - 64, two-cycle answers
+     - base case of the same task alone, bounded to depth 68 from reset,
+       smtbmc with bitwuzla, no time limit, on this revision
+     - 2,037 s
+     - passed, so with the induction step above the bound is proved
    * - 40
      - k-induction, depth 44, smtbmc with bitwuzla (``make formal-quiesce``
        before the slice)
