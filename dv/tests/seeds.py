@@ -20,6 +20,9 @@ RANDOM_TESTS = (
     "test_bypass_random_mixed", "test_bypass_reset_mid_traffic",
     "test_dr7_reset_mid_traffic",
     "test_sweep_rate_random_traffic", "test_sweep_rate_one_subarray", "test_sweep_rate_odd_subarray",
+    "test_random_llc_fits", "test_random_llc_overflow", "test_random_llc_far",
+    "test_random_llc_small_footprint_writebacks",
+    "test_llc_maint_clean_random_traffic", "test_llc_maint_clean_inv_random_traffic",
 )
 
 FIRST_ERROR = re.compile(r"(AssertionError|Error|error|FAIL)")
