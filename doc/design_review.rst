@@ -371,8 +371,9 @@ gives the result.
        ``test_rcfg_move_target``, and the walker checker's
        ``a_lag_within_limit``
      - the six sweep-rate and loss tests pass (make test, 2,064 to 2,065
-       cycles a sweep). ``test_rcfg_move_target`` and ``make seeds`` were not
-       run again for this table.
+       cycles a sweep). With the slice, ``make seeds`` ran the three
+       sweep-rate tests on seed 54 only (2,064 cycles each, passing).
+       ``test_rcfg_move_target`` was not run again for this table.
 
 Cases of the second review
 --------------------------

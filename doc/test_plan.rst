@@ -1412,7 +1412,11 @@ The list includes the sweep-rate tests ``test_sweep_rate_random_traffic``,
 traffic pool and core models are drawn from the seed. A sweep of them alone
 is ``make seeds SEEDS=10 JOBS=3 SEED_TESTS="test_sweep_rate_random_traffic
 test_sweep_rate_one_subarray test_sweep_rate_odd_subarray"``, and their
-results follow those of the other sweeps below.
+results follow those of the other sweeps below. It also holds the slice's
+random tests: ``test_random_llc_fits``, ``test_random_llc_overflow``,
+``test_random_llc_far``, ``test_random_llc_small_footprint_writebacks``,
+``test_llc_maint_clean_random_traffic`` and
+``test_llc_maint_clean_inv_random_traffic``.
 
 We ran the sweep on this revision with two or three runs side by side. The
 tests ran with their code from before the line pool and domain violation
@@ -1642,6 +1646,60 @@ The even and odd tests draw the same sets but for the parity, and on that
 walker they gave the same figure on every seed. The sweep-loss tests passed
 there on seeds 1 to 10 with ratios of 0.893 to 0.932, because each sweep took
 about 5,100 cycles.
+
+We then ran the sweep with the slice, from seed 54, three runs side by side
+until a set stop time. The machine was loaded by layout and proof runs, and a
+run took two to fourteen times as long as in ``make test``. ``SEED_TESTS``
+named the slice's six random tests ahead of the others, ``SEED_LIMITS`` held
+each of the others to one seed, and ``SEED_OPTIONS`` gave ``--first 54``,
+``--resume`` and a ``--stop-at`` time. The sweep was restarted once with that
+test order, and ``--resume`` kept the seven runs that had finished. A last
+short sweep filled in the slice's tests on seed 58. The six longest tests were left out,
+because one seed of each would have taken most of the time:
+``test_rcfg_random_move``, ``test_rcfg_random_move_strict``,
+``test_rcfg_random_maint``, ``test_rcfg_reset_mid_move``,
+``test_bypass_random_mixed`` and ``test_bypass_reset_mid_traffic``. They have
+not been swept with the slice. The sweep made 45 runs, and every run passed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 12 12 24
+
+   * - Test
+     - Seeds
+     - Passed
+     - Failing seeds
+   * - ``test_random_llc_fits``, ``test_random_llc_overflow``,
+       ``test_random_llc_far``,
+       ``test_random_llc_small_footprint_writebacks``,
+       ``test_llc_maint_clean_random_traffic``,
+       ``test_llc_maint_clean_inv_random_traffic``
+     - 54 to 58
+     - 5 each
+     - none
+   * - ``test_random_seed_1``, ``test_random_seed_2``,
+       ``test_random_seed_3``, ``test_random_hot_set``,
+       ``test_random_private``, ``test_random_long_stalls``,
+       ``test_rcfg_random_window``, ``test_rcfg_reset_mid_window``,
+       ``test_rcfg_reset_mid_maint``,
+       ``test_move_writeback_crossing_sweep_bi``, ``test_dr10_move_drain``,
+       ``test_dr7_reset_mid_traffic``, ``test_sweep_rate_random_traffic``,
+       ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``
+     - 54
+     - 1 each
+     - none
+
+The slice's tests logged these figures over seeds 54 to 58:
+
+- The hit share of the second half was 0.884 to 0.897 in
+  ``test_random_llc_fits`` (at least 0.5 required), 0.849 to 0.858 in
+  ``test_random_llc_overflow``, 0.454 to 0.462 in ``test_random_llc_far``
+  and 0.693 to 0.714 in ``test_random_llc_small_footprint_writebacks``.
+- The LLC clean checked 39 to 54 of its 256 range lines at CMD_DONE, and the
+  clean-invalidate 40 to 51 (at least 16 required). Data reached each of the
+  other range lines from the command write on, so either value was allowed.
+- The three sweep-rate tests took 2,064 cycles each on seed 54, against 2,112
+  allowed.
 
 Target measurements
 -------------------
