@@ -1649,17 +1649,18 @@ about 5,100 cycles.
 
 We then ran the sweep with the slice, from seed 54, three runs side by side
 until a set stop time. The machine was loaded by layout and proof runs, and a
-run took two to fourteen times as long as in ``make test``. ``SEED_TESTS``
+run took up to fourteen times as long as in ``make test``. ``SEED_TESTS``
 named the slice's six random tests ahead of the others, ``SEED_LIMITS`` held
 each of the others to one seed, and ``SEED_OPTIONS`` gave ``--first 54``,
 ``--resume`` and a ``--stop-at`` time. The sweep was restarted once with that
-test order, and ``--resume`` kept the seven runs that had finished. A last
-short sweep filled in the slice's tests on seed 58. The six longest tests were left out,
-because one seed of each would have taken most of the time:
-``test_rcfg_random_move``, ``test_rcfg_random_move_strict``,
-``test_rcfg_random_maint``, ``test_rcfg_reset_mid_move``,
-``test_bypass_random_mixed`` and ``test_bypass_reset_mid_traffic``. They have
-not been swept with the slice. The sweep made 45 runs, and every run passed:
+test order, and ``--resume`` kept the seven runs that had finished. Two
+short sweeps with ``--resume`` then filled in the slice's tests on seeds 58
+and 59 and ran ``test_bypass_random_mixed`` and ``test_rcfg_reset_mid_move``
+on seed 54. Four long tests were left out, because one seed of each would
+have taken most of the time: ``test_rcfg_random_move``,
+``test_rcfg_random_move_strict``, ``test_rcfg_random_maint`` and
+``test_bypass_reset_mid_traffic``. They have not been swept with the slice.
+The sweep made 53 runs, and every run passed:
 
 .. list-table::
    :header-rows: 1
@@ -1674,8 +1675,8 @@ not been swept with the slice. The sweep made 45 runs, and every run passed:
        ``test_random_llc_small_footprint_writebacks``,
        ``test_llc_maint_clean_random_traffic``,
        ``test_llc_maint_clean_inv_random_traffic``
-     - 54 to 58
-     - 5 each
+     - 54 to 59
+     - 6 each
      - none
    * - ``test_random_seed_1``, ``test_random_seed_2``,
        ``test_random_seed_3``, ``test_random_hot_set``,
@@ -1684,12 +1685,13 @@ not been swept with the slice. The sweep made 45 runs, and every run passed:
        ``test_rcfg_reset_mid_maint``,
        ``test_move_writeback_crossing_sweep_bi``, ``test_dr10_move_drain``,
        ``test_dr7_reset_mid_traffic``, ``test_sweep_rate_random_traffic``,
-       ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``
+       ``test_sweep_rate_one_subarray``, ``test_sweep_rate_odd_subarray``,
+       ``test_bypass_random_mixed``, ``test_rcfg_reset_mid_move``
      - 54
      - 1 each
      - none
 
-The slice's tests logged these figures over seeds 54 to 58:
+The slice's tests logged these figures over seeds 54 to 59:
 
 - The hit share of the second half was 0.884 to 0.897 in
   ``test_random_llc_fits`` (at least 0.5 required), 0.849 to 0.858 in
