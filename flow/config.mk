@@ -37,6 +37,11 @@ export PLACE_DENSITY = 0.60
 # delay, so they time data pins only. The reset is timed again from clock tree synthesis on, after the
 # placer's repair has buffered it.
 export PRE_FLOORPLAN_TCL = $(FLOW_CONFIG_DIR)/reset_untimed.tcl
+# The LLC data macros are placed in columns with their pin edges toward the cells, each with a blockage
+# in front of its pins (flow/macro_columns.tcl), and the macro placer places the other macros around
+# them. Left to the macro placer, every data macro had its pin edge within 2.3 to 15.4 um of another
+# macro.
+export MACRO_PLACEMENT_TCL = $(FLOW_CONFIG_DIR)/macro_columns.tcl
 # The register file and RAM macros have their M4 pins on one side edge, and their M4 rails end 48 nm
 # inside it. Where an M5 or M3 track falls just inside that edge, the router finds no clean access to the
 # pins and leaves hundreds of violations there. After macro placement each macro is moved along x by less than
