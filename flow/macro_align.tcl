@@ -1,6 +1,14 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
+# DATA MACRO CHANNELS
+if {[info exists ::data_macro_channels]} {
+  foreach blockage $::data_macro_channels {
+    odb::dbBlockage_destroy $blockage
+  }
+  set ::data_macro_channels {}
+}
+
 # TRACK PATTERNS
 proc track_pattern {block layer} {
   set grid [$block findTrackGrid [[ord::get_db_tech] findLayer $layer]]

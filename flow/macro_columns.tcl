@@ -3,8 +3,9 @@
 # Each lane's data sub-array has two columns of four fakeram7_256x256, rows from the bottom up. Lane 0
 # takes the left edge of the core and the left half of a back-to-back pair at the centre, and lane 1 the
 # right half of that pair and the right edge, so the two columns of a lane face each other across the
-# cells between them. A hard placement blockage 15 um wide in front of each column's pin edge
-# keeps other macros and cells out of the space where the 523 pins of each macro leave it.
+# cells between them. While the macro placer runs, a hard placement blockage 15 um wide in front of
+# each column's pin edge keeps other macros out of the space where the 523 pins of each macro leave it.
+# Taps and end caps go there after it, so flow/macro_align.tcl removes the blockages.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -20,6 +21,7 @@ set core_cx [expr {([$core xMin] + [$core xMax]) / (2.0 * $dbu)}]
 set core_cy [expr {([$core yMin] + [$core yMax]) / (2.0 * $dbu)}]
 
 # DATA MACROS BY LANE, ROW AND COLUMN
+set ::data_macro_channels {}
 set data_macros [dict create]
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] getName] ne "fakeram7_256x256"} {
@@ -61,7 +63,7 @@ proc place_column {lane col x orient} {
   } else {
     set channel [list [expr {$x - $channel_width}] $bottom $x $top]
   }
-  odb::dbBlockage_create $block {*}[lmap value $channel {expr {round($value * $dbu)}}]
+  lappend ::data_macro_channels [odb::dbBlockage_create $block {*}[lmap value $channel {expr {round($value * $dbu)}}]]
   return $width
 }
 
