@@ -65,9 +65,15 @@ BANK_SYNTH_CMD = $(SYNTH_BIN) tools/synth.tcl -top rwz_bank -filelist rtl/rwz_la
 # The router stops once its count of violations no longer falls, which can leave a few scattered ones.
 # The flow's hook after detailed routing sources route_mend.tcl, which mends what it can with the
 # router's own command, before it checks the whole design.
+# The macro placer tries more arrangements at a higher effort. At the default effort it tried one for
+# bank 1, which left about 5,970 wires too many between macros by its own count and 14,867 tracks of
+# overflow after global routing; at effort 3 it chose the best of five. Its other arguments are those
+# that the flow passes from config.mk (halo and placement density).
 PNR_EXE = $(shell command -v $(PNR_BIN))
+PNR_MACRO_EFFORTS ?= 1 3
 PNR_FLOW_VARS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 60' \
-  ROUTE_MEND_TCL=$(abspath tools/route_mend.tcl)
+  ROUTE_MEND_TCL=$(abspath tools/route_mend.tcl) \
+  RTLMP_ARGS='-halo_width 2 -halo_height 2 -target_util 0.6 -effort $(word $(if $(filter 0,$(1)),1,2),$(PNR_MACRO_EFFORTS))'
 
 # EQUIVALENCE OF A ROUTED BANK
 # Proves netlist $(2) of bank $(4) equal to its RTL in work folder $(1), with the stages of the bank's
