@@ -129,9 +129,9 @@ type
     start_pending : boolean;    -- BI waiting for the ACTIVE request of its line
     targets : cvec_t;           -- BI targets until its snoops start
     expect : cvec_t;            -- snoop responses still to come
-    owner_snooped : boolean;
+    owner_snooped : boolean;    -- the owner's answer or its release is still to come
     owner : core_t;
-    relseen : cvec_t;
+    relseen : cvec_t;           -- kept only for the owner while its answer is to come
     wait_rel : boolean;         -- owner said release pending before its release op
     rsp : rsp_op_t;
     have_data : boolean;
@@ -565,6 +565,21 @@ begin
   end;
 end;
 
+-- Nothing reads the owner or its release-seen bit once the owner has answered,
+-- so both are cleared to keep such states from multiplying.
+procedure owner_settled(l : line_t; k : key_t);
+begin
+  trk[l][k].owner_snooped := false;
+  undefine trk[l][k].owner;
+  for c : core_t do trk[l][k].relseen[c] := false; end;
+end;
+
+function owner_awaited(l : line_t; k : key_t; c : core_t) : boolean;
+begin
+  return trk[l][k].owner_snooped & trk[l][k].owner = c &
+    (trk[l][k].expect[c] | trk[l][k].start_pending);
+end;
+
 procedure clear_entry_flags(l : line_t; k : key_t);
 begin
   for c : core_t do
@@ -572,6 +587,7 @@ begin
     trk[l][k].relseen[c] := false;
   end;
   trk[l][k].wait_rel := false;
+  trk[l][k].owner_snooped := false;
   trk[l][k].start_pending := false;
   trk[l][k].llc_pin := false;
   trk[l][k].llc_keep := false;
@@ -652,6 +668,7 @@ begin
 
   clear_entry_flags(l, c);
   trk[l][c].state := ACTIVE;
+  undefine trk[l][c].op;
   trk[l][c].owner_snooped := false;
   trk[l][c].have_data := false;
   trk[l][c].rsp_sent := false;
@@ -770,8 +787,11 @@ end;
 -- CORE RULES
 ruleset c : core_t; l : line_t do
 
+  -- Only core 0 uses the side line unless it is shared, so a ReadShared of it
+  -- always misses and is served exactly as a ReadUnique. It is left out there.
   rule "core read shared"
-    l1[c][l] = L1_I & core_may_request(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES
+    l1[c][l] = L1_I & core_may_request(c, l) & !move_closed(c) & req_ch[c].count < NUM_LINES &
+    (l != SIDE_LINE | SIDE_LINE_SHARED)
   ==>
   var m : req_msg_t;
   begin
@@ -804,7 +824,7 @@ ruleset c : core_t; l : line_t do
   end;
 
   rule "core store"
-    l1[c][l] = L1_E
+    l1[c][l] = L1_E & (l != SIDE_LINE | SIDE_LINE_SHARED)
   ==>
   begin
     assert l1_fresh[c][l] "store to a stale copy";
@@ -980,10 +1000,12 @@ ruleset c : core_t; allocate : boolean do
     -- notify the ACTIVE entries of the line
     for k : key_t do
       if trk[m.line][k].state = ACTIVE then
-        trk[m.line][k].relseen[c] := true;
         if trk[m.line][k].wait_rel & trk[m.line][k].owner = c then
           trk[m.line][k].wait_rel := false;
+          owner_settled(m.line, k);
           owner_done_without_data(m.line, k);
+        elsif owner_awaited(m.line, k, c) then
+          trk[m.line][k].relseen[c] := true;
         end;
       end;
     end;
@@ -1020,10 +1042,12 @@ ruleset c : core_t; allocate : boolean do
         trk[l][k].have_data := true;
         trk[l][k].fresh := m.fresh;
       end;
+      owner_settled(l, k);
     elsif trk[l][k].owner_snooped & trk[l][k].owner = c then
       if m.kind = RELEASE_PENDING & !trk[l][k].relseen[c] then
         trk[l][k].wait_rel := true;
       else
+        owner_settled(l, k);
         owner_done_without_data(l, k);
       end;
     end;
@@ -1067,6 +1091,9 @@ ruleset l : line_t; c : core_t do
     if trk[l][c].rsp != COMP_E then m.fresh := trk[l][c].fresh; end;
     push_rsp(c, m);
     trk[l][c].rsp_sent := true;
+    undefine trk[l][c].rsp;
+    undefine trk[l][c].have_data;
+    undefine trk[l][c].fresh;
   end;
 
 end;

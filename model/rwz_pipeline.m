@@ -8,6 +8,7 @@ const
   BI_KEPT_WHILE_REPLAYING : true;  -- a waiter keeps its claim while its replay is in flight
   BI_CLAIM_PASSES : true;       -- a waiter that proceeds without a BI entry makes the next one ready
   SWEEP_PASSES : 0;             -- second-lane sweep passes in a run, each a clean-invalidate of one core
+  OWN_OPS_OVERLAP : false;      -- a core may have a request and a release outstanding together
 
 type
   core_t : scalarset(NUM_CORES);
@@ -72,7 +73,7 @@ type
 
   entry_t : record
     state : entry_state_t;
-    rank : rank_t;              -- age among request entries, 0 oldest
+    rank : rank_t;              -- age among pending request entries, 0 oldest
     op : req_op_t;
     ready : boolean;            -- PARKED and queued for replay
     wants_bi : boolean;         -- parked for a BI entry and not yet served
@@ -121,13 +122,13 @@ begin
   return n;
 end;
 
-function live_request_entries() : 0..GENERAL_ENTRIES;
+function pending_request_entries() : 0..GENERAL_ENTRIES;
 var n : 0..NUM_LINES*NUM_CORES;
 begin
   n := 0;
   for l : line_t do
     for c : core_t do
-      if rq[l][c].state != FREE then n := n + 1; end;
+      if rq[l][c].state = WAITING | rq[l][c].state = PARKED then n := n + 1; end;
     end;
   end;
   return n;
@@ -250,23 +251,30 @@ begin
   end;
 end;
 
-procedure free_request(l : line_t; c : core_t);
+-- Only the order of WAITING and PARKED entries is ever compared, so an entry
+-- drops its rank when it turns ACTIVE and the younger ones close the gap.
+procedure drop_rank(l : line_t; c : core_t);
 var r : rank_t;
+begin
+  r := rq[l][c].rank;
+  undefine rq[l][c].rank;
+  for m : line_t do
+    for j : core_t do
+      if !(m = l & j = c) & (rq[m][j].state = WAITING | rq[m][j].state = PARKED) then
+        if rq[m][j].rank > r then rq[m][j].rank := rq[m][j].rank - 1; end;
+      end;
+    end;
+  end;
+end;
+
+procedure free_request(l : line_t; c : core_t);
 begin
   for t : core_t do
     if rq[l][c].targets[t] then holds[t][l] := false; end;
   end;
   holds[c][l] := true;
-  r := rq[l][c].rank;
   undefine rq[l][c];
   rq[l][c].state := FREE;
-  for m : line_t do
-    for j : core_t do
-      if rq[m][j].state != FREE then
-        if rq[m][j].rank > r then rq[m][j].rank := rq[m][j].rank - 1; end;
-      end;
-    end;
-  end;
   note_free(l, false);
   wake_oldest(l);
 end;
@@ -571,12 +579,14 @@ end;
 
 function may_request(c : core_t; l : line_t) : boolean;
 begin
-  return !holds[c][l] & !rel_pend[c][l] & (forall m : line_t do rq[m][c].state = FREE end);
+  return !holds[c][l] & !rel_pend[c][l] & (forall m : line_t do rq[m][c].state = FREE end) &
+    (OWN_OPS_OVERLAP | forall m : line_t do !rel_pend[c][m] end);
 end;
 
 function may_release(c : core_t; l : line_t) : boolean;
 begin
-  return holds[c][l] & (forall m : line_t do !rel_pend[c][m] end);
+  return holds[c][l] & (forall m : line_t do !rel_pend[c][m] end) &
+    (OWN_OPS_OVERLAP | forall m : line_t do rq[m][c].state = FREE end);
 end;
 
 procedure cycle(src : 0..3; pick : core_t; pl : line_t; pop : req_op_t);
@@ -625,7 +635,7 @@ begin
     a.note := false;
   elsif src = 2 then
     assert rq[pl][pick].state = FREE "second request of a core for a line";
-    rq[pl][pick].rank := live_request_entries();
+    rq[pl][pick].rank := pending_request_entries();
     rq[pl][pick].state := WAITING;
     rq[pl][pick].op := pop;
     rq[pl][pick].ready := false;
@@ -655,8 +665,10 @@ begin
         rq[l][s4.core].ready := s4.note;
         if s4.park_bi then rq[l][s4.core].wants_bi := true; end;
       else
+        drop_rank(l, s4.core);
         rq[l][s4.core].state := ACTIVE;
         rq[l][s4.core].ready := false;
+        undefine rq[l][s4.core].op;
         if rq[l][s4.core].wants_bi & !s4.bi_valid & BI_CLAIM_PASSES then
           rq[l][s4.core].wants_bi := false;
           wake_bi_waiter();
