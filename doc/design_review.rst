@@ -685,47 +685,47 @@ directed test in the test plan.
        deadlock, with unexpected messages as errors. Both orders of RelComp
        against a snoop. MOVE, no window.
      - DR3, DR4
-     - no error in 1,795,425 states (make model)
+     - no error in 519,768 states (make model)
    * - ``window``
      - Message model with a WINDOW that moves the window, before or after
        the MOVE, and bypass reads and writes into the new range
      - WINDOW holds and sweep. The copy of one window of eight (DR14) is
        left to the directed test, since the model has one window.
-     - no error in 782,207 states (make model)
+     - no error in 424,725 states (make model)
    * - ``window_queued``
      - The same WINDOW with core requests into the new range queued or
        admitted when it starts
      - DR6
-     - no error in 664,241 states (make model)
+     - no error in 262,045 states (make model)
    * - ``window_open``
      - A window opened where none was active, with traffic BIs in the range
        while the holds are on
      - WINDOW holds against traffic BIs
-     - no error in 1,104,403 states (make model)
+     - no error in 359,174 states (make model)
    * - ``llc_hit``
      - Message model with the slice holding both lines, so every lookup
        hits, and traffic BIs of held lines
      - The WriteBack crossing a snoop and a BI on a held, pinned way
-     - no error in 1,655,023 states (make model)
+     - no error in 362,849 states (make model)
    * - ``llc_miss``
      - Message model with two filter ways and one slice way, allocation
        optional, and the MOVE's sweep BIs
      - DR21, and the crossing on a line that the slice does not hold
-     - no error in 741,117 states (make model)
+     - no error in 208,134 states (make model)
    * - ``pipeline``
      - Pipeline model, two ways. Stages A to S4 cycle by cycle, tracker
        states, CAM, forwarding and replay, with only the stalls and bypasses
        of the architecture.
      - DR1, DR2
-     - no error in 3,880,430 states (make model)
+     - no error in 324,169 states (make model)
    * - ``pipeline_one_way``
      - Pipeline model, one way, so lookups park for BI entries
      - DR8, DR13
-     - no error in 293,776 states (make model)
+     - no error in 274,836 states (make model)
    * - ``pipeline_sweep``
      - Pipeline model, one way, with one sweep pass at any cycle
      - DR1 (sweep against traffic on one set)
-     - no error in 2,533,141 states (make model)
+     - no error in 440,338 states (make model)
 
 The message model found that a request queued into the new range is served
 after the window goes live. The specification now says so. No run exercises

@@ -109,7 +109,8 @@ Sizes and results
 
 Two cores and two lines share one filter set, which has one way except in
 ``llc_miss``. Line 1 is used by core 0 only, to force BIs of line 0 and to
-give core 0 traffic in another line during a move. The tracker has four
+give core 0 traffic in another line during a move. Core 0 keeps line 1 clean
+there: it reads it with ReadUnique and never stores to it. The tracker has four
 general entries, one traffic BI entry and one sweep BI entry per line, and
 one entry key for the bypass piece. Each channel holds two messages, which no
 legal run exceeds.
@@ -144,29 +145,27 @@ run's sed expressions in ``model/Makefile.inc``:
 
 A hand run with one filter way and one slice way, no MOVE and optional
 allocation reaches the lookup whose filter victim is the slice's only other
-line. It found no error in 2,174,628 states (656 s with three threads on the
-loaded machine). ``make model`` does not repeat it, because it is larger than
-``messages``.
+line. It found no error in 2,174,628 states, with the model as it was before
+line 1 was kept clean. ``make model`` does not repeat it, because it is larger
+than ``messages``.
 
-=================  ==========  ==============
+=================  ==========  ============
 run                states      checker time
-=================  ==========  ==============
-``messages``       1,795,425   495 s
-``window``         782,207     230 s
-``window_queued``  664,241     148 s
-``window_open``    1,104,403   325 s
-``llc_hit``        1,655,023   396 s
-``llc_miss``       741,117     196 s
-=================  ==========  ==============
+=================  ==========  ============
+``messages``          519,768         128 s
+``window``            424,725         160 s
+``window_queued``     262,045         111 s
+``window_open``       359,174         103 s
+``llc_hit``           362,849          66 s
+``llc_miss``          208,134          92 s
+=================  ==========  ============
 
-The table is the ``make model`` run of this revision. It ran two checkers at
-a time with two threads each, on the 8-core development machine while other
-jobs kept its load average near 25, so the times are several times those of
-an idle machine, and three of the six exceed the five-minute limit that
-``MODEL_TIMEOUT`` sets. That run raised ``MODEL_TIMEOUT`` to one hour. On the
-idle machine with eight threads the four runs before the slice took 32 s to
-173 s. The two slice runs are smaller than ``messages``, so we expect them to
-stay within the limit there, but that was not measured.
+The table is the ``make model`` run of this revision, two runs at a time,
+each checker with two threads at low priority on the 8-core development
+machine while other jobs kept its load average between 12 and 14. Every run
+ended without error inside the five-minute limit that ``MODEL_TIMEOUT`` sets.
+The time includes the liveness proof after the search, which runs on one
+thread.
 
 What it leaves out
 ------------------
@@ -193,6 +192,10 @@ What it leaves out
   the filter.
 * Silent E to M is the only store, and repeated stores to an M line change
   nothing in the model.
+* Dirty data of line 1 in every run but ``window``, where both cores use it.
+  Core 0 never stores to it, so its WriteBacks, dirty snoop data and dirty
+  victims are checked on line 0 only. With those stores ``messages`` took
+  708,605 states and 289 s on the loaded machine, too close to the limit.
 * The other seven windows and overlapping windows. The model has one window,
   so the copy of only the named window (DR14) is left to directed tests.
 * MAINT, and a second WINDOW.
@@ -235,6 +238,14 @@ Decisions made for the model
 
 * A sharer that is invalidated answers "no copy". A core in E may answer
   SnpInvalid with or without data, and both are explored.
+* Core 0 reads line 1 with ReadUnique only, unless both cores use it. A
+  ReadShared of a line that no other core uses always misses and is served
+  exactly as a ReadUnique, so the run loses nothing.
+* Fields that no later step reads are cleared, so that states differing only
+  in them are checked once. The owner and its release-seen bit go once the
+  owner has answered, and the release-seen bit is kept only for an owner whose
+  answer is still to come. A request's type goes at its lookup, and its data
+  and response type once the response is sent.
 * A request's memory read takes the data at lookup, and a read after the
   owner answers takes it when the answer (or the release it waited for) is
   handled. A WriteBack reaches memory when its release op runs.
@@ -327,7 +338,8 @@ Model checks
 ------------
 
 To confirm that the checks can fail, each of these changes was run once and
-was caught:
+was caught. The three below were run again on ``messages`` as it is now cut,
+with the same results.
 
 ==========================================================  ==============================
 change                                                      result
@@ -387,10 +399,14 @@ fails on a sweep BI left by the MOVE, which the model keys once per line.
 Hand runs of ``window_queued`` and ``window_open`` with one and two general
 entries, in which the sweep BI, the bypass piece and requests compete for
 entries, found no error (165,757 and 497,390 states, and 465,372 and 962,227).
+The window changes and these hand runs were made on the model before line 1
+was kept clean, and were not repeated.
 
 The slice's rules were checked the same way, each change on one run. "Stale
 store" is the check that memory and the slice hold the latest value when no
-dirty copy exists.
+dirty copy exists. The crossing WriteBack and the dirty victim rows were run
+again on ``llc_miss`` as it is now cut. The others are from the model before
+line 1 was kept clean and were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -406,7 +422,7 @@ dirty copy exists.
    * - a crossing WriteBack that misses allocates although the request is
        ACTIVE
      - ``llc_miss``
-     - DataE carries stale data
+     - DataS carries stale data
    * - a request that snoops an owner and hits does not pin the way
      - ``llc_miss``
      - read of a way that no longer holds its line

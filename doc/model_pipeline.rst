@@ -69,18 +69,19 @@ cores, so that run allows one pass (``SWEEP_PASSES``) and the other two allow
 none. Cores and lines are scalarsets, so states that differ only by a renaming
 of cores or lines are checked once.
 
-=======================  ======  =====  ==========  ======  ============  ================
-run                      ways    lines  entries     passes  states        time (8 threads)
-=======================  ======  =====  ==========  ======  ============  ================
-``pipeline``             2       3      2 + 1 BI    0       3,880,430     36 s to 212 s
-``pipeline_one_way``     1       4      2 + 1 BI    0       293,776       4 s to 12 s
-``pipeline_sweep``       1       3      2 + 1 BI    1       2,533,141     41 s to 57 s
-=======================  ======  =====  ==========  ======  ============  ================
+=======================  ======  =====  ==========  ======  =======  ==========  ============
+run                      ways    lines  entries     passes  overlap  states      checker time
+=======================  ======  =====  ==========  ======  =======  ==========  ============
+``pipeline``             2       3      2 + 1 BI    0       no       324,169     50 s
+``pipeline_one_way``     1       4      2 + 1 BI    0       yes      274,836     56 s
+``pipeline_sweep``       1       3      2 + 1 BI    1       no       440,338     52 s
+=======================  ======  =====  ==========  ======  =======  ==========  ============
 
-The longer times were measured on a loaded machine. This revision's
-``make model`` ran two checkers at a time with two threads each while other
-jobs kept the machine's load average near 25, and took 655 s, 72 s and 465 s
-for the three runs, with the same state counts.
+The overlap column says whether a core may have a request and a release
+outstanding together. The states and times are those of the same
+``make model`` run as the message model's, two runs at a time with two threads
+each at low priority, while the load average stayed between 12 and 14. Every
+run ended without error inside the five-minute limit.
 
 What it leaves out
 ------------------
@@ -95,7 +96,12 @@ What it leaves out
   ReadUnique give every filter outcome that the pipeline has to forward.
 * Ingress queues. A core offers a release or a request to stage A in the cycle
   it decides to, and each core has at most one request and one release
-  outstanding.
+  outstanding. In ``pipeline`` and ``pipeline_sweep`` it has only one of the
+  two (``OWN_OPS_OVERLAP`` clear), so a core's own release never crosses its
+  own request there. Releases and requests of different cores still overlap
+  in every order, and ``pipeline_one_way`` keeps the overlap within one core.
+  With both allowed, the two-way run was stopped after 463 s on the loaded
+  machine, at 2.4 million states with the search still going.
 * Fewest-sharers replacement, which means nothing with one way per pLRU half.
 * The order of two BIs of one line. Snoops are abstract, so a victim BI and a
   sweep BI of one line may both be ACTIVE and complete in either order. In the
@@ -113,6 +119,9 @@ Decisions made for the model
 * An op parks for a BI entry only after its hazard check passes, and records a
   claim (``wants_bi``) that lasts until its lookup proceeds.
 * Replay picks the oldest ready entry.
+* Only the order of WAITING and PARKED entries is ever compared, so an entry
+  gives up its rank when its lookup proceeds and the younger entries close
+  the gap. Its request type is dropped at the same point.
 * A sweep pass checks for a free general entry in S3, after the S4 update and
   stage A of the same cycle. The entry it was promised is held, and no credit
   is given for it, until the sweep BI is born in S4. The run without this
@@ -176,17 +185,21 @@ the oldest remaining waiter is made ready.
 Model checks
 ------------
 
-To confirm that the checks can fail, each of these changes was run once, on
-the two-way set unless the row names the sweep run, and was caught:
+To confirm that the checks can fail, each of these changes was run on the
+two-way set unless the row names the sweep run, and was caught. Every row but
+one was run again on the runs as they are now cut. The row marked "before the
+cut" was not repeated, and its result is from the model with a core's request
+and release overlapping.
 
 ===================================================  ======================================
 change                                               result
 ===================================================  ======================================
-S2 does not apply the write of the cycle before      S3 sees stale presence or owned
+S2 does not apply the write of the cycle before      S3 lost a tracked line
 S2 does not apply the write in S4                    S3 lost a tracked line
-S3 does not merge the S4 register                    S3 sees stale presence or owned
+S3 does not merge the S4 register                    S3 lost a tracked line
 a parked op ignores its wake note (no DR2)           a parked entry has no wake-up coming
 S3 reads the tracker before the S4 update            a BI is promised with no free entry
+                                                     (before the cut)
 the hazard check ignores sweep BIs (sweep run)       requester bit already set
 a promised sweep BI entry is given as a credit       general entries overrun (sweep run)
 ===================================================  ======================================

@@ -3069,9 +3069,10 @@ logs of its last run before the change held an error line.
 Murphi counterexamples
 ----------------------
 
-``make model`` ran the message model (1,795,425 states) and the pipeline model
-(3,880,430 states with two ways, 293,776 with one way) with no error, once the
-rules below were fixed. Each counterexample became a directed test.
+``make model`` ran the message model (519,768 states in the
+``messages`` run) and the pipeline model (324,169 states with two ways,
+274,836 with one way) with no error, once the rules below were
+fixed. Each counterexample became a directed test.
 
 .. list-table::
    :header-rows: 1
