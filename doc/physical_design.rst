@@ -66,7 +66,19 @@ Flow set-up
   which gives a die of 508 um by 508 um. The data macros are about half of the
   bank's area, and at 50% the cells keep roughly the density of the banks
   before the slice in the space that the macros and halos leave.
-- The flow's macro placer places every macro.
+- ``flow/macro_columns.tcl`` (``MACRO_PLACEMENT_TCL``) places the 16 LLC data
+  macros before the macro placer runs. Each lane's sub-array takes two
+  columns of four, lane 0 at the left edge of the core and the left half of a
+  back-to-back pair at its centre, lane 1 at the right half of that pair and
+  the right edge, so the two columns of a lane face each other across the
+  lane's cells with their pin edges. A hard placement blockage 15 um wide in
+  front of each column's pin edge keeps the macro placer from putting another
+  macro there. ``flow/macro_align.tcl`` removes the blockages after macro
+  placement, because taps and end caps go there.
+- The flow's macro placer places the other 74 macros around the data
+  columns. It tries more arrangements at a higher effort, which the layout
+  settings in ``tools/`` give per bank (1 for bank 0, 3 for bank 1, see Run
+  with the LLC slice).
 - One clock of 2.78 ns, with 50 ps of uncertainty for setup and 20 ps for
   hold. Every input and output port has a maximum delay of 30% of the period
   and a minimum delay of its own group (see Port constraints), counted from
