@@ -315,23 +315,129 @@ We then took three steps:
 Results
 -------
 
-The banks with their LLC slice have not yet been through the whole of
-``make pnr``. The first run below, on this revision, had reached global
-routing when these notes were written, so it gives no routed figure, no report
-check and no equivalence proof. Without the slice, both banks routed with no DRC violation,
-met setup and hold at WC and BC, and were proved equal to their RTL. That run
-was made with the port delays and hold uncertainty of ``syn/rwz_bank.sdc`` and
-no hold repair margin. The release run was made on the released RTL with the
-earlier constraints. The two runs after it were made on the RTL before the
-last read-through and the tracker's free-pick change, and show what the hold
-margin changed.
+With their LLC slices, both banks routed with no DRC violation and no unrouted
+net, and met setup and hold at WC and at BC. The equivalence checker gave no
+answer within its budget on either bank, so the routed netlists are not proved
+equal to their RTL on this revision. An earlier attempt with the slice, on
+the RTL before the pipeline's timing changes, was stopped in global routing.
+Without the slice, both banks routed cleanly, met both corners and were proved
+equal to their RTL. That run was made with the port delays and hold
+uncertainty of ``syn/rwz_bank.sdc`` and no hold repair margin. The release run
+was made on the released RTL with the earlier constraints. The two runs after
+it were made on the RTL before the last read-through and the tracker's
+free-pick change, and show what the hold margin changed.
 
 Run with the LLC slice
 ~~~~~~~~~~~~~~~~~~~~~~
 
+``make pnr`` ran on this revision with the data macro columns of
+``flow/macro_columns.tcl``. Bank 0 ran in ``make -j2 pnr PNR_CORES=4
+SYNTH_THREADS=4``, and bank 1 again in ``make pnr-bank1`` with the same
+settings after the macro placer's effort for it was raised (below). Both ran
+at normal priority beside other builds and tests at nice 15, at a load
+average of 15 to 30 on the 8 cores. Each bank took 35 to 40 minutes from
+synthesis to the final report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis, macros included
+     - 444,654, 64,503, 126,817.4 um2
+     - 445,840, 64,505, 127,053.1 um2
+   * - Layout estimate of synthesis
+     - met, +6 ps
+     - met, +8 ps
+   * - Worst setup slack before repair by unit, ideal clocks: pipeline,
+       LLC data unit, memory master, tracker, snoop engine
+     - -625.4, +42.2, -142.2, +204.3, +216.0 ps
+     - -625.1, -95.0, -92.5, -27.3, +258.6 ps
+   * - Macro placer: arrangements tried, wires too many between macros by
+       its own count
+     - 4, 39
+     - 5, 855
+   * - Closest other macro in front of a data macro's pin edge
+     - 15.1 um
+     - 184.5 um
+   * - Rows left by the macros, cell area to place
+     - 152,068 um2, 61,897 um2
+     - 147,181 um2, 62,133 um2
+   * - Repair after placement: buffers inserted, cells resized
+     - 2,040, 1,176
+     - 4,108, 2,245
+   * - Clock tree: latency and skew
+     - 505.1 to 530.5 ps, 25.5 ps
+     - 638.2 to 656.2 ps, 18.0 ps
+   * - Hold buffers after the clock tree, after global routing
+     - 1,446, 8,109
+     - 3,171, 7,497
+   * - Global routing: overflow left after its congestion passes
+     - 981
+     - 13,054
+   * - Detailed routing: violations after the first pass, passes to none
+     - 71,547, 7
+     - 79,084, 13
+   * - Routed cells, macros, core utilisation
+     - 524,756, 90, 52.7%
+     - 538,285, 90, 53.0%
+   * - Cell and macro area, die area
+     - 68,057.8 um2, 66,597.9 um2, 259,852.2 um2
+     - 69,229.5 um2, 66,597.9 um2, 260,327.5 um2
+   * - DRC violations after routing, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Routed setup slack, WC / BC
+     - +452.5 / +742.1 ps
+     - +92.9 / +554.3 ps
+   * - Routed hold slack, WC / BC
+     - +23.3 / +10.0 ps
+     - +27.6 / +10.1 ps
+   * - Routed netlist against its RTL
+     - no answer within 2,700 s
+     - no answer within 2,700 s
+
+The routed figures are those that ``flow/check_reports.py`` read from the
+final reports, and both banks passed that check. The equivalence checker then
+ended undecided at its budget of 2,700 s on each bank (exit 2, 404,911 compare
+points open on bank 0), so ``make pnr`` failed on both banks at that step.
+The banks with the slice hold about 525,000 cells against 315,000 before it,
+whose proofs took up to 1,033 s. A second proof of bank 0 with a budget of
+5,400 s was started by hand with the same job (``tools/``), beside the
+suite (see below).
+
+The data macros stand in their columns with nothing in front of their pins
+for 15 um or more. The macro placer put the other 74 macros around them. At
+the default effort it tried four arrangements for bank 0 and only one for
+bank 1, which it counted at 5,967 wires too many between macros. That bank's
+global routing then left 14,867 tracks of overflow, so we stopped it and ran
+it again at effort 3, where the placer chose the best of five arrangements.
+Global routing of bank 1 still ended with 13,054 tracks of overflow against
+981 in bank 0, but detailed routing cleared every violation in 13 passes.
+Bank 1 also had twice the buffers of bank 0 after placement, a later clock
+tree by about 125 ps, and the smaller routed setup slack at WC. A seed for
+the macro placer (3 instead of 1) gave bank 1 the same single arrangement as
+the default and was not kept.
+
+A first try of the columns kept the blockages through the whole flow.
+Detailed placement then refused the taps and end caps that lay under them, so
+``flow/macro_align.tcl`` now removes them once the macros are placed. Before
+the run we compared five ways of placing the one-port macros by the macro
+placer's own count, each from bank 0's floorplan of the first attempt and
+without timing. Columns of data and check bit macros at both die edges with
+20 um channels gave 528 wires too many, with another macro within 5 um of five
+data macros' pins. The same with 40 um channels gave 1,103, and with blockages
+in the channels 125. The data columns of this run, with the check bit macros
+left to the placer, gave 116 without blockages (three data macros with a
+macro in front) and 73 with them.
+
+First attempt with the LLC slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 We ran ``make -j2 pnr PNR_CORES=2 SYNTH_THREADS=2`` on the RTL as the slice
-landed, both banks side by side. Timing work on the slice's RTL has gone on
-since, so a later revision will need its own run. The machine was shared with
+landed, both banks side by side. Timing work on the slice's RTL went on after
+it. The machine was shared with
 other builds and tests throughout, at a load average of 19 to 32 on its 8
 cores, and every stage ran at nice 10. After 116 minutes both banks were in
 global routing, and the notes give the figures up to that point. Both global
@@ -455,11 +561,8 @@ LLC tag macros in the right half, along its lower and right edges. The large
 macros form no rows or columns. In both banks every ``fakeram7_256x256`` has
 its pin edge (523 signal pins on 84 um) within 2.3 to 15.4 um of another
 macro, and 22 of the 32 within 3.5 um, just over the halo, so their pins leave
-only on M5 in that gap and then over the neighbouring macro. Whether those
-gaps route is known only after routing. If they do not, we will place the
-one-port macros with a placement hook (``MACRO_PLACEMENT_TCL``) in columns
-with their pin edges toward the cells, and leave the rest to the macro
-placer.
+only on M5 in that gap and then over the neighbouring macro. The run with the
+slice places the data macros in columns instead (see above).
 
 The alignment hook moved each of the 90 macros by 48 nm or less and left no
 M3 track 2 to 16 nm inside a pin edge. It reads the pin edge of every block,
