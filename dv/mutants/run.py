@@ -233,7 +233,10 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    # A hung simulator is the only thing this wall-clock limit is for, since every testbench has a cycle
+    # watchdog. The waived tracker rows run the whole unit testbench, 440 to 600 s beside the rest of make
+    # ci, and one passed 900 s on a loaded machine.
+    parser.add_argument("--timeout", type=int, default=2700)
     parser.add_argument("--alt-cmd", help="run the top-level tests on the second simulator through this script")
     parser.add_argument("--save-durations", action="store_true",
                         help=f"also write the run times of this run into {DURATIONS.relative_to(ROOT)}")
