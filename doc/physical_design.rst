@@ -400,8 +400,8 @@ synthesis to the final report.
 
 The routed figures are those that ``flow/check_reports.py`` read from the
 final reports, and both banks passed that check. The equivalence checker then
-ended undecided at its budget of 2,700 s on each bank (exit 2, 404,911 compare
-points open on bank 0), so ``make pnr`` failed on both banks at that step.
+ended undecided at its budget of 2,700 s on each bank (exit 2, with 404,911
+and 404,919 compare points open), so ``make pnr`` failed on both banks at that step.
 The banks with the slice hold about 525,000 cells against 315,000 before it,
 whose proofs took up to 1,033 s. A second proof of bank 0 with a budget of
 5,400 s was started by hand with the same job (``tools/``), beside the

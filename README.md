@@ -259,7 +259,7 @@ corruption or a hang.
   negative slack before repair (Timing with the slice), and four mutants are waived against a limit
   of two. `make netlist-test` did not finish on this revision.
 - Layout equivalence: on both banks with the slice the equivalence checker ended undecided at the
-  2,700 s budget of `make pnr` (404,911 compare points open on bank 0), so `make pnr` failed at that
+  2,700 s budget of `make pnr` (404,911 and 404,919 compare points open), so `make pnr` failed at that
   step after passing the report check. The banks hold about 525,000 cells against 315,000 before the
   slice, whose proofs took up to 1,033 s, and the checkers ran at nice 10 beside the CI run. A proof
   of bank 0 with a 5,400 s budget was started by hand with the same job (Physical design gives the
