@@ -404,8 +404,11 @@ ended undecided at its budget of 2,700 s on each bank (exit 2, with 404,911
 and 404,919 compare points open), so ``make pnr`` failed on both banks at that step.
 The banks with the slice hold about 525,000 cells against 315,000 before it,
 whose proofs took up to 1,033 s. A second proof of bank 0 with a budget of
-5,400 s was started by hand with the same job (``tools/``), beside the
-suite (see below).
+5,400 s, run by hand with the same job (``tools/``) at nice 10 beside the CI
+run, also ended undecided with the same 404,911 compare points open. Both
+reports say that no relation between the registers was found, so a longer
+budget alone is unlikely to help. Naming the reset in the job and proving the
+bank unit by unit were not tried.
 
 The data macros stand in their columns with nothing in front of their pins
 for 15 um or more. The macro placer put the other 74 macros around them. At

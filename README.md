@@ -263,9 +263,10 @@ corruption or a hang.
 - Layout equivalence: on both banks with the slice the equivalence checker ended undecided at the
   2,700 s budget of `make pnr` (404,911 and 404,919 compare points open), so `make pnr` failed at that
   step after passing the report check. The banks hold about 525,000 cells against 315,000 before the
-  slice, whose proofs took up to 1,033 s, and the checkers ran at nice 10 beside the CI run. A proof
-  of bank 0 with a 5,400 s budget was started by hand with the same job (Physical design gives the
-  result where it is known). Proving the bank unit by unit was not tried.
+  slice, whose proofs took up to 1,033 s. A proof of bank 0 with a 5,400 s budget, run by hand with the
+  same job, ended with the same 404,911 points open, and every report says that no relation between
+  the registers was found, so the budget is not the cause. Naming the reset in the job and proving the
+  bank unit by unit were not tried.
 - Layout of bank 1: its macro placer tried one arrangement at the default effort, and its global
   routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone (`tools/`).
   Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
