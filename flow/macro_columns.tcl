@@ -46,7 +46,9 @@ proc place_column {lane col x orient} {
   set width [expr {double([[$first getMaster] getWidth]) / $dbu}]
   set height [expr {double([[$first getMaster] getHeight]) / $dbu}]
   set column_height [expr {4 * $height + 3 * $column_gap}]
-  set y [expr {$core_cy - $column_height / 2.0}]
+  set bottom [expr {$core_cy - $column_height / 2.0}]
+  set top [expr {$bottom + $column_height}]
+  set y $bottom
 
   foreach row {0 1 2 3} {
     set inst [dict get $data_macros [list $lane $row $col]]
@@ -56,8 +58,6 @@ proc place_column {lane col x orient} {
     set y [expr {$y + $height + $column_gap}]
   }
 
-  set bottom [expr {$core_cy - $column_height / 2.0}]
-  set top [expr {$bottom + $column_height}]
   if {$orient eq "MY"} {
     set channel [list [expr {$x + $width}] $bottom [expr {$x + $width + $channel_width}] $top]
   } else {
