@@ -1,6 +1,6 @@
 # CLOCK
 # Times are in picoseconds, the unit of the ASAP7 cell libraries.
-set clock_period 2780
+set clock_period 2777
 set clock_port clk
 
 create_clock -name core_clk -period $clock_period [get_ports $clock_port]
