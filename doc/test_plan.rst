@@ -112,9 +112,12 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. On this revision it lists one test,
+does not fail on it. On this revision it lists
 ``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
-slice's tests`_.
+slice's tests`_, and the ECC injection tests
+``test_ecc_injection_disarmed_by_rewrite``,
+``test_llc_tag_injection_disarmed_by_rewrite`` and
+``test_llc_data_injection_disarmed_by_rewrite``.
 
 Requirements and tests
 ----------------------
@@ -609,6 +612,10 @@ ECC and error log
      - ``test_ecc_injection`` (pipeline unit), ``test_injection`` (register
        unit), ``test_ecc_corrected``
      - make test, make test-alt
+   * - A write of RWZ_ECC_INJ_CTRL replaces ARM and BANK, so a disarmed or
+       moved injection flips nothing in the old bank
+     - ``test_ecc_injection_disarmed_by_rewrite`` (new, a known issue)
+     - make test, make test-alt
    * - Memory read and write errors are flagged and logged
      - ``test_memory_errors``, ``test_memory_error_log``,
        ``test_dr15_retry_after_read_error``
@@ -872,6 +879,12 @@ Directed tests
    * - ``test_ecc_uncorrected_by_sweep``
      - Two flipped bits found by the sweep of a MAINT range and of a MOVE
      - passes (make test, make test-alt)
+   * - ``test_ecc_injection_disarmed_by_rewrite``
+     - One flipped bit armed for bank 1, then RWZ_ECC_INJ_CTRL written with
+       zero and later with ARM and bank 0. Two misses into one set of bank 1
+       after each write count no error, and two misses into a set of bank 0
+       then count one corrected error, captured with the first line.
+     - fails, a known issue (make test)
    * - ``test_domain_violations``
      - Core 3 in domain 1 holds lines that domain-0 cores read. With strict
        clear the holder is skipped, with strict set it is snooped, and both
@@ -3493,6 +3506,11 @@ test says so.
      - ``test_llc_err_log`` and ``test_llc_event_timing`` (register unit). The
        injection registers cannot make several bad ways at the top level.
      - make test
+   * - A write of RWZ_LLC_INJ_CTRL replaces ARM, BANK, ARRAY and WORD, so a
+       disarmed injection flips nothing
+     - ``test_llc_tag_injection_disarmed_by_rewrite``,
+       ``test_llc_data_injection_disarmed_by_rewrite`` (new, known issues)
+     - make test
    * - LLC registers: reset values, access, RWZ_BUILD, RWZ_IRQ_ENABLE and
        TARGET
      - ``test_llc_registers``, ``test_llc_ctrl_and_target`` (register unit)
@@ -3840,6 +3858,12 @@ Top-level tests
        word: SLVERR on B, class 11, and a later read answers SLVERR with the
        written word intact
      - LLC errors
+   * - ``test_llc_tag_injection_disarmed_by_rewrite``,
+       ``test_llc_data_injection_disarmed_by_rewrite``
+     - One flipped bit armed for the tag or data array of bank 1, then
+       RWZ_LLC_INJ_CTRL written with zero: it reads zero, and a fill, its
+       Evict and a hit from another core count and capture nothing
+     - LLC registers, LLC errors
    * - ``test_llc_registers``
      - Reset values and access of the LLC registers, RWZ_BUILD, RWZ_IRQ_ENABLE,
        the TARGET readback, counters cleared by any write, and hits and

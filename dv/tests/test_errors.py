@@ -245,6 +245,52 @@ async def test_ecc_uncorrected_by_sweep(dut):
     await bench.finish()
 
 
+@cocotb.test()
+@top_test
+@watchdog(40000)
+async def test_ecc_injection_disarmed_by_rewrite(dut):
+    """ECC injection armed for bank 1 and then rewritten, first to zero and then to ARM with bank 0. Two misses
+    into one set of bank 1 after each rewrite must find no flipped bit, and two misses into a set of bank 0
+    must then find the one that was moved there."""
+    first, second = line(1, 0x1A0, 0x340), line(1, 0x1A0, 0x341)
+    third, fourth = line(1, 0x1A2, 0x340), line(1, 0x1A2, 0x341)
+    moved, reader = line(0, 0x1A4, 0x340), line(0, 0x1A4, 0x341)
+    bench, firmware = await start_with_firmware(dut, lines=[first, second, third, fourth, moved, reader])
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await firmware.clear_errors()
+
+    # disarmed by a write of zero
+    await firmware.inject(1, [3])
+    await firmware.write(RWZ_ECC_INJ_CTRL, 0)
+    ctrl = await firmware.read(RWZ_ECC_INJ_CTRL)
+    expect(ctrl == 0, f"RWZ_ECC_INJ_CTRL reads {ctrl:#x} after a write of zero")
+    await bench.acquire(0, REQ_READ_SHARED, first)
+    await bench.acquire(1, REQ_READ_SHARED, second)
+    counts, state, irq = await error_state(firmware)
+    expect_counts(counts, {}, "after two misses into one set of bank 1 with the injection disarmed")
+    expect(not state["error_valid"], f"error captured with the injection disarmed: {state}")
+
+    # moved to the other bank
+    await firmware.inject(1, [3])
+    await firmware.write(RWZ_ECC_INJ_CTRL, 1)
+    ctrl = await firmware.read(RWZ_ECC_INJ_CTRL)
+    expect(ctrl == 1, f"RWZ_ECC_INJ_CTRL reads {ctrl:#x} after a write of ARM with bank 0")
+    await bench.acquire(2, REQ_READ_SHARED, third)
+    await bench.acquire(3, REQ_READ_SHARED, fourth)
+    counts, state, irq = await error_state(firmware)
+    expect_counts(counts, {}, "after two misses into one set of bank 1 with the injection moved to bank 0")
+    await bench.acquire(4, REQ_READ_SHARED, moved)
+    ctrl = await firmware.read(RWZ_ECC_INJ_CTRL)
+    expect(not ctrl & 1, f"RWZ_ECC_INJ_CTRL {ctrl:#x}: ARM did not clear itself when used in bank 0")
+    await bench.acquire(5, REQ_READ_SHARED, reader)
+    counts, state, irq = await error_state(firmware)
+    expect_counts(counts, {ERR_ECC_CORRECTED: 1}, "after two misses into one set of bank 0 with the injection "
+                                                  "moved there")
+    expect_capture(state, ERR_ECC_CORRECTED, "after the moved injection", bank=0, address=moved << 6)
+    await firmware.clear_errors()
+    await bench.finish()
+
+
 async def domain_case(bench, firmware, strict):
     """Core 3 is in domain 1 and holds lines that cores of domain 0 then request."""
     base = 0x180 + 8 * strict

@@ -8,8 +8,8 @@ from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, make_line
 from env.firmware import RWZ_IRQ_STATUS
 from test_llc_bypass import line_burst, open_window, window_lines
 from test_llc_common import (
-    ARRAY_DATA, ARRAY_TAG, LLC_CLASSES, RWZ_LLC_ERR_INFO, LLC_DATA_CORRECTED, LLC_DATA_UNCORRECTED, LLC_TAG_CORRECTED,
-    LLC_TAG_UNCORRECTED, irq_bit, note_bypass_write, start_slice, start_slice_bypass,
+    ARRAY_DATA, ARRAY_TAG, LLC_CLASSES, RWZ_LLC_ERR_INFO, RWZ_LLC_INJ_CTRL, LLC_DATA_CORRECTED, LLC_DATA_UNCORRECTED,
+    LLC_TAG_CORRECTED, LLC_TAG_UNCORRECTED, irq_bit, note_bypass_write, start_slice, start_slice_bypass,
 )
 
 TAG_SINGLE = [3]
@@ -252,3 +252,45 @@ async def test_llc_merge_data_error(dut):
                "the strobed word reads back other than the bypass write's data")
     await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
     await llc.finish(skip=[line], image_lines=[])
+
+
+# INJECTION DISARMED BY A REWRITE
+async def injection_disarmed_test(dut, array):
+    bank = 1
+    line = make_line(bank, 0x3A0 + 2 * array, 0x10)
+    bench, llc = await start_slice(dut, [line])
+    await llc.clear_counts()
+    before = await llc.counts()
+    rises_before = len(bench.irq_rises)
+    await llc.inject(bank, array, [11], word=WORD)
+    await llc.write(RWZ_LLC_INJ_CTRL, 0)
+    ctrl = await llc.read(RWZ_LLC_INJ_CTRL)
+    llc.expect(ctrl == 0, f"RWZ_LLC_INJ_CTRL reads {ctrl:#x} after a write of zero")
+
+    # fill, release and a hit from another core
+    await llc.held_clean(0, line)
+    record = await bench.acquire(1, REQ_READ_SHARED, line)
+    llc.no_read(record, "after its fill ")
+    await bench.wait_done([bench.release(1, line)])
+    name = "tag" if array == ARRAY_TAG else "data"
+    await expect_counts(llc, before, {}, f"with the {name} injection disarmed")
+    captured = await llc.captured()
+    llc.expect(not captured["valid"], f"RWZ_LLC_ERR_INFO {captured['info']:#010x} with the {name} injection "
+                                      "disarmed, expected nothing captured")
+    llc.expect(len(bench.irq_rises) == rises_before, f"node_irq rose with the {name} injection disarmed")
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_tag_injection_disarmed_by_rewrite(dut):
+    await injection_disarmed_test(dut, ARRAY_TAG)
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_data_injection_disarmed_by_rewrite(dut):
+    await injection_disarmed_test(dut, ARRAY_DATA)
+

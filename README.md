@@ -278,6 +278,11 @@ corruption or a hang.
   lane's victim takes only its own, while the specification allocates as long as a slot is free.
   Either the specification states the reserve or the lanes share the last slots. It costs
   allocations at the last two slots only, with no data loss or hang.
+- `test_ecc_injection_disarmed_by_rewrite`, `test_llc_tag_injection_disarmed_by_rewrite` and
+  `test_llc_data_injection_disarmed_by_rewrite` fail (known issues). A write of zero to
+  RWZ_ECC_INJ_CTRL or RWZ_LLC_INJ_CTRL reads back ARM clear, but the next write of the armed array
+  in that bank still takes the flip, so a corrected error is counted where the register map wants
+  none.
 - The specification does not say when a bypass write that missed the slice stops being active for a
   WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
   memory or kept in the slice while the bypass write's B is held.
