@@ -117,7 +117,9 @@ does not fail on it. On this revision it lists
 slice's tests`_, and the ECC injection tests
 ``test_ecc_injection_disarmed_by_rewrite``,
 ``test_llc_tag_injection_disarmed_by_rewrite`` and
-``test_llc_data_injection_disarmed_by_rewrite``.
+``test_llc_data_injection_disarmed_by_rewrite``, and the bypass write tests
+``test_llc_full_write_over_uncorrectable_word`` and
+``test_llc_partial_write_over_uncorrectable_word``.
 
 Requirements and tests
 ----------------------
@@ -3493,6 +3495,12 @@ test says so.
    * - A merge into a line with an uncorrectable word answers SLVERR
      - ``test_llc_merge_data_error``
      - make test
+   * - A full bypass write, or a partial one whose strobes cover the
+       uncorrectable word in full, replaces that word with nothing counted
+     - ``test_llc_full_write_over_uncorrectable_word``,
+       ``test_llc_partial_write_over_uncorrectable_word`` (new, known
+       issues)
+     - make test
    * - A fill from an R that is not OKAY is read back with the error (DR22)
      - ``test_llc_errored_fill_then_hit`` (a core hit),
        ``test_llc_errored_fill_then_bypass_read`` (new)
@@ -3857,6 +3865,13 @@ Top-level tests
      - A bypass write of one word into a held line with an uncorrectable
        word: SLVERR on B, class 11, and a later read answers SLVERR with the
        written word intact
+     - LLC errors
+   * - ``test_llc_full_write_over_uncorrectable_word``,
+       ``test_llc_partial_write_over_uncorrectable_word``
+     - A window line written back into the slice with two flipped bits in
+       word 3, then a bypass write of the whole line, or of word 3 and two
+       more words: OKAY on B, no count, capture or interrupt, and a bypass
+       read then answers OKAY with the written data
      - LLC errors
    * - ``test_llc_tag_injection_disarmed_by_rewrite``,
        ``test_llc_data_injection_disarmed_by_rewrite``

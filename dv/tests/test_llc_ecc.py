@@ -294,3 +294,72 @@ async def test_llc_tag_injection_disarmed_by_rewrite(dut):
 async def test_llc_data_injection_disarmed_by_rewrite(dut):
     await injection_disarmed_test(dut, ARRAY_DATA)
 
+
+# BYPASS WRITE OVER AN UNCORRECTABLE WORD
+async def write_over_bad_word_test(dut, full):
+    """A written-back window line stored with two flipped bits in word WORD, then a bypass write whose strobes
+    cover that word in full, of the whole line or of part of it. The write replaces the bad word, so nothing
+    is counted or captured, B is OKAY and the line then reads back intact."""
+    line = window_lines(0x120 + 2 * full, 1)[0]
+    bank = line_bank(line)
+    bench, llc = await start_slice_bypass(dut, [line])
+    rng = random.Random(seed() * 59 + 7 + full)
+    await open_window(bench)
+    await llc.clear_counts()
+
+    # dirty line kept in the slice with the flip
+    await bench.acquire(0, REQ_READ_UNIQUE, line)
+    bench.l1[0].write(line)
+    await llc.inject(bank, ARRAY_DATA, [17, 33], word=WORD)
+    await bench.wait_done([bench.release(0, line)])
+    await llc.injection_used()
+    value = bench.model.golden(line)
+    bench.image[line] = bytearray(value.to_bytes(LINE_BYTES, "little"))
+    bench.image_history.setdefault(line, []).append(value)
+    before = await llc.counts()
+    rises_before = len(bench.irq_rises)
+
+    burst = line_burst(rng, True, line, full=True)
+    if not full:
+        # word WORD (bytes 24 to 31, beat 0) and the low half of beat 1
+        burst.beats = [(burst.beats[0][0], 0xFF << 8 * WORD), (burst.beats[1][0], 0xFFFF)]
+    await bench.run_burst(burst, check=False)
+    what = "a full bypass write" if full else "a partial bypass write that covers the bad word"
+    llc.expect(burst.resp == OKAY, f"{what} answered {RESP_NAMES.get(burst.resp)} on B, expected OKAY")
+    if burst.resp != OKAY:
+        bench.apply(burst.written())
+    note_bypass_write(bench, line)
+    await bench.cycles(20)
+    await expect_counts(llc, before, {}, f"after {what}")
+    captured = await llc.captured()
+    llc.expect(not captured["valid"], f"RWZ_LLC_ERR_INFO {captured['info']:#010x} after {what}, expected nothing "
+                                      "captured")
+    status = await llc.fw.read(RWZ_IRQ_STATUS)
+    llc.expect(not status & irq_bit(LLC_DATA_UNCORRECTED), f"IRQ_STATUS {status:#x} has the uncorrected-data bit "
+                                                            f"after {what}")
+    llc.expect(len(bench.irq_rises) == rises_before, f"node_irq rose after {what}")
+
+    # the replaced word reads back with good check bits
+    read = await bench.run_burst(line_burst(rng, False, line), check=False)
+    responses = [resp for _, resp, _ in read.rdata]
+    llc.expect(responses == [OKAY, OKAY], f"bypass read after {what} answered "
+                                          f"{[RESP_NAMES[r] for r in responses]}, expected OKAY")
+    if responses == [OKAY, OKAY]:
+        bench.check_burst(read)
+    await llc.write(RWZ_LLC_ERR_INFO, 1)
+    await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_full_write_over_uncorrectable_word(dut):
+    await write_over_bad_word_test(dut, full=True)
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_partial_write_over_uncorrectable_word(dut):
+    await write_over_bad_word_test(dut, full=False)

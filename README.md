@@ -283,6 +283,11 @@ corruption or a hang.
   RWZ_ECC_INJ_CTRL or RWZ_LLC_INJ_CTRL reads back ARM clear, but the next write of the armed array
   in that bank still takes the flip, so a corrected error is counted where the register map wants
   none.
+- `test_llc_full_write_over_uncorrectable_word` and `test_llc_partial_write_over_uncorrectable_word`
+  fail (known issues). A bypass write whose strobes cover a held line's uncorrectable word in full
+  answers OKAY and replaces the word, but counts and captures class 11 and raises the interrupt. LLC
+  errors in the specification still say that any partial write into a line with an uncorrectable
+  word counts class 11, with no case for a word that the strobes cover in full.
 - The specification does not say when a bypass write that missed the slice stops being active for a
   WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
   memory or kept in the slice while the bypass write's B is held.
