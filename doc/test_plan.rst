@@ -114,7 +114,8 @@ A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
 does not fail on it. On this revision it lists
 ``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
-slice's tests`_, and the ECC injection tests
+slice's tests`_, ``test_llc_victims_take_last_writeback_slots`` with the same
+cause, the ECC injection tests
 ``test_ecc_injection_disarmed_by_rewrite``,
 ``test_llc_tag_injection_disarmed_by_rewrite`` and
 ``test_llc_data_injection_disarmed_by_rewrite``, and the bypass write tests
@@ -3370,6 +3371,8 @@ test says so.
        ``test_llc_owner_pin_blocks_allocation`` and
        ``test_llc_bi_pin_blocks_allocation`` (new). Dirty victim with no free
        slot: ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
+       and ``test_llc_victims_take_last_writeback_slots`` (new, a known
+       issue)
      - make test
    * - Evict changes nothing in the slice
      - ``test_llc_evict``
@@ -3398,7 +3401,8 @@ test says so.
      - ``test_llc_set_all_pinned``, ``test_llc_owner_pin_blocks_allocation``,
        ``test_llc_bi_pin_blocks_allocation`` (new),
        ``test_llc_alloc_disabled``, ``test_llc_writeback_buffer_full``,
-       ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
+       ``test_llc_miss_no_slot_for_victim`` (new, a known issue),
+       ``test_llc_victims_take_last_writeback_slots`` (new, a known issue)
      - make test
    * - A dirty victim is one full-line AW after the allocating lookup, a clean
        victim is not written
@@ -3976,6 +3980,13 @@ Top-level tests
        dirty set then allocates nothing, and a WriteBack into it either waits
        for a slot and allocates or goes to memory
      - LLC allocation
+   * - ``test_llc_victims_take_last_writeback_slots``
+     - B held on bank 0 while 62 WriteBacks with allocation disabled wait
+       for it, then one read miss after another into three sets of eight
+       dirty lines: the first two each write one victim and are held
+       afterwards, and the third writes none, with no slot free, and is not
+       held
+     - LLC allocation
    * - ``test_llc_bypass_meets_writeback``
      - A partial bypass write or a bypass read of a window line and the
        owner's WriteBack of it, held and not held, sent up to 24 cycles apart
@@ -4192,13 +4203,15 @@ share into ``ALT_TESTS``: ``test_llc_outcomes``, ``test_llc_meetings``,
 estimate. ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers`` and
 ``test_llc_plan`` stay on Verilator only.
 
-The five tests of ``test_llc_gaps.py`` ran once on Verilator and once on the
+Five tests of ``test_llc_gaps.py`` ran once on Verilator and once on the
 second simulator, each run on its own build folder beside other jobs on the
 shared machine (load average about 30 on 8 cores). The times below are those
 runs and are also in ``dv/tests/durations.tsv``. Four tests pass on both, and
 ``test_llc_miss_no_slot_for_victim`` fails on both with the same checks and
 cycles, and it is listed as a known issue. The module stays off ``ALT_TESTS``
-for the run time of ``make ci``, so ``make test-alt`` does not run it.
+for the run time of ``make ci``, so ``make test-alt`` does not run it. Its
+sixth test, ``test_llc_victims_take_last_writeback_slots``, ran on Verilator
+only, where it fails as its known issue lists in under 10 seconds.
 
 .. list-table::
    :header-rows: 1

@@ -266,6 +266,71 @@ async def test_llc_miss_no_slot_for_victim(dut):
     await llc.finish(timeout=60000)
 
 
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_llc_victims_take_last_writeback_slots(dut):
+    """WriteBacks with allocation disabled hold 62 of bank 0's 64 writeback slots while B is held. Read misses
+    into three sets of eight dirty lines follow one after another: the first two must each write a dirty victim
+    and allocate, and the third finds no free slot and allocates nothing."""
+    bank = 0
+    dirty_sets = (0x2C0, 0x2C1, 0x2C2)
+    reserved = 2
+    stored = [make_line(bank, set_index, 0x10 + way) for set_index in dirty_sets for way in range(8)]
+    newcomers = [make_line(bank, set_index, 0x60) for set_index in dirty_sets]
+    written_back = [make_line(bank, 0x100 + index, 0x70) for index in range(WRITEBACK_SLOTS - reserved)]
+    bench, llc = await start_slice(dut, stored + newcomers + written_back)
+    await make_dirty(bench, stored)
+    await bench.cycles(bench.latency + 40)
+
+    # WriteBacks to memory until 62 writes wait for B
+    await llc.alloc_disable(True)
+    records = [bench.request(index % NUM_CORES, REQ_READ_UNIQUE, line) for index, line in enumerate(written_back)]
+    await bench.wait_done(records, 4000)
+    for record in records:
+        bench.l1[record.core].write(record.line)
+    llc.hold_write_answers(bank, True)
+    releases = [bench.release(record.core, record.line) for record in records]
+    await llc.wait_for(lambda: llc.ports.unanswered(bank) == len(written_back), 2000,
+                       f"{len(written_back)} WriteBacks to wait for B")
+    await bench.cycles(20)
+    llc.expect(llc.ports.unanswered(bank) == len(written_back),
+               f"{llc.ports.unanswered(bank)} writes wait for B, expected the {len(written_back)} WriteBacks")
+    await llc.alloc_disable(False)
+    before = await llc.counts()
+
+    # one miss after another into the dirty sets
+    for index, (set_index, newcomer) in enumerate(zip(dirty_sets, newcomers)):
+        begin = bench.cycle
+        await bench.acquire(index, REQ_READ_SHARED, newcomer)
+        await bench.cycles(40)
+        victims = [line for line in stored if line_set(line) == set_index and llc.ports.writes(line, begin)]
+        open_writes = llc.ports.unanswered(bank)
+        slot_free = index < reserved
+        in_use = len(written_back) + min(index, reserved)
+        wanted = len(written_back) + min(index + 1, reserved)
+        what = f"miss {index + 1} into a dirty set with {WRITEBACK_SLOTS - in_use} slots free before it: "
+        llc.expect(len(victims) == slot_free, f"{what}victims {victims} of set {set_index:#x} were written, "
+                                              f"expected {int(slot_free)}")
+        llc.expect(open_writes == wanted, f"{what}{open_writes} writes wait for B, expected {wanted}")
+    after = await llc.counts()
+    evicted = after[("dirty", bank)] - before[("dirty", bank)]
+    llc.expect(evicted == reserved, f"dirty evictions counted {evicted}, expected {reserved}")
+
+    # the first two misses allocated and the third did not
+    llc.hold_write_answers(bank, False)
+    await bench.wait_done(releases, 4000)
+    for index, newcomer in enumerate(newcomers):
+        await bench.wait_done([bench.release(index, newcomer)])
+        record = await bench.acquire(8, REQ_READ_SHARED, newcomer)
+        if index < reserved:
+            llc.no_read(record, "after a miss that had a free slot for its dirty victim ")
+        else:
+            llc.one_read(record, "after a miss that found no free slot ")
+        await bench.wait_done([bench.release(8, newcomer)])
+    await llc.finish(timeout=60000)
+
+
 # BYPASS ACCESS AND WRITEBACK OF ONE LINE
 async def meet(bench, llc, rng, line, write, held, offset):
     """Core 1 writes the line back while a bypass piece of it arrives, the burst sent offset cycles after the

@@ -278,6 +278,9 @@ corruption or a hang.
   lane's victim takes only its own, while the specification allocates as long as a slot is free.
   Either the specification states the reserve or the lanes share the last slots. It costs
   allocations at the last two slots only, with no data loss or hang.
+  `test_llc_victims_take_last_writeback_slots` fails for the same cause (a known issue): with 62
+  WriteBacks waiting for B, the second of three read misses into dirty sets finds one slot free
+  and still allocates nothing.
 - `test_ecc_injection_disarmed_by_rewrite`, `test_llc_tag_injection_disarmed_by_rewrite` and
   `test_llc_data_injection_disarmed_by_rewrite` fail (known issues). A write of zero to
   RWZ_ECC_INJ_CTRL or RWZ_LLC_INJ_CTRL reads back ARM clear, but the next write of the armed array
