@@ -112,9 +112,15 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. On this revision it lists one test,
+does not fail on it. On this revision it lists
 ``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
-slice's tests`_.
+slice's tests`_, ``test_llc_victims_take_last_writeback_slots`` with the same
+cause, the ECC injection tests
+``test_ecc_injection_disarmed_by_rewrite``,
+``test_llc_tag_injection_disarmed_by_rewrite`` and
+``test_llc_data_injection_disarmed_by_rewrite``, and the bypass write tests
+``test_llc_full_write_over_uncorrectable_word`` and
+``test_llc_partial_write_over_uncorrectable_word``.
 
 Requirements and tests
 ----------------------
@@ -609,6 +615,10 @@ ECC and error log
      - ``test_ecc_injection`` (pipeline unit), ``test_injection`` (register
        unit), ``test_ecc_corrected``
      - make test, make test-alt
+   * - A write of RWZ_ECC_INJ_CTRL replaces ARM and BANK, so a disarmed or
+       moved injection flips nothing in the old bank
+     - ``test_ecc_injection_disarmed_by_rewrite`` (new, a known issue)
+     - make test, make test-alt
    * - Memory read and write errors are flagged and logged
      - ``test_memory_errors``, ``test_memory_error_log``,
        ``test_dr15_retry_after_read_error``
@@ -872,6 +882,12 @@ Directed tests
    * - ``test_ecc_uncorrected_by_sweep``
      - Two flipped bits found by the sweep of a MAINT range and of a MOVE
      - passes (make test, make test-alt)
+   * - ``test_ecc_injection_disarmed_by_rewrite``
+     - One flipped bit armed for bank 1, then RWZ_ECC_INJ_CTRL written with
+       zero and later with ARM and bank 0. Two misses into one set of bank 1
+       after each write count no error, and two misses into a set of bank 0
+       then count one corrected error, captured with the first line.
+     - fails, a known issue (make test)
    * - ``test_domain_violations``
      - Core 3 in domain 1 holds lines that domain-0 cores read. With strict
        clear the holder is skipped, with strict set it is snooped, and both
@@ -3355,6 +3371,8 @@ test says so.
        ``test_llc_owner_pin_blocks_allocation`` and
        ``test_llc_bi_pin_blocks_allocation`` (new). Dirty victim with no free
        slot: ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
+       and ``test_llc_victims_take_last_writeback_slots`` (new, a known
+       issue)
      - make test
    * - Evict changes nothing in the slice
      - ``test_llc_evict``
@@ -3383,7 +3401,8 @@ test says so.
      - ``test_llc_set_all_pinned``, ``test_llc_owner_pin_blocks_allocation``,
        ``test_llc_bi_pin_blocks_allocation`` (new),
        ``test_llc_alloc_disabled``, ``test_llc_writeback_buffer_full``,
-       ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
+       ``test_llc_miss_no_slot_for_victim`` (new, a known issue),
+       ``test_llc_victims_take_last_writeback_slots`` (new, a known issue)
      - make test
    * - A dirty victim is one full-line AW after the allocating lookup, a clean
        victim is not written
@@ -3480,6 +3499,12 @@ test says so.
    * - A merge into a line with an uncorrectable word answers SLVERR
      - ``test_llc_merge_data_error``
      - make test
+   * - A full bypass write, or a partial one whose strobes cover the
+       uncorrectable word in full, replaces that word with nothing counted
+     - ``test_llc_full_write_over_uncorrectable_word``,
+       ``test_llc_partial_write_over_uncorrectable_word`` (new, known
+       issues)
+     - make test
    * - A fill from an R that is not OKAY is read back with the error (DR22)
      - ``test_llc_errored_fill_then_hit`` (a core hit),
        ``test_llc_errored_fill_then_bypass_read`` (new)
@@ -3492,6 +3517,11 @@ test says so.
        11, and when an event shows in the registers
      - ``test_llc_err_log`` and ``test_llc_event_timing`` (register unit). The
        injection registers cannot make several bad ways at the top level.
+     - make test
+   * - A write of RWZ_LLC_INJ_CTRL replaces ARM, BANK, ARRAY and WORD, so a
+       disarmed injection flips nothing
+     - ``test_llc_tag_injection_disarmed_by_rewrite``,
+       ``test_llc_data_injection_disarmed_by_rewrite`` (new, known issues)
      - make test
    * - LLC registers: reset values, access, RWZ_BUILD, RWZ_IRQ_ENABLE and
        TARGET
@@ -3840,6 +3870,19 @@ Top-level tests
        word: SLVERR on B, class 11, and a later read answers SLVERR with the
        written word intact
      - LLC errors
+   * - ``test_llc_full_write_over_uncorrectable_word``,
+       ``test_llc_partial_write_over_uncorrectable_word``
+     - A window line written back into the slice with two flipped bits in
+       word 3, then a bypass write of the whole line, or of word 3 and two
+       more words: OKAY on B, no count, capture or interrupt, and a bypass
+       read then answers OKAY with the written data
+     - LLC errors
+   * - ``test_llc_tag_injection_disarmed_by_rewrite``,
+       ``test_llc_data_injection_disarmed_by_rewrite``
+     - One flipped bit armed for the tag or data array of bank 1, then
+       RWZ_LLC_INJ_CTRL written with zero: it reads zero, and a fill, its
+       Evict and a hit from another core count and capture nothing
+     - LLC registers, LLC errors
    * - ``test_llc_registers``
      - Reset values and access of the LLC registers, RWZ_BUILD, RWZ_IRQ_ENABLE,
        the TARGET readback, counters cleared by any write, and hits and
@@ -3936,6 +3979,13 @@ Top-level tests
        miss that writes no victim is not held afterwards, a read miss into a
        dirty set then allocates nothing, and a WriteBack into it either waits
        for a slot and allocates or goes to memory
+     - LLC allocation
+   * - ``test_llc_victims_take_last_writeback_slots``
+     - B held on bank 0 while 62 WriteBacks with allocation disabled wait
+       for it, then one read miss after another into three sets of eight
+       dirty lines: the first two each write one victim and are held
+       afterwards, and the third writes none, with no slot free, and is not
+       held
      - LLC allocation
    * - ``test_llc_bypass_meets_writeback``
      - A partial bypass write or a bypass read of a window line and the
@@ -4153,13 +4203,15 @@ share into ``ALT_TESTS``: ``test_llc_outcomes``, ``test_llc_meetings``,
 estimate. ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers`` and
 ``test_llc_plan`` stay on Verilator only.
 
-The five tests of ``test_llc_gaps.py`` ran once on Verilator and once on the
+Five tests of ``test_llc_gaps.py`` ran once on Verilator and once on the
 second simulator, each run on its own build folder beside other jobs on the
 shared machine (load average about 30 on 8 cores). The times below are those
 runs and are also in ``dv/tests/durations.tsv``. Four tests pass on both, and
 ``test_llc_miss_no_slot_for_victim`` fails on both with the same checks and
 cycles, and it is listed as a known issue. The module stays off ``ALT_TESTS``
-for the run time of ``make ci``, so ``make test-alt`` does not run it.
+for the run time of ``make ci``, so ``make test-alt`` does not run it. Its
+sixth test, ``test_llc_victims_take_last_writeback_slots``, ran on Verilator
+only, where it fails as its known issue lists in under 10 seconds.
 
 .. list-table::
    :header-rows: 1

@@ -8,8 +8,8 @@ from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, make_line
 from env.firmware import RWZ_IRQ_STATUS
 from test_llc_bypass import line_burst, open_window, window_lines
 from test_llc_common import (
-    ARRAY_DATA, ARRAY_TAG, LLC_CLASSES, RWZ_LLC_ERR_INFO, LLC_DATA_CORRECTED, LLC_DATA_UNCORRECTED, LLC_TAG_CORRECTED,
-    LLC_TAG_UNCORRECTED, irq_bit, note_bypass_write, start_slice, start_slice_bypass,
+    ARRAY_DATA, ARRAY_TAG, LLC_CLASSES, RWZ_LLC_ERR_INFO, RWZ_LLC_INJ_CTRL, LLC_DATA_CORRECTED, LLC_DATA_UNCORRECTED,
+    LLC_TAG_CORRECTED, LLC_TAG_UNCORRECTED, irq_bit, note_bypass_write, start_slice, start_slice_bypass,
 )
 
 TAG_SINGLE = [3]
@@ -252,3 +252,114 @@ async def test_llc_merge_data_error(dut):
                "the strobed word reads back other than the bypass write's data")
     await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
     await llc.finish(skip=[line], image_lines=[])
+
+
+# INJECTION DISARMED BY A REWRITE
+async def injection_disarmed_test(dut, array):
+    bank = 1
+    line = make_line(bank, 0x3A0 + 2 * array, 0x10)
+    bench, llc = await start_slice(dut, [line])
+    await llc.clear_counts()
+    before = await llc.counts()
+    rises_before = len(bench.irq_rises)
+    await llc.inject(bank, array, [11], word=WORD)
+    await llc.write(RWZ_LLC_INJ_CTRL, 0)
+    ctrl = await llc.read(RWZ_LLC_INJ_CTRL)
+    llc.expect(ctrl == 0, f"RWZ_LLC_INJ_CTRL reads {ctrl:#x} after a write of zero")
+
+    # fill, release and a hit from another core
+    await llc.held_clean(0, line)
+    record = await bench.acquire(1, REQ_READ_SHARED, line)
+    llc.no_read(record, "after its fill ")
+    await bench.wait_done([bench.release(1, line)])
+    name = "tag" if array == ARRAY_TAG else "data"
+    await expect_counts(llc, before, {}, f"with the {name} injection disarmed")
+    captured = await llc.captured()
+    llc.expect(not captured["valid"], f"RWZ_LLC_ERR_INFO {captured['info']:#010x} with the {name} injection "
+                                      "disarmed, expected nothing captured")
+    llc.expect(len(bench.irq_rises) == rises_before, f"node_irq rose with the {name} injection disarmed")
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_tag_injection_disarmed_by_rewrite(dut):
+    await injection_disarmed_test(dut, ARRAY_TAG)
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_data_injection_disarmed_by_rewrite(dut):
+    await injection_disarmed_test(dut, ARRAY_DATA)
+
+
+# BYPASS WRITE OVER AN UNCORRECTABLE WORD
+async def write_over_bad_word_test(dut, full):
+    """A written-back window line stored with two flipped bits in word WORD, then a bypass write whose strobes
+    cover that word in full, of the whole line or of part of it. The write replaces the bad word, so nothing
+    is counted or captured, B is OKAY and the line then reads back intact."""
+    line = window_lines(0x120 + 2 * full, 1)[0]
+    bank = line_bank(line)
+    bench, llc = await start_slice_bypass(dut, [line])
+    rng = random.Random(seed() * 59 + 7 + full)
+    await open_window(bench)
+    await llc.clear_counts()
+
+    # dirty line kept in the slice with the flip
+    await bench.acquire(0, REQ_READ_UNIQUE, line)
+    bench.l1[0].write(line)
+    await llc.inject(bank, ARRAY_DATA, [17, 33], word=WORD)
+    await bench.wait_done([bench.release(0, line)])
+    await llc.injection_used()
+    value = bench.model.golden(line)
+    bench.image[line] = bytearray(value.to_bytes(LINE_BYTES, "little"))
+    bench.image_history.setdefault(line, []).append(value)
+    before = await llc.counts()
+    rises_before = len(bench.irq_rises)
+
+    burst = line_burst(rng, True, line, full=True)
+    if not full:
+        # word WORD (bytes 24 to 31, beat 0) and the low half of beat 1
+        burst.beats = [(burst.beats[0][0], 0xFF << 8 * WORD), (burst.beats[1][0], 0xFFFF)]
+    await bench.run_burst(burst, check=False)
+    what = "a full bypass write" if full else "a partial bypass write that covers the bad word"
+    llc.expect(burst.resp == OKAY, f"{what} answered {RESP_NAMES.get(burst.resp)} on B, expected OKAY")
+    if burst.resp != OKAY:
+        bench.apply(burst.written())
+    note_bypass_write(bench, line)
+    await bench.cycles(20)
+    await expect_counts(llc, before, {}, f"after {what}")
+    captured = await llc.captured()
+    llc.expect(not captured["valid"], f"RWZ_LLC_ERR_INFO {captured['info']:#010x} after {what}, expected nothing "
+                                      "captured")
+    status = await llc.fw.read(RWZ_IRQ_STATUS)
+    llc.expect(not status & irq_bit(LLC_DATA_UNCORRECTED), f"IRQ_STATUS {status:#x} has the uncorrected-data bit "
+                                                            f"after {what}")
+    llc.expect(len(bench.irq_rises) == rises_before, f"node_irq rose after {what}")
+
+    # the replaced word reads back with good check bits
+    read = await bench.run_burst(line_burst(rng, False, line), check=False)
+    responses = [resp for _, resp, _ in read.rdata]
+    llc.expect(responses == [OKAY, OKAY], f"bypass read after {what} answered "
+                                          f"{[RESP_NAMES[r] for r in responses]}, expected OKAY")
+    if responses == [OKAY, OKAY]:
+        bench.check_burst(read)
+    await llc.write(RWZ_LLC_ERR_INFO, 1)
+    await llc.fw.write(RWZ_IRQ_STATUS, irq_bit(LLC_DATA_UNCORRECTED))
+    await llc.finish()
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_full_write_over_uncorrectable_word(dut):
+    await write_over_bad_word_test(dut, full=True)
+
+
+@cocotb.test()
+@top_test
+@watchdog(80000)
+async def test_llc_partial_write_over_uncorrectable_word(dut):
+    await write_over_bad_word_test(dut, full=False)
