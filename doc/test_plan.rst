@@ -2818,7 +2818,8 @@ The proof does not cover the following.
 - Requests of the closed core still in its ingress queue at the close. The
   harness admits none of its requests from the close on, so the arbiter
   priority that drains the queue is checked in simulation only, by the
-  quiesce checker's ``a_closed_drained`` (1,000 cycles).
+  quiesce checker's ``a_closed_drained``, which counts the bank's taken
+  offers rather than cycles.
 - Units slower than two cycles. No run was made with ``DELAY`` above 2.
 - The LLC slice. The harness ties the tracker's slice inputs to no hit and no
   pin, and the slice's data unit never answers it, so no entry waits on a
@@ -2979,17 +2980,21 @@ its answer is counted there.
      - the masks swap
      - no snoop to a moving core is started, unsent or unanswered, and none is
        offered to it by the response router
-   * - ``a_copy_no_entry``, ``a_copy_no_burst``
+   * - ``a_copy_no_entry``
      - a window is copied
-     - no live tracker entry or accepted bypass burst lies in the held ranges
+     - no live tracker entry but a bypass piece lies in the held ranges
+   * - ``a_copy_no_burst``
+     - a window is copied
+     - no accepted burst that the named window serves is live
    * - ``a_sweep_no_request``
      - every cycle from a MOVE's sweep start to its swap
      - no request of a moving core is queued, offered by an arbiter, in stage
        A's admission or the tracker's admission register, or in a tracker
        entry
    * - ``a_closed_drained``
-     - 1,000 cycles after a core's REQ port closes
-     - no request of the core is queued, offered or tracked
+     - once more than 65 offers of a bank's arbiter (17 in the formal
+       build) have been taken since a core's REQ port closed
+     - no request of the core is queued for that bank
 
 ``test_move_request_at_close`` was added for this check. It runs 16 MOVEs of
 an idle core that sends one request a set number of cycles (0 to 15) after the

@@ -2,11 +2,7 @@
 module rwz_quiesce_chk
   import rwz_pkg::*;
   import rwz_byp_pkg::*;
-#(
-    // Cycles from a core's close to the end of its last request. The proof bounds this with its
-    // own delays, while the testbench memory takes 80 cycles, hence the larger value here.
-    parameter int unsigned DRAIN_BOUND = 1000
-) (
+(
     input logic clk,
     input logic rst_n
 );
@@ -125,15 +121,22 @@ module rwz_quiesce_chk
   end
 
   // LIVE WORK IN THE HELD RANGES
-  logic [NUM_BANKS-1:0] range_entry;
-  logic                 range_burst;
+  // The engine waits for the bursts of the named window only. A burst that another window serves
+  // keeps being served across the change, and its pieces may hold entries in the held ranges, so
+  // bypass pieces are left to the burst check.
+  logic        [NUM_BANKS-1:0] range_entry;
+  logic                        named_burst;
+  window_idx_t                 named;
+
+  assign named = u_rcfg.rcfg_dec_win_copy_idx;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_range
     logic [TRK_ENTRIES-1:0] live;
 
     assign live = {
       g_bank[b].u_bank.u_trk.bi_active,
-      ~(g_bank[b].u_bank.u_trk.free_entries | g_bank[b].u_bank.u_trk.kept_entries)
+      ~(g_bank[b].u_bank.u_trk.free_entries | g_bank[b].u_bank.u_trk.kept_entries
+        | g_bank[b].u_bank.u_trk.byp_q)
     };
 
     always_comb begin
@@ -147,15 +150,15 @@ module rwz_quiesce_chk
   end
 
   always_comb begin
-    range_burst = 1'b0;
+    named_burst = 1'b0;
     for (int i = 0; i < BYP_BURSTS; i++) begin
       if (u_byp.u_wr.ring_valid_q[i] && u_byp.u_wr.ring_q[i].ok &&
-          in_held(held, u_byp.u_wr.ring_q[i].addr[PA_W-1:PAGE_LSB])) begin
-        range_burst = 1'b1;
+          (u_byp.u_wr.ring_q[i].win == named)) begin
+        named_burst = 1'b1;
       end
       if (u_byp.u_rd.ring_valid_q[i] && u_byp.u_rd.ring_q[i].ok &&
-          in_held(held, u_byp.u_rd.ring_q[i].addr[PA_W-1:PAGE_LSB])) begin
-        range_burst = 1'b1;
+          (u_byp.u_rd.ring_q[i].win == named)) begin
+        named_burst = 1'b1;
       end
     end
   end
@@ -197,33 +200,54 @@ module rwz_quiesce_chk
   assert property (@(posedge clk) disable iff (!checks_on) swap |-> (snoop_offered & moving) == '0);
 
   // DRAIN PROGRESS
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_BOUND + 2);
+  // Drain priority masks every other bidder of a bank from the cycle after the close, so each take
+  // of the bank's offer while a closed core has a queued request takes one of those requests. The
+  // bound therefore counts takes, not cycles. Tracker entries wait for the cores and memory, which
+  // may take any time, and only the quiesce proof bounds them, under its delay assumptions.
+  localparam int unsigned QUEUE_DEPTH = 4;  // requests per core and bank
+  localparam int unsigned DRAIN_TAKES = NUM_CORES * QUEUE_DEPTH + 1;
+  localparam int unsigned TAKES_W = $clog2(DRAIN_TAKES + 2);
 
-  logic [DRAIN_W-1:0] closed_cycles_q;
-  core_vec_t          closed;
+  core_vec_t closed;
 
   assign closed = u_rcfg.rcfg_ing_req_close;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      closed_cycles_q <= '0;
-    end else if (closed == '0) begin
-      closed_cycles_q <= '0;
-    end else if (closed_cycles_q <= DRAIN_W'(DRAIN_BOUND)) begin
-      closed_cycles_q <= closed_cycles_q + 1'b1;
-    end
-  end
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_drain
+    logic               take;
+    logic [TAKES_W-1:0] takes_q;
+    logic               closed_queued;
 
-  a_closed_drained :
-  assert property (@(posedge clk) disable iff (!checks_on)
-      closed_cycles_q > DRAIN_W'(DRAIN_BOUND)
-      |-> ((queued | offered | tracked[0] | tracked[1]) & closed) == '0);
+    assign take = u_ingress.ing_pipe_req_valid[b] && u_ingress.pipe_ing_req_ready[b];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        takes_q <= '0;
+      end else if (closed == '0) begin
+        takes_q <= '0;
+      end else if (take && (takes_q <= TAKES_W'(DRAIN_TAKES))) begin
+        takes_q <= takes_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      closed_queued = 1'b0;
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (closed[c] && u_ingress.req_head_valid[c][b]) begin
+          closed_queued = 1'b1;
+        end
+      end
+    end
+
+    a_closed_drained :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        takes_q > TAKES_W'(DRAIN_TAKES) |-> !closed_queued);
+  end
 
   // WINDOW COPY
   a_copy_no_entry :
   assert property (@(posedge clk) disable iff (!checks_on) copy |-> range_entry == '0);
   a_copy_no_burst :
-  assert property (@(posedge clk) disable iff (!checks_on) copy |-> !range_burst);
+  assert property (@(posedge clk) disable iff (!checks_on) copy |-> !named_burst);
 
   /* verilator lint_on SYNCASYNCNET */
 

@@ -373,9 +373,10 @@ corruption or a hang.
   ordering, exclusivity and once-only, 6 entries and 13-bit addresses for quiesce). On the formal
   build's 16 entries the same properties are bounded to depth 14 (`trk:safety_bmc`). The quiesce proof
   covers the closed core's tracker entries, not its requests still queued in ingress (checked in
-  simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
-  sweep BIs, the second lane, the LLC slice (its inputs are tied to no hit and no pin, and the data
-  unit never answers) and units slower than two cycles. `make formal-quiesce` runs outside CI.
+  simulation only, by the quiesce checker's `a_closed_drained` within 66 taken offers of the bank),
+  and leaves out sweep BIs, the second lane, the LLC slice (its inputs are tied to no hit and no pin,
+  and the data unit never answers) and units slower than two cycles. `make formal-quiesce` runs
+  outside CI.
   On this revision its 40-cycle bound passed in 1,318 s under a load average near 30, and the 64-cycle
   bound with units answering in two cycles passed its induction step but reached the task's 2,700 s
   limit in the base case at step 54 of 68, so `make formal-quiesce` failed. That base case passed in a
