@@ -486,15 +486,15 @@ first transfer is taken while the core already has four releases outstanding
 is logged as a protocol error, with the release's line, and served. A RelComp
 that the core takes in the same cycle no longer counts. No RelComp is lost.
 
-The node holds one release per core, so after the last transfer of a release
-REL ready of the core is low until that release has been passed to the
-pipeline. A WriteBack first moves its two beats into the writeback buffer.
-Beat 1 of a WriteBack is never held. At the first transfer of a release, REL
-ready is also low unless in each bank the core's queued RelComps, plus its
-releases taken and not yet looked up, plus one more, fit in that bank's
-RelComp queue of four for the core. Both banks are counted because the bank
-of the next release is not known when ready is set. A core within the limit
-never sees this second hold.
+The node holds one release per core, so REL ready of the core is low in the
+cycle after the last transfer of a release and stays low until that release
+has been passed to the pipeline. A WriteBack first moves its two beats into
+the writeback buffer. Beat 1 of a WriteBack is never held. At the first
+transfer of a release, REL ready is also low unless in each bank the core's
+queued RelComps, not counting one offered on RSP, plus its releases taken and
+not yet looked up, plus one more, fit in that bank's RelComp queue of four for
+the core. Both banks are counted because the bank of the next release is not
+known when ready is set. A core within the limit never sees this second hold.
 
 A RelComp carries only the release id. The releases of one core are looked
 up in the order they were sent, and its RelComps from one bank come back in
@@ -549,6 +549,8 @@ Node guarantees on the core ports
   the last transfer of the data or CompE response that the node sent it for
   that line. A snoop can overtake a RelComp, and that case is the release
   crossing below.
+- A core slow to take RSP or SNP delays only the requests and BIs that wait
+  for it. Other requests are served while the bank has tracker entries.
 - RelComp is never held back by a stream of data responses. Once a release's
   lookup is done, at most two data or CompE responses go to that core's RSP
   port before its RelComp. This holds for each RelComp, also when several wait
@@ -1000,8 +1002,10 @@ window when its NC is set.
 - Bypass bursts into either range are held at the bypass decode.
 - Admitted entries in either range drain, and the new range is swept with
   clean-invalidate.
-- Bypass bursts decoded under the old window finish. Admitted entries in
-  either range, the sweep's back-invalidations included, drain again.
+- Bypass bursts that the named window serves finish. A burst that another
+  window serves is not waited for and keeps being served across the change.
+  Admitted entries in either range, the sweep's back-invalidations included,
+  drain again.
 - The named window alone is copied from the shadow to the active set, the
   epoch increments and the holds release. The other seven active windows do
   not change, so a window that was staged but not named never goes live.
@@ -1012,13 +1016,15 @@ A window change with DMA in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A DMA burst decoded before the hold reaches the bypass decode completes under
-the old window, and the window changes after it finishes. A burst into either
-range whose address transfer comes three or more cycles after the access
-cycle of the command write waits at decode and is decoded under the new
-window. A burst accepted earlier can be decoded under either window, because
-it may still wait in the port's address queue, and the testbench must accept
-both. A burst outside both ranges is not affected, apart from waiting behind
-a held burst on the same channel.
+the old window. When the named window serves it, the window changes after it
+finishes. A burst has finished once its whole response is at the port's
+output, so CMD_DONE can come before the master has taken its B or R beats. A
+burst into either range whose address transfer comes three or more cycles
+after the access cycle of the command write waits at decode and is decoded
+under the new window. A burst accepted earlier can be decoded under either
+window, because it may still wait in the port's address queue, and the
+testbench must accept both. A burst outside both ranges is not affected,
+apart from waiting behind a held burst on the same channel.
 
 The node does not check core requests against the windows. A core that caches
 a line inside an active NC window is served coherently as usual, but a bypass
@@ -1208,7 +1214,10 @@ Behaviour:
   return in the order of their AW, and R bursts in the order of their AR,
   whatever their IDs, with no interleaving.
 - Each address channel has a queue of two bursts in front of decode, so up to
-  10 bursts per direction can be accepted and not yet answered.
+  10 bursts per direction can be accepted before their responses reach the
+  port's output. A write burst stops counting when its B is loaded into the
+  output, and a read burst when its last beat enters the port's two-beat R
+  queue, so responses that the master has not yet taken do not count.
   ``byp_awready`` and ``byp_arready`` are low while that queue is full, which
   happens when 8 bursts are held or when its head waits for a WINDOW hold.
 - W beats are taken only after their burst's AW has been decoded and every
@@ -1837,9 +1846,9 @@ ARM and BANK, also in the cycle in which the armed flip is applied.
 
 A WINDOW command applies only the shadow window it names. A WINDOW with NC set
 and base above limit is refused. A MAINT is refused for SCOPE 3, for a range
-with base above limit, for a core index at or above the number of cores (only
-the formal build can reach this, because ARG is 4 bits), and for a domain
-index above 7. After a MOVE swap the shadow masks equal the active ones.
+scope with base above limit, for a core index at or above the number of cores
+(only the formal build can reach this, because ARG is 4 bits), and for a
+domain index above 7. After a MOVE swap the shadow masks equal the active ones.
 
 When a register write meets an event of the same register in one cycle:
 
@@ -2022,7 +2031,7 @@ event is later by the time it waits.
      - the fifth cycle after the release's first transfer
      - as above
    * - snoop answer that no entry expects
-     - the fifth cycle after its first transfer
+     - the fifth cycle after its last transfer
      - the bank's earlier answers from every core, and room in the
        writeback buffer
    * - memory read error
@@ -2234,7 +2243,9 @@ out as before.
      - The line is allocated and its data kept, with no AW. When a request,
        bypass piece or BI of the line is active at the release's lookup, or
        no way can be allocated, the data is written to memory (AW and W) as
-       before.
+       before. Whether a bypass write piece that missed counts as active
+       until its B is left free, since the final memory value is free in
+       either case (`Bypass port`_).
    * - Evict
      - Nothing
      - Nothing

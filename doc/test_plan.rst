@@ -4204,8 +4204,8 @@ write, which the specification allows. In
 ``test_llc_wb_miss_beside_bypass_piece`` the WriteBack beside a write piece
 whose memory B was held was kept in the slice, so the design treats such a
 piece as no longer active once its write has gone to the memory master. The
-interface specification does not say when a write piece that missed stops
-being active, and the test takes either outcome until it does.
+interface specification leaves free whether such a piece counts as active
+until its B, and the test takes either outcome.
 
 The failing case of ``test_llc_miss_no_slot_for_victim`` is as follows:
 

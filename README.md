@@ -278,9 +278,6 @@ corruption or a hang.
   lane's victim takes only its own, while the specification allocates as long as a slot is free.
   Either the specification states the reserve or the lanes share the last slots. It costs
   allocations at the last two slots only, with no data loss or hang.
-- The specification does not say when a bypass write that missed the slice stops being active for a
-  WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
-  memory or kept in the slice while the bypass write's B is held.
 - `make netlist-test` on this revision elaborated the synthesized top of the layout build (1,102,708
   cells) and ran for 42 minutes at 7.5 GB beside the layout run, getting 11.6 CPU minutes, and was
   stopped unfinished. `make netlist-reset` passed. The test passed on the revision before the slice.
