@@ -291,9 +291,6 @@ corruption or a hang.
   answers OKAY and replaces the word, but counts and captures class 11 and raises the interrupt. LLC
   errors in the specification still say that any partial write into a line with an uncorrectable
   word counts class 11, with no case for a word that the strobes cover in full.
-- The specification does not say when a bypass write that missed the slice stops being active for a
-  WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
-  memory or kept in the slice while the bypass write's B is held.
 - `make netlist-test` on this revision elaborated the synthesized top of the layout build (1,102,708
   cells) and ran for 42 minutes at 7.5 GB beside the layout run, getting 11.6 CPU minutes, and was
   stopped unfinished. `make netlist-reset` passed. The test passed on the revision before the slice.
@@ -386,9 +383,10 @@ corruption or a hang.
   ordering, exclusivity and once-only, 6 entries and 13-bit addresses for quiesce). On the formal
   build's 16 entries the same properties are bounded to depth 14 (`trk:safety_bmc`). The quiesce proof
   covers the closed core's tracker entries, not its requests still queued in ingress (checked in
-  simulation only, by the quiesce checker's `a_closed_drained` within 1,000 cycles), and leaves out
-  sweep BIs, the second lane, the LLC slice (its inputs are tied to no hit and no pin, and the data
-  unit never answers) and units slower than two cycles. `make formal-quiesce` runs outside CI.
+  simulation only, by the quiesce checker's `a_closed_drained` within 66 taken offers of the bank),
+  and leaves out sweep BIs, the second lane, the LLC slice (its inputs are tied to no hit and no pin,
+  and the data unit never answers) and units slower than two cycles. `make formal-quiesce` runs
+  outside CI.
   On this revision its 40-cycle bound passed in 1,318 s under a load average near 30, and the 64-cycle
   bound with units answering in two cycles passed its induction step but reached the task's 2,700 s
   limit in the base case at step 54 of 68, so `make formal-quiesce` failed. That base case passed in a
