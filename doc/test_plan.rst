@@ -112,9 +112,11 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. On this revision it lists one test,
+does not fail on it. On this revision it lists
 ``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
-slice's tests`_.
+slice's tests`_, and ``test_move_drain_behind_held_response`` and
+``test_move_drain_behind_held_memory``, which the quiesce checker's
+``a_closed_drained`` stops on legal input (`Quiesce checks`_).
 
 Requirements and tests
 ----------------------
@@ -257,7 +259,9 @@ Units
    * - A MOVE drains the moving cores' entries, then sweeps their lines
      - ``test_dr10_move_drain``, ``test_move_read_unique_waits_for_snoops``,
        ``test_dr8_set_full_during_move``, ``test_move_sequence``
-       (reconfiguration unit)
+       (reconfiguration unit). A drain held up by another core's RSP port or
+       by memory: ``test_move_drain_behind_held_response``,
+       ``test_move_drain_behind_held_memory`` (new, known issues)
      - make test
    * - A MOVE swaps the masks, increments the epoch and reopens the ports
      - ``test_firmware_calls``, ``test_rcfg_random_move``,
@@ -917,6 +921,18 @@ Directed tests
        port takes nothing until the swap and its admitted requests drain
        within 700 cycles (drain time printed).
      - passes (make test), drain 148 cycles
+   * - ``test_move_drain_behind_held_response``
+     - The moving core's ReadShared waits behind another core's ReadShared
+       of the same line, whose response that core leaves at its RSP port
+       until 3,000 cycles after the MOVE is written. No CMD_DONE while it
+       waits, then the request completes before CMD_DONE.
+     - fails on this revision (known issue): ``a_closed_drained`` stops the
+       simulation 1,004 cycles after the command write
+   * - ``test_move_drain_behind_held_memory``
+     - The same with four ReadShared misses of the moving core while both
+       memories hold every channel for 3,000 cycles
+     - fails on this revision (known issue): ``a_closed_drained`` stops the
+       simulation 1,004 cycles after the command write
    * - ``test_dr6_window_queued_requests``
      - Requests into a window's new range queued by 16 cores as the WINDOW
        is written. No core holds a line of the range when the window goes
@@ -2990,6 +3006,13 @@ its answer is counted there.
    * - ``a_closed_drained``
      - 1,000 cycles after a core's REQ port closes
      - no request of the core is queued, offered or tracked
+
+The bound of ``a_closed_drained`` counts cycles from the close whatever the
+cores and memory do, so it fails on legal input. A core may hold RSP ready
+low for any finite time, and memory may take any time, while a moving core's
+request waits on them. ``test_move_drain_behind_held_response`` and
+``test_move_drain_behind_held_memory`` show it, and are listed as known
+issues.
 
 ``test_move_request_at_close`` was added for this check. It runs 16 MOVEs of
 an idle core that sends one request a set number of cycles (0 to 15) after the

@@ -278,6 +278,11 @@ corruption or a hang.
   lane's victim takes only its own, while the specification allocates as long as a slot is free.
   Either the specification states the reserve or the lanes share the last slots. It costs
   allocations at the last two slots only, with no data loss or hang.
+- `test_move_drain_behind_held_response` and `test_move_drain_behind_held_memory` fail (known issues
+  in `dv/tests/known_issues.txt`). The quiesce checker's `a_closed_drained` bounds a moving core's
+  drain at 1,000 cycles from the close of its REQ port whatever the cores and memory do, so it stops
+  the simulation about 1,000 cycles after a MOVE whose moving core's request waits behind another
+  core's response held at its RSP port, or for memory that holds its channels. Both inputs are legal.
 - The specification does not say when a bypass write that missed the slice stops being active for a
   WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
   memory or kept in the slice while the bypass write's B is held.
