@@ -116,7 +116,10 @@ does not fail on it. On this revision it lists
 ``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
 slice's tests`_, and ``test_move_drain_behind_held_response`` and
 ``test_move_drain_behind_held_memory``, which the quiesce checker's
-``a_closed_drained`` stops on legal input (`Quiesce checks`_).
+``a_closed_drained`` stops on legal input, and
+``test_spec_window_change_beside_held_burst_of_other_window`` and
+``test_spec_window_change_after_fixed_and_incr_writes``, which its
+``a_copy_no_burst`` stops (`Quiesce checks`_).
 
 Requirements and tests
 ----------------------
@@ -421,6 +424,12 @@ Corner cases
    * - A WINDOW while a DMA write into that window is in flight
      - ``test_bypass_window_change_in_flight``
      - make test, make test-alt
+   * - A WINDOW while a DMA write into its new range, served by another
+       window, is in flight
+     - ``test_spec_window_change_beside_held_burst_of_other_window``,
+       ``test_spec_window_change_after_fixed_and_incr_writes`` (new, known
+       issues)
+     - make test
    * - An uncorrectable tag error found by the sweep walker
      - ``test_ecc_uncorrected_by_sweep``
      - make test, make test-alt
@@ -1108,6 +1117,24 @@ Directed tests
        whose AR transfer comes three or more cycles after the write's access
        cycle must be decoded under the new window.
      - passes (make test)
+   * - ``test_spec_window_change_beside_held_burst_of_other_window``
+     - Window 1 serves pages P and P+1 and window 3 serves P+2 and P+3. A
+       16-beat write into P+1 takes three W beats and holds the rest back
+       for 3,000 cycles while a WINDOW moves window 3 onto P+1 alone. The
+       write answers OKAY with its data in memory, and the WINDOW finishes.
+     - fails on this revision (known issue): ``a_copy_no_burst`` stops the
+       simulation at the copy, 2,135 cycles after the command write
+   * - ``test_spec_window_change_after_fixed_and_incr_writes``
+     - Window i serves pages P to P+2, and window 4+i is off and staged at
+       P+1. A FIXED write into P+2 and a two-piece INCR write into P+1
+       follow one another, and the WINDOW is written 2, 3 and 4 cycles
+       after the INCR's AW transfer, one delay per window. B ready is held
+       low for 3,000 cycles, so that the writes are still open after the
+       2,048-cycle sweep of the new range. Both writes answer OKAY, and each
+       WINDOW finishes.
+     - fails on this revision (known issue): ``a_copy_no_burst`` stops the
+       simulation at the copy of the first WINDOW (delay 2), 2,135 cycles
+       after the command write
    * - ``test_spec_reset_mid_sweep_forgets_lines``
      - Reset 10 to 1,900 cycles into a MOVE and a clean-invalidate by core
        of a core holding 64 lines. After the init walk the first reader of
@@ -3013,6 +3040,14 @@ low for any finite time, and memory may take any time, while a moving core's
 request waits on them. ``test_move_drain_behind_held_response`` and
 ``test_move_drain_behind_held_memory`` show it, and are listed as known
 issues.
+
+``a_copy_no_burst`` requires that no served burst into either held range is
+open at the copy, while the WINDOW waits only for the bursts of the window
+that it names. A burst into the new range that a lower-numbered window serves
+can therefore be open at the copy, so the check stops
+``test_spec_window_change_beside_held_burst_of_other_window`` and
+``test_spec_window_change_after_fixed_and_incr_writes``, which are listed as
+known issues.
 
 ``test_move_request_at_close`` was added for this check. It runs 16 MOVEs of
 an idle core that sends one request a set number of cycles (0 to 15) after the

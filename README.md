@@ -283,6 +283,11 @@ corruption or a hang.
   drain at 1,000 cycles from the close of its REQ port whatever the cores and memory do, so it stops
   the simulation about 1,000 cycles after a MOVE whose moving core's request waits behind another
   core's response held at its RSP port, or for memory that holds its channels. Both inputs are legal.
+- `test_spec_window_change_beside_held_burst_of_other_window` and
+  `test_spec_window_change_after_fixed_and_incr_writes` fail (known issues). The quiesce checker's
+  `a_copy_no_burst` requires that no served burst into either held range is open at the copy, while
+  the WINDOW waits only for the bursts of the window it names, so a write into the new range that
+  another window serves, still open at the copy, stops the simulation there.
 - The specification does not say when a bypass write that missed the slice stops being active for a
   WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
   memory or kept in the slice while the bypass write's B is held.
