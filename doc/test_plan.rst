@@ -263,7 +263,9 @@ Units
    * - A MOVE drains the moving cores' entries, then sweeps their lines
      - ``test_dr10_move_drain``, ``test_move_read_unique_waits_for_snoops``,
        ``test_dr8_set_full_during_move``, ``test_move_sequence``
-       (reconfiguration unit)
+       (reconfiguration unit). A drain held up by another core's RSP port or
+       by memory: ``test_move_drain_behind_held_response``,
+       ``test_move_drain_behind_held_memory`` (new, known issues)
      - make test
    * - A MOVE swaps the masks, increments the epoch and reopens the ports
      - ``test_firmware_calls``, ``test_rcfg_random_move``,
@@ -423,6 +425,12 @@ Corner cases
    * - A WINDOW while a DMA write into that window is in flight
      - ``test_bypass_window_change_in_flight``
      - make test, make test-alt
+   * - A WINDOW while a DMA write into its new range, served by another
+       window, is in flight
+     - ``test_spec_window_change_beside_held_burst_of_other_window``,
+       ``test_spec_window_change_after_fixed_and_incr_writes`` (new, known
+       issues)
+     - make test
    * - An uncorrectable tag error found by the sweep walker
      - ``test_ecc_uncorrected_by_sweep``
      - make test, make test-alt
@@ -933,6 +941,18 @@ Directed tests
        port takes nothing until the swap and its admitted requests drain
        within 700 cycles (drain time printed).
      - passes (make test), drain 148 cycles
+   * - ``test_move_drain_behind_held_response``
+     - The moving core's ReadShared waits behind another core's ReadShared
+       of the same line, whose response that core leaves at its RSP port
+       until 3,000 cycles after the MOVE is written. No CMD_DONE while it
+       waits, then the request completes before CMD_DONE.
+     - fails on this revision (known issue): ``a_closed_drained`` stops the
+       simulation 1,004 cycles after the command write
+   * - ``test_move_drain_behind_held_memory``
+     - The same with four ReadShared misses of the moving core while both
+       memories hold every channel for 3,000 cycles
+     - fails on this revision (known issue): ``a_closed_drained`` stops the
+       simulation 1,004 cycles after the command write
    * - ``test_dr6_window_queued_requests``
      - Requests into a window's new range queued by 16 cores as the WINDOW
        is written. No core holds a line of the range when the window goes
@@ -1108,6 +1128,24 @@ Directed tests
        whose AR transfer comes three or more cycles after the write's access
        cycle must be decoded under the new window.
      - passes (make test)
+   * - ``test_spec_window_change_beside_held_burst_of_other_window``
+     - Window 1 serves pages P and P+1 and window 3 serves P+2 and P+3. A
+       16-beat write into P+1 takes three W beats and holds the rest back
+       for 3,000 cycles while a WINDOW moves window 3 onto P+1 alone. The
+       write answers OKAY with its data in memory, and the WINDOW finishes.
+     - fails on this revision (known issue): ``a_copy_no_burst`` stops the
+       simulation at the copy, 2,135 cycles after the command write
+   * - ``test_spec_window_change_after_fixed_and_incr_writes``
+     - Window i serves pages P to P+2, and window 4+i is off and staged at
+       P+1. A FIXED write into P+2 and a two-piece INCR write into P+1
+       follow one another, and the WINDOW is written 2, 3 and 4 cycles
+       after the INCR's AW transfer, one delay per window. B ready is held
+       low for 3,000 cycles, so that the writes are still open after the
+       2,048-cycle sweep of the new range. Both writes answer OKAY, and each
+       WINDOW finishes.
+     - fails on this revision (known issue): ``a_copy_no_burst`` stops the
+       simulation at the copy of the first WINDOW (delay 2), 2,135 cycles
+       after the command write
    * - ``test_spec_reset_mid_sweep_forgets_lines``
      - Reset 10 to 1,900 cycles into a MOVE and a clean-invalidate by core
        of a core holding 64 lines. After the init walk the first reader of
@@ -3011,6 +3049,21 @@ its answer is counted there.
      - once more than 65 offers of a bank's arbiter (17 in the formal
        build) have been taken since a core's REQ port closed
      - no request of the core is queued for that bank
+
+The bound of ``a_closed_drained`` counts cycles from the close whatever the
+cores and memory do, so it fails on legal input. A core may hold RSP ready
+low for any finite time, and memory may take any time, while a moving core's
+request waits on them. ``test_move_drain_behind_held_response`` and
+``test_move_drain_behind_held_memory`` show it, and are listed as known
+issues.
+
+``a_copy_no_burst`` requires that no served burst into either held range is
+open at the copy, while the WINDOW waits only for the bursts of the window
+that it names. A burst into the new range that a lower-numbered window serves
+can therefore be open at the copy, so the check stops
+``test_spec_window_change_beside_held_burst_of_other_window`` and
+``test_spec_window_change_after_fixed_and_incr_writes``, which are listed as
+known issues.
 
 ``test_move_request_at_close`` was added for this check. It runs 16 MOVEs of
 an idle core that sends one request a set number of cycles (0 to 15) after the
