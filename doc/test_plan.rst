@@ -3050,21 +3050,6 @@ its answer is counted there.
        build) have been taken since a core's REQ port closed
      - no request of the core is queued for that bank
 
-The bound of ``a_closed_drained`` counts cycles from the close whatever the
-cores and memory do, so it fails on legal input. A core may hold RSP ready
-low for any finite time, and memory may take any time, while a moving core's
-request waits on them. ``test_move_drain_behind_held_response`` and
-``test_move_drain_behind_held_memory`` show it, and are listed as known
-issues.
-
-``a_copy_no_burst`` requires that no served burst into either held range is
-open at the copy, while the WINDOW waits only for the bursts of the window
-that it names. A burst into the new range that a lower-numbered window serves
-can therefore be open at the copy, so the check stops
-``test_spec_window_change_beside_held_burst_of_other_window`` and
-``test_spec_window_change_after_fixed_and_incr_writes``, which are listed as
-known issues.
-
 ``test_move_request_at_close`` was added for this check. It runs 16 MOVEs of
 an idle core that sends one request a set number of cycles (0 to 15) after the
 command is written, so that one request reaches ingress in the first cycle of
