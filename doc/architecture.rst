@@ -679,17 +679,26 @@ leaves as one AW and two W beats with AWID = slot, and a slot that went to
 memory frees on B. WriteBack and snoop data carry all strobes set, and bypass
 beats carry theirs to the AXI write as they are.
 
-Free slots are picked a cycle ahead into three registers: one for the beat
-writers (its slot is ``mem_ing_wb_slot``) and one offer per S3 lane
-(``mem_pipe_wb_free``, ``mem_pipe_wb_slot``). A register reloads only when its
-slot is taken, so no slot is handed out twice and the late S3 take valid only
-selects which register loads. The writers therefore use at most 62 slots at a
-time, and the two offers stay for victims and LLC maintenance writes. The
-three picks are the lowest free slot, the highest and the lowest of the upper
-half, each found by groups of eight and side by side. With a second-lowest
-pick behind the lowest, a synthesis of the layout bank missed the clock by
-266 ps on this reload. With the parallel picks the memory master had 75 ps to
-spare before repair.
+Free slots are picked a cycle ahead into three registers: one per S3 lane
+(``mem_pipe_wb_free``, ``mem_pipe_wb_slot``) and one for the beat writers
+(its slot is ``mem_ing_wb_slot``). A register reloads only when its slot is
+taken, so no slot is handed out twice and the late S3 take valid only
+selects which register loads. The three picks are the lowest free slot, the
+highest and the lowest of the upper half, each found by groups of eight and
+side by side. With a second-lowest pick behind the lowest, a synthesis of the
+layout bank missed the clock by 266 ps on this reload. With the parallel
+picks the memory master had 75 ps to spare before repair.
+
+The lane registers take the picks ahead of the writers' register, and once
+no other slot is free the writers' slot moves into an empty lane register.
+The writers therefore use at most 62 slots at a time, and the last two free
+slots stay with victims and LLC maintenance writes. A lane whose register is
+empty is offered the other lane's slot while the other lane's S3 op cannot
+take one (``pipe_mem_wb_may_take_s3``, from the op's registered kind: a
+request, a WriteBack or an LLC maintenance pass). When both lanes hold such
+an op, each is offered only its own register, so one slot never goes to both.
+The offers and the register that a take empties depend only on registers and
+the take valid.
 
 A slot joins its line's memory write order in one of three ways:
 
@@ -1591,7 +1600,12 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
    * - ``mem_pipe_wb_free``, ``mem_pipe_wb_slot``
      - mem, pipe
      - level, per lane
-     - A free slot that the lane's S3 may take, from a register
+     - A free slot that the lane's S3 may take, from the lane's register or
+       the other lane's
+   * - ``pipe_mem_wb_may_take_s3``
+     - pipe, mem
+     - level, per lane
+     - The lane's S3 op is of a kind that can take a slot
    * - ``pipe_mem_wb_take_s3``
      - pipe, mem
      - always taken, per lane

@@ -37,6 +37,7 @@ module rwz_mem_master_chk
     // SLICE SLOTS
     input logic     [1:0] mem_pipe_wb_free,
     input wb_slot_t [1:0] mem_pipe_wb_slot,
+    input logic     [1:0] pipe_mem_wb_may_take_s3,
     input logic     [1:0] pipe_mem_wb_take_valid_s3,
     input wb_take_t [1:0] pipe_mem_wb_take_s3,
     input logic     [1:0] pipe_mem_wb_join_valid_s3,
@@ -586,6 +587,7 @@ module rwz_mem_master_chk
   logic [WB_SLOTS-1:0] slot_full_q;
   logic [WB_SLOTS-1:0] slot_read_q;
   logic [WB_SLOTS-1:0] slot_snap_q;
+  logic [WB_SLOTS-1:0] slot_writer_q;  // taken by a beat writer
   wb_slot_t            line_slot_q;
   logic                beat_first;
   logic                beat_keep;
@@ -602,7 +604,14 @@ module rwz_mem_master_chk
   assert property (@(posedge clk) disable iff (!checks_on) beat_first |-> !slot_taken_q[mem_ing_wb_slot]);
   offers_distinct :
   assert property (@(posedge clk) disable iff (!checks_on)
-      (mem_pipe_wb_free == 2'b11) |-> (mem_pipe_wb_slot[0] != mem_pipe_wb_slot[1]));
+      (mem_pipe_wb_free == 2'b11) && (pipe_mem_wb_may_take_s3 == 2'b11) |->
+      (mem_pipe_wb_slot[0] != mem_pipe_wb_slot[1]));
+  writers_within_limit :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      $countones(slot_taken_q & slot_writer_q) <= int'(WB_SLOTS) - 2);
+  takes_distinct :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      (take_s3 == 2'b11) |-> (pipe_mem_wb_take_s3[0].slot != pipe_mem_wb_take_s3[1].slot));
   data_unit_read_kept_full :
   assert property (@(posedge clk) disable iff (!checks_on)
       wb_rd_hs |-> slot_taken_q[llc_mem_wb_rd_slot] && !slot_joined_q[llc_mem_wb_rd_slot] &&
@@ -629,6 +638,8 @@ module rwz_mem_master_chk
     take_of_offer :
     assert property (@(posedge clk) disable iff (!checks_on)
         take_s3[lane] |-> mem_pipe_wb_free[lane] && (pipe_mem_wb_take_s3[lane].slot == mem_pipe_wb_slot[lane]));
+    take_only_when_may :
+    assert property (@(posedge clk) disable iff (!checks_on) take_s3[lane] |-> pipe_mem_wb_may_take_s3[lane]);
     take_or_join :
     assert property (@(posedge clk) disable iff (!checks_on)
         !(take_s3[lane] && pipe_mem_wb_join_valid_s3[lane]));
@@ -660,6 +671,7 @@ module rwz_mem_master_chk
       slot_full_q   <= '0;
       slot_read_q   <= '0;
       slot_snap_q   <= '0;
+      slot_writer_q <= '0;
     end else begin
       if (rcfg_mem_wb_snap) begin
         slot_snap_q <= slot_joined_q;
@@ -683,6 +695,7 @@ module rwz_mem_master_chk
         end
       end
       if (beat_first) begin
+        slot_writer_q[mem_ing_wb_slot] <= 1'b1;
         slot_taken_q[mem_ing_wb_slot]  <= 1'b1;
         slot_joined_q[mem_ing_wb_slot] <= !beat_keep;
       end
@@ -691,6 +704,7 @@ module rwz_mem_master_chk
       end
       for (int lane = 0; lane < 2; lane++) begin
         if (take_s3[lane]) begin
+          slot_writer_q[pipe_mem_wb_take_s3[lane].slot] <= 1'b0;
           slot_taken_q[pipe_mem_wb_take_s3[lane].slot]  <= 1'b1;
           slot_joined_q[pipe_mem_wb_take_s3[lane].slot] <= 1'b1;
         end

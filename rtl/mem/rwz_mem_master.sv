@@ -39,6 +39,7 @@ module rwz_mem_master
     // SLICE SLOTS
     output logic     [1:0] mem_pipe_wb_free,
     output wb_slot_t [1:0] mem_pipe_wb_slot,
+    input  logic     [1:0] pipe_mem_wb_may_take_s3,
     input  logic     [1:0] pipe_mem_wb_take_valid_s3,
     input  wb_take_t [1:0] pipe_mem_wb_take_s3,
     input  logic     [1:0] pipe_mem_wb_join_valid_s3,
@@ -245,6 +246,7 @@ module rwz_mem_master
       .mem_byp_wb_ready         (mem_byp_wb_ready),
       .mem_pipe_wb_free         (mem_pipe_wb_free),
       .mem_pipe_wb_slot         (mem_pipe_wb_slot),
+      .pipe_mem_wb_may_take_s3  (pipe_mem_wb_may_take_s3),
       .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
       .pipe_mem_wb_take_s3      (pipe_mem_wb_take_s3),
       .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),

@@ -24,6 +24,7 @@ module rwz_mem_wb_buf
     // SLICE SLOTS
     output logic     [LANES-1:0] mem_pipe_wb_free,
     output wb_slot_t [LANES-1:0] mem_pipe_wb_slot,
+    input  logic     [LANES-1:0] pipe_mem_wb_may_take_s3,
     input  logic     [LANES-1:0] pipe_mem_wb_take_valid_s3,
     input  wb_take_t [LANES-1:0] pipe_mem_wb_take_s3,
     input  logic     [LANES-1:0] pipe_mem_wb_join_valid_s3,
@@ -96,7 +97,6 @@ module rwz_mem_wb_buf
   localparam int unsigned B_DEPTH = 2;
   localparam int unsigned WRITERS = 3;
   localparam int unsigned DONE_PORTS = 2 * SUBARRAYS;
-  localparam int unsigned RESERVES = LANES + 1;  // beat writers, then one offer per lane
 
   typedef logic [WB_SLOTS-1:0] slot_vec_t;
 
@@ -147,9 +147,9 @@ module rwz_mem_wb_buf
   byp_piece_idx_t slot_piece_q[WB_SLOTS];
 
   // SLOT RESERVES
-  logic [RESERVES-1:0] reserve_valid_q;
-  wb_slot_t [RESERVES-1:0] reserve_slot_q;
-  logic [RESERVES-1:0] reserve_used;
+  logic writer_slot_valid;
+  wb_slot_t writer_slot;
+  logic writer_take;
 
   // WRITER PORT
   logic [WRITERS-1:0] writer_valid;
@@ -244,25 +244,23 @@ module rwz_mem_wb_buf
   logic wq_push_ready;
 
   // SLOT RESERVES
-  assign reserve_used[0] = beat_valid && beat_first;
-  assign reserve_used[RESERVES-1:1] = pipe_mem_wb_take_valid_s3;
+  assign writer_take = beat_valid && beat_first;
 
   rwz_mem_wb_reserve u_reserve (
       .clk          (clk),
       .rst_n        (rst_n),
       .live         (live),
       .slot_taken   (slot_valid_q),
-      .reserve_used (reserve_used),
-      .reserve_valid(reserve_valid_q),
-      .reserve_slot (reserve_slot_q)
+      .writer_take  (writer_take),
+      .writer_valid (writer_slot_valid),
+      .writer_slot  (writer_slot),
+      .lane_may_take(pipe_mem_wb_may_take_s3),
+      .lane_take    (pipe_mem_wb_take_valid_s3),
+      .offer_valid  (mem_pipe_wb_free),
+      .offer_slot   (mem_pipe_wb_slot)
   );
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_offer
-    assign mem_pipe_wb_free[lane] = reserve_valid_q[lane+1];
-    assign mem_pipe_wb_slot[lane] = reserve_slot_q[lane+1];
-  end
-
-  assign mem_ing_wb_slot = reserve_slot_q[0];
+  assign mem_ing_wb_slot = writer_slot;
 
   // WRITER ARBITRATION
   // A writer that took beat 0 keeps the port until its beat 1, so a line is never split across writers
@@ -292,7 +290,7 @@ module rwz_mem_wb_buf
 
   assign start_any = (writer_valid != '0);
   assign writer_valid_padded = {1'b0, writer_valid};
-  assign start_open = live && reserve_valid_q[0] && !llc_wr_wait_q;
+  assign start_open = live && writer_slot_valid && !llc_wr_wait_q;
 
   always_comb begin
     if (writer_valid_padded[first_writer]) begin
@@ -363,8 +361,8 @@ module rwz_mem_wb_buf
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid && beat_first) begin
-      line_slot_q <= reserve_slot_q[0];
+    if (writer_take) begin
+      line_slot_q <= writer_slot;
     end
   end
 
@@ -412,7 +410,7 @@ module rwz_mem_wb_buf
       .alloc_line               (stage_q.line),
       .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
       .pipe_mem_wb_take_s3      (pipe_mem_wb_take_s3),
-      .offer_slot               (reserve_slot_q[RESERVES-1:1]),
+      .offer_slot               (mem_pipe_wb_slot),
       .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),
       .pipe_mem_wb_join_s3      (pipe_mem_wb_join_s3),
       .slot_tail                (slot_tail_q),
@@ -618,12 +616,12 @@ module rwz_mem_wb_buf
       slot_byp_err_q <= (slot_byp_err_q & ~done_byp) | done_err;
 
       // takes
-      if (reserve_used[0]) begin
-        slot_valid_q[reserve_slot_q[0]] <= 1'b1;
+      if (writer_take) begin
+        slot_valid_q[writer_slot] <= 1'b1;
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        if (reserve_used[lane+1]) begin
-          slot_valid_q[reserve_slot_q[lane+1]] <= 1'b1;
+        if (pipe_mem_wb_take_valid_s3[lane]) begin
+          slot_valid_q[mem_pipe_wb_slot[lane]] <= 1'b1;
         end
       end
 

@@ -1,19 +1,29 @@
-// Free writeback slots held ready for the beat writers and the two S3 lanes.
+// Free writeback slots held ready for the two S3 lanes and the beat writers.
 module rwz_mem_wb_reserve
   import rwz_pkg::*;
 #(
-    localparam int unsigned RESERVES = 3  // beat writers, then one offer per lane
+    localparam int unsigned LANES = 2,
+    localparam int unsigned RESERVES = LANES + 1  // one register per lane, then the beat writers'
 ) (
     input logic clk,
     input logic rst_n,
     input logic live,   // live after first edge
 
-    input  logic     [WB_SLOTS-1:0] slot_taken,
-    input  logic     [RESERVES-1:0] reserve_used,   // the register's slot is taken in this cycle
-    output logic     [RESERVES-1:0] reserve_valid,
-    output wb_slot_t [RESERVES-1:0] reserve_slot
+    input logic [WB_SLOTS-1:0] slot_taken,
+
+    // BEAT WRITERS
+    input  logic     writer_take,   // a beat 0 takes writer_slot in this cycle
+    output logic     writer_valid,
+    output wb_slot_t writer_slot,
+
+    // S3 LANES
+    input  logic     [LANES-1:0] lane_may_take,  // the lane's S3 op is one that can take a slot
+    input  logic     [LANES-1:0] lane_take,
+    output logic     [LANES-1:0] offer_valid,
+    output wb_slot_t [LANES-1:0] offer_slot
 );
 
+  localparam int unsigned WRITER = LANES;
   localparam int unsigned RANK_W = $clog2(RESERVES);
   localparam int unsigned GROUP_SIZE = 8;
   localparam int unsigned GROUPS = WB_SLOTS / GROUP_SIZE;
@@ -49,7 +59,11 @@ module rwz_mem_wb_reserve
 
   logic [RESERVES-1:0] valid_q;
   wb_slot_t [RESERVES-1:0] slot_q;
+  logic [RESERVES-1:0] used;
   logic [RESERVES-1:0] load;
+  logic move_open;  // the writers' slot may move into a lane register
+  logic [LANES-1:0] move;
+  logic [RESERVES-1:0] move_in;  // padded, so every register reads a flag
   logic [RESERVES-1:0][RANK_W-1:0] rank;
   slot_vec_t reserved;
   slot_vec_t avail;
@@ -58,6 +72,23 @@ module rwz_mem_wb_reserve
   slot_vec_t pick_third;
   logic [RANKS-1:0] pick_valid;
   wb_slot_t [RANKS-1:0] pick_slot;
+
+  // OFFERS
+  // A lane whose register is empty is offered the other lane's slot while the other lane's S3 op cannot
+  // take one. Two lanes that may both take see only their own registers, so one slot is never taken twice
+  // as long as every take comes with its lane's may-take flag. The offers are a few gates from registers,
+  // and the take valid still only selects which register reloads.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_offer
+    localparam int unsigned OTHER = LANES - 1 - lane;
+
+    assign offer_valid[lane] = valid_q[lane] || (valid_q[OTHER] && !lane_may_take[OTHER]);
+    assign offer_slot[lane] = valid_q[lane] ? slot_q[lane] : slot_q[OTHER];
+    assign used[lane] = (lane_take[lane] && valid_q[lane]) || (lane_take[OTHER] && !valid_q[OTHER]);
+  end
+
+  assign used[WRITER] = writer_take;
+  assign writer_valid = valid_q[WRITER];
+  assign writer_slot  = slot_q[WRITER];
 
   // PICKS
   // Slots are picked a cycle ahead from those neither taken nor held here, so no slot is handed out twice
@@ -88,9 +119,22 @@ module rwz_mem_wb_reserve
     pick_slot[2] = encode_slot(pick_third);
   end
 
+  // KEPT SLOTS
+  // The lane registers reload ahead of the writers' one, and once no other slot is free the writers'
+  // slot moves into an empty lane register, so the writers use at most 62 slots and the last free ones go
+  // to the lanes.
+  assign move_open = valid_q[WRITER] && !writer_take && !pick_valid[0];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_move
+    assign move[lane] = move_open && !valid_q[lane] &&
+        ((~valid_q[LANES-1:0] & LANES'((1 << lane) - 1)) == '0);
+  end
+
+  assign move_in = {1'b0, move};
+
   // REGISTERS
   // Each reloading register takes the next pick in order, so two never load the same slot.
-  assign load = ~valid_q | reserve_used;
+  assign load = ~valid_q | used | {(move != '0), LANES'(0)};
 
   always_comb begin
     for (int r = 0; r < RESERVES; r++) begin
@@ -107,7 +151,7 @@ module rwz_mem_wb_reserve
     end else begin
       for (int r = 0; r < RESERVES; r++) begin
         if (load[r]) begin
-          valid_q[r] <= live && pick_valid[rank[r]];
+          valid_q[r] <= live && (pick_valid[rank[r]] || move_in[r]);
         end
       end
     end
@@ -116,12 +160,9 @@ module rwz_mem_wb_reserve
   always_ff @(posedge clk) begin
     for (int r = 0; r < RESERVES; r++) begin
       if (load[r]) begin
-        slot_q[r] <= pick_slot[rank[r]];
+        slot_q[r] <= move_in[r] ? slot_q[WRITER] : pick_slot[rank[r]];
       end
     end
   end
-
-  assign reserve_valid = valid_q;
-  assign reserve_slot  = slot_q;
 
 endmodule

@@ -100,6 +100,7 @@ module rwz_sf_pipe
     // WRITEBACK SLOTS
     input  logic     [1:0] mem_pipe_wb_free,
     input  wb_slot_t [1:0] mem_pipe_wb_slot,
+    output logic     [1:0] pipe_mem_wb_may_take_s3,
     output logic     [1:0] pipe_mem_wb_take_valid_s3,
     output wb_take_t [1:0] pipe_mem_wb_take_s3,
     output logic     [1:0] pipe_mem_wb_join_valid_s3,
@@ -640,6 +641,16 @@ module rwz_sf_pipe
       OP_SWP:  llc_cls_s3[SECOND] = scope_q.llc ? LLC_CLS_MAINT : LLC_CLS_NONE;
       default: llc_cls_s3[SECOND] = LLC_CLS_NONE;
     endcase
+  end
+
+  // WRITEBACK SLOT USE
+  // The memory master offers a lane the other lane's slot only while the other lane's op cannot take
+  // one. The flag comes from the op's registered kind, ahead of the class, and covers every class that
+  // takes a slot: a request read, a WriteBack and a maintenance pass.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_wb_may_take
+    assign pipe_mem_wb_may_take_s3[lane] = valid_s3[lane] && ((op_s3[lane].kind == OP_REQ) ||
+        ((op_s3[lane].kind == OP_REL) && (op_s3[lane].rel_opcode == REL_WRITE_BACK)) ||
+        ((op_s3[lane].kind == OP_SWP) && scope_q.llc));
   end
 
   // LLC WAYS OF THE BI

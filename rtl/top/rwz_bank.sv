@@ -212,6 +212,7 @@ module rwz_bank
   logic           mem_llc_wb_wr_ready;
   logic           [1:0] mem_pipe_wb_free;
   wb_slot_t       [1:0] mem_pipe_wb_slot;
+  logic           [1:0] pipe_mem_wb_may_take_s3;
   logic           [1:0] pipe_mem_wb_take_valid_s3;
   wb_take_t       [1:0] pipe_mem_wb_take_s3;
   logic           [1:0] pipe_mem_wb_join_valid_s3;
@@ -285,6 +286,7 @@ module rwz_bank
       .pipe_llc_push_s4         (pipe_llc_push_s4),
       .mem_pipe_wb_free         (mem_pipe_wb_free),
       .mem_pipe_wb_slot         (mem_pipe_wb_slot),
+      .pipe_mem_wb_may_take_s3  (pipe_mem_wb_may_take_s3),
       .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
       .pipe_mem_wb_take_s3      (pipe_mem_wb_take_s3),
       .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),
@@ -426,6 +428,7 @@ module rwz_bank
       .mem_byp_r            (mem_byp_r),
       .mem_pipe_wb_free     (mem_pipe_wb_free),
       .mem_pipe_wb_slot     (mem_pipe_wb_slot),
+      .pipe_mem_wb_may_take_s3(pipe_mem_wb_may_take_s3),
       .pipe_mem_wb_take_valid_s3(pipe_mem_wb_take_valid_s3),
       .pipe_mem_wb_take_s3(pipe_mem_wb_take_s3),
       .pipe_mem_wb_join_valid_s3(pipe_mem_wb_join_valid_s3),

@@ -654,7 +654,9 @@ def random_pause(rng, busy):
 
 
 def quiet_slice(dut):
-    """The slice ports at rest: no joins, takes, data unit requests, dones or snapshot."""
+    """The slice ports at rest: no joins, takes, data unit requests, dones or snapshot. Both lanes hold an op
+    that may take a slot, so each lane is offered only its own."""
+    dut.pipe_mem_wb_may_take_s3.value = 3
     for sig in (dut.pipe_mem_wb_take_valid_s3, dut.pipe_mem_wb_take_s3, dut.pipe_mem_wb_join_valid_s3,
                 dut.pipe_mem_wb_join_s3, dut.llc_mem_ldb_valid, dut.llc_mem_ldb, dut.llc_mem_wb_rd_valid,
                 dut.llc_mem_wb_rd_slot, dut.llc_mem_wb_wr_valid, dut.llc_mem_wb_wr, dut.llc_mem_rd_done_valid,
@@ -1594,8 +1596,9 @@ async def join_paths_order(dut):
 
 @cocotb.test()
 async def slot_offers(dut):
-    """The two offers are distinct free slots, never the beat writers' slot. Taking every offer uses all slots
-    but the writers' one, the offers then drop, a beat still finds its slot, and B brings offers back."""
+    """The two offers are distinct free slots, never the beat writers' slot. Taking every offer uses all slots,
+    the writers' one included once no other is free. The offers then drop and a beat waits, until the victim
+    lines have gone to memory and B brings slots back."""
     ram = await setup(dut, seed=22)
     rng = random.Random(22)
     taken = {}
@@ -1605,14 +1608,15 @@ async def slot_offers(dut):
         free = int(dut.mem_pipe_wb_free.value)
         offers = [lane_field(dut.mem_pipe_wb_slot, lane, SLOT_W) for lane in range(2)]
         beat_slot = int(dut.mem_ing_wb_slot.value)
-        if free == 0:
+        writer_slot = int(dut.u_wb_buf.writer_slot_valid.value)
+        if free == 0 and not writer_slot:
             break
         if free == 3:
             assert offers[0] != offers[1]
         valid = take = 0
         for lane in range(2):
             if free >> lane & 1:
-                assert offers[lane] != beat_slot and offers[lane] not in taken
+                assert not (writer_slot and offers[lane] == beat_slot) and offers[lane] not in taken
                 line = 0x3300 + len(taken)
                 taken[offers[lane]] = (line, [rng.getrandbits(BEAT_W), rng.getrandbits(BEAT_W)])
                 valid |= 1 << lane
@@ -1620,12 +1624,15 @@ async def slot_offers(dut):
         dut.pipe_mem_wb_take_valid_s3.value = valid
         dut.pipe_mem_wb_take_s3.value = take
     dut.pipe_mem_wb_take_valid_s3.value = 0
-    assert len(taken) == WB_SLOTS - 1, f"{len(taken)} slots taken"
+    assert len(taken) == WB_SLOTS, f"{len(taken)} slots taken"
     await ClockCycles(dut.clk, 2)
     await ReadOnly()
     assert int(dut.mem_pipe_wb_free.value) == 0
-    slot = await send_line(dut, "snp", 0x33F0, [1, 2])
-    assert slot not in taken
+    await FallingEdge(dut.clk)
+    beat = cocotb.start_soon(send_line(dut, "snp", 0x33F0, [1, 2]))
+    await ClockCycles(dut.clk, 4)
+    await ReadOnly()
+    assert not int(dut.mem_snp_wb_ready.value), "a beat took a slot while every slot was taken"
     for victim_slot, (line, beats) in taken.items():
         await FallingEdge(dut.clk)
         dut.llc_mem_wb_wr.value = pack_llc_line(victim_slot, 0, beats)
@@ -1633,11 +1640,69 @@ async def slot_offers(dut):
         await wait_for(dut, lambda: int(dut.mem_llc_wb_wr_ready.value))
     await FallingEdge(dut.clk)
     dut.llc_mem_wb_wr_valid.value = 0
+    slot = await beat
+    assert slot in taken
     await wait_idle(dut)
     assert int(dut.mem_pipe_wb_free.value) == 3
     for line, beats in taken.values():
         assert ram_line(ram, line) == beats, f"victim line {line:#x}"
     assert ram_line(ram, 0x33F0) == [1, 2]
+
+
+@cocotb.test()
+async def victim_takes_last_slots(dut):
+    """With 62 WriteBacks kept, the writers have no slot and each lane is offered one. A lane whose register is
+    empty is offered the other lane's slot while the other lane has no op that can take one, so a lane takes
+    both last slots in consecutive cycles, and then no slot is offered. While both lanes may take, a lane is
+    offered only its own register."""
+    await setup(dut, seed=25)
+    slots = []
+    for index in range(WB_SLOTS - 2):
+        slots.append(await send_line(dut, "ing", 0x3600 + index, [index, index], keep=1))
+    await ReadOnly()
+    assert int(dut.mem_pipe_wb_free.value) == 3 and not int(dut.u_wb_buf.writer_slot_valid.value)
+    own = [lane_field(dut.mem_pipe_wb_slot, lane, SLOT_W) for lane in range(2)]
+
+    # both lanes may take: lane 0 empties its register and sees no slot while lane 1 keeps its own
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_wb_take_valid_s3.value = 1
+    dut.pipe_mem_wb_take_s3.value = pack_slot_line(own[0], 0x3680)
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_wb_take_valid_s3.value = 0
+    assert int(dut.mem_pipe_wb_free.value) == 2
+    assert lane_field(dut.mem_pipe_wb_slot, 1, SLOT_W) == own[1]
+
+    # lane 1 has no op that can take: lane 0 is offered its slot in the same cycle
+    dut.pipe_mem_wb_may_take_s3.value = 1
+    await ReadOnly()
+    assert int(dut.mem_pipe_wb_free.value) == 3
+    assert lane_field(dut.mem_pipe_wb_slot, 0, SLOT_W) == own[1]
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_wb_take_valid_s3.value = 1
+    dut.pipe_mem_wb_take_s3.value = pack_slot_line(own[1], 0x3681)
+    await FallingEdge(dut.clk)
+    dut.pipe_mem_wb_take_valid_s3.value = 0
+    dut.pipe_mem_wb_may_take_s3.value = 3
+    for _ in range(4):
+        await ReadOnly()
+        assert int(dut.mem_pipe_wb_free.value) == 0 and not int(dut.u_wb_buf.writer_slot_valid.value)
+        await FallingEdge(dut.clk)
+
+    # the victim lines reach memory, and their B brings the lanes' offers back before the writers' slot
+    for victim_slot, line in ((own[0], 0x3680), (own[1], 0x3681)):
+        await FallingEdge(dut.clk)
+        dut.llc_mem_wb_wr.value = pack_llc_line(victim_slot, 0, [line, line])
+        dut.llc_mem_wb_wr_valid.value = 1
+        await wait_for(dut, lambda: int(dut.mem_llc_wb_wr_ready.value))
+    await FallingEdge(dut.clk)
+    dut.llc_mem_wb_wr_valid.value = 0
+    await wait_for(dut, lambda: int(dut.mem_pipe_wb_free.value) == 3, limit=200)
+    assert not int(dut.u_wb_buf.writer_slot_valid.value), "the writers hold one of the last two free slots"
+    await FallingEdge(dut.clk)
+    for slot in slots:
+        await slice_read(dut, slot)
+        await slice_done(dut, slot, bus="rd" if slot % 2 else "wr", sub=slot % 2)
+    await wait_idle(dut)
 
 
 @cocotb.test()
