@@ -112,9 +112,7 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. On this revision it lists one test,
-``test_llc_miss_no_slot_for_victim``, whose case is given under `Runs of the
-slice's tests`_.
+does not fail on it. On this revision it lists no test.
 
 Requirements and tests
 ----------------------
@@ -3354,7 +3352,7 @@ test says so.
        ``test_llc_writeback_miss``. Every way pinned:
        ``test_llc_owner_pin_blocks_allocation`` and
        ``test_llc_bi_pin_blocks_allocation`` (new). Dirty victim with no free
-       slot: ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
+       slot: ``test_llc_miss_no_slot_for_victim`` (new)
      - make test
    * - Evict changes nothing in the slice
      - ``test_llc_evict``
@@ -3383,7 +3381,8 @@ test says so.
      - ``test_llc_set_all_pinned``, ``test_llc_owner_pin_blocks_allocation``,
        ``test_llc_bi_pin_blocks_allocation`` (new),
        ``test_llc_alloc_disabled``, ``test_llc_writeback_buffer_full``,
-       ``test_llc_miss_no_slot_for_victim`` (new, a known issue)
+       ``test_llc_miss_no_slot_for_victim`` (new),
+       ``victim_takes_last_slots`` (memory master unit)
      - make test
    * - A dirty victim is one full-line AW after the allocating lookup, a clean
        victim is not written
@@ -4038,12 +4037,14 @@ Unit tests
      - DR21, DR23
    * - ``random_slice_ports``, ``random_slice_same_line``,
        ``random_slice_slots_scarce``, ``kept_lines_whole_line_ports``,
-       ``join_paths_order``, ``slot_offers``, ``kept_slot_freed_on_done``,
-       ``bypass_hit_reads``, ``kept_bypass_b_on_done`` (memory master unit)
+       ``join_paths_order``, ``slot_offers``, ``victim_takes_last_slots``,
+       ``kept_slot_freed_on_done``, ``bypass_hit_reads``,
+       ``kept_bypass_b_on_done`` (memory master unit)
      - Kept WriteBack, snoop and bypass lines read whole by the data unit,
-       victim takes, slot offers and frees, bypass reads served by the slice
-       and the B of a kept bypass line at its data op's done, alone and
-       among random traffic with scarce slots
+       victim takes, slot offers and frees, the last two slots taken by one
+       lane while the other lane's op cannot take one, bypass reads served
+       by the slice and the B of a kept bypass line at its data op's done,
+       alone and among random traffic with scarce slots
      - DR21, DR24
    * - ``test_ram_flops``, ``test_ram_padded_macros``,
        ``test_ram_data_subarray``, ``test_ram_check_subarray``,
@@ -4156,10 +4157,13 @@ estimate. ``test_llc_bypass``, ``test_llc_maint``, ``test_llc_registers`` and
 The five tests of ``test_llc_gaps.py`` ran once on Verilator and once on the
 second simulator, each run on its own build folder beside other jobs on the
 shared machine (load average about 30 on 8 cores). The times below are those
-runs and are also in ``dv/tests/durations.tsv``. Four tests pass on both, and
-``test_llc_miss_no_slot_for_victim`` fails on both with the same checks and
-cycles, and it is listed as a known issue. The module stays off ``ALT_TESTS``
-for the run time of ``make ci``, so ``make test-alt`` does not run it.
+runs and are also in ``dv/tests/durations.tsv``, except for
+``test_llc_miss_no_slot_for_victim``, whose time is that of a run of the
+module on Verilator with four jobs. Four tests pass on both.
+``test_llc_miss_no_slot_for_victim`` passes on Verilator, where victim writes
+take all 64 slots before a miss allocates nothing, and was not run on the
+second simulator. The module stays off ``ALT_TESTS`` for the run time of
+``make ci``, so ``make test-alt`` does not run it.
 
 .. list-table::
    :header-rows: 1
@@ -4174,9 +4178,9 @@ for the run time of ``make ci``, so ``make test-alt`` does not run it.
      - 84
      - 126
    * - ``test_llc_miss_no_slot_for_victim``
-     - fail (known issue)
-     - 109
-     - 315
+     - pass on Verilator
+     - 19
+     - not run
    * - ``test_llc_bypass_meets_writeback``
      - pass
      - 270
@@ -4202,21 +4206,3 @@ piece as no longer active once its write has gone to the memory master. The
 interface specification does not say when a write piece that missed stops
 being active, and the test takes either outcome until it does.
 
-The failing case of ``test_llc_miss_no_slot_for_victim`` is as follows:
-
-- Driven: 72 sets of bank 0 with eight dirty lines each, B held on
-  ``mem0``, then one ReadShared miss into each set in groups of 16.
-- First wrong event: ten misses, the first two accepted at cycle 4525,
-  write no victim and allocate nothing, and the check at cycle 4858 finds
-  only 62 writes waiting for B, so two of the 64 write IDs stayed free.
-- Specification (LLC allocation, and the write IDs under Memory ports): a
-  miss whose victim is dirty allocates unless the writeback buffer has no
-  free slot, and the two IDs that WriteBacks, snoop data and bypass writes
-  never use are kept for dirty victims and LLC maintenance writes.
-- Follow-on checks fail the same way: a read miss into a further dirty set
-  allocates nothing, and a WriteBack into that set is written to memory at
-  cycle 4967, both with two slots free.
-
-Either the design lets victims take the last two slots, or the
-specification says that a victim needs more than one free slot. Which one is
-fixed is for the specification to decide.

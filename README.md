@@ -272,12 +272,6 @@ corruption or a hang.
   Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
   and bank 1 has the smaller routed setup slack (+92.9 ps at WC). The first attempt with the slice
   was stopped in global routing (Physical design).
-- `test_llc_miss_no_slot_for_victim` fails (a known issue in `dv/tests/known_issues.txt`). Misses
-  whose victim is dirty stop allocating while 2 of a bank's 64 writeback slots are free. The memory
-  master holds free slots a cycle ahead in three registers (beat writers, one per S3 lane) and a
-  lane's victim takes only its own, while the specification allocates as long as a slot is free.
-  Either the specification states the reserve or the lanes share the last slots. It costs
-  allocations at the last two slots only, with no data loss or hang.
 - The specification does not say when a bypass write that missed the slice stops being active for a
   WriteBack of its line, so `test_llc_wb_miss_beside_bypass_piece` accepts the WriteBack written to
   memory or kept in the slice while the bypass write's B is held.
