@@ -272,15 +272,6 @@ corruption or a hang.
   Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
   and bank 1 has the smaller routed setup slack (+92.9 ps at WC). The first attempt with the slice
   was stopped in global routing (Physical design).
-- `test_llc_miss_no_slot_for_victim` fails (a known issue in `dv/tests/known_issues.txt`). Misses
-  whose victim is dirty stop allocating while 2 of a bank's 64 writeback slots are free. The memory
-  master holds free slots a cycle ahead in three registers (beat writers, one per S3 lane) and a
-  lane's victim takes only its own, while the specification allocates as long as a slot is free.
-  Either the specification states the reserve or the lanes share the last slots. It costs
-  allocations at the last two slots only, with no data loss or hang.
-  `test_llc_victims_take_last_writeback_slots` fails for the same cause (a known issue): with 62
-  WriteBacks waiting for B, the second of three read misses into dirty sets finds one slot free
-  and still allocates nothing.
 - `test_ecc_injection_disarmed_by_rewrite`, `test_llc_tag_injection_disarmed_by_rewrite` and
   `test_llc_data_injection_disarmed_by_rewrite` fail (known issues). A write of zero to
   RWZ_ECC_INJ_CTRL or RWZ_LLC_INJ_CTRL reads back ARM clear, but the next write of the armed array
