@@ -263,7 +263,7 @@ Units
        ``test_dr8_set_full_during_move``, ``test_move_sequence``
        (reconfiguration unit). A drain held up by another core's RSP port or
        by memory: ``test_move_drain_behind_held_response``,
-       ``test_move_drain_behind_held_memory`` (new, known issues)
+       ``test_move_drain_behind_held_memory`` (new)
      - make test
    * - A MOVE swaps the masks, increments the epoch and reopens the ports
      - ``test_firmware_calls``, ``test_rcfg_random_move``,
@@ -426,8 +426,7 @@ Corner cases
    * - A WINDOW while a DMA write into its new range, served by another
        window, is in flight
      - ``test_spec_window_change_beside_held_burst_of_other_window``,
-       ``test_spec_window_change_after_fixed_and_incr_writes`` (new, known
-       issues)
+       ``test_spec_window_change_after_fixed_and_incr_writes`` (new)
      - make test
    * - An uncorrectable tag error found by the sweep walker
      - ``test_ecc_uncorrected_by_sweep``
@@ -944,13 +943,11 @@ Directed tests
        of the same line, whose response that core leaves at its RSP port
        until 3,000 cycles after the MOVE is written. No CMD_DONE while it
        waits, then the request completes before CMD_DONE.
-     - fails on this revision (known issue): ``a_closed_drained`` stops the
-       simulation 1,004 cycles after the command write
+     - passes (make test)
    * - ``test_move_drain_behind_held_memory``
      - The same with four ReadShared misses of the moving core while both
        memories hold every channel for 3,000 cycles
-     - fails on this revision (known issue): ``a_closed_drained`` stops the
-       simulation 1,004 cycles after the command write
+     - passes (make test)
    * - ``test_dr6_window_queued_requests``
      - Requests into a window's new range queued by 16 cores as the WINDOW
        is written. No core holds a line of the range when the window goes
@@ -1131,8 +1128,7 @@ Directed tests
        16-beat write into P+1 takes three W beats and holds the rest back
        for 3,000 cycles while a WINDOW moves window 3 onto P+1 alone. The
        write answers OKAY with its data in memory, and the WINDOW finishes.
-     - fails on this revision (known issue): ``a_copy_no_burst`` stops the
-       simulation at the copy, 2,135 cycles after the command write
+     - passes (make test)
    * - ``test_spec_window_change_after_fixed_and_incr_writes``
      - Window i serves pages P to P+2, and window 4+i is off and staged at
        P+1. A FIXED write into P+2 and a two-piece INCR write into P+1
@@ -1141,9 +1137,7 @@ Directed tests
        low for 3,000 cycles, so that the writes are still open after the
        2,048-cycle sweep of the new range. Both writes answer OKAY, and each
        WINDOW finishes.
-     - fails on this revision (known issue): ``a_copy_no_burst`` stops the
-       simulation at the copy of the first WINDOW (delay 2), 2,135 cycles
-       after the command write
+     - passes (make test)
    * - ``test_spec_reset_mid_sweep_forgets_lines``
      - Reset 10 to 1,900 cycles into a MOVE and a clean-invalidate by core
        of a core holding 64 lines. After the init walk the first reader of
