@@ -605,9 +605,11 @@ ECC and error log
        and raises the interrupt
      - ``test_ecc_uncorrected``, ``test_ecc_uncorrected_by_sweep``
      - make test, make test-alt
-   * - Injection flips the armed bits once in the chosen bank
-     - ``test_ecc_injection`` (pipeline unit), ``test_injection`` (register
-       unit), ``test_ecc_corrected``
+   * - Injection flips the armed bits once in the chosen bank, and a write
+       of the control replaces ARM also in the cycle of the flip
+     - ``test_ecc_injection`` (pipeline unit), ``test_injection``,
+       ``test_injection_write_meets_done`` (register unit),
+       ``test_ecc_corrected``
      - make test, make test-alt
    * - Memory read and write errors are flagged and logged
      - ``test_memory_errors``, ``test_memory_error_log``,

@@ -459,25 +459,9 @@ module rwz_sf_pipe_chk
                    (!pipe_err_valid[3] || ((pipe_err[3].count != '0) && (pipe_err[3].bank == BANK))));
 
   // ECC INJECTION
-  logic inj_arm_prev_q;
-  logic inj_armed_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inj_arm_prev_q <= 1'b0;
-      inj_armed_q    <= 1'b0;
-    end else begin
-      inj_arm_prev_q <= reg_pipe_inj_arm;
-      if (reg_pipe_inj_arm && !inj_arm_prev_q) begin
-        inj_armed_q <= 1'b1;
-      end else if (pipe_reg_inj_done) begin
-        inj_armed_q <= 1'b0;
-      end
-    end
-  end
-
+  // A flip needs ARM in its own cycle. The register check a_inj_clears_when_used makes it one per arm.
   a_inj_once_per_arm :
-  assert property (@(posedge clk) disable iff (!checks_on) pipe_reg_inj_done |-> inj_armed_q);
+  assert property (@(posedge clk) disable iff (!checks_on) pipe_reg_inj_done |-> reg_pipe_inj_arm);
 
   a_inj_on_request_write :
   assert property (@(posedge clk) disable iff (!checks_on)

@@ -114,11 +114,6 @@ module rwz_llc_data
   logic wb_wr_sel;
   logic ldb_sel;
 
-  // ECC INJECTION
-  logic inj_arm_prev_q;
-  logic inj_armed_q;
-  llc_codeword_t inj_mask_q;
-
   // ENTRY PLACES
   // An entry's later op is placed in S3 and joins its sub-array's queue once the tracker has its data or
   // answer, or once the fill buffer holds its whole line.
@@ -256,7 +251,7 @@ module rwz_llc_data
         .ldb_wr               (ldb_wr[sub]),
         .ldb_wr_grant         (ldb_wr_grant[sub]),
         .inj_armed            (inj_armed[sub]),
-        .inj_mask             (inj_mask_q),
+        .inj_mask             (reg_llc_inj_mask),
         .ram_write            (ram_write[sub]),
         .rd_done_valid        (llc_trk_rd_done_valid[sub]),
         .rd_done              (llc_trk_rd_done[sub]),
@@ -305,29 +300,10 @@ module rwz_llc_data
   assign llc_mem_ldb = ldb_wr[ldb_sel];
 
   // ECC INJECTION
-  // The flip goes into the next array write of either sub-array, the even one first in a tie.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inj_arm_prev_q <= 1'b0;
-      inj_armed_q    <= 1'b0;
-    end else begin
-      inj_arm_prev_q <= reg_llc_inj_arm;
-      if (reg_llc_inj_arm && !inj_arm_prev_q) begin
-        inj_armed_q <= 1'b1;
-      end else if (inj_applied) begin
-        inj_armed_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (reg_llc_inj_arm && !inj_arm_prev_q) begin
-      inj_mask_q <= reg_llc_inj_mask;
-    end
-  end
-
-  assign inj_armed[0] = inj_armed_q;
-  assign inj_armed[1] = inj_armed_q && !ram_write[0];
+  // The flip goes into the next array write of either sub-array, the even one first in a tie. ARM is
+  // used as the register holds it, and the register clears it on the done pulse.
+  assign inj_armed[0] = reg_llc_inj_arm;
+  assign inj_armed[1] = reg_llc_inj_arm && !ram_write[0];
   assign inj_applied = (inj_armed & ram_write) != '0;
   assign llc_reg_inj_done = inj_applied;
 

@@ -887,36 +887,11 @@ module rwz_sf_pipe
 
   // ECC INJECTION
   // The flip goes into the RAM write only. Forwarded copies stay clean, so the ops right behind
-  // see the intended entry and the error shows at the next read of the RAM.
-  logic inj_arm_prev_q;
-  logic inj_armed_q;
-  sf_codeword_t inj_mask_q;
-  logic inj_arm_rise;
+  // see the intended entry and the error shows at the next read of the RAM. ARM and the mask are
+  // used as the register holds them, and the register clears ARM on the done pulse.
   logic inj_apply_s4;
 
-  assign inj_arm_rise = reg_pipe_inj_arm && !inj_arm_prev_q;
-  assign inj_apply_s4 = inj_armed_q && write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inj_arm_prev_q <= 1'b0;
-      inj_armed_q    <= 1'b0;
-    end else begin
-      inj_arm_prev_q <= reg_pipe_inj_arm;
-      if (inj_arm_rise) begin
-        inj_armed_q <= 1'b1;
-      end else if (inj_apply_s4) begin
-        inj_armed_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (inj_arm_rise) begin
-      inj_mask_q <= reg_pipe_inj_mask;
-    end
-  end
-
+  assign inj_apply_s4 = reg_pipe_inj_arm && write_s4[TRAFFIC].valid && (op_s4[TRAFFIC].kind == OP_REQ);
   assign pipe_reg_inj_done = inj_apply_s4;
 
   // CHECK BITS
@@ -992,7 +967,7 @@ module rwz_sf_pipe
         plru_wr_data[sub]    = fwd_s4[sub].state.plru;
         if (inj_apply_s4 && (sub_write_lane[sub] == 1'(TRAFFIC)) &&
             (write_s4[TRAFFIC].set[0] == 1'(sub))) begin
-          tag_wr_data[sub][way_s4[TRAFFIC]] = codeword_s4[sub][way_s4[TRAFFIC]] ^ inj_mask_q;
+          tag_wr_data[sub][way_s4[TRAFFIC]] = codeword_s4[sub][way_s4[TRAFFIC]] ^ reg_pipe_inj_mask;
         end
       end
     end
@@ -1001,23 +976,17 @@ module rwz_sf_pipe
   // LLC TAG INJECTION
   // As in the filter, the flip reaches the RAM write alone. Of two lanes allocating together the
   // traffic lane takes it.
-  logic llc_inj_arm_prev_q;
-  logic llc_inj_armed_q;
-  llc_tag_codeword_t llc_inj_mask_q;
-  logic llc_inj_arm_rise;
   logic [LANES-1:0] llc_alloc_valid_s4;
   logic llc_inj_lane_s4;
   llc_way_idx_t llc_inj_way_s4;
   logic llc_inj_apply_s4;
-
-  assign llc_inj_arm_rise = reg_pipe_llc_inj_arm && !llc_inj_arm_prev_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_llc_alloc
     assign llc_alloc_valid_s4[lane] = write_s4[lane].valid && (llc_alloc_s4[lane] != '0);
   end
 
   assign llc_inj_lane_s4  = !llc_alloc_valid_s4[TRAFFIC];
-  assign llc_inj_apply_s4 = llc_inj_armed_q && (llc_alloc_valid_s4 != '0);
+  assign llc_inj_apply_s4 = reg_pipe_llc_inj_arm && (llc_alloc_valid_s4 != '0);
 
   always_comb begin
     llc_inj_way_s4 = '0;
@@ -1025,26 +994,6 @@ module rwz_sf_pipe
       if (llc_alloc_s4[llc_inj_lane_s4][w]) begin
         llc_inj_way_s4 = LLC_WAY_W'(w);
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      llc_inj_arm_prev_q <= 1'b0;
-      llc_inj_armed_q    <= 1'b0;
-    end else begin
-      llc_inj_arm_prev_q <= reg_pipe_llc_inj_arm;
-      if (llc_inj_arm_rise) begin
-        llc_inj_armed_q <= 1'b1;
-      end else if (llc_inj_apply_s4) begin
-        llc_inj_armed_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (llc_inj_arm_rise) begin
-      llc_inj_mask_q <= reg_pipe_llc_inj_mask;
     end
   end
 
@@ -1089,7 +1038,7 @@ module rwz_sf_pipe
         llc_plru_wr_data[sub]    = fwd_s4[sub].state.llc_plru;
         if (llc_inj_apply_s4 && (sub_write_lane[sub] == llc_inj_lane_s4) &&
             (write_s4[llc_inj_lane_s4].set[0] == 1'(sub))) begin
-          llc_tag_wr_data[sub][llc_inj_way_s4] = llc_codeword_s4[sub][llc_inj_way_s4] ^ llc_inj_mask_q;
+          llc_tag_wr_data[sub][llc_inj_way_s4] = llc_codeword_s4[sub][llc_inj_way_s4] ^ reg_pipe_llc_inj_mask;
         end
       end
     end

@@ -378,9 +378,8 @@ class Env:
         dut.mem_llc_wb_wr_ready.value = int(rng.random() < self.wb_wr_ready_rate)
         dut.mem_llc_ldb_ready.value = int(not self.ldb_hold and rng.random() < self.ldb_ready_rate)
 
-        # ECC injection
+        # ECC injection, ARM held until done as the register holds it
         dut.reg_llc_inj_arm.value = self.inject_arm
-        self.inject_arm = 0
 
     def sample(self):
         dut = self.dut
@@ -401,6 +400,9 @@ class Env:
             self.check_line("writeback-buffer slot", [o for o in self.outstanding if o.kind == KIND_VICTIM
                                                       and o.slot == slot], err, data)
         if int(dut.llc_reg_inj_done.value):
+            if not self.inject_arm:
+                self.failures.append(f"cycle {now}: injection done while disarmed")
+            self.inject_arm = 0
             self.inject_done += 1
         # an op's error event is out no later than its done
         err_valid = int(dut.llc_err_valid.value)
@@ -551,6 +553,7 @@ async def start(dut, seed, arm_at_reset=None):
         data, check = arm_at_reset
         dut.reg_llc_inj_mask.value = (check << LINE_W) | data
         dut.reg_llc_inj_arm.value = 1
+        env.inject_arm = 1
         env.pending_inject = arm_at_reset
     cocotb.start_soon(env.run())
     await ClockCycles(dut.clk, 2)

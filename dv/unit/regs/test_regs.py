@@ -1216,6 +1216,34 @@ async def test_llc_injection(dut):
 
 
 @cocotb.test()
+async def test_injection_write_meets_done(dut):
+    """A write of either control register replaces ARM also in a cycle with a done. With the armed
+    array's done held high, a write that arms sets ARM for exactly one cycle and a write that disarms
+    leaves it clear."""
+    env = Env(dut, seed=26)
+    await env.start()
+    cases = [(RWZ_ECC_INJ_CTRL, 0, "pipe_reg_inj_done", "reg_pipe_inj_arm"),
+             (RWZ_LLC_INJ_CTRL, 0, "pipe_reg_llc_inj_done", "reg_pipe_llc_inj_arm"),
+             (RWZ_LLC_INJ_CTRL, 1 << 2, "llc_reg_inj_done", "reg_llc_inj_arm")]
+    for addr, array, done, arm in cases:
+        for bank in range(NUM_BANKS):
+            for value, expected in ((1 | bank << 1 | array, 1), (bank << 1 | array, 0)):
+                await FallingEdge(dut.clk)
+                getattr(dut, done).value = 1 << bank
+                armed_cycles = 0
+                write = cocotb.start_soon(env.write(addr, value))
+                for _ in range(12):
+                    await RisingEdge(dut.clk)
+                    await ReadOnly()
+                    armed_cycles += (getattr(dut, arm).value.to_unsigned() >> bank) & 1
+                await write
+                await FallingEdge(dut.clk)
+                getattr(dut, done).value = 0
+                assert armed_cycles == expected, (f"{arm} bank {bank} after a write of {value:#x} with done "
+                                                  f"held: armed for {armed_cycles} cycles, expected {expected}")
+
+
+@cocotb.test()
 async def test_llc_ctrl_and_target(dut):
     """ALLOC_DIS reaches the banks from the cycle after its write, also while a command runs, and
     RWZ_RCFG_CMD.TARGET reaches the engine and reads back."""

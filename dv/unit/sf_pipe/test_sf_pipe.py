@@ -86,6 +86,7 @@ class Bench:
         self.policy_events = []
         self.done_reports = []
         self.inj_done = []
+        self.inj_arm = False  # held until done, as the register holds ARM
         self.s4_results = []
         self.rel_waits = []
         self.pass_waits = []
@@ -189,6 +190,7 @@ class Bench:
             dut.mem_pipe_wb_slot.value = self.wb_slot(0) | (self.wb_slot(1) << llc.WB_SLOT_W)
         dut.trk_pipe_bi_entry_s4.value = self.bi_entry_s4(TRAFFIC)
         dut.trk_pipe_swp_bi_entry_s4.value = self.bi_entry_s4(SECOND)
+        dut.reg_pipe_inj_arm.value = int(self.inj_arm)
         results = []
         for lane, op in self.accepted.get(self.cycle - 3, []):
             if lane == TRAFFIC:
@@ -447,6 +449,9 @@ class Bench:
                 event["cycle"] = self.cycle
                 self.ecc_events.append(event)
         if int(dut.pipe_reg_inj_done.value):
+            if not self.inj_arm:
+                self.fail("injection done while disarmed")
+            self.inj_arm = False
             self.inj_done.append((self.cycle, traffic))
 
         # LLC tag errors likewise
@@ -1200,9 +1205,8 @@ async def test_ecc_injection(dut):
     await bench.drain()
     mask = (1 << 3) | (1 << (cfg.codeword_w - 1))
     dut.reg_pipe_inj_mask.value = mask
-    dut.reg_pipe_inj_arm.value = 1
+    bench.inj_arm = True
     await bench.tick()
-    dut.reg_pipe_inj_arm.value = 0
     # a release and a parked request first: neither takes the flip
     await bench.tick(release=dict(core=0, opcode=1, id=0, line=cfg.line(0, set_index)))
     bench.hazard_rate = 1.0
