@@ -2218,7 +2218,8 @@ Every read reports corrected or uncorrectable words on ``llc_err`` of its
 sub-array in the cycle after it reaches the result stage, never after its
 done, with the number of words in error,
 the set, the way and the syndrome of the lowest uncorrectable word (else of
-the lowest corrected one). While ``reg_llc_inj_arm`` is high, the bits of
+the lowest corrected one). A merge leaves out the words that it strobes in
+full. While ``reg_llc_inj_arm`` is high, the bits of
 ``reg_llc_inj_mask``, laid out as the array line {check, data}, are flipped
 in the next array write of either sub-array (the even one in a tie),
 including a scrub or merge write. ``llc_reg_inj_done`` marks that write, and

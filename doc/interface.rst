@@ -2532,7 +2532,8 @@ These cases follow from the rules above:
   interrupt. We write the line rather than drop it because the AXI port
   carries no poison, so either choice loses the bad words, and a full write
   keeps every other word up to date.
-- A bypass partial write that merges into a line with an uncorrectable word
+- A bypass partial write that merges into a line reports only the bad words
+  that it does not strobe in full. When one of them is uncorrectable it
   counts class 11 and answers SLVERR on its B. Words that the piece strobes
   in full take the new data with good check bits, and the others keep their
   uncorrectable check bits.

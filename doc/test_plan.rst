@@ -4024,6 +4024,10 @@ Unit tests
    * - ``test_dr22_errored_fill`` (data unit)
      - A fill from an errored R is written uncorrectable in every word
      - DR22
+   * - ``test_merge_over_bad_word`` (data unit)
+     - A merge reports only the bad words that it does not strobe in full,
+       and one that replaces every bad word leaves a clean line
+     - LLC errors
    * - ``test_fill_buffer_full`` (data unit)
      - A full fill buffer holds R at a last beat, and first beats of other
        lines still pass

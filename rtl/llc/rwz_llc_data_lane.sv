@@ -453,8 +453,9 @@ module rwz_llc_data_lane
       r_err_q    <= (d_op_q.op.kind == LLC_OP_MERGE) ? ((dec_uncorrectable & ~full_words) != '0)
                                                      : dec_any_uncorrectable;
       r_scrub_q  <= (d_op_q.op.kind == LLC_OP_HIT_READ) && (dec_corrected != '0) && !dec_any_uncorrectable;
-      r_corrected_q <= dec_corrected;
-      r_uncorrectable_q <= dec_uncorrectable;
+      r_corrected_q <= (d_op_q.op.kind == LLC_OP_MERGE) ? (dec_corrected & ~full_words) : dec_corrected;
+      r_uncorrectable_q <= (d_op_q.op.kind == LLC_OP_MERGE) ? (dec_uncorrectable & ~full_words)
+                                                            : dec_uncorrectable;
       r_syndrome_q <= dec_syndrome;
     end
   end

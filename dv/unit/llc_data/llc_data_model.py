@@ -101,11 +101,12 @@ class StoredLine:
         return out, status, codes
 
 
-def read_result(stored, row, sub, way):
-    """Expected line, error flag and error event of a read."""
+def read_result(stored, row, sub, way, replaced=0):
+    """Expected line, error flag and error event of a read. Words in the mask replaced are written in
+    full by a merge and count for nothing."""
     data, status, codes = stored.read()
-    bad = [s == "uncorrectable" for s in status]
-    fixed = [s == "corrected" for s in status]
+    bad = [s == "uncorrectable" and not (replaced >> w) & 1 for w, s in enumerate(status)]
+    fixed = [s == "corrected" and not (replaced >> w) & 1 for w, s in enumerate(status)]
     event = None
     if any(bad) or any(fixed):
         pick = bad.index(True) if any(bad) else fixed.index(True)
@@ -145,7 +146,8 @@ class DataArrays:
 
     def merge(self, key, data, strobes):
         sub, row, way = key
-        result = read_result(self.lines[key], row, sub, way)
+        full = sum(1 << w for w in range(WORDS) if (strobes >> (8 * w)) & 0xFF == 0xFF)
+        result = read_result(self.lines[key], row, sub, way, full)
         merged = []
         poisoned = 0
         new = words(data)

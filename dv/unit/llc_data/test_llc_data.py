@@ -169,7 +169,7 @@ class Env:
             choice = rng.choice(["fill", "write"]) if pool_room else "fill"
         return self.build_lookup(choice, key)
 
-    def build_lookup(self, choice, key, owner_join=None, fill_err=None, write_data=None):
+    def build_lookup(self, choice, key, owner_join=None, fill_err=None, write_data=None, write_strobes=None):
         """Makes the ops of one lookup and applies them to the model in lookup order."""
         rng = self.rng
         ops = []
@@ -192,6 +192,8 @@ class Env:
                 return None
             if write_data is not None:
                 self.slot_data[slot] = (write_data, (1 << STRB_W) - 1, self.slot_data[slot][2])
+            if write_strobes is not None:
+                self.slot_data[slot] = (self.slot_data[slot][0], write_strobes, self.slot_data[slot][2])
             ops.append(Op(KIND_MERGE if choice == "merge" else KIND_WRITE, key, slot=slot))
         if choice in ("victim_fill", "fill", "owner"):
             entry = self.take_entry()
@@ -712,6 +714,39 @@ async def test_double_bit_errors(dut):
         await env.wait_idle()
     if env.stats["uncorrected_events"] != 16:
         env.failures.append(f"{env.stats['uncorrected_events']} uncorrected events, expected 16")
+    env.finish()
+
+
+@cocotb.test()
+async def test_merge_over_bad_word(dut):
+    """A merge reports no word that it strobes in full, so a merge over a bad word that it replaces logs
+    nothing and leaves a clean line. A bad word that it strobes in part, or not at all, is reported."""
+    env = await start(dut, 13)
+    await write_all(env)
+    full = (1 << STRB_W) - 1
+    patterns = [("all", lambda word: full), ("word", lambda word: 0xFF << (8 * word)),
+                ("part", lambda word: 0x0F << (8 * word)), ("others", lambda word: full & ~(0xFF << (8 * word)))]
+    trial = 0
+    for bits in (1, 2):
+        for name, strobes in patterns:
+            sub = trial & 1
+            key = (sub, trial % ROWS, (trial * 3) % WAYS)
+            word = (trial * 5) % model.WORDS
+            await set_mask(env, *flip_mask(word, data_bits=[(trial * 7 + 9 * n) % 64 for n in range(bits)]))
+            env.lookup(sub, "write", key)
+            await env.wait_idle()
+            before = dict(env.stats)
+            env.lookup(sub, "merge", key, write_strobes=strobes(word))
+            await env.wait_idle()
+            env.lookup(sub, "hit", key)
+            await env.wait_idle()
+            events = sum(env.stats[kind] - before.get(kind, 0) for kind in ("corrected_events",
+                                                                           "uncorrected_events"))
+            expected = {"all": 0, "word": 0, "part": bits, "others": bits}[name]
+            if events != expected:
+                env.failures.append(f"{bits}-bit error under a merge strobing {name}: {events} error events, "
+                                    f"expected {expected}")
+            trial += 1
     env.finish()
 
 
