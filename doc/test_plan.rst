@@ -616,9 +616,11 @@ ECC and error log
        and raises the interrupt
      - ``test_ecc_uncorrected``, ``test_ecc_uncorrected_by_sweep``
      - make test, make test-alt
-   * - Injection flips the armed bits once in the chosen bank
-     - ``test_ecc_injection`` (pipeline unit), ``test_injection`` (register
-       unit), ``test_ecc_corrected``
+   * - Injection flips the armed bits once in the chosen bank, and a write
+       of the control replaces ARM also in the cycle of the flip
+     - ``test_ecc_injection`` (pipeline unit), ``test_injection``,
+       ``test_injection_write_meets_done`` (register unit),
+       ``test_ecc_corrected``
      - make test, make test-alt
    * - A write of RWZ_ECC_INJ_CTRL replaces ARM and BANK, so a disarmed or
        moved injection flips nothing in the old bank
@@ -4107,6 +4109,10 @@ Unit tests
    * - ``test_dr22_errored_fill`` (data unit)
      - A fill from an errored R is written uncorrectable in every word
      - DR22
+   * - ``test_merge_over_bad_word`` (data unit)
+     - A merge reports only the bad words that it does not strobe in full,
+       and one that replaces every bad word leaves a clean line
+     - LLC errors
    * - ``test_fill_buffer_full`` (data unit)
      - A full fill buffer holds R at a last beat, and first beats of other
        lines still pass
