@@ -328,11 +328,11 @@ Targets
      - make test
    * - A MOVE of a core with 1,024 tracked lines, half dirty, takes at most
        6,000 cycles while 15 cores run random traffic
-     - ``test_rcfg_move_target``
+     - ``test_rcfg_move_target``, ``test_rcfg_move_target_mixed``
      - make test
    * - The other cores keep at least 85% of their accepted-request rate
        during that MOVE
-     - ``test_rcfg_move_target``
+     - ``test_rcfg_move_target``, ``test_rcfg_move_target_mixed``
      - make test
 
 Invariants
@@ -1744,6 +1744,19 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - at most 6,000 cycles, a ratio of at least 0.85
      - 4,262 cycles, a ratio of 0.970
      - passes (make test)
+   * - ``test_rcfg_move_target_mixed``
+     - The same MOVE while the other 15 cores each offer a request with
+       probability 0.5 per cycle, up to 16 outstanding: ReadShared and
+       ReadUnique of a 16,384-line footprint and CleanUnique of lines held
+       in S, 4:3:2. Each core keeps at most 64 lines, releases one at
+       random with probability 0.03 per cycle and stores to an E or M line
+       with probability 0.1 per cycle. Snoop and response readies are high
+       in 90% of cycles. Memory answers in 4 to 30 cycles, in order, with
+       AR, AW and W ready in 80% of cycles. The rate is counted over the
+       4,000 cycles before the command, after 2,000 cycles of warm-up.
+     - at most 6,000 cycles, a ratio of at least 0.85
+     - 4,431 to 4,503 cycles, a ratio of 0.906 to 0.976 over seeds 1 to 4
+     - passes (make seeds)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
        snoop other holders

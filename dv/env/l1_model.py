@@ -21,6 +21,8 @@ class L1Config:
     p_release: float = 0.0
     p_access: float = 0.0
     p_write: float = 0.5
+    p_store: float = 0.0           # store to a held E or M line
+    mix: tuple = ()                # weights of ReadShared, ReadUnique and CleanUnique, in place of the two above
     snp_ready: float = 1.0
     rsp_ready: float = 1.0
     srsp_delay: tuple = (0, 0)     # cycles between taking a snoop and offering its answer
@@ -416,7 +418,15 @@ class L1Model:
             else:
                 self.read(line)
 
+        if config.p_store and self.lines and chance() < config.p_store:
+            owned = [line for line, entry in self.lines.items() if entry.state in (EXCLUSIVE, MODIFIED)]
+            if owned:
+                self.write(self.random.choice(owned))
+
         if config.lines and config.p_request and chance() < config.p_request and len(self.requests) < CORE_MAX_REQS:
+            if config.mix:
+                self._mixed_request(cycle)
+                return
             line = self.random.choice(config.lines)
             if not self.can_request(line) or len(self.lines) >= config.capacity + 4:
                 return
@@ -425,6 +435,26 @@ class L1Model:
                 self.request(REQ_READ_UNIQUE if chance() < config.p_unique else REQ_READ_SHARED, line, cycle)
             elif state == SHARED and chance() < config.p_clean_unique:
                 self.request(REQ_CLEAN_UNIQUE, line, cycle)
+
+    def _mixed_request(self, cycle):
+        """One request drawn by the weights of config.mix. A CleanUnique goes to a line held in S, and a read to
+        a line not held. When no S line can take a CleanUnique the draw is among the reads."""
+        if len(self.lines) >= self.config.capacity + 4:
+            return
+        weights = list(self.config.mix)
+        shared = [line for line, entry in self.lines.items()
+                  if entry.state == SHARED and self.can_request(line)]
+        if not shared:
+            weights[2] = 0
+        opcode = self.random.choices((REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE), weights)[0]
+        if opcode == REQ_CLEAN_UNIQUE:
+            self.request(opcode, self.random.choice(shared), cycle)
+            return
+        for _ in range(4):
+            line = self.random.choice(self.config.lines)
+            if line not in self.lines and self.can_request(line):
+                self.request(opcode, line, cycle)
+                return
 
     def flush(self, cycle):
         """Releases every line it can, so memory ends up with every dirty line."""

@@ -38,11 +38,14 @@ def known_data(value, strobe, byte_lanes):
 
 
 class DelayedReturn:
-    """Due responses of a fixed-latency AxiRam side, and the coroutine that returns them, restarted on reset."""
+    """Due responses of an AxiRam side, and the coroutine that returns them, restarted on reset."""
 
     def __init__(self, bus, clock, reset, counter, latency, on_burst, mem):
         self.counter = counter
         self.latency = latency
+        self.latency_range = None
+        self.latency_random = random.Random(0)
+        self.last_due = 0
         self.on_burst = on_burst
         self.pending = deque()
         self.pending_event = Event()
@@ -57,8 +60,17 @@ class DelayedReturn:
                 self._return_cr.cancel()
                 self._return_cr = None
             self.pending.clear()
+            self.last_due = 0
         elif self._return_cr is None:
             self._return_cr = cocotb.start_soon(self._return_due())
+
+    def due(self, cycle):
+        """Cycle at which a burst taken now is answered. With a latency range, each burst draws its own latency
+        and answers keep the order of the bursts, so a short draw can wait behind a longer one."""
+        if self.latency_range is None:
+            return cycle + self.latency
+        self.last_due = max(self.last_due, cycle + self.latency_random.randint(*self.latency_range))
+        return self.last_due
 
 
 class LatencyRamRead(DelayedReturn, AxiRamRead):
@@ -73,7 +85,7 @@ class LatencyRamRead(DelayedReturn, AxiRamRead):
             ar = await self.ar_channel.recv()
             arrival = self.counter.cycle
             self.on_burst(int(ar.araddr), int(ar.arlen), int(ar.arsize), int(ar.arburst), arrival)
-            self.pending.append((arrival + self.latency, ar))
+            self.pending.append((self.due(arrival), ar))
             self.pending_event.set()
 
     async def _return_due(self):
@@ -135,7 +147,7 @@ class LatencyRamWrite(DelayedReturn, AxiRamWrite):
             self.on_burst(int(aw.awaddr), int(aw.awlen), int(aw.awsize), int(aw.awburst), beats,
                           self.counter.cycle)
             failing = int(aw.awaddr) // LINE_BYTES in self.error_lines
-            self.pending.append((self.counter.cycle + self.latency, int(aw.awid), failing))
+            self.pending.append((self.due(self.counter.cycle), int(aw.awid), failing))
             self.pending_event.set()
 
     async def _return_due(self):
@@ -162,13 +174,22 @@ class LatencyAxiRam(Memory):
         self.read_if = LatencyRamRead(bus.read, clock, reset, counter, latency,
                                       on_read or (lambda *args: None), self.mem)
 
-    def backpressure(self, probability, seed):
-        """Random stalls on AR, AW and W ready and on R and B valid."""
+    def random_latency(self, low, high, seed):
+        """Gives each read and write burst a latency drawn between low and high cycles, see due()."""
+        for side, offset in ((self.read_if, 0), (self.write_if, 1)):
+            side.latency_range = (low, high)
+            side.latency_random = random.Random(seed * 2 + offset)
+
+    def backpressure(self, probability, seed, readies_only=False):
+        """Random stalls on AR, AW and W ready and, unless readies_only, on R and B valid."""
+        channels = self.channels()
+        if readies_only:
+            channels = (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel)
         if probability <= 0:
-            for channel in self.channels():
+            for channel in channels:
                 channel.clear_pause_generator()
             return
-        for index, channel in enumerate(self.channels()):
+        for index, channel in enumerate(channels):
             channel.set_pause_generator(_pause(probability, seed * 16 + index))
 
     def channels(self):

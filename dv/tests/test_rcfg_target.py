@@ -4,6 +4,7 @@ import cocotb
 
 from common import expect, seed, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
+from env.bypass import unpause
 from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
 from env.l1_model import L1Config
 from rcfg_checks import expect_no_lines, move_word
@@ -142,3 +143,97 @@ async def test_rcfg_move_target(dut):
     expect(duration <= MOVE_CYCLES_TARGET, f"MOVE took {duration} cycles, target {MOVE_CYCLES_TARGET}")
     expect(ratio >= RATE_RATIO_TARGET, f"other cores accepted {moved:.3f} requests per cycle during the MOVE, "
                                        f"{ratio:.3f} of the {base:.3f} without it, target {RATE_RATIO_TARGET}")
+
+
+MIXED_FOOTPRINT = 16384
+MIXED_WARM_UP = 2000
+MIXED_WINDOW = 4000
+MIXED_MIX = (4, 3, 2)
+
+
+async def fill_moving_core_unique(bench):
+    """The moving core takes 1,024 lines by ReadUnique, 16 at a time, and stores to every other one."""
+    lines = [make_line(index & 1, index >> 1, 0x3000) for index in range(MOVING_LINES)]
+    l1 = bench.l1[MOVING]
+    pending = []
+    for address in lines:
+        while len(l1.requests) >= 16:
+            await bench.cycles(1)
+        pending.append(bench.request(MOVING, REQ_READ_UNIQUE, address))
+    await bench.wait_done(pending, 20000)
+    for index, address in enumerate(lines):
+        if index % 2 == 0:
+            l1.write(address)
+    expect(len(l1.lines) == MOVING_LINES, f"moving core holds {len(l1.lines)} lines after the fill")
+    return lines
+
+
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_rcfg_move_target_mixed(dut):
+    """MOVE of a core with 1,024 tracked lines, half dirty, while the other 15 cores offer a request with
+    probability 0.5 per cycle: ReadShared, ReadUnique and CleanUnique in the ratio 4:3:2, stores, releases
+    over 64 lines and at random, readies high in 90% of cycles, and memory answering in 4 to 30 cycles with
+    ready 80% of the time. The baseline is the rate over the 4,000 cycles before the command."""
+    rng = random.Random(seed() + 2000)
+    traffic_lines = set()
+    while len(traffic_lines) < MIXED_FOOTPRINT:
+        traffic_lines.add(make_line(rng.randrange(2), rng.randrange(1024), rng.randrange(1, 0x3000)))
+    traffic_lines = sorted(traffic_lines)
+    config = L1Config(p_request=0.0, mix=MIXED_MIX, p_release=0.0, p_store=0.0, capacity=64,
+                      snp_ready=0.9, rsp_ready=0.9)
+    bench, firmware = await start_with_firmware(dut, lines=traffic_lines, config=config)
+    for bank, memory in enumerate(bench.mems):
+        memory.random_latency(4, 30, seed() * 2 + bank)
+        memory.backpressure(0.2, seed() * 2 + bank, readies_only=True)
+
+    # fill, then traffic on the other 15 cores
+    for l1 in bench.l1:
+        l1.random = random.Random(bench.seed * 7919 + l1.core)
+    moving = bench.l1[MOVING]
+    moving.config.capacity = MOVING_LINES
+    moving.config.lines = []
+    moving.config.snp_ready = 1.0
+    moving.config.rsp_ready = 1.0
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await fill_moving_core_unique(bench)
+    for l1 in bench.l1:
+        if l1.core != MOVING:
+            l1.config.p_request = 0.5
+            l1.config.p_release = 0.03
+            l1.config.p_store = 0.1
+            l1.config.lines = traffic_lines
+    await bench.cycles(MIXED_WARM_UP)
+    base_start = bench.cycle
+    await bench.cycles(MIXED_WINDOW)
+    base = accepted(bench, base_start, base_start + MIXED_WINDOW) / MIXED_WINDOW
+
+    # MOVE of the filled core under the same traffic
+    await firmware.stage_move(MOVING, 1)
+    expect_no_lines(bench, [MOVING], "MOVE of the filled core")
+    written = await firmware.issue(move_word())
+    await firmware.wait_command(move_word(), timeout=30000)
+    done = bench.irq_rises[-1]
+    duration = done - written
+    moved = accepted(bench, written, done) / duration
+    ratio = moved / base if base else 0.0
+    phases = phase_counters(bench)
+    bench.metric("mixed_move_cycles", duration, f"<={MOVE_CYCLES_TARGET}")
+    bench.metric("mixed_move_other_cores_rate_ratio", f"{ratio:.3f}", f">={RATE_RATIO_TARGET}")
+    bench.metric("mixed_move_other_cores_requests_per_cycle", f"{moved:.3f}", " none")
+    bench.metric("mixed_baseline_other_cores_requests_per_cycle", f"{base:.3f}", " none")
+    for name in ("drain", "sweep", "settle"):
+        bench.metric(f"mixed_move_phase_{name}_cycles", phases[name], " none")
+    bench.metric("mixed_move_sweep_first_passes", phases["passes"] - phases["revisits"], " none")
+    bench.metric("mixed_move_sweep_revisit_passes", phases["revisits"], " none")
+    for bank in (0, 1):
+        bench.metric(f"mixed_move_sweep_bi_full_cycles_bank{bank}", phases[f"full{bank}"], " none")
+        bench.metric(f"mixed_move_sweep_kept_wait_cycles_bank{bank}", phases[f"kept_wait{bank}"], " none")
+    for memory in bench.mems:
+        for channel in memory.channels():
+            unpause(channel)
+    await bench.finish(60000)
+    expect(duration <= MOVE_CYCLES_TARGET, f"MOVE took {duration} cycles, target {MOVE_CYCLES_TARGET}")
+    expect(ratio >= RATE_RATIO_TARGET, f"other cores accepted {moved:.3f} requests per cycle during the MOVE, "
+                                       f"{ratio:.3f} of the {base:.3f} before it, target {RATE_RATIO_TARGET}")
