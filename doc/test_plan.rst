@@ -3123,7 +3123,7 @@ ingress and the engine.
 Mutants
 -------
 
-``make mutants`` applies the 42 deliberate one-line test faults of
+``make mutants`` applies the 40 deliberate one-line test faults of
 ``dv/mutants/mutants.tsv`` to a copy of the RTL and runs the test that should
 catch each one. The first 30 rows cover the units of release 1.0, and their
 last run, on the revision before the slice's rows were drawn, killed 28 and
@@ -3171,15 +3171,6 @@ first in the run of this revision.
      - ``rwz_llc_data_lane.sv`` 452
      - poison select inverted
      - killed by ``test_random_streams`` (errored victim reads and merges)
-   * - ``llc_data-03``
-     - ``rwz_llc_data.sv`` 318
-     - injection armed at reset
-     - killed by ``test_single_bit_errors`` (corrected errors with none
-       injected)
-   * - ``llc_data-04``
-     - ``rwz_llc_data.sv`` 311
-     - previous arm set at reset
-     - killed by ``test_inject_first_cycle_after_reset``
    * - ``llc_decide-01``
      - ``rwz_llc_decide.sv`` 97
      - invalid way counts as dirty
@@ -3215,15 +3206,9 @@ first in the run of this revision.
      - killed by ``same_line_storm`` (a pinned way that the model does not
        hold)
 
-Two rows survived the first run and were killed by checks written from the
+One row survived the first run and was killed by a check written from the
 interface and architecture specifications:
 
-- ``llc_data-04`` resets the data unit's copy of the arm input high, so an
-  arm raised in the first cycle after reset is not seen as a rise.
-  ``test_inject_first_cycle_after_reset`` raises the arm in that cycle and
-  expects the first array write to carry the flip and the next hit read to
-  correct it. At the node's ports the fault cannot be seen, because ARM
-  resets to zero and an APB write sets it two cycles later at the earliest.
 - ``llc_decide-03`` makes every lookup that is not a maintenance pass ask for
   a revisit. The decision's testbench used to compare the flag on maintenance
   passes only, and now compares it on every lookup with the model, which

@@ -108,7 +108,7 @@ virtual environment and calls it.
 | `make test-alt` | the top-level tests listed in `ALT_TESTS` (the directed modules, the slice's directed modules and latency tests, and `test_random_seed_1`) on the second simulator, each ended by its first failed assertion |
 | `make coverage` | `make test`, then the merged line and branch coverage per unit and the cover points, against the exclusions of `dv/coverage/exclusions.txt` |
 | `make formal` | the SymbiYosys proofs of the formal build |
-| `make mutants` | the 42 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
+| `make mutants` | the 40 deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its catching test (a top-level one on the second simulator, then on Verilator if it survives there) |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | synthesis of the full build (outside CI) |
 | `make pnr` | synthesis, place and route of each bank of the layout build, report check and equivalence of the routed netlist (outside CI) |
@@ -291,9 +291,9 @@ corruption or a hang.
   drawn in the tracker's pin logic, survive their unit testbench, and `make mutants-equiv` proves both
   equivalent where the node reads the changed registers, as it does for `trk-04` and `rcfg-03`. No
   test can kill an equivalent mutant and the table keeps every row, so `dv/mutants/waived.tsv` lists
-  all four and `make mutants` reports the missed limit without failing. `llc_data-04` and
-  `llc_decide-03` are killed only by checks at their unit's ports, and cannot be seen at the node's
-  ports (the test plan gives the reasons).
+  all four and `make mutants` reports the missed limit without failing. `llc_decide-03` is
+  killed only by a check at its unit's ports, and cannot be seen at the node's ports (the test plan
+  gives the reason).
 - Timing with the slice: `make synth` of the full build still misses 2.78 ns before repair (Measured
   results), although its layout estimate now meets it (+3 ps, against -77 ps on the revision before
   the pipeline changes below). The pipeline misses by 565.5 ps (bank 0) and 347.0 ps (bank 1). Its
