@@ -112,13 +112,7 @@ so ``make test`` leaves it out and prints it as not run. The only one is
 
 A status below names the runs in which the test passed. A known issue is
 listed with its reason in ``dv/tests/known_issues.txt``, and ``make test``
-does not fail on it. On this revision it lists
-the ECC injection tests
-``test_ecc_injection_disarmed_by_rewrite``,
-``test_llc_tag_injection_disarmed_by_rewrite`` and
-``test_llc_data_injection_disarmed_by_rewrite``, and the bypass write tests
-``test_llc_full_write_over_uncorrectable_word`` and
-``test_llc_partial_write_over_uncorrectable_word``.
+does not fail on it. On this revision it lists no test.
 
 Requirements and tests
 ----------------------
@@ -624,7 +618,7 @@ ECC and error log
      - make test, make test-alt
    * - A write of RWZ_ECC_INJ_CTRL replaces ARM and BANK, so a disarmed or
        moved injection flips nothing in the old bank
-     - ``test_ecc_injection_disarmed_by_rewrite`` (new, a known issue)
+     - ``test_ecc_injection_disarmed_by_rewrite`` (new)
      - make test, make test-alt
    * - Memory read and write errors are flagged and logged
      - ``test_memory_errors``, ``test_memory_error_log``,
@@ -894,7 +888,7 @@ Directed tests
        zero and later with ARM and bank 0. Two misses into one set of bank 1
        after each write count no error, and two misses into a set of bank 0
        then count one corrected error, captured with the first line.
-     - fails, a known issue (make test)
+     - passes (make test)
    * - ``test_domain_violations``
      - Core 3 in domain 1 holds lines that domain-0 cores read. With strict
        clear the holder is skipped, with strict set it is snooped, and both
@@ -3537,8 +3531,7 @@ test says so.
    * - A full bypass write, or a partial one whose strobes cover the
        uncorrectable word in full, replaces that word with nothing counted
      - ``test_llc_full_write_over_uncorrectable_word``,
-       ``test_llc_partial_write_over_uncorrectable_word`` (new, known
-       issues)
+       ``test_llc_partial_write_over_uncorrectable_word`` (new)
      - make test
    * - A fill from an R that is not OKAY is read back with the error (DR22)
      - ``test_llc_errored_fill_then_hit`` (a core hit),
@@ -3556,7 +3549,7 @@ test says so.
    * - A write of RWZ_LLC_INJ_CTRL replaces ARM, BANK, ARRAY and WORD, so a
        disarmed injection flips nothing
      - ``test_llc_tag_injection_disarmed_by_rewrite``,
-       ``test_llc_data_injection_disarmed_by_rewrite`` (new, known issues)
+       ``test_llc_data_injection_disarmed_by_rewrite`` (new)
      - make test
    * - LLC registers: reset values, access, RWZ_BUILD, RWZ_IRQ_ENABLE and
        TARGET

@@ -274,16 +274,6 @@ corruption or a hang.
   Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
   and bank 1 has the smaller routed setup slack (+92.9 ps at WC). The first attempt with the slice
   was stopped in global routing (Physical design).
-- `test_ecc_injection_disarmed_by_rewrite`, `test_llc_tag_injection_disarmed_by_rewrite` and
-  `test_llc_data_injection_disarmed_by_rewrite` fail (known issues). A write of zero to
-  RWZ_ECC_INJ_CTRL or RWZ_LLC_INJ_CTRL reads back ARM clear, but the next write of the armed array
-  in that bank still takes the flip, so a corrected error is counted where the register map wants
-  none.
-- `test_llc_full_write_over_uncorrectable_word` and `test_llc_partial_write_over_uncorrectable_word`
-  fail (known issues). A bypass write whose strobes cover a held line's uncorrectable word in full
-  answers OKAY and replaces the word, but counts and captures class 11 and raises the interrupt. LLC
-  errors in the specification still say that any partial write into a line with an uncorrectable
-  word counts class 11, with no case for a word that the strobes cover in full.
 - `make netlist-test` on this revision elaborated the synthesized top of the layout build (1,102,708
   cells) and ran for 42 minutes at 7.5 GB beside the layout run, getting 11.6 CPU minutes, and was
   stopped unfinished. `make netlist-reset` passed. The test passed on the revision before the slice.
