@@ -3,7 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, Timer
 
 from rcfg_model import (
     CMD_MAINT, CMD_MOVE, CMD_WINDOW, EPOCH_MASK, ERR_COMMAND, NUM_BANKS, NUM_DOMAINS, NUM_WINDOWS,
@@ -280,6 +280,9 @@ class Bench:
             self.step()
 
     async def start(self):
+        # The checkers arm on a falling reset edge, which a reset held low from time 0 never gives.
+        self.put("rst_n", 1)
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         self.put("rst_n", 0)
         self.in_reset = True
