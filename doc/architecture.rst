@@ -1364,14 +1364,19 @@ Each cursor keeps its lag, the cycles it is owed at one pass in four cycles,
 as defined under Sweep rate in the interface specification. The count rises by
 one in each cycle the cursor offers, by two when the other cursor of the bank
 has no row or revisit left, and falls by four, not below zero, for each pass
-taken. It holds while the cursor offers nothing. Once it reaches 12 (a lag of
-3 passes) a registered flag marks the cursor's offer urgent, and stage A
-takes it at the next pass cycle. So while traffic keeps to one sub-array, its
-cursor gets one pass in four cycles and the other cursor the rest, and a
-bank's sweep of P passes issues its last pass within 2P + 12 cycles. The
-checker ``rwz_sweep_lag_chk`` keeps its own count of the lag and asserts that
-no cursor with sets left is owed 16 cycles, and that whenever an urgent pass
-is offered, one urgent pass is taken.
+taken. It drops to zero, with the urgent flag, in every cycle the cursor
+offers nothing. A cursor whose revisits are still in the pipeline offers
+nothing, and a lag kept over that gap would make it urgent as soon as a
+revisit came back, so that its pass would take the sub-array from traffic, and
+the turn from the other cursor, without being owed. Once the count reaches 12
+(a lag of 3 passes) a registered flag marks the cursor's offer urgent, and
+stage A takes it at the next pass cycle. So while traffic keeps to one
+sub-array, its cursor gets one pass in four cycles and the other cursor the
+rest, and a bank's sweep of P passes issues its last pass within 2P + 12
+cycles. The checker ``rwz_sweep_lag_chk`` keeps its own count of the lag and
+asserts that no cursor with sets left is owed 16 cycles, that a pass is urgent
+only while its cursor is owed 12 cycles or more, and that whenever an urgent
+pass is offered, one urgent pass is taken.
 
 The sweep is done when every cursor has passed its last row with nothing
 queued or in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and

@@ -1058,17 +1058,20 @@ owed, four to a pass:
   or two while the other cursor of its bank has no row or revisit left.
 - Each pass it gets pays four, down to zero. A cursor that is ahead of its
   share banks nothing.
-- A cursor that has nothing to offer is owed nothing. This is the case while
-  every slot of its revisit reserve is held by a pass in flight, which
-  includes a cursor whose revisits wait for sweep BI entries.
+- A cursor that has nothing to offer is owed nothing, and the lag it had is
+  dropped, so it offers again from zero. This is the case while every slot of
+  its revisit reserve is held by a pass in flight, and while its only work
+  left is revisits still in the pipeline, which includes a cursor whose
+  revisits wait for sweep BI entries.
 
-The lag limit is 3 passes (12 cycles owed). A cursor whose lag has reached
-the limit is marked urgent. Passes take the sub-array that the traffic lane
-leaves idle where they can, but an urgent pass takes its own sub-array in the
-next cycle that the bank may issue a pass. The request or replay for that
-sub-array then waits one cycle, and the traffic lane may carry a release of
-the other sub-array instead. When both cursors are urgent they alternate. No
-cursor with sets left is ever owed 16 cycles or more.
+The lag limit is 3 passes (12 cycles owed). A cursor whose lag has reached the
+limit is marked urgent, and a cursor owed less is never urgent. Passes take
+the sub-array that the traffic lane leaves idle where they can, but an urgent
+pass takes its own sub-array in the next cycle that the bank may issue a pass.
+The request or replay for that sub-array then waits one cycle, and the traffic
+lane may carry a release of the other sub-array instead. When both cursors are
+urgent they alternate. No cursor with sets left is ever owed 16 cycles or
+more.
 
 The release bound still holds beside the sweep. A release is taken within 3
 cycles of being offered, and at most two releases in a row take the traffic

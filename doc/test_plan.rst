@@ -294,6 +294,17 @@ Units
      - ``test_sweep_loss_one_subarray`` and ``test_sweep_loss_odd_subarray``
        (accepted requests during a sweep against the same traffic without it)
      - make test
+   * - No cursor with sets left is owed 16 cycles or more, also while one
+       cursor's revisits come back after the other has finished, so that the
+       done flags toggle
+     - ``test_sweep_lag_revisits`` (reconfiguration unit): 400 filter MAINTs
+       back to back, clean and clean-invalidate by range and by domain 0,
+       with lines only in the last two rows of each sub-array, a traffic
+       lane busy in 90% or all cycles and often kept on one sub-array, and
+       short sweep BI lifetimes, under ``a_lag_within_limit`` and
+       ``a_urgent_only_when_owed``. The largest lag seen is 14 cycles on the
+       layout and formal geometries.
+     - make unit-rcfg
    * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
        and the moving core's REQ ready stays low from the close until it
        rises with ``node_irq``

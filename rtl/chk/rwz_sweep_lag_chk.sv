@@ -21,6 +21,7 @@ module rwz_sweep_lag_chk
 
   localparam int unsigned CYCLES_PER_PASS = 4;
   localparam int unsigned LAG_W = 8;
+  localparam logic [LAG_W-1:0] URGENT_LAG = LAG_W'(CYCLES_PER_PASS * LAG_LIMIT);
   localparam logic [LAG_W-1:0] LAG_BOUND = LAG_W'(CYCLES_PER_PASS * (LAG_LIMIT + 1));
 
   // ARMING AFTER A RANDOM START
@@ -31,7 +32,8 @@ module rwz_sweep_lag_chk
 
   // LAG MODEL
   // Cycles owed to each cursor: one for each cycle it offers, two while its partner has nothing
-  // left, and four paid back by each pass taken. A cursor ahead of its share is owed nothing.
+  // left, and four paid back by each pass taken. A cursor ahead of its share, or with nothing to
+  // offer, is owed nothing.
   logic [NUM_BANKS-1:0][SUBARRAYS-1:0][LAG_W-1:0] owed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -48,6 +50,8 @@ module rwz_sweep_lag_chk
           end
           if (offer_valid[bank][sub]) begin
             owed += cursor_done[bank][SUBARRAYS-1-sub] ? 2 : 1;
+          end else begin
+            owed = 0;
           end
           owed_q[bank][sub] <= LAG_W'((owed > 255) ? 255 : owed);
         end
@@ -79,6 +83,11 @@ module rwz_sweep_lag_chk
       a_lag_within_limit :
       assert property (@(posedge clk) disable iff (!checks_on)
           !cursor_idle[bank][sub] && !scope_q.llc |-> owed_q[bank][sub] < LAG_BOUND);
+
+      // a pass is urgent only for a cursor owed its limit, so traffic gives up no slot otherwise
+      a_urgent_only_when_owed :
+      assert property (@(posedge clk) disable iff (!checks_on)
+          swp_pipe_pass_force[bank][sub] |-> owed_q[bank][sub] >= URGENT_LAG);
     end
   end
 

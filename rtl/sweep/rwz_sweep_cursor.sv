@@ -107,8 +107,10 @@ module rwz_sweep_cursor
   end
 
   // LAG
-  // The lag is counted only while the cursor offers, so a cursor whose revisit slots are all held by
-  // passes in flight never turns urgent. A cursor ahead of its share banks nothing.
+  // A cursor with nothing to offer drops its lag, so a cursor whose revisit slots are all held by
+  // passes in flight, or whose revisits are still in the pipeline, comes back not urgent. A lag kept
+  // over that gap would make the revisit urgent, taking the sub-array from traffic and the turn from
+  // the partner without being owed. A cursor ahead of its share banks nothing.
   // Both outcomes are formed from the flops, and the take, which comes late through stage A, only
   // selects between them.
   assign lag_paid = (lag_q >= LAG_W'(PASS_COST)) ? lag_q - LAG_W'(PASS_COST) : '0;
@@ -125,7 +127,10 @@ module rwz_sweep_cursor
     end else if (sweep_start) begin
       lag_q    <= '0;
       urgent_q <= 1'b0;
-    end else if (offer_valid) begin
+    end else if (!offer_valid) begin
+      lag_q    <= '0;
+      urgent_q <= 1'b0;
+    end else begin
       lag_q    <= offer_taken ? lag_paid_next : lag_kept_next;
       urgent_q <= offer_taken ? (lag_paid_next >= URGENT_LAG) : (lag_kept_next >= URGENT_LAG);
     end

@@ -166,9 +166,14 @@ class BankModel:
         self.llc = False
         self.memory = None
         self.slot_free = 1.0  # chance that an LLC pass finds a writeback slot
+        self.traffic_stay = 0.0  # chance that the traffic lane keeps last cycle's sub-array
+        self.traffic_sub = 0
+        self.dense_rows = None  # lines only in this many last rows of each sub-array
 
     def start_sweep(self, density):
-        self.lines = [self.draw_lines(density) for _ in range(self.cfg.sets)]
+        first = self.cfg.rows - self.dense_rows if self.dense_rows else 0
+        self.lines = [self.draw_lines(density) if (set_idx >> 1) >= first else 0
+                      for set_idx in range(self.cfg.sets)]
         self.passes = [0] * self.cfg.sets
         self.clean = [False] * self.cfg.sets
         self.bi_made = 0
@@ -196,7 +201,9 @@ class BankModel:
             return [int(s == sub) for s in range(SUBARRAYS)]
         traffic = None
         if self.rng.random() < self.traffic_busy:
-            traffic = self.rng.randrange(SUBARRAYS)
+            if not self.traffic_stay or self.rng.random() >= self.traffic_stay:
+                self.traffic_sub = self.rng.randrange(SUBARRAYS)
+            traffic = self.traffic_sub
         free = [sub for sub in offered if sub != traffic]
         if not free and self.starve >= 7:
             free = offered

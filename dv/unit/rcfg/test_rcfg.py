@@ -964,3 +964,49 @@ async def test_epoch_wrap(dut):
     bench.check(result is not None and bench.get("rcfg_reg_epoch") == 0, "epoch did not wrap to 0")
     bench.events = []
     bench.finish()
+
+
+@cocotb.test()
+async def test_sweep_lag_revisits(dut):
+    """Filter MAINTs back to back whose last rows need many revisits, beside a traffic lane busy in
+    nearly every cycle and often kept on one sub-array. One cursor's revisits come back after the
+    other has finished, so the done flags toggle. No cursor may be owed 16 cycles or more."""
+    bench = Bench(dut, 12)
+    await bench.start()
+    await bench.wait_init()
+    cfg = bench.cfg
+    owed = dut.u_sweep.u_lag_chk.owed_q
+    largest = [0]
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            word = int(owed.value)
+            for index in range(NUM_BANKS * SUBARRAYS):
+                largest[0] = max(largest[0], (word >> (8 * index)) & 0xFF)
+
+    cocotb.start_soon(watch())
+    sweeps = []
+    for round_idx in range(400):
+        bench.density = [bench.rng.uniform(0.5, 1.0) for _ in range(bench.rng.randint(2, 12))]
+        for bank in bench.banks:
+            bank.traffic_busy = bench.rng.choice([0.9, 1.0])
+            bank.traffic_stay = bench.rng.choice([0.0, 0.8, 0.95])
+            bank.dense_rows = 2
+            bank.bi_life = bench.rng.choice([(4, 12), (8, 30), (20, 60)])
+        if round_idx % 4 < 2:
+            fields = {"scope": SCOPE_RANGE, "maint_base": 0, "maint_limit": (1 << PAGE_W) - 1}
+        else:
+            fields = {"scope": SCOPE_DOMAIN, "arg": 0}
+        events = await bench.command(op=CMD_MAINT, maint_clean_inv=round_idx % 2, **fields)
+        start = first(events, "start")
+        sweep_done = first(events, "sweep_done")
+        bench.check(start is not None and sweep_done is not None, f"round {round_idx}: no sweep")
+        if start is not None and sweep_done is not None:
+            sweeps.append((sweep_done["cycle"] - start["cycle"],
+                           sum(b.revisits for b in bench.banks)))
+    dut._log.info("%s build: %d sweeps, %d cycles and %d revisits in all, largest lag %d cycles",
+                  cfg.name, len(sweeps), sum(c for c, _ in sweeps), sum(r for _, r in sweeps),
+                  largest[0])
+    bench.check(largest[0] < 16, f"a cursor was owed {largest[0]} cycles")
+    bench.finish()

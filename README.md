@@ -353,13 +353,11 @@ corruption or a hang.
 - Sweep walker: the specification's sweep time of two cycles a pass plus the lag limit is measured
   only on sweeps without revisits (2,064 to 2,066 cycles for 1,024 passes per bank); with revisits it
   is seen only in the MOVE figures (4,219 sweep cycles for 4,210 passes), and no assertion bounds it.
-  A revisit that keeps finding no free sweep BI entry still builds lag, so its urgent pass can cost the
-  traffic of that sub-array a slot without doing work. While one cursor is blocked but not done, the
-  other is still owed only one pass in four, and once one cursor is done, traffic held on the other
-  sub-array loses one slot in two for the passes still owed. The even and odd sweep tests use the same
-  draws apart from parity, so they add only a check of parity. Over 50 runs the lowest accepted-request
-  ratio of the loss tests was 0.720, about 3.5 standard deviations below the mean and 0.02 above the
-  tests' floor.
+  While one cursor is blocked but not done, the other is still owed only one pass in four, and once
+  one cursor is done, traffic held on the other sub-array loses one slot in two for the passes still
+  owed. The even and odd sweep tests use the same draws apart from parity, so they add only a check of
+  parity. Over 50 runs the lowest accepted-request ratio of the loss tests was 0.720, about 3.5
+  standard deviations below the mean and 0.02 above the tests' floor.
 - The seed sweep (`make seeds`) ran seeds 1 to 30 of every random top-level test over two sweeps, and
   a third sweep ran seeds 31 to 52 or 53, before the slice (the test plan lists the runs). Since the
   MAINT fix every failure was a start state that fired the quiesce checker or the snoop engine's
