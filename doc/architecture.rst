@@ -311,7 +311,7 @@ A set state taken from forwarding is not checked again.
 Timing
 ~~~~~~
 
-S2 and S3 are the long stages. These choices keep them inside the 2.78 ns clock
+S2 and S3 are the long stages. These choices keep them inside the 2,777 ps clock
 at the slow corner:
 
 - The check bits are made in S4, so S3 ends at the new entry.

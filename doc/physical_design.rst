@@ -79,7 +79,7 @@ Flow set-up
   columns. It tries more arrangements at a higher effort, which the layout
   settings in ``tools/`` give per bank (1 for bank 0, 3 for bank 1, see Run
   with the LLC slice).
-- One clock of 2.78 ns, with 50 ps of uncertainty for setup and 20 ps for
+- One clock of 2,777 ps (360 MHz), with 50 ps of uncertainty for setup and 20 ps for
   hold. Every input and output port has a maximum delay of 30% of the period
   and a minimum delay of its own group (see Port constraints), counted from
   the clock at a register of the bank, because the units across the ports

@@ -704,7 +704,7 @@ Sign-off runs
      - see Mutants
      - make mutants, make mutants-equiv
    * - The full design is synthesized and timed
-     - synthesis of the full build at 2.78 ns
+     - synthesis of the full build at 2,777 ps (360 MHz)
      - make synth
    * - Each bank is placed and routed at 256 sets, and its routed netlist is
        proved equal to its RTL
