@@ -1,5 +1,6 @@
+import heapq
 import random
-from collections import deque
+from itertools import count
 
 import cocotb
 from cocotb.triggers import Event, RisingEdge
@@ -45,9 +46,12 @@ class DelayedReturn:
         self.latency = latency
         self.latency_range = None
         self.latency_random = random.Random(0)
+        self.in_order = True
         self.last_due = 0
+        self.last_due_by_id = {}
         self.on_burst = on_burst
-        self.pending = deque()
+        self.pending = []
+        self.order = count()
         self.pending_event = Event()
         self._return_cr = None
         self.error_lines = set()
@@ -61,16 +65,37 @@ class DelayedReturn:
                 self._return_cr = None
             self.pending.clear()
             self.last_due = 0
+            self.last_due_by_id.clear()
         elif self._return_cr is None:
             self._return_cr = cocotb.start_soon(self._return_due())
 
-    def due(self, cycle):
-        """Cycle at which a burst taken now is answered. With a latency range, each burst draws its own latency
-        and answers keep the order of the bursts, so a short draw can wait behind a longer one."""
+    def due(self, cycle, burst_id):
+        """Cycle at which a burst taken now is answered. With a latency range, each burst draws its own latency.
+        In order, answers keep the order of the bursts, so a short draw can wait behind a longer one. Out of
+        order, only bursts of one ID keep their order."""
         if self.latency_range is None:
             return cycle + self.latency
-        self.last_due = max(self.last_due, cycle + self.latency_random.randint(*self.latency_range))
+        drawn = cycle + self.latency_random.randint(*self.latency_range)
+        if not self.in_order:
+            due = max(drawn, self.last_due_by_id.get(burst_id, 0))
+            self.last_due_by_id[burst_id] = due
+            return due
+        self.last_due = max(self.last_due, drawn)
         return self.last_due
+
+    def queue(self, cycle, burst_id, item):
+        heapq.heappush(self.pending, (self.due(cycle, burst_id), next(self.order), item))
+        self.pending_event.set()
+
+    async def next_due(self):
+        """The earliest answer once its cycle has come. A later burst can be due first when out of order."""
+        while True:
+            while not self.pending:
+                self.pending_event.clear()
+                await self.pending_event.wait()
+            if self.pending[0][0] <= self.counter.cycle:
+                return heapq.heappop(self.pending)[2]
+            await RisingEdge(self.clock)
 
 
 class LatencyRamRead(DelayedReturn, AxiRamRead):
@@ -85,18 +110,11 @@ class LatencyRamRead(DelayedReturn, AxiRamRead):
             ar = await self.ar_channel.recv()
             arrival = self.counter.cycle
             self.on_burst(int(ar.araddr), int(ar.arlen), int(ar.arsize), int(ar.arburst), arrival)
-            self.pending.append((self.due(arrival), ar))
-            self.pending_event.set()
+            self.queue(arrival, int(ar.arid), ar)
 
     async def _return_due(self):
         while True:
-            while not self.pending:
-                self.pending_event.clear()
-                await self.pending_event.wait()
-            due, ar = self.pending[0]
-            while self.counter.cycle < due:
-                await RisingEdge(self.clock)
-            self.pending.popleft()
+            ar = await self.next_due()
             address = int(ar.araddr)
             length = int(ar.arlen) + 1
             size = 1 << int(ar.arsize)
@@ -147,18 +165,11 @@ class LatencyRamWrite(DelayedReturn, AxiRamWrite):
             self.on_burst(int(aw.awaddr), int(aw.awlen), int(aw.awsize), int(aw.awburst), beats,
                           self.counter.cycle)
             failing = int(aw.awaddr) // LINE_BYTES in self.error_lines
-            self.pending.append((self.due(self.counter.cycle), int(aw.awid), failing))
-            self.pending_event.set()
+            self.queue(self.counter.cycle, int(aw.awid), (int(aw.awid), failing))
 
     async def _return_due(self):
         while True:
-            while not self.pending:
-                self.pending_event.clear()
-                await self.pending_event.wait()
-            due, awid, failing = self.pending[0]
-            while self.counter.cycle < due:
-                await RisingEdge(self.clock)
-            self.pending.popleft()
+            awid, failing = await self.next_due()
             b = self.b_channel._transaction_obj()
             b.bid = awid
             b.bresp = AxiResp.SLVERR if failing else AxiResp.OKAY
@@ -174,10 +185,11 @@ class LatencyAxiRam(Memory):
         self.read_if = LatencyRamRead(bus.read, clock, reset, counter, latency,
                                       on_read or (lambda *args: None), self.mem)
 
-    def random_latency(self, low, high, seed):
+    def random_latency(self, low, high, seed, in_order=True):
         """Gives each read and write burst a latency drawn between low and high cycles, see due()."""
         for side, offset in ((self.read_if, 0), (self.write_if, 1)):
             side.latency_range = (low, high)
+            side.in_order = in_order
             side.latency_random = random.Random(seed * 2 + offset)
 
     def backpressure(self, probability, seed, readies_only=False):
