@@ -1798,13 +1798,15 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        ReadUnique of a 16,384-line footprint and CleanUnique of lines held
        in S, 4:3:2. Each core keeps at most 64 lines, releases one at
        random with probability 0.03 per cycle and stores to an E or M line
-       with probability 0.1 per cycle. Snoop and response readies are high
-       in 90% of cycles. Memory answers in 4 to 30 cycles, in order, with
-       AR, AW and W ready in 80% of cycles. The rate is counted over the
+       with probability 0.1 per cycle. Every core, the moving one
+       included, has snoop and response ready high in 90% of cycles. The
+       moving core's lines are one 64 KiB block. Memory answers each read
+       in its own 4 to 30 cycles, out of order across IDs, with AR, AW and
+       W ready in 80% of cycles. The rate counts REQ transfers over the
        4,000 cycles before the command, after 2,000 cycles of warm-up.
      - at most 6,000 cycles, a ratio of at least 0.85
-     - 4,431 to 4,503 cycles, a ratio of 0.906 to 0.976 over seeds 1 to 4
-     - passes (make seeds)
+     - 4,401 to 4,509 cycles, a ratio of 0.886 to 0.942 over seeds 1 to 4
+     - passes (make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
        snoop other holders

@@ -174,7 +174,8 @@ async def fill_moving_core_unique(bench):
 async def test_rcfg_move_target_mixed(dut):
     """MOVE of a core with 1,024 tracked lines, half dirty, while the other 15 cores offer a request with
     probability 0.5 per cycle: ReadShared, ReadUnique and CleanUnique in the ratio 4:3:2, stores, releases
-    over 64 lines and at random, readies high in 90% of cycles, and memory answering in 4 to 30 cycles with
+    over 64 lines and at random. Every core, the moving one included, takes snoops and responses in 90% of
+    cycles. Memory answers each read in its own 4 to 30 cycles, out of order across IDs, with AR, AW and W
     ready 80% of the time. The baseline is the rate over the 4,000 cycles before the command."""
     rng = random.Random(seed() + 2000)
     traffic_lines = set()
@@ -185,7 +186,7 @@ async def test_rcfg_move_target_mixed(dut):
                       snp_ready=0.9, rsp_ready=0.9)
     bench, firmware = await start_with_firmware(dut, lines=traffic_lines, config=config)
     for bank, memory in enumerate(bench.mems):
-        memory.random_latency(4, 30, seed() * 2 + bank)
+        memory.random_latency(4, 30, seed() * 2 + bank, in_order=False)
         memory.backpressure(0.2, seed() * 2 + bank, readies_only=True)
 
     # fill, then traffic on the other 15 cores
@@ -194,8 +195,6 @@ async def test_rcfg_move_target_mixed(dut):
     moving = bench.l1[MOVING]
     moving.config.capacity = MOVING_LINES
     moving.config.lines = []
-    moving.config.snp_ready = 1.0
-    moving.config.rsp_ready = 1.0
     await bench.cycles(INIT_WALK_CYCLES + 20)
     await fill_moving_core_unique(bench)
     for l1 in bench.l1:

@@ -170,8 +170,8 @@ times are not those of an idle machine.
 | other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 96.2% (1.134 against 1.179 requests per cycle) | `make test` (`test_rcfg_move_target`) |
 | sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,139 revisits | `make test` (`test_rcfg_move_target`) |
 | W channel use during that MOVE (no target) | none | 0.002 and 0.001 lines per cycle (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
-| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,431 to 4,503 cycles over seeds 1 to 4 (4,431 on seed 1) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
-| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 90.6% to 97.6% over seeds 1 to 4 (seed 1: 1.009 against 1.110 requests per cycle, 90.8%) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
+| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,401 to 4,509 cycles over seeds 1 to 4 (4,456 on seed 1) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
+| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 88.6% to 94.2% over seeds 1 to 4 (seed 1: 1.005 against 1.124 requests per cycle, 89.4%) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
 | MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 138 | `make test` (`test_dr10_move_drain`) |
 | the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.009, 0.010, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
@@ -465,6 +465,13 @@ corruption or a hang.
   range change.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it.
+- `test_rcfg_move_target_mixed` compares the rate during the MOVE with the 4,000 cycles before the
+  command, and the rate has not settled by then. Counted in 500-cycle bins it dips to about 0.9 to 1.0
+  requests per cycle early in the MOVE and climbs to 1.2 to 1.35 after it, so the ratio varies with
+  the warm-up. With R and B valid also held low in 20% of cycles the ratio was 1.02 to 1.14, and with
+  the moving core's lines spread at random over the sets the MOVE took about 3,400 cycles at a ratio
+  of 0.92 to 1.03. These variants ran on working copies of the test with `make seeds` (seeds 1 to 4),
+  and none gave a ratio under 0.85.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
   R side move one beat per cycle, each burst costs a one-cycle bubble, and write data leaves through
   one RAM port for both banks. Beside saturating core traffic the bypass gets about a tenth of its
