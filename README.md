@@ -460,6 +460,10 @@ corruption or a hang.
   the moving core's lines spread at random over the sets the MOVE took about 3,400 cycles at a ratio
   of 0.92 to 1.03. These variants ran on working copies of the test with `make seeds` (seeds 1 to 4),
   and none gave a ratio under 0.85.
+  A measurement of the same traffic description on another testbench gave 74.7% to 81.7% over four
+  seeds, with a base rate of 1.008 to 1.028 requests per cycle and MOVEs of about 3,600 cycles. No
+  variant of the project's test reproduced it, and the difference between the two benches was not
+  found, so the target is met in the project's test only.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
   R side move one beat per cycle, each burst costs a one-cycle bubble, and write data leaves through
   one RAM port for both banks. Beside saturating core traffic the bypass gets about a tenth of its
