@@ -2,6 +2,7 @@
 # Usage: equiv_bank.sh WORK_DIR NETLIST STAGES_DIR BANK BUDGET_S THREADS LIBERTY...
 # Proves a routed rwz_bank netlist equal to the layout build's RTL with BANK set. Exit 0 alone is a pass:
 # the checker ends with 1 on a difference and 2 when it finds no answer within the budget.
+# Checks that share the lock file EQUIV_LOCK run one at a time, because one holds about 12 GB.
 set -euo pipefail
 work=$(realpath -m "$1")
 netlist=$(realpath "$2")
@@ -28,9 +29,10 @@ done
 gatesyn ref --top rwz_bank -G "BANK=$bank" "${lib_args[@]}" --threads "$threads" \
   --findings "$work/in/ref.findings" -o "$work/in/ref.v" -F "$root/rtl/rwz_layout.f"
 
-# An x of the reference must match whatever it holds (golden_x: free). The RTL assigns no x and every
-# case has a default. The reference still writes x where a register holds through its enable and where
-# the writeback buffer indexes its padded writer vector, but neither can reach a compare point.
+# An x of the reference may take any value (golden_x: dont_care), as synthesis takes it. The reference
+# writes x where the LLC data queue reads its ring at a pointer past the end, which no state after reset
+# holds. Under golden_x: free the checker cannot take the stages past that read, and without them it finds
+# no relation between the registers.
 cat > "$work/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -39,7 +41,7 @@ verilog_design1_top: 'rwz_bank'
 verilog_design2_top: 'rwz_bank'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: dont_care
 coarse_cells: true
 clock: ['clk']
 hints: ['in/st']
@@ -49,5 +51,12 @@ report_json: 'equiv.json'
 log_file: 'equiv.log'
 JOB
 
+# Run and summary
+# The hints line tells whether the stages guided the proof. Without them a bank is not decided in time.
+lock=${EQUIV_LOCK:-$work.lock}
+mkdir -p "$(dirname "$lock")"
 cd "$work"
-eqcheck --config job.yaml
+rc=0
+flock "$lock" eqcheck --config job.yaml || rc=$?
+grep -E '^"(verdict|hints)"' equiv.json || echo "equiv_bank.sh: no report in $work/equiv.json"
+exit "$rc"

@@ -78,10 +78,11 @@ PNR_FLOW_VARS = CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 6
 # EQUIVALENCE OF A ROUTED BANK
 # Proves netlist $(2) of bank $(4) equal to its RTL in work folder $(1), with the stages of the bank's
 # synthesis in $(3) as hints. An undecided proof after EQUIV_BUDGET_S seconds fails.
-# A routed bank took 1,033 s with two threads on a loaded machine, so the budget leaves room for two
-# banks proved side by side.
+# The banks take turns under one lock in the layout folder, since a check of a bank with the LLC slice
+# peaked at 11.8 GB. The budget counts from the checker's start, after the wait.
 EQUIV_BUDGET_S ?= 2700
-EQUIV_BANK_CMD = tools/equiv_bank.sh $(1) $(2) $(3) $(4) $(EQUIV_BUDGET_S) $(SYNTH_THREADS) $(SYNTH_LIBS)
+EQUIV_BANK_CMD = EQUIV_LOCK=$(PNR_DIR)/equiv.lock tools/equiv_bank.sh $(1) $(2) $(3) $(4) $(EQUIV_BUDGET_S) \
+  $(SYNTH_THREADS) $(SYNTH_LIBS)
 
 # NETLIST SIMULATION
 # Writes file list $(2) for netlist $(1) with the platform's RVT cell models, timing checks off, and the
