@@ -406,9 +406,9 @@ The banks with the slice hold about 525,000 cells against 315,000 before it,
 whose proofs took up to 1,033 s. A second proof of bank 0 with a budget of
 5,400 s, run by hand with the same job (``tools/``) at nice 10 beside the CI
 run, also ended undecided with the same 404,911 compare points open. Both
-reports say that no relation between the registers was found, so a longer
-budget alone is unlikely to help. Naming the reset in the job and proving the
-bank unit by unit were not tried.
+reports say that no relation between the registers was found. The cause and
+the check that decides are given under Equivalence, and the routed banks of
+this revision remain unproved until the next layout run.
 
 The data macros stand in their columns with nothing in front of their pins
 for 15 um or more. The macro placer put the other 74 macros around them. At
@@ -1014,21 +1014,36 @@ Equivalence
 
 The reference is written from the layout build's RTL with the bank's
 ``BANK`` value, and the routed netlist is proved against it with the stages of
-the bank's synthesis as hints. An x in the reference must match whatever value
-it holds. The RTL assigns no x, every ``case`` has a ``default``, and no index
-reads past the end of its range in a reachable state. The bank's reference
-still holds x in one place, which reaches no compare point. The writeback
-buffer's writer pick (``rtl/mem/rwz_mem_wb_buf.sv``, lines 223 and 225) reads
-a four-entry vector with a two-bit writer index. The reference drops the
-constant top entry, so that index 3 reads x, but the index comes from a
-``case`` of constants that never gives 3. On the RTL of the third attempt the
-tracker's entry state (``rtl/trk/rwz_trk.sv``) also held x in the reference,
-as the hold value of an ``if`` chain with no final ``else``, which the
-register's enable masks.
+the bank's synthesis as hints. An x in the reference may take any value, as it
+may in synthesis. The RTL assigns no x and every ``case`` has a ``default``,
+but the reference holds x in two places, where an index can pass the end of
+its range in states that no reset reaches:
+
+- The LLC data queue (``rtl/llc/rwz_llc_data_queue.sv``) reads its ring of 79
+  places at a seven-bit read pointer, which wraps at 79.
+- The writeback buffer's writer pick (``rtl/mem/rwz_mem_wb_buf.sv``) reads a
+  four-entry vector with a two-bit writer index. The reference drops the
+  constant top entry, so that index 3 reads x, but the index comes from a
+  ``case`` of constants that never gives 3.
+
+On the RTL of the third attempt the tracker's entry state
+(``rtl/trk/rwz_trk.sv``) also held x in the reference, as the hold value of an
+``if`` chain with no final ``else``, which the register's enable masks.
+
+Before the LLC slice the check made the netlist match every value of such an
+x. With the slice that check no longer decides. The proof from the reference
+to the first synthesis stage fails at the queue's read, because only the reset
+keeps the pointer below 79, and without the stages the checker finds no
+relation between the registers. On a copy of the RTL whose queue picks its
+ring entry with in-range compares, the same check proved the synthesized bank
+in 331 s, which confirms the read as the cause. A proof unit by unit was not
+tried, because the bank's synthesis optimises across the units' borders and
+writes each unit with numbered ports, so no unit of the netlist has an RTL of
+its own to be proved against.
 
 Within ``make pnr`` on the earlier RTL and again on the released RTL, both routed banks were proved
 equivalent in under 13 minutes each (see Results). The runs below used the job
-of ``make pnr`` by hand, with two threads, on the RTL of the third attempt. The earlier check, which let an x of the reference
+that ``make pnr`` then ran (x matches every value) by hand, with two threads, on the RTL of the third attempt. The earlier check, which let an x of the reference
 take any value, ran with one thread and ended undecided after 1,800 s (39,041
 compare points open).
 
@@ -1047,6 +1062,36 @@ compare points open).
    * - Bank 1, routed (third attempt, with its DRC violations)
      - equivalent
      - 1,033 s
+
+The runs below were made by hand on this revision's synthesis of bank 0
+(444,654 cells, by the bank synthesis of ``make pnr`` with its stages), with
+two threads unless given and a budget of 2,700 s, on a machine shared with
+other builds. The checks that made the netlist match every value of an x were
+stopped once the checker's log showed the failed step at the queue's read. The
+checker peaked at 11.8 GB, so the two banks of ``make pnr`` now take turns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check of bank 0, synthesized with the slice
+     - Result
+     - Wall time
+   * - x matches every value (the earlier job), one thread
+     - stopped: step at the queue's read failed, proof by the stages ended
+       with 404,913 points open
+     - 6 min
+   * - x matches every value, reset named for one cycle
+     - stopped: the same step failed
+     - 4 min
+   * - x takes any value (the job of ``make pnr``)
+     - equivalent
+     - 468 s
+   * - x takes any value, run by ``make pnr``'s command with three threads
+     - equivalent
+     - 252 s
+   * - x matches every value, queue read by in-range compares (RTL copy)
+     - equivalent
+     - 331 s
 
 Netlist simulation
 ------------------

@@ -265,8 +265,11 @@ corruption or a hang.
   step after passing the report check. The banks hold about 525,000 cells against 315,000 before the
   slice, whose proofs took up to 1,033 s. A proof of bank 0 with a 5,400 s budget, run by hand with the
   same job, ended with the same 404,911 points open, and every report says that no relation between
-  the registers was found, so the budget is not the cause. Naming the reset in the job and proving the
-  bank unit by unit were not tried.
+  the registers was found. The cause is the LLC data queue's read of its 79-place ring at a seven-bit
+  pointer: the reference holds x there, and a job in which the netlist must match every value of that
+  x did not relate the synthesis stages to the reference. The job now lets an x take any value, as
+  synthesis does, and proved bank 0 as synthesized in under 8 minutes (Physical design, Equivalence).
+  The routed banks of this revision stay unproved until the next layout run.
 - Layout of bank 1: its macro placer tried one arrangement at the default effort, and its global
   routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone (`tools/`).
   Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
