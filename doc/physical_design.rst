@@ -1064,16 +1064,16 @@ compare points open).
      - 1,033 s
 
 The runs below were made by hand on this revision's synthesis of bank 0
-(444,654 cells, by the bank synthesis of ``make pnr`` with its stages), with
-two threads unless given and a budget of 2,700 s, on a machine shared with
-other builds. The checks that made the netlist match every value of an x were
+(444,654 cells, by the bank synthesis of ``make pnr`` with its stages), and
+the last on that of bank 1, with two threads unless given and a budget of
+2,700 s, on a machine shared with other builds. The checks that made the netlist match every value of an x were
 stopped once the checker's log showed the failed step at the queue's read. The
 checker peaked at 11.8 GB, so the two banks of ``make pnr`` now take turns.
 
 .. list-table::
    :header-rows: 1
 
-   * - Check of bank 0, synthesized with the slice
+   * - Check of the synthesized bank with the slice (bank 0 unless given)
      - Result
      - Wall time
    * - x matches every value (the earlier job), one thread
@@ -1092,6 +1092,10 @@ checker peaked at 11.8 GB, so the two banks of ``make pnr`` now take turns.
    * - x matches every value, queue read by in-range compares (RTL copy)
      - equivalent
      - 331 s
+   * - Bank 1 (445,840 cells), x takes any value, ``make pnr``'s command
+       with three threads
+     - equivalent
+     - 308 s
 
 Netlist simulation
 ------------------

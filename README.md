@@ -268,8 +268,8 @@ corruption or a hang.
   the registers was found. The cause is the LLC data queue's read of its 79-place ring at a seven-bit
   pointer: the reference holds x there, and a job in which the netlist must match every value of that
   x did not relate the synthesis stages to the reference. The job now lets an x take any value, as
-  synthesis does, and proved bank 0 as synthesized in under 8 minutes (Physical design, Equivalence).
-  The routed banks of this revision stay unproved until the next layout run.
+  synthesis does, and proved both banks as synthesized in under 8 minutes each (Physical design,
+  Equivalence). The routed banks of this revision stay unproved until the next layout run.
 - Layout of bank 1: its macro placer tried one arrangement at the default effort, and its global
   routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone (`tools/`).
   Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
