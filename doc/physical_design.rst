@@ -1092,6 +1092,10 @@ checker peaked at 11.8 GB, so the two banks of ``make pnr`` now take turns.
    * - x matches every value, queue read by in-range compares (RTL copy)
      - equivalent
      - 331 s
+   * - x takes any value, queue read by in-range compares (RTL copy),
+       ``make pnr``'s command with three threads
+     - equivalent
+     - 285 s
    * - Bank 1 (445,840 cells), x takes any value, ``make pnr``'s command
        with three threads
      - equivalent
