@@ -1347,8 +1347,8 @@ The engine runs one command at a time through the states below.
      - MOVE. Waits until no snoop to a moving core is pending. MAINT. Waits
        until no sweep BI is live.
    * - BYPASS
-     - WINDOW. Waits until bursts decoded under the old window have finished
-       and no tracker entry is in either range.
+     - WINDOW. Waits until the bursts that the named window serves have
+       finished and no tracker entry is in either range.
    * - SWAP
      - Pulses the mask swap or the one-window copy to decode, increments the
        epoch, releases the holds and reports CMD_DONE

@@ -660,13 +660,12 @@ list once it passed.
    * - M3
      - low
      - From the random start states of seeds 24 and 27, a bound checker
-       fires at time 0, before the testbench drives ``rst_n``. Most checkers
-       are now armed at the first reset, but ``a_swap_no_snoop`` of
-       ``rwz_quiesce_chk`` (seed 24) and ``a_done_after_all`` of
-       ``rwz_snp_prop_chk`` (seed 27) still fire at time 0.
-     - none
+       fires at time 0, before the testbench drives ``rst_n``.
+     - The bound checkers, ``a_swap_no_snoop`` of ``rwz_quiesce_chk`` and
+       ``a_done_after_all`` of ``rwz_snp_prop_chk`` included, are armed at
+       the first reset.
      - ``test_random_seed_1_seed24``, ``test_random_seed_1_seed27``
-     - fails, known issue (make test)
+     - passes (make test)
 
 Model runs
 ----------

@@ -1913,11 +1913,13 @@ sources and a list of every uncovered line and branch are left in
 Results
 ~~~~~~~
 
-On this revision ``make coverage`` ran in the ``.ci/run`` of a clean clone,
-beside the rest of ``make ci`` on a loaded machine. It merged the data of the
-223 top-level tests (222 passed, and ``test_llc_miss_no_slot_for_victim``
-failed as its known issue lists) and the 11 unit testbench files. Every unit
-had every line and branch covered, with every exclusion matched.
+The last ``make coverage`` ran on the RTL of release 1.1, in the
+``.ci/run`` of a clean clone, beside the rest of ``make ci`` on a loaded
+machine. It merged the data of that release's 223 top-level tests (222
+passed, and ``test_llc_miss_no_slot_for_victim`` failed, then a known issue)
+and the 11 unit testbench files. Every unit had every line and branch
+covered, with every exclusion matched. It has not been run on the RTL of this
+revision.
 
 .. list-table::
    :header-rows: 1
@@ -3050,7 +3052,8 @@ its answer is counted there.
        offered to it by the response router
    * - ``a_copy_no_entry``
      - a window is copied
-     - no live tracker entry but a bypass piece lies in the held ranges
+     - no live tracker entry other than a bypass piece lies in the held
+       ranges
    * - ``a_copy_no_burst``
      - a window is copied
      - no accepted burst that the named window serves is live
@@ -3159,8 +3162,9 @@ We drew 12 rows in the slice with seed 4, four in each of three places: the
 data unit, the S3 decision with its replacement, and the tracker's pin store
 and later LLC ops. Each draw takes two lines of control logic and two others.
 Every catching test is a unit testbench, picked before the first run, so no
-row needs a build of the top level. The table gives the test that failed
-first in the run of this revision.
+row needs a build of the top level. The table keeps the 10 rows whose lines
+are still in the design, and gives the test that failed first in the run of
+this revision.
 
 .. list-table::
    :header-rows: 1
@@ -3179,20 +3183,20 @@ first in the run of this revision.
      - poison select inverted
      - killed by ``test_random_streams`` (errored victim reads and merges)
    * - ``llc_decide-01``
-     - ``rwz_llc_decide.sv`` 97
+     - ``rwz_llc_decide.sv`` 99
      - invalid way counts as dirty
      - killed by ``test_maintenance_pass``
    * - ``llc_decide-02``
-     - ``rwz_llc_decide.sv`` 215
+     - ``rwz_llc_decide.sv`` 229
      - counter events default set
      - killed by ``test_outcome_rows``
    * - ``llc_decide-03``
-     - ``rwz_llc_decide.sv`` 213
+     - ``rwz_llc_decide.sv`` 227
      - revisit default set
      - killed by ``test_outcome_rows`` once the revisit flag is compared on
        every lookup
    * - ``llc_decide-04``
-     - ``rwz_llc_decide.sv`` 217
+     - ``rwz_llc_decide.sv`` 231
      - own data op pushed by default
      - killed by ``test_outcome_rows``
    * - ``trk-05``
@@ -3245,10 +3249,10 @@ makes four waivers against a limit of two, a miss that the README lists;
 These proofs run under ``make mutants-equiv`` with those of the waived rows,
 and all four passed on this revision.
 
-The 12 rows took 1,735 s of run time in all, one mutant at a time on two
+The 10 rows took 1,515 s of run time in all, one mutant at a time on two
 jobs, as ``dv/mutants/durations.tsv`` records (50 to 110 s for a killed row,
 427 and 441 s for the two survivors, which run the whole tracker testbench).
-Spread over the 8 slots of ``make ci``, that is about four minutes more. We
+Spread over the 8 slots of ``make ci``, that is about three minutes more. We
 did not rerun ``make ci`` to measure it.
 
 A mutant whose catching test is a top-level test runs it on the second
