@@ -48,6 +48,9 @@ export MACRO_PLACEMENT_TCL = $(FLOW_CONFIG_DIR)/macro_columns.tcl
 # 0.1 um, so that an M5 track lies 16 nm outside the pin edge and no M3 track lies 2 to 16 nm inside it.
 export POST_MACRO_PLACE_TCL = $(FLOW_CONFIG_DIR)/macro_align.tcl
 export PRE_CTS_TCL = $(FLOW_CONFIG_DIR)/reset_timed.tcl
+# Hold repair aims 10 ps above zero, because detailed routing moves hold at BC by a few ps after the last
+# repair. With no margin one bank ended at -2.9 ps.
+export HOLD_SLACK_MARGIN = 10
 # The router stops once its count of violations no longer falls. A mending pass, where the router has
 # one (ROUTE_MEND_TCL), takes what is left, and the DRC report is then written from a full check.
 export POST_DETAIL_ROUTE_TCL = $(FLOW_CONFIG_DIR)/route_check.tcl
