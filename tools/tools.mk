@@ -38,6 +38,9 @@ SYNTH_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib
 SYNTH_DONT_USE = $(shell sed -n 's/^export DONT_USE_CELLS *+\{0,1\}= *//p' $(FLOW_HOME)/platforms/asap7/config.mk)
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_EFFORT ?= medium
+# make synth maps the full build at the high effort. At 2,777 ps its layout estimate met the clock by 7 ps
+# there and missed it by 9 ps at medium, for 444 s of CPU time against 192 s.
+synth: SYNTH_EFFORT = high
 
 # Synthesizes one build of rwz_top into folder $(2): netlist, report and log, then prints the notes on
 # slack and the table of units.
