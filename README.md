@@ -188,31 +188,31 @@ times are not those of an idle machine.
 | the four surviving mutants | shown equivalent | `trk-04` and `trk-07` equivalent by the equivalence check, `rcfg-03` and `trk-06` proved by SymbiYosys miters (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open, llc_hit, llc_miss | no error within five minutes each | 519,768, 424,725, 262,045, 359,174, 362,849 and 208,134 states, no error (128, 160, 111, 103, 66 and 92 s, two runs at a time with two threads each, load average 12 to 14) | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error within five minutes each | 324,169, 274,836 and 440,338 states, no error (50, 56 and 52 s in the same run) | `make model` |
-| synthesis of the full build, slow corner | 2.78 ns | 1,123,582 cells (178,398 registers), 639,963.4 um2; met by the layout estimate (+3 ps); before repair the pipeline, data unit, memory master, reconfiguration engine and sweep walker have negative slack, the worst -565.5 ps in the pipeline (below, and Known issues) | `make synth` |
+| synthesis of the full build, slow corner | 2,777 ps (360 MHz) | 1,093,866 cells (177,074 registers), 637,844.8 um2; met by the layout estimate (+7 ps) at the high effort that `make synth` uses (missed by 9 ps at medium); before repair the pipeline, data unit, memory master, tracker and ingress have negative slack, the worst -696.0 ps in bank 1's memory master (below, and Known issues) | `make synth` |
 | layout of each bank at 256 sets with its slice, both corners | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +92.9 ps (bank 1, WC) and hold slack +10.0 ps (bank 0, BC) | `make pnr` |
 | routed netlist of each bank against its RTL | proved equal | no answer within the 2,700 s budget on either bank (Known issues) | `make pnr` |
 | hold buffers per bank, after the clock tree and global routing | none | 9,555 and 10,668; (before the slice) 3,681 and 4,672 | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
-wires by fan-out, before any repair). The layout estimate of the same run meets 2.78 ns with 3 ps to
-spare, and its latest path runs in a lane of the pipeline, from the S2 op register to the S3 check bits
-(`ecc_s3_q`).
+wires by fan-out, before any repair). The layout estimate of the same run meets 2,777 ps with 7 ps to
+spare, and its latest path runs in the LLC data unit, from a data RAM's read-done register to the
+lane's pending-read flag (`r_ram_pending_q`).
 
 | unit | cells (bank 0 / bank 1) | worst slack, ps |
 |---|---|---|
-| pipeline `u_sf_pipe` | 113,122 / 115,699 | -565.5 / -347.0 |
-| LLC data unit `u_llc_data` | 103,611 / 103,611 | -348.4 / -300.2 |
-| memory master `u_mem_master` | 73,794 / 73,902 | -550.4 / -311.1 |
-| tracker `u_trk` | 92,759 / 92,759 | +241.0 / +241.0 |
-| snoop engine `u_snp_eng` | 66,482 / 66,464 | +560.1 / +546.5 |
-| ingress `u_ingress` | 96,997 | +157.0 |
-| response router `u_rsp_router` | 21,523 | +822.7 |
-| bypass unit `u_byp` | 29,267 | +155.0 |
-| register block `u_regs` | 8,650 | +369.5 |
-| reconfiguration engine `u_rcfg` | 1,975 | -172.6 |
-| sweep walker `u_sweep` | 1,280 | -3.2 |
-| decode `u_decode` | 3,126 | +1,588.2 |
-| outputs | | +960.3 |
+| pipeline `u_sf_pipe` | 110,412 / 110,852 | -206.4 / -469.1 |
+| LLC data unit `u_llc_data` | 101,880 / 101,880 | -186.7 / -189.1 |
+| memory master `u_mem_master` | 71,481 / 71,593 | -323.1 / -696.0 |
+| tracker `u_trk` | 88,617 / 88,617 | -115.1 / -115.1 |
+| snoop engine `u_snp_eng` | 64,395 / 64,197 | +381.8 / +312.8 |
+| ingress `u_ingress` | 98,350 | -11.3 |
+| response router `u_rsp_router` | 21,449 | +833.8 |
+| bypass unit `u_byp` | 28,670 | +149.7 |
+| register block `u_regs` | 8,566 | +622.8 |
+| reconfiguration engine `u_rcfg` | 1,897 | +146.6 |
+| sweep walker `u_sweep` | 1,174 | +20.2 |
+| decode `u_decode` | 3,028 | +1,532.3 |
+| outputs | | +662.9 |
 
 ## Physical design
 
@@ -287,28 +287,20 @@ corruption or a hang.
   all four and `make mutants` reports the missed limit without failing. `llc_decide-03` is
   killed only by a check at its unit's ports, and cannot be seen at the node's ports (the test plan
   gives the reason).
-- Timing with the slice: `make synth` of the full build still misses 2.78 ns before repair (Measured
-  results), although its layout estimate now meets it (+3 ps, against -77 ps on the revision before
-  the pipeline changes below). The pipeline misses by 565.5 ps (bank 0) and 347.0 ps (bank 1). Its
-  latest paths run in the traffic lane's S3, from the set state through the filter victim choice and
-  the LLC way choice that the BI's ways select, to the S4 data ops (`llc_push_s4_q`), the written LLC
-  ways (`state_s4_q`), the allocated-way flags and the tracker update. The same S3 decision feeds the
-  memory master's slot reservation and write order (-550.4 ps) and the data unit's entry places. The
-  data unit also misses on its own paths (-348.4 ps), and the reconfiguration engine (-172.6 ps) and
-  the sweep walker (-3.2 ps, a path from the ingress release arbiter through stage A) miss too. The
-  pipeline changes of this revision are in the architecture notes (Snoop-filter pipeline, Timing, and
-  the LLC Lookup): the BI's LLC ways from a compare of every filter way, no BI choices in the second
-  lane, the traffic victim chosen per merge source, per-choice victim tags, the op ahead taken from
-  S2 with its pins from a register of their own, and stage A's candidates registered before the
-  pick. Runs of `make synth` move a unit's worst slack by up to about 300 ps with no change to it
-  (the two banks differ by up to 280 ps, and the reconfiguration engine went from +38.6 to -172.6 ps
-  between the last two runs, whose only change was in the filter's replacement), so a figure here
-  is one run, not a bound. An earlier run gave the hit path's new logic positive slack (array inputs
-  +1,150.6 ps, router +933.9 ps), which this run did not look at. Changes to the data unit and the
-  memory master were also tried (the pool flag counting stage A's take a cycle late, joins and fills
-  pushed from registers, the writeback slot take registered). In one run they brought the data unit
-  to +57.3 and -42.2 ps, but the memory master stayed late on its registers fed from S3, and with them
-  the data unit's order proof (`llc_data:lane`) no longer closed, so they are not in this revision.
+- Timing: `make synth` of the full build has negative slack before repair at 2,777 ps (Measured
+  results), although its layout estimate meets the clock by 7 ps at the high effort. At the medium
+  effort the estimate missed by 9 ps, which is why `make synth` maps at the high one; the banks of
+  `make pnr` are mapped at medium and close timing in the layout. The worst units before repair are
+  bank 1's memory master (-696.0 ps) and pipeline (-469.1 ps). The pipeline's latest paths run in
+  the traffic lane's S3, from the set state through the filter victim choice and the LLC way choice,
+  to the S4 data ops, the written LLC ways, the allocated-way flags and the tracker update, and the
+  same S3 decision feeds the memory master's slot reservation and write order and the data unit's
+  entry places. Runs of synthesis move a unit's worst slack by up to about 300 ps with no change to
+  it (the two banks of one run differ by up to 373 ps here), so a figure is one run, not a bound.
+  Registering the writeback slot take and the data unit's joins and fills was tried on an earlier
+  revision: it brought the data unit to +57.3 and -42.2 ps, but the memory master stayed late on its
+  registers fed from S3 and the data unit's order proof (`llc_data:lane`) no longer closed, so it is
+  not in the design.
 - LLC data pool: stage A admits an op only when its sub-array's data pool has room for what its S4
   pushes, so the pool can hold a release, request, replay or LLC MAINT pass back. The pipeline's
   release bounds (a release waits at most three cycles, at most two releases in a row) count from the
