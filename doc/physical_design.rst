@@ -91,9 +91,9 @@ Flow set-up
   register file's pin geometry (24 nm M4 pins along one side edge, M4 rails
   ending 48 nm inside it), so the hook treats them alike. The halo stays at
   2 um, and the power grid is the platform's.
-- Hold is repaired after the clock tree and after global routing with no
-  margin (``HOLD_SLACK_MARGIN`` is not set). A 10 ps margin was tried on an
-  earlier revision (see Hold margin).
+- Hold is repaired after the clock tree and after global routing with a
+  10 ps margin (``HOLD_SLACK_MARGIN = 10``), because detailed routing moves
+  hold at BC by a few picoseconds after the last repair (see Run at 2,777 ps).
 - After detailed routing, ``flow/route_check.tcl`` runs the router's own
   mending pass (``ROUTE_MEND_TCL``, set in ``tools/``) on what the router left
   when its count of violations stopped falling, and then writes the DRC report
@@ -315,11 +315,13 @@ We then took three steps:
 Results
 -------
 
-With their LLC slices, both banks routed with no DRC violation and no unrouted
-net, and met setup and hold at WC and at BC. The equivalence checker gave no
-answer within its budget on either bank, so the routed netlists are not proved
-equal to their RTL on this revision. An earlier attempt with the slice, on
-the RTL before the pipeline's timing changes, was stopped in global routing.
+At 2,777 ps (360 MHz), with the LLC slices and a 10 ps hold repair margin,
+both banks routed with no DRC violation and no unrouted net, met setup and
+hold at WC and at BC, and were proved equal to their RTL. The run before it,
+with no hold margin, left bank 1 at -2.9 ps of hold slack at BC. The runs with
+the slice at 2,780 ps met both corners, but the equivalence checker gave no
+answer there, and an earlier attempt with the slice, on the RTL before the
+pipeline's timing changes, was stopped in global routing.
 Without the slice, both banks routed cleanly, met both corners and were proved
 equal to their RTL. That run was made with the port delays and hold
 uncertainty of ``syn/rwz_bank.sdc`` and no hold repair margin. The release run
@@ -327,10 +329,75 @@ was made on the released RTL with the earlier constraints. The two runs after
 it were made on the RTL before the last read-through and the tracker's
 free-pick change, and show what the hold margin changed.
 
+Run at 2,777 ps
+~~~~~~~~~~~~~~~
+
+The clock of ``syn/rwz_bank.sdc`` is 2,777 ps, within 360 MHz. The runs with
+the slice below this one were timed at 2,780 ps. We ran ``make -j2 pnr
+PNR_CORES=4 SYNTH_THREADS=4`` twice on this revision's RTL, both banks side by
+side, at normal priority beside the CI run and a synthesis of the full build.
+The first run had no hold repair margin, and its bank 1 ended at -2.9 ps of
+hold slack at BC, so ``make pnr`` failed there. The second run sets
+``HOLD_SLACK_MARGIN = 10`` in ``flow/config.mk`` and passed on both banks:
+every net routed, no DRC violation, no negative slack at WC or BC, and both
+routed netlists proved equal to their RTL. The figures below are those that
+``flow/check_reports.py`` and the equivalence report give. Synthesis gave the
+same netlists in both runs. Each flow took 16 to 23 minutes from the
+synthesized netlist to the final report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis, macros included
+     - 443,680, 63,837, 126,730.3 um2
+     - 442,716, 63,839, 126,621.6 um2
+   * - Layout estimate of synthesis
+     - met, +10 ps
+     - missed by 14 ps
+   * - Hold buffers after the clock tree, after global routing (first run)
+     - 1,294, 3,581
+     - 2,932, 6,007
+   * - Hold buffers after the clock tree, after global routing (second run)
+     - 2,409, 2,353
+     - 3,001, 7,637
+   * - Routed cells, macros, core utilisation (second run)
+     - 523,266, 90, 52.5%
+     - 530,874, 90, 52.8%
+   * - Cell and macro area, die area (second run)
+     - 67,455.6 um2, 66,597.9 um2, 259,676.9 um2
+     - 68,167.3 um2, 66,597.9 um2, 259,457.8 um2
+   * - DRC violations after routing, unrouted nets (both runs)
+     - 0, 0
+     - 0, 0
+   * - Routed setup slack, WC / BC (first run)
+     - +386.8 / +707.7 ps
+     - +123.6 / +695.3 ps
+   * - Routed hold slack, WC / BC (first run)
+     - +6.6 / +4.8 ps
+     - +6.7 / -2.9 ps
+   * - Routed setup slack, WC / BC (second run)
+     - +386.0 / +707.3 ps
+     - +231.6 / +698.3 ps
+   * - Routed hold slack, WC / BC (second run)
+     - +3.4 / +10.9 ps
+     - +17.1 / +8.0 ps
+   * - Routed netlist against its RTL (first run)
+     - equivalent, 254 s, 11.3 GB
+     - equivalent, 345 s, 11.5 GB
+   * - Routed netlist against its RTL (second run)
+     - equivalent, 243 s, 11.7 GB
+     - equivalent, 235 s, 11.5 GB
+
+The margin is the one that passed on an earlier revision (see Hold margin).
+
 Run with the LLC slice
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` ran on this revision with the data macro columns of
+``make pnr`` ran on the RTL of release 1.1, at 2,780 ps and with no hold
+repair margin, with the data macro columns of
 ``flow/macro_columns.tcl``. Bank 0 ran in ``make -j2 pnr PNR_CORES=4
 SYNTH_THREADS=4``, and bank 1 again in ``make pnr-bank1`` with the same
 settings after the macro placer's effort for it was raised (below). Both ran
@@ -407,8 +474,7 @@ whose proofs took up to 1,033 s. A second proof of bank 0 with a budget of
 5,400 s, run by hand with the same job (``tools/``) at nice 10 beside the CI
 run, also ended undecided with the same 404,911 compare points open. Both
 reports say that no relation between the registers was found. The cause and
-the check that decides are given under Equivalence, and the routed banks of
-this revision remain unproved until the next layout run.
+the check that decides are given under Equivalence.
 
 The data macros stand in their columns with nothing in front of their pins
 for 15 um or more. The macro placer put the other 74 macros around them. At
