@@ -189,9 +189,9 @@ times are not those of an idle machine.
 | Murphi message model, runs messages, window, window_queued, window_open, llc_hit, llc_miss | no error within five minutes each | 519,768, 424,725, 262,045, 359,174, 362,849 and 208,134 states, no error (128, 160, 111, 103, 66 and 92 s, two runs at a time with two threads each, load average 12 to 14) | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error within five minutes each | 324,169, 274,836 and 440,338 states, no error (50, 56 and 52 s in the same run) | `make model` |
 | synthesis of the full build, slow corner | 2,777 ps (360 MHz) | 1,093,866 cells (177,074 registers), 637,844.8 um2; met by the layout estimate (+7 ps) at the high effort that `make synth` uses (missed by 9 ps at medium); before repair the pipeline, data unit, memory master, tracker and ingress have negative slack, the worst -696.0 ps in bank 1's memory master (below, and Known issues) | `make synth` |
-| layout of each bank at 256 sets with its slice, both corners | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +92.9 ps (bank 1, WC) and hold slack +10.0 ps (bank 0, BC) | `make pnr` |
-| routed netlist of each bank against its RTL | proved equal | no answer within the 2,700 s budget on either bank (Known issues) | `make pnr` |
-| hold buffers per bank, after the clock tree and global routing | none | 9,555 and 10,668; (before the slice) 3,681 and 4,672 | `make pnr` |
+| layout of each bank at 256 sets with its slice, both corners, 2,777 ps | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +231.6 ps (bank 1, WC) and hold slack +3.4 ps (bank 0, WC) | `make pnr` |
+| routed netlist of each bank against its RTL | proved equal | both banks proved equal (243 and 235 s) | `make pnr` |
+| hold buffers per bank, after the clock tree and global routing | none | 4,762 and 10,638 | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
 wires by fan-out, before any repair). The layout estimate of the same run meets 2,777 ps with 7 ps to
@@ -227,28 +227,27 @@ equivalence runs are in `doc/physical_design.rst`.
 
 The LLC data macros stand in two facing columns per lane, with nothing in front of their pins for
 15 um or more (`flow/macro_columns.tcl`), and the flow's macro placer places the other macros around
-them. Bank 0 ran in `make -j2 pnr PNR_CORES=4 SYNTH_THREADS=4`, and bank 1 again in
-`make pnr-bank1` once its macro placer's effort had been raised, each in 35 to 40 minutes to the
-final report on a loaded machine. Both banks passed the report check. The equivalence checker gave
-no answer within its budget on either bank, so `make pnr` failed there (Known issues).
-Routed figures come from the flow's final reports through `flow/check_reports.py`. The minimum port
-delays of `syn/rwz_bank.sdc` come from the full build as synthesized (`make port-delays`), hold has
-its own 20 ps uncertainty, and the flow runs with no hold repair margin.
+them. `make -j2 pnr PNR_CORES=4 SYNTH_THREADS=4` passed on both banks side by side, each flow in 16
+to 17 minutes from the synthesized netlist to the final report, beside the CI run: every net routed,
+no DRC violation, no negative setup or hold slack at WC and BC at 2,777 ps, and both routed netlists
+proved equal to their RTL. Routed figures come from the flow's final reports through
+`flow/check_reports.py`. The minimum port delays of `syn/rwz_bank.sdc` come from the full build as
+synthesized (`make port-delays`), hold has its own 20 ps uncertainty, and hold is repaired with a
+10 ps margin.
 
 | figure | bank 0 | bank 1 | make target |
 |---|---|---|---|
-| cells, registers, area of the bank's synthesis, macros included | 444,654, 64,503, 126,817.4 um2 | 445,840, 64,505, 127,053.1 um2 | `make pnr` |
-| layout estimate of synthesis | met, +6 ps | met, +8 ps | `make pnr` |
-| macros, die | 90, 509.8 um square | 90, 510.2 um square | `make pnr` |
-| clock tree latency and skew | 505.1 to 530.5 ps, 25.5 ps | 638.2 to 656.2 ps, 18.0 ps | `make pnr` |
-| hold buffers after the clock tree, after global routing | 1,446, 8,109 | 3,171, 7,497 | `make pnr` |
-| global routing overflow left after its congestion passes | 981 | 13,054 | `make pnr` |
-| routed cells, macros, core utilisation | 524,756, 90, 52.7% | 538,285, 90, 53.0% | `make pnr` |
+| cells, registers, area of the bank's synthesis, macros included | 443,680, 63,837, 126,730.3 um2 | 442,716, 63,839, 126,621.6 um2 | `make pnr` |
+| layout estimate of synthesis | met, +10 ps | missed by 14 ps | `make pnr` |
+| macros, die | 90, 509.6 um square | 90, 509.4 um square | `make pnr` |
+| clock tree latency and skew | 591.6 to 621.4 ps, 29.7 ps | 567.6 to 588.3 ps, 20.7 ps | `make pnr` |
+| hold buffers after the clock tree, after global routing | 2,409, 2,353 | 3,001, 7,637 | `make pnr` |
+| routed cells, macros, core utilisation | 523,266, 90, 52.5% | 530,874, 90, 52.8% | `make pnr` |
 | DRC violations after routing, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| routed setup slack, WC / BC | +452.5 / +742.1 ps | +92.9 / +554.3 ps | `make pnr` |
-| routed hold slack, WC / BC | +23.3 / +10.0 ps | +27.6 / +10.1 ps | `make pnr` |
-| routed netlist against its RTL | no answer within 2,700 s | no answer within 2,700 s | `make pnr` |
-| directed test on the layout build's synthesized top (1,102,708 cells) | not finished: stopped after 42 minutes at 7.5 GB beside the layout run; (before the slice) pass | | `make netlist-test` |
+| routed setup slack, WC / BC | +386.0 / +707.3 ps | +231.6 / +698.3 ps | `make pnr` |
+| routed hold slack, WC / BC | +3.4 / +10.9 ps | +17.1 / +8.0 ps | `make pnr` |
+| routed netlist against its RTL | equivalent, 243 s | equivalent, 235 s | `make pnr` |
+| directed test on the layout build's synthesized top (1,101,178 cells) | NETLIST_TEST | | `make netlist-test` |
 | control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
 
 ## Known issues
@@ -257,26 +256,16 @@ Each line is a missed target, a failing test, a check not run or a known weaknes
 Every feature of release 1.0 and the last-level cache slice is built, and no known issue is a data
 corruption or a hang.
 
-- Release 1.1 adds the LLC slice with every feature of it built, and both banks with their slice
-  route with no DRC violation and meet WC and BC. It goes out with these misses, each after two
-  attempts: the routed netlists are not proved equal to their RTL (next line), `make synth` has
-  negative slack before repair (Timing with the slice), and four mutants are waived against a limit
-  of two. `make netlist-test` did not finish on this revision.
-- Layout equivalence: on both banks with the slice the equivalence checker ended undecided at the
-  2,700 s budget of `make pnr` (404,911 and 404,919 compare points open), so `make pnr` failed at that
-  step after passing the report check. The banks hold about 525,000 cells against 315,000 before the
-  slice, whose proofs took up to 1,033 s. A proof of bank 0 with a 5,400 s budget, run by hand with the
-  same job, ended with the same 404,911 points open, and every report says that no relation between
-  the registers was found. The cause is the LLC data queue's read of its 79-place ring at a seven-bit
-  pointer: the reference holds x there, and a job in which the netlist must match every value of that
-  x did not relate the synthesis stages to the reference. The job now lets an x take any value, as
-  synthesis does, and proved both banks as synthesized in under 8 minutes each (Physical design,
-  Equivalence). The routed banks of this revision stay unproved until the next layout run.
-- Layout of bank 1: its macro placer tried one arrangement at the default effort, and its global
-  routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone (`tools/`).
-  Global routing still left 13,054 tracks against 981 in bank 0 before detailed routing cleared them,
-  and bank 1 has the smaller routed setup slack (+92.9 ps at WC). The first attempt with the slice
-  was stopped in global routing (Physical design).
+- Release 1.1 added the LLC slice with every feature of it built. On this revision both banks with
+  their slice route with no DRC violation, meet WC and BC at 2,777 ps and are proved equal to their
+  RTL. The misses, each after two attempts: `make synth` has negative slack before repair (Timing),
+  and four mutants are waived against a limit of two.
+- Layout of bank 1: its macro placer tried one arrangement at the default effort on release 1.1, and
+  its global routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone
+  (`tools/`). Bank 1 keeps the smaller routed setup slack (+231.6 ps at WC against +386.0 ps) and
+  twice the hold buffers of bank 0, and its synthesis misses the layout estimate by 14 ps, which the
+  layout closes. With no hold repair margin its hold slack at BC ended at -2.9 ps, so the flow now
+  repairs hold with a 10 ps margin (Physical design).
 - `make netlist-test` on this revision elaborated the synthesized top of the layout build (1,102,708
   cells) and ran for 42 minutes at 7.5 GB beside the layout run, getting 11.6 CPU minutes, and was
   stopped unfinished. `make netlist-reset` passed. The test passed on the revision before the slice.
