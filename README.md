@@ -130,25 +130,24 @@ time each part starts and ends, then a table of each part's result, seconds and 
 last lines of any failed part's log. A failing part stops no other part, and `make ci` fails if any
 part fails. Tests marked as long (`test_epoch_wrap`) run only when named or with `run.py --long`.
 
-We timed `make ci` in the clean-clone `.ci/run` of this revision (before the last change to the mutant
-runner's time limit), with an empty HOME, on the 8-core development machine while two equivalence
-checks ran beside it at nice 10. It took 3,798 s (63.3 minutes) and failed only in `make mutants`,
-where `trk-07`, a waived row that runs the whole tracker testbench, reached the runner's 900 s
-wall-clock limit. That limit is now 2,700 s, and `trk-06` and `trk-07` rerun alone with it survived as
-waived in 326 and 336 s. Every other part passed. The CPU seconds add up every process of a part. On
-an idle machine the revision before the slice's closing work took 2,355 s.
+We timed `make ci` in a clean-clone `.ci/run` with an empty HOME on the 8-core development machine,
+while both banks' layouts, their equivalence checks and two syntheses of the full build ran beside it
+at normal priority (load average up to 20). It took 2,724 s (45.4 minutes) and 158 CPU minutes. Every
+part passed but `make coverage`, which failed on an exclusion whose line had moved by one. With the
+exclusion moved, the coverage report of the same run passed (Measured results); the whole run was not
+repeated. The CPU seconds add up the processes of a part as the shell's timer counts them.
 
 | part of `make ci` | wall time, s | CPU time, s |
 |---|---|---|
-| `test-top-build` (Verilator coverage build of the top level) | 575 | 1,090 |
-| `lint` | 357 | 242 |
-| `elab` | 22 | 8 |
-| `test-unit` | 619 | 1,363 |
-| `formal` | 740 | 537 |
-| `test-top` | 3,208 | 7,208 |
-| `test-alt` | 3,555 | 5,971 |
-| `mutants` | 2,367 (failed, above) | 2,284 |
-| `coverage-report` | 14 | 13 |
+| `test-top-build` (Verilator coverage build of the top level) | 685 | 600 |
+| `lint` | 252 | 172 |
+| `elab` | 26 | 3 |
+| `test-unit` | 765 | 771 |
+| `formal` | 719 | 262 |
+| `test-top` | 2,030 | 4,022 |
+| `test-alt` | 2,487 | 2,524 |
+| `mutants` | 854 | 1,127 |
+| `coverage-report` | 7 (failed, above) | 7 |
 
 ## Measured results
 
@@ -178,13 +177,13 @@ times are not those of an idle machine.
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
 | the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 (even, odd) and 2,065 (random) cycles on seed 1, 2,067 on seed 5; 2,064 on seed 54 of each; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
 | accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.760 (bank 0) and 0.744 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 222 of 223 passed; `test_llc_miss_no_slot_for_victim` fails as listed (Known issues) | `make test` |
-| top-level tests on the second simulator with assertions | all pass | 107 passed (the directed modules in `ALT_TESTS`, the slice's directed modules and latency tests, and `test_random_seed_1`) | `make test-alt` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,173 of 2,173 (100.0%), branches 1,772 of 1,772 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 234 of 234 passed | `make test` |
+| top-level tests on the second simulator with assertions | all pass | 112 passed (the directed modules in `ALT_TESTS`, the slice's directed modules and latency tests, and `test_random_seed_1`) | `make test-alt` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,167 of 2,167 (100.0%), branches 1,759 of 1,759 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 121 of 121 hit | `make coverage` |
-| proofs on the formal build | all pass | all pass: S3 ownership (k-induction), LLC decision keeping one way per line and leaving pinned ways alone, never a victim nor changed by a maintenance pass (k-induction), LLC data unit per-way op order and queue and pool bounds (k-induction on one sub-array, 2 tracker entries and 3 pool places) and entry places (abc pdr), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries); each proof with a cover task passes its cover, the snoop engine's added on this revision; 11 of 11 tasks pass | `make formal` |
+| proofs on the formal build | all pass | all pass: S3 ownership (k-induction), LLC decision keeping one way per line and leaving pinned ways alone, never a victim nor changed by a maintenance pass (k-induction), LLC data unit per-way op order and queue and pool bounds (k-induction on one sub-array, 2 tracker entries and 3 pool places) and entry places (abc pdr), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries); each proof with a cover task passes its cover; 11 of 11 tasks pass | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle (1,318 s), and within 64 when units take up to two (its induction step in the `make formal-quiesce` run, which then reached its 2,700 s limit in the base case, and the base case in a run of its own at depth 68, 2,037 s); k-induction, 6 tracker entries, 13-bit addresses; its requests still queued in ingress and the LLC slice are not covered (Known issues) | `make formal-quiesce` |
-| mutants (42 drawn, deliberate test faults) | all killed, at most 2 waived | 38 killed, 4 waived with reasons in `dv/mutants/waived.tsv` (`trk-06` and `trk-07` over the limit, see Known issues); `trk-07` from a rerun alone after the runner's time limit was raised (Running) | `make mutants` |
+| mutants (40 rows of 42 drawn, deliberate test faults) | all killed, at most 2 waived | 36 killed, 4 waived with reasons in `dv/mutants/waived.tsv` (`trk-06` and `trk-07` over the limit, see Known issues) | `make mutants` |
 | the four surviving mutants | shown equivalent | `trk-04` and `trk-07` equivalent by the equivalence check, `rcfg-03` and `trk-06` proved by SymbiYosys miters (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open, llc_hit, llc_miss | no error within five minutes each | 519,768, 424,725, 262,045, 359,174, 362,849 and 208,134 states, no error (128, 160, 111, 103, 66 and 92 s, two runs at a time with two threads each, load average 12 to 14) | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error within five minutes each | 324,169, 274,836 and 440,338 states, no error (50, 56 and 52 s in the same run) | `make model` |
@@ -384,12 +383,10 @@ corruption or a hang.
   that they are never taken. One LLC point, the scrub skipped for a younger write, is reached by
   `test_cover_llc_scrub_skipped_for_writeback` alone, and `cover_llc_comp_miss` only by a random test
   on its fixed seed.
-- CI time: `make ci` took 63.3 minutes in this revision's clean-clone run on a machine that also ran
-  two equivalence checks, against the requirement's aim of half an hour and limit of an hour. It used
-  303 CPU minutes, so even an idle 8-core machine needs about 40 minutes; the second simulator's list
-  (5,971 CPU s) and the top-level suite (7,208) are the largest parts. The compiler cache and the
-  mutant order of this revision were estimated to save about 4% of the CPU time, which the run does
-  not show beside the tests added with it.
+- CI time: `make ci` took 45.4 minutes in this revision's clean-clone run on a machine that also ran
+  the layout of both banks, against the requirement's aim of half an hour and within its limit of an
+  hour. The second simulator's list (2,487 s) is the longest part, and no run on an idle machine was
+  timed.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
   `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
   tests, the specification tests but `test_spec_narrow_read_lanes`, the MAINT scope, MOVE swap,
