@@ -1913,13 +1913,12 @@ sources and a list of every uncovered line and branch are left in
 Results
 ~~~~~~~
 
-The last ``make coverage`` ran on the RTL of release 1.1, in the
-``.ci/run`` of a clean clone, beside the rest of ``make ci`` on a loaded
-machine. It merged the data of that release's 223 top-level tests (222
-passed, and ``test_llc_miss_no_slot_for_victim`` failed, then a known issue)
-and the 11 unit testbench files. Every unit had every line and branch
-covered, with every exclusion matched. It has not been run on the RTL of this
-revision.
+The last ``make coverage`` ran on this revision's RTL, in the ``.ci/run`` of
+a clean clone, beside the layout of both banks on a loaded machine. It merged
+the data of the 234 top-level tests, which all passed, and the 11 unit
+testbench files. Every unit had every line and branch covered. In that run the
+report first failed on one exclusion whose line had moved by one, and passed
+when it was run again on the same data with the exclusion moved.
 
 .. list-table::
    :header-rows: 1
@@ -1936,9 +1935,9 @@ revision.
      - all
      - 100.0
    * - all units
-     - 2,173 of 2,173
+     - 2,167 of 2,167
      - 100.0
-     - 1,772 of 1,772
+     - 1,759 of 1,759
      - 100.0
 
 All 121 cover points were hit.
@@ -3246,8 +3245,9 @@ makes four waivers against a limit of two, a miss that the README lists;
   exactly one lowest entry. The equivalence check proves the mutated
   ``rwz_trk_llc`` equal to the RTL after reset.
 
-These proofs run under ``make mutants-equiv`` with those of the waived rows,
-and all four passed on this revision.
+These proofs run under ``make mutants-equiv`` with those of the waived rows.
+All four passed on the RTL of release 1.1. The files that they mutate did not
+change in this revision, and ``make mutants-equiv`` was not run again.
 
 The 10 rows took 1,515 s of run time in all, one mutant at a time on two
 jobs, as ``dv/mutants/durations.tsv`` records (50 to 110 s for a killed row,
