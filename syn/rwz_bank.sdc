@@ -32,14 +32,14 @@ set_output_delay -clock core_clk -reference_pin $reference_pin -min -33 [all_out
 # Some router inputs follow the bank's own outputs (the line-data read entry), and the reset net is not
 # buffered in the full build, so these take the earliest register output of any group.
 foreach {ports delay} {
-  ing_*   31
-  dec_*   36
+  ing_*   30
+  dec_*   35
   swp_*   31
   rcfg_*  50
-  reg_*   40
+  reg_*   37
   byp_*   31
-  rtr_*   31
-  rst_n   31
+  rtr_*   25
+  rst_n   25
 } {
   set_input_delay -clock core_clk -reference_pin $reference_pin -min $delay [get_ports -quiet $ports]
 }
@@ -50,9 +50,12 @@ set_input_delay -clock core_clk -reference_pin $reference_pin -min 20 [get_ports
 # Outputs into the bypass unit reach the write port of its RAM macro, whose hold time is 50 ps. Every
 # other group takes the figure of the router, the latest of them, because some outputs lead into logic
 # of the top that the trace could not follow to its unit.
-foreach ports {*_ing_* *_swp_* *_rcfg_* *_reg_* bank_err* *_rtr_*} {
+foreach ports {*_ing_* *_swp_* *_rcfg_* *_rtr_*} {
   set_output_delay -clock core_clk -reference_pin $reference_pin -min 5 [get_ports -quiet $ports]
 }
+# Some outputs into the register block reach its registers through a short path (a hold requirement of
+# +1.6 ps), so that group takes its own, stricter figure.
+set_output_delay -clock core_clk -reference_pin $reference_pin -min -2 [get_ports -quiet {*_reg_* bank_err*}]
 
 # AXI MEMORY PORTS
 # The AXI master faces the AXI peer through the node's own ports, so it keeps the port delays of the
