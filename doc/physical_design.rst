@@ -135,11 +135,12 @@ Synthesis of the full build optimises across the border of the bank, so its
 netlist names the bank's ports ``_port0_`` and on, and moves some logic across
 them. The script therefore traces each port through the top's own cells to the
 unit on the far side, and the SDC groups ports by the name that our naming
-convention gives that unit. Each group takes the lower figure of the two
-revisions below, rounded toward the stricter side. The figures are from
-``make port-delays`` on the released RTL and on this revision, both banks
-together. A bit traced to several units counts in each, and the bit counts
-are this revision's.
+convention gives that unit. Each group takes the lowest figure of the runs
+below, rounded toward the stricter side. The figures are from ``make
+port-delays`` on the netlist of ``make synth`` of release 1.1, and of this
+revision at the medium and at the high effort, both banks together. A bit
+traced to several units counts in each, and the bit counts are those of
+release 1.1.
 
 .. list-table::
    :header-rows: 1
@@ -147,57 +148,57 @@ are this revision's.
    * - Ports
      - Far side
      - Bits
-     - Earliest arrival, released / this revision, ps
+     - Earliest arrival, release 1.1 / medium / high, ps
      - Minimum input delay, ps
    * - ``ing_*``
      - ingress
      - 5,055
-     - 31.2 / 31.2
-     - 31
+     - 31.2 / 31.1 / 30.8
+     - 30
    * - ``dec_*``
      - decode
      - 515
-     - 36.6 / 36.0
-     - 36
+     - 36.0 / 39.0 / 35.9
+     - 35
    * - ``swp_*``
      - sweep walker
      - 329
-     - 31.5 / 31.6
+     - 31.6 / 31.6 / 31.6
      - 31
    * - ``rcfg_*``
      - reconfiguration engine
      - 228
-     - 52.3 / 50.6
+     - 50.6 / 61.4 / 60.2
      - 50
    * - ``reg_*``
      - registers
      - 98
-     - 40.2 / 44.8
-     - 40
+     - 44.8 / 37.7 / 39.9
+     - 37
    * - ``byp_*``
      - bypass
      - 1,686
-     - 31.4 / 31.6
+     - 31.6 / 32.1 / 32.9
      - 31
    * - ``rtr_*``
      - response router
      - 353
-     - 33.3 / 33.2
-     - 31
+     - 33.2 / 31.2 / 25.6
+     - 25
    * - ``rtr_snp_snp_ready``
      - core SNP ready port, one gate of the router
      - 58
-     - 20.0 / 20.0
+     - 20.0 / 20.0 / 20.0
      - 20
    * - ``rst_n``
      - reset synchronizer
      - 2
-     - 39,633.8 / 40,025.2
-     - 31
+     - 40,025.2 / 44,769.1 / 44,769.1
+     - 25
    * - ``m_axi_*``
      - AXI peer
      - 556
-     - 20.0 / 20.0
+     - 20.0 / 20.0 / 20.0
      - 20
 
 .. list-table::
@@ -206,47 +207,47 @@ are this revision's.
    * - Ports
      - Far side
      - Bits
-     - Latest hold requirement, released / this revision, ps
+     - Latest hold requirement, release 1.1 / medium / high, ps
      - Minimum output delay, ps
    * - ``*_byp_*``
      - bypass (write port of its RAM macro)
      - 580
-     - +32.7 / +32.7
+     - +32.7 / +32.3 / +32.6
      - -33
    * - ``*_ing_*``
      - ingress
      - 23
-     - -12.2 / -13.8
+     - -13.8 / -15.3 / -13.6
      - 5
    * - ``*_swp_*``
      - sweep walker
      - 41
-     - -17.1 / -13.8
+     - -13.8 / -7.7 / -7.3
      - 5
    * - ``*_rcfg_*``
      - reconfiguration engine
      - 67
-     - -17.1 / -13.8
+     - -13.8 / -15.7 / -13.6
      - 5
    * - ``*_reg_*``, ``bank_err*``
      - registers
      - 653
-     - -6.6 / -9.6
-     - 5
+     - -9.6 / +1.6 / +1.6
+     - -2
    * - ``*_rtr_*``
      - response router, and the core SNP ports through it
      - 1,127 and 1,376
-     - -5.9 and -29.4 / -7.1 and -25.8
+     - -7.1 and -25.8 / -6.1 and -20.6 / -6.7 and -12.7
      - 5
    * - not traced to a unit
      - logic of the top more than 8 cells deep
      - 2,071
-     - -6.3 / -9.4
+     - -9.4 / -6.1 / -7.1
      - 5
    * - ``m_axi_*``
      - AXI peer
      - 750
-     - -20.0 (-41.5 on ``m_axi_rready``)
+     - -20.0 (-41.5, -41.6 and -41.3 on ``m_axi_rready``)
      - 20
 
 Notes on the figures:
@@ -254,14 +255,16 @@ Notes on the figures:
 - The AXI ports pass straight to the node's ports, so they keep the node's own
   port delays (``syn/rwz_top.sdc``), 20 ps minimum each way.
 - The output bits that the trace did not follow to a unit have a requirement
-  close to the router's, so every output group but the bypass takes the
-  router's 5 ps. The input bits that it did not follow (300 bits, earliest
+  close to the router's, so every output group but the bypass and the
+  registers takes the router's 5 ps. Some outputs into the register block
+  reach its registers through a short path on this revision, so that group
+  takes -2 ps. The input bits that it did not follow (300 bits, earliest
   50.0 ps, from ingress registers) are later than every group but the
   reconfiguration engine's, which takes 50 ps.
 - 1,639 input bits have no path from a shared register at all. They are the
   top's buffer trees on nets of the banks' own registers, and router inputs
   that follow the bank's own outputs (``rtr_mem_ldb_rd_entry`` is
-  ``trk_rtr_rsp`` passed through). The router group and the reset take 31 ps,
+  ``trk_rtr_rsp`` passed through). The router group and the reset take 25 ps,
   the earliest register output of any group, to cover them.
 - The reset net is one unbuffered net in the full build, hence its arrival of
   about 40 ns there.
