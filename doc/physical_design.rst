@@ -1190,21 +1190,11 @@ layout build's init walk takes 128 cycles instead of 512
   interrupt must be known from the second reset cycle to 600 cycles after
   release, which covers the init walk.
 
-On this revision, with the LLC slice, synthesis and the reset check passed,
-but the directed test did not finish, so this sign-off item is open.
-
-- Synthesis gave 1,102,708 cells (175,712 registers) and 287,738 um2
-  in 25 minutes, on a machine loaded by other runs (load average 17 to 33).
-- The first ``make netlist-test`` stopped in elaboration at the first
-  ``fakeram7_256x256`` instance, because the file list named only the
-  register file model. The list now takes every macro model of
-  ``rtl/rwz_sim.f``.
-- In the second run the simulator elaborated the netlist and started the
-  test, but it held 7.5 GB and got 11.6 minutes of CPU in 42 minutes behind
-  a layout run at normal priority. We stopped it before the test ended, to
-  leave that layout run its memory.
-- ``make netlist-reset`` passed. Without the cocotb interface the simulator
-  held at most 2.8 GB.
+On this revision both checks passed. Synthesis of the layout build's top gave
+1,101,178 cells (174,380 registers) and 287,465.1 um2. The directed test ran
+to its end in 4.4 minutes, and the reset check in under a minute, beside the
+layout of both banks. On release 1.1 the directed test was stopped unfinished
+after 42 minutes behind a layout run, where the simulator held 7.5 GB.
 
 .. list-table::
    :header-rows: 1
@@ -1212,13 +1202,16 @@ but the directed test did not finish, so this sign-off item is open.
    * - Check
      - Result
      - Time
-   * - ``make netlist-test`` on this revision (1,102,708 cells)
-     - not finished, stopped
-     - 25 min synthesis, 42 min simulation
+   * - ``make netlist-test`` on this revision (1,101,178 cells)
+     - pass
+     - 4.4 min simulation
    * - ``make netlist-reset`` on this revision: control outputs known from X,
        reset 16 cycles, 600 cycles after release
      - pass, outputs known from cycle 1 to 615
-     - 3 min 24 s
+     - under 1 min
+   * - ``make netlist-test`` on release 1.1 (1,102,708 cells)
+     - not finished, stopped
+     - 25 min synthesis, 42 min simulation
    * - ``make netlist-test`` before the slice: ``test_table_read_shared_owned``
        on the layout build's top netlist (729,931 cells, 511 cycles)
      - pass

@@ -246,7 +246,7 @@ synthesized (`make port-delays`), hold has its own 20 ps uncertainty, and hold i
 | routed setup slack, WC / BC | +386.0 / +707.3 ps | +231.6 / +698.3 ps | `make pnr` |
 | routed hold slack, WC / BC | +3.4 / +10.9 ps | +17.1 / +8.0 ps | `make pnr` |
 | routed netlist against its RTL | equivalent, 243 s | equivalent, 235 s | `make pnr` |
-| directed test on the layout build's synthesized top (1,101,178 cells) | NETLIST_TEST | | `make netlist-test` |
+| directed test on the layout build's synthesized top (1,101,178 cells) | pass (`test_table_read_shared_owned`, 4.4 minutes) | | `make netlist-test` |
 | control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
 
 ## Known issues
@@ -265,9 +265,6 @@ corruption or a hang.
   twice the hold buffers of bank 0, and its synthesis misses the layout estimate by 14 ps, which the
   layout closes. With no hold repair margin its hold slack at BC ended at -2.9 ps, so the flow now
   repairs hold with a 10 ps margin (Physical design).
-- `make netlist-test` on this revision elaborated the synthesized top of the layout build (1,102,708
-  cells) and ran for 42 minutes at 7.5 GB beside the layout run, getting 11.6 CPU minutes, and was
-  stopped unfinished. `make netlist-reset` passed. The test passed on the revision before the slice.
 - Mutants: four survivors are waived, two over the limit of two waivers. `trk-06` and `trk-07`,
   drawn in the tracker's pin logic, survive their unit testbench, and `make mutants-equiv` proves both
   equivalent where the node reads the changed registers, as it does for `trk-04` and `rcfg-03`. No
