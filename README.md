@@ -152,10 +152,13 @@ repeated. The CPU seconds add up the processes of a part as the shell's timer co
 ## Measured results
 
 Figures from the runs of this revision on the development machine (8 cores). Targets are the
-requirements'. Every target below ran on this revision with the last-level cache slice, apart from
-`make netlist-test` (not finished, Known issues) and rows marked "(before the slice)". Most runs
-shared the machine with the layout and with each other, at load averages of 15 to 34, so their wall
-times are not those of an idle machine.
+requirements'. The figures of `make test`, `make test-alt`, `make coverage`, `make formal`,
+`make mutants`, `make synth`, `make pnr` and `make netlist-sim` come from runs of this revision. The
+rows of `make model`, `make formal-quiesce` and `make mutants-equiv`, and the seed sweep of the
+sweep-rate rows, come from release 1.1 and were not run again, and rows marked "(before the slice)"
+are older. The mixed MOVE rows ran with `make seeds` before the sweep cursor's last change, and seed
+1 gave the same figures in `make test` after it. Most runs shared the
+machine with the layout and with each other, so their wall times are not those of an idle machine.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
