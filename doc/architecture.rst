@@ -858,7 +858,7 @@ choice add to S3. These choices keep the compares out of the S3 decision:
 A request read that hits only masks the valid of the memory read, so the
 5-cycle AR path keeps its stages. The pipeline was synthesized alone in the
 layout build with every LLC port free, slow-corner cells and 30% of the
-period on each port. It meets the 2.78 ns clock by 14 ps in the layout
+period on each port. It met the earlier 2,780 ps clock by 14 ps in the layout
 estimate, with +134 ps and +95 ps in the two lanes before repair. The same
 run with the range compare behind the merge and a single way choice behind
 the BI's compare missed by 68 ps.
@@ -2017,7 +2017,7 @@ data bit. Flop arrays read into their own output register and hold it anyway.
      - 2 x 4 fakeram7_256x32
 
 Synthesis of the wrapper alone with ``READ_LATENCY`` = 1, with the
-platform's slow-corner cells and macro libraries at the 2.78 ns clock and 30%
+platform's slow-corner cells and macro libraries at the earlier 2,780 ps clock and 30%
 of the period on each port, gave
 32 fakeram7_256x256 and 517 flops for 4,096 x 512 (worst setup slack +926 ps),
 32 fakeram7_256x32 and 69 flops for 4,096 x 64 (+1,125 ps), and 680 flops and
@@ -2248,7 +2248,7 @@ Timing
 ~~~~~~
 
 The data unit was synthesized alone in the full build, with the slow-corner
-cells and macro libraries at the 2.78 ns clock and 30% of the period on each
+cells and macro libraries at the earlier 2,780 ps clock and 30% of the period on each
 port. With the macros driven straight from the issue logic, the worst setup
 slack before repair was -303 ps in the even lane and -195 ps in the odd one,
 at the macro address pins, because one gate drove the address of all 64

@@ -317,7 +317,7 @@ corruption or a hang.
   targets it.
 
 - LLC data unit, as built alone: synthesized on its own (a scratch run of the synthesis script, full
-  build) it meets 2.78 ns before repair by +229.4 and +275.3 ps per lane, because the RAM wrapper now
+  build, at the earlier 2,780 ps clock) it met the clock before repair by +229.4 and +275.3 ps per lane, because the RAM wrapper
   registers each macro row's inputs (read latency two). An unloaded hit read issues in its S4 cycle
   when its queue is empty and offers its line 3 cycles after S4; in the full build's synthesis that
   early issue leaves the array input registers +1,150.6 ps before repair. Its fill buffer keeps
