@@ -318,10 +318,11 @@ We then took three steps:
 Results
 -------
 
-At 2,777 ps (360 MHz), with the LLC slices and a 10 ps hold repair margin,
-both banks routed with no DRC violation and no unrouted net, met setup and
-hold at WC and at BC, and were proved equal to their RTL. The run before it,
-with no hold margin, left bank 1 at -2.9 ps of hold slack at BC. The runs with
+At 2,777 ps (360 MHz), with the LLC slices, a 10 ps hold repair margin and
+this revision's minimum port delays, both banks routed with no DRC violation
+and no unrouted net, met setup and hold at WC and at BC, and were proved equal
+to their RTL. A run with no hold margin left bank 1 at -2.9 ps of hold slack
+at BC. The runs with
 the slice at 2,780 ps met both corners, but the equivalence checker gave no
 answer there, and an earlier attempt with the slice, on the RTL before the
 pipeline's timing changes, was stopped in global routing.
@@ -337,16 +338,24 @@ Run at 2,777 ps
 
 The clock of ``syn/rwz_bank.sdc`` is 2,777 ps, within 360 MHz. The runs with
 the slice below this one were timed at 2,780 ps. We ran ``make -j2 pnr
-PNR_CORES=4 SYNTH_THREADS=4`` twice on this revision's RTL, both banks side by
-side, at normal priority beside the CI run and a synthesis of the full build.
-The first run had no hold repair margin, and its bank 1 ended at -2.9 ps of
-hold slack at BC, so ``make pnr`` failed there. The second run sets
-``HOLD_SLACK_MARGIN = 10`` in ``flow/config.mk`` and passed on both banks:
-every net routed, no DRC violation, no negative slack at WC or BC, and both
-routed netlists proved equal to their RTL. The figures below are those that
-``flow/check_reports.py`` and the equivalence report give. Synthesis gave the
-same netlists in both runs. Each flow took 16 to 23 minutes from the
-synthesized netlist to the final report.
+PNR_CORES=4 SYNTH_THREADS=4`` three times on this revision's RTL, both banks
+side by side, at normal priority beside the CI run and other builds.
+
+- The first run had no hold repair margin. Its bank 1 ended at -2.9 ps of
+  hold slack at BC, so ``make pnr`` failed there.
+- The second run set ``HOLD_SLACK_MARGIN = 10`` in ``flow/config.mk`` and
+  passed on both banks.
+- ``make port-delays`` on this revision's synthesis of the full build then
+  gave earlier arrivals and a later hold requirement at some port groups than
+  the constraints held (see Port constraints), so the third run took the new
+  minimum port delays. It passed on both banks: every net routed, no DRC
+  violation, no negative slack at WC or BC, and both routed netlists proved
+  equal to their RTL. Its figures are those of the README.
+
+Synthesis gave the same netlists in all three runs. Each flow took 16 to 23
+minutes from the synthesized netlist to the final report, and the figures
+below are those that ``flow/check_reports.py`` and the equivalence report
+give.
 
 .. list-table::
    :header-rows: 1
@@ -360,39 +369,30 @@ synthesized netlist to the final report.
    * - Layout estimate of synthesis
      - met, +10 ps
      - missed by 14 ps
-   * - Hold buffers after the clock tree, after global routing (first run)
-     - 1,294, 3,581
-     - 2,932, 6,007
-   * - Hold buffers after the clock tree, after global routing (second run)
-     - 2,409, 2,353
-     - 3,001, 7,637
-   * - Routed cells, macros, core utilisation (second run)
-     - 523,266, 90, 52.5%
-     - 530,874, 90, 52.8%
-   * - Cell and macro area, die area (second run)
-     - 67,455.6 um2, 66,597.9 um2, 259,676.9 um2
-     - 68,167.3 um2, 66,597.9 um2, 259,457.8 um2
-   * - DRC violations after routing, unrouted nets (both runs)
+   * - Clock tree latency and skew (third run)
+     - 591.6 to 621.4 ps, 29.7 ps
+     - 567.6 to 588.3 ps, 20.7 ps
+   * - Hold buffers after the clock tree, after global routing (third run)
+     - 2,439, 2,459
+     - 3,039, 6,730
+   * - Routed cells, macros, core utilisation (third run)
+     - 523,398, 90, 52.5%
+     - 530,947, 90, 52.8%
+   * - Cell and macro area, die area (third run)
+     - 67,497.8 um2, 66,597.9 um2, 259,676.9 um2
+     - 68,196.9 um2, 66,597.9 um2, 259,457.8 um2
+   * - DRC violations after routing, unrouted nets (every run)
      - 0, 0
      - 0, 0
-   * - Routed setup slack, WC / BC (first run)
-     - +386.8 / +707.7 ps
-     - +123.6 / +695.3 ps
-   * - Routed hold slack, WC / BC (first run)
-     - +6.6 / +4.8 ps
-     - +6.7 / -2.9 ps
-   * - Routed setup slack, WC / BC (second run)
-     - +386.0 / +707.3 ps
-     - +231.6 / +698.3 ps
-   * - Routed hold slack, WC / BC (second run)
-     - +3.4 / +10.9 ps
-     - +17.1 / +8.0 ps
-   * - Routed netlist against its RTL (first run)
-     - equivalent, 254 s, 11.3 GB
-     - equivalent, 345 s, 11.5 GB
-   * - Routed netlist against its RTL (second run)
-     - equivalent, 243 s, 11.7 GB
-     - equivalent, 235 s, 11.5 GB
+   * - Routed setup slack, WC / BC: first, second, third run
+     - +386.8 / +707.7, +386.0 / +707.3, +414.4 / +719.9 ps
+     - +123.6 / +695.3, +231.6 / +698.3, +252.2 / +685.2 ps
+   * - Routed hold slack, WC / BC: first, second, third run
+     - +6.6 / +4.8, +3.4 / +10.9, +10.0 / +8.2 ps
+     - +6.7 / -2.9, +17.1 / +8.0, +12.5 / +5.1 ps
+   * - Routed netlist against its RTL: first, second, third run
+     - equivalent in 254, 243 and 244 s, at most 11.7 GB
+     - equivalent in 345, 235 and 235 s, at most 11.7 GB
 
 The margin is the one that passed on an earlier revision (see Hold margin).
 

@@ -191,9 +191,9 @@ machine with the layout and with each other, so their wall times are not those o
 | Murphi message model, runs messages, window, window_queued, window_open, llc_hit, llc_miss | no error within five minutes each | 519,768, 424,725, 262,045, 359,174, 362,849 and 208,134 states, no error (128, 160, 111, 103, 66 and 92 s, two runs at a time with two threads each, load average 12 to 14) | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error within five minutes each | 324,169, 274,836 and 440,338 states, no error (50, 56 and 52 s in the same run) | `make model` |
 | synthesis of the full build, slow corner | 2,777 ps (360 MHz) | 1,093,866 cells (177,074 registers), 637,844.8 um2; met by the layout estimate (+7 ps) at the high effort that `make synth` uses (missed by 9 ps at medium); before repair the pipeline, data unit, memory master, tracker and ingress have negative slack, the worst -696.0 ps in bank 1's memory master (below, and Known issues) | `make synth` |
-| layout of each bank at 256 sets with its slice, both corners, 2,777 ps | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +231.6 ps (bank 1, WC) and hold slack +3.4 ps (bank 0, WC) | `make pnr` |
-| routed netlist of each bank against its RTL | proved equal | both banks proved equal (243 and 235 s) | `make pnr` |
-| hold buffers per bank, after the clock tree and global routing | none | 4,762 and 10,638 | `make pnr` |
+| layout of each bank at 256 sets with its slice, both corners, 2,777 ps | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +252.2 ps (bank 1, WC) and hold slack +5.1 ps (bank 1, BC) | `make pnr` |
+| routed netlist of each bank against its RTL | proved equal | both banks proved equal (244 and 235 s) | `make pnr` |
+| hold buffers per bank, after the clock tree and global routing | none | 4,898 and 9,769 | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
 wires by fan-out, before any repair). The layout estimate of the same run meets 2,777 ps with 7 ps to
@@ -230,12 +230,13 @@ equivalence runs are in `doc/physical_design.rst`.
 The LLC data macros stand in two facing columns per lane, with nothing in front of their pins for
 15 um or more (`flow/macro_columns.tcl`), and the flow's macro placer places the other macros around
 them. `make -j2 pnr PNR_CORES=4 SYNTH_THREADS=4` passed on both banks side by side, each flow in 16
-to 17 minutes from the synthesized netlist to the final report, beside the CI run: every net routed,
+to 18 minutes from the synthesized netlist to the final report, beside the CI run: every net routed,
 no DRC violation, no negative setup or hold slack at WC and BC at 2,777 ps, and both routed netlists
 proved equal to their RTL. Routed figures come from the flow's final reports through
 `flow/check_reports.py`. The minimum port delays of `syn/rwz_bank.sdc` come from the full build as
-synthesized (`make port-delays`), hold has its own 20 ps uncertainty, and hold is repaired with a
-10 ps margin.
+synthesized (`make port-delays`, rerun on this revision), hold has its own 20 ps uncertainty, and
+hold is repaired with a 10 ps margin. Of the three runs on this revision, the first, with no hold
+margin, left bank 1 at -2.9 ps of hold slack at BC (Physical design notes).
 
 | figure | bank 0 | bank 1 | make target |
 |---|---|---|---|
@@ -243,12 +244,12 @@ synthesized (`make port-delays`), hold has its own 20 ps uncertainty, and hold i
 | layout estimate of synthesis | met, +10 ps | missed by 14 ps | `make pnr` |
 | macros, die | 90, 509.6 um square | 90, 509.4 um square | `make pnr` |
 | clock tree latency and skew | 591.6 to 621.4 ps, 29.7 ps | 567.6 to 588.3 ps, 20.7 ps | `make pnr` |
-| hold buffers after the clock tree, after global routing | 2,409, 2,353 | 3,001, 7,637 | `make pnr` |
-| routed cells, macros, core utilisation | 523,266, 90, 52.5% | 530,874, 90, 52.8% | `make pnr` |
+| hold buffers after the clock tree, after global routing | 2,439, 2,459 | 3,039, 6,730 | `make pnr` |
+| routed cells, macros, core utilisation | 523,398, 90, 52.5% | 530,947, 90, 52.8% | `make pnr` |
 | DRC violations after routing, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| routed setup slack, WC / BC | +386.0 / +707.3 ps | +231.6 / +698.3 ps | `make pnr` |
-| routed hold slack, WC / BC | +3.4 / +10.9 ps | +17.1 / +8.0 ps | `make pnr` |
-| routed netlist against its RTL | equivalent, 243 s | equivalent, 235 s | `make pnr` |
+| routed setup slack, WC / BC | +414.4 / +719.9 ps | +252.2 / +685.2 ps | `make pnr` |
+| routed hold slack, WC / BC | +10.0 / +8.2 ps | +12.5 / +5.1 ps | `make pnr` |
+| routed netlist against its RTL | equivalent, 244 s | equivalent, 235 s | `make pnr` |
 | directed test on the layout build's synthesized top (1,101,178 cells) | pass (`test_table_read_shared_owned`, 4.4 minutes) | | `make netlist-test` |
 | control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
 
@@ -264,7 +265,7 @@ corruption or a hang.
   and four mutants are waived against a limit of two.
 - Layout of bank 1: its macro placer tried one arrangement at the default effort on release 1.1, and
   its global routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone
-  (`tools/`). Bank 1 keeps the smaller routed setup slack (+231.6 ps at WC against +386.0 ps) and
+  (`tools/`). Bank 1 keeps the smaller routed setup slack (+252.2 ps at WC against +414.4 ps) and
   twice the hold buffers of bank 0, and its synthesis misses the layout estimate by 14 ps, which the
   layout closes. With no hold repair margin its hold slack at BC ended at -2.9 ps, so the flow now
   repairs hold with a 10 ps margin (Physical design).
