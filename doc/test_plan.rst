@@ -1914,11 +1914,10 @@ Results
 ~~~~~~~
 
 The last ``make coverage`` ran on this revision's RTL, in the ``.ci/run`` of
-a clean clone, beside the layout of both banks on a loaded machine. It merged
+a clean clone, beside the layout of both banks. It merged
 the data of the 234 top-level tests, which all passed, and the 11 unit
-testbench files. Every unit had every line and branch covered. In that run the
-report first failed on one exclusion whose line had moved by one, and passed
-when it was run again on the same data with the exclusion moved.
+testbench files. Every unit had every line and branch covered, with every
+exclusion matched.
 
 .. list-table::
    :header-rows: 1

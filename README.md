@@ -131,23 +131,21 @@ last lines of any failed part's log. A failing part stops no other part, and `ma
 part fails. Tests marked as long (`test_epoch_wrap`) run only when named or with `run.py --long`.
 
 We timed `make ci` in a clean-clone `.ci/run` with an empty HOME on the 8-core development machine,
-while both banks' layouts, their equivalence checks and two syntheses of the full build ran beside it
-at normal priority (load average up to 20). It took 2,724 s (45.4 minutes) and 158 CPU minutes. Every
-part passed but `make coverage`, which failed on an exclusion whose line had moved by one. With the
-exclusion moved, the coverage report of the same run passed (Measured results); the whole run was not
-repeated. The CPU seconds add up the processes of a part as the shell's timer counts them.
+while the layout of both banks and their equivalence checks ran beside it for its first 30 minutes.
+It passed in 1,955 s (32.6 minutes) and used 152 CPU minutes. The CPU seconds add up the processes of
+a part as the shell's timer counts them.
 
 | part of `make ci` | wall time, s | CPU time, s |
 |---|---|---|
-| `test-top-build` (Verilator coverage build of the top level) | 685 | 600 |
-| `lint` | 252 | 172 |
-| `elab` | 26 | 3 |
-| `test-unit` | 765 | 771 |
-| `formal` | 719 | 262 |
-| `test-top` | 2,030 | 4,022 |
-| `test-alt` | 2,487 | 2,524 |
-| `mutants` | 854 | 1,127 |
-| `coverage-report` | 7 (failed, above) | 7 |
+| `test-top-build` (Verilator coverage build of the top level) | 497 | 563 |
+| `lint` | 338 | 167 |
+| `elab` | 14 | 4 |
+| `test-unit` | 680 | 745 |
+| `formal` | 588 | 256 |
+| `test-top` | 1,450 | 3,817 |
+| `test-alt` | 1,823 | 2,451 |
+| `mutants` | 743 | 1,102 |
+| `coverage-report` | 7 | 6 |
 
 ## Measured results
 
@@ -384,9 +382,9 @@ corruption or a hang.
   that they are never taken. One LLC point, the scrub skipped for a younger write, is reached by
   `test_cover_llc_scrub_skipped_for_writeback` alone, and `cover_llc_comp_miss` only by a random test
   on its fixed seed.
-- CI time: `make ci` took 45.4 minutes in this revision's clean-clone run on a machine that also ran
+- CI time: `make ci` took 32.6 minutes in this revision's clean-clone run on a machine that also ran
   the layout of both banks, against the requirement's aim of half an hour and within its limit of an
-  hour. The second simulator's list (2,487 s) is the longest part, and no run on an idle machine was
+  hour. The second simulator's list (1,823 s) is the longest part, and no run on an idle machine was
   timed.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
   `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
