@@ -333,6 +333,12 @@ corruption or a hang.
   owed. The even and odd sweep tests use the same draws apart from parity, so they add only a check of
   parity. Over 50 runs the lowest accepted-request ratio of the loss tests was 0.720, about 3.5
   standard deviations below the mean and 0.02 above the tests' floor.
+- Sweep lag: the walker's lag bound is checked against a count that, as Sweep rate says, owes a
+  cursor nothing while it has nothing to offer, and the lag checker keeps that count the same way as
+  the cursor. The walker's failing input (back-to-back filter MAINTs over held lines with every
+  request slot busy) is reproduced by `test_sweep_lag_revisits` in the reconfiguration unit
+  testbench, where stage A is a Python model of the specification's pass rules, not at the top
+  level. The long full-build random run in which the old walker broke the bound was not repeated.
 - The seed sweep (`make seeds`) ran seeds 1 to 30 of every random top-level test over two sweeps, and
   a third sweep ran seeds 31 to 52 or 53, before the slice (the test plan lists the runs). Since the
   MAINT fix every failure was a start state that fired the quiesce checker or the snoop engine's
