@@ -35,6 +35,16 @@ async def fill_moving_core(bench):
     return lines
 
 
+async def move_filled_core(bench, firmware):
+    """Stages and writes the MOVE of the filled core, and returns the cycles of the command write and of
+    its interrupt."""
+    await firmware.stage_move(MOVING, 1)
+    expect_no_lines(bench, [MOVING], "MOVE of the filled core")
+    written = await firmware.issue(move_word())
+    await firmware.wait_command(move_word(), timeout=30000)
+    return written, bench.irq_rises[-1]
+
+
 def accepted(bench, begin, end):
     return sum(1 for core in range(16) if core != MOVING
                for cycle in bench.req_accepts[core] if begin <= cycle < end)
@@ -101,11 +111,7 @@ async def test_rcfg_move_target(dut):
     await run_phase(bench, traffic_lines)
     offset = bench.cycle - bench.reset_release
     expect(offset == base_begin, f"second run reached the MOVE at offset {offset}, baseline at {base_begin}")
-    await firmware.stage_move(MOVING, 1)
-    expect_no_lines(bench, [MOVING], "MOVE of the filled core")
-    written = await firmware.issue(move_word())
-    await firmware.wait_command(move_word(), timeout=30000)
-    done = bench.irq_rises[-1]
+    written, done = await move_filled_core(bench, firmware)
     duration = done - written
     shift = written - bench.reset_release - base_begin
     moved = accepted(bench, written, done) / duration
@@ -209,11 +215,7 @@ async def test_rcfg_move_target_mixed(dut):
     base = accepted(bench, base_start, base_start + MIXED_WINDOW) / MIXED_WINDOW
 
     # MOVE of the filled core under the same traffic
-    await firmware.stage_move(MOVING, 1)
-    expect_no_lines(bench, [MOVING], "MOVE of the filled core")
-    written = await firmware.issue(move_word())
-    await firmware.wait_command(move_word(), timeout=30000)
-    done = bench.irq_rises[-1]
+    written, done = await move_filled_core(bench, firmware)
     duration = done - written
     moved = accepted(bench, written, done) / duration
     ratio = moved / base if base else 0.0
