@@ -339,11 +339,13 @@ Targets
      - make test
    * - A MOVE of a core with 1,024 tracked lines, half dirty, takes at most
        6,000 cycles while 15 cores run random traffic
-     - ``test_rcfg_move_target``, ``test_rcfg_move_target_mixed``
+     - ``test_rcfg_move_target``, ``test_rcfg_move_target_mixed``,
+       ``test_rcfg_move_target_mixed_one_subarray``
      - make test
    * - The other cores keep at least 85% of their accepted-request rate
        during that MOVE
-     - ``test_rcfg_move_target``, ``test_rcfg_move_target_mixed``
+     - ``test_rcfg_move_target``, ``test_rcfg_move_target_mixed``,
+       ``test_rcfg_move_target_mixed_one_subarray``
      - make test
 
 Invariants
@@ -1812,6 +1814,16 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - at most 6,000 cycles, a ratio of at least 0.85
      - 4,401 to 4,509 cycles, a ratio of 0.886 to 0.942 over seeds 1 to 4
      - passes (make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4)
+   * - ``test_rcfg_move_target_mixed_one_subarray``
+     - The mixed MOVE with the moving core's lines in one sub-array of each
+       bank, the even sets of bank 0 and the odd sets of bank 1 (PA[7]
+       equal to PA[6]), and the traffic on the 16,384 consecutive lines from
+       0x4_0000_0000, 8 in every set. The rate is also printed per bank,
+       over the whole spans and in 500-cycle bins over the baseline, the
+       MOVE and the 2,000 cycles after it.
+     - at most 6,000 cycles, a ratio of at least 0.85
+     - 3,775 to 3,918 cycles, a ratio of 0.736 to 0.812 over seeds 1 to 4
+     - fails on seeds 1 to 4 (dv/tests/run.py --seed N)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
        snoop other holders
@@ -1833,6 +1845,15 @@ the throughput target. In the MOVE target run the W channel carried 0.202 lines
 per cycle in each bank during the MOVE, against 0.133 and 0.130 without it.
 ``test_dr10_move_drain`` measured a MOVE of 2,306 cycles with a drain of 148
 while all 16 cores kept their queues full.
+
+With the moving core's lines in one sub-array of each bank, both banks lose
+about the same share of their rate during the MOVE. Over seeds 1 to 4 bank 0
+took 0.416 to 0.444 requests per cycle against 0.545 to 0.570 before it, and
+bank 1 0.422 to 0.468 against 0.565 to 0.584, although bank 0 holds every
+dirty line and all 8 of its sweep BIs were in use for 763 to 917 cycles
+against 43 to 82 in bank 1. The rate was still rising over the baseline
+window and was 1.285 to 1.300 requests per cycle in the 2,000 cycles after
+the MOVE.
 
 Coverage
 --------

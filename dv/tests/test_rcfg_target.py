@@ -5,7 +5,7 @@ import cocotb
 from common import expect, seed, start_with_firmware, top_test, watchdog
 from env.bench import INIT_WALK_CYCLES
 from env.bypass import unpause
-from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, make_line
+from env.channels import REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, line_set, make_line
 from env.l1_model import L1Config
 from rcfg_checks import expect_no_lines, move_word
 
@@ -155,11 +155,14 @@ MIXED_FOOTPRINT = 16384
 MIXED_WARM_UP = 2000
 MIXED_WINDOW = 4000
 MIXED_MIX = (4, 3, 2)
+RATE_BIN = 500
+RATE_BINS_AFTER = 4
+ONE_SUBARRAY_MOVING_BASE = 0x3_0000_0000
+ONE_SUBARRAY_FOOTPRINT_BASE = 0x4_0000_0000
 
 
-async def fill_moving_core_unique(bench):
-    """The moving core takes 1,024 lines by ReadUnique, 16 at a time, and stores to every other one."""
-    lines = [make_line(index & 1, index >> 1, 0x3000) for index in range(MOVING_LINES)]
+async def fill_moving_core_unique(bench, lines):
+    """The moving core takes its lines by ReadUnique, 16 at a time, and stores to every other one."""
     l1 = bench.l1[MOVING]
     pending = []
     for address in lines:
@@ -170,8 +173,106 @@ async def fill_moving_core_unique(bench):
     for index, address in enumerate(lines):
         if index % 2 == 0:
             l1.write(address)
-    expect(len(l1.lines) == MOVING_LINES, f"moving core holds {len(l1.lines)} lines after the fill")
-    return lines
+    expect(len(l1.lines) == len(lines), f"moving core holds {len(l1.lines)} lines after the fill")
+
+
+async def start_mixed(dut, traffic_lines):
+    """Bench of the mixed MOVE tests, with memory answering in 4 to 30 cycles and readies high 80% of the time."""
+    config = L1Config(p_request=0.0, mix=MIXED_MIX, p_release=0.0, p_store=0.0, capacity=64,
+                      snp_ready=0.9, rsp_ready=0.9)
+    bench, firmware = await start_with_firmware(dut, lines=traffic_lines, config=config)
+    for bank, memory in enumerate(bench.mems):
+        memory.random_latency(4, 30, seed() * 2 + bank, in_order=False)
+        memory.backpressure(0.2, seed() * 2 + bank, readies_only=True)
+    return bench, firmware
+
+
+async def fill_under_mixed_traffic(bench, moving_lines, traffic_lines):
+    """Fills the moving core, then starts the mixed traffic on the other 15 cores and warms it up."""
+    for l1 in bench.l1:
+        l1.random = random.Random(bench.seed * 7919 + l1.core)
+    moving = bench.l1[MOVING]
+    moving.config.capacity = MOVING_LINES
+    moving.config.lines = []
+    await bench.cycles(INIT_WALK_CYCLES + 20)
+    await fill_moving_core_unique(bench, moving_lines)
+    for l1 in bench.l1:
+        if l1.core != MOVING:
+            l1.config.p_request = 0.5
+            l1.config.p_release = 0.03
+            l1.config.p_store = 0.1
+            l1.config.lines = traffic_lines
+    await bench.cycles(MIXED_WARM_UP)
+
+
+def rate_bins(requests, begin, end):
+    """Requests per cycle in all and per bank over bins of RATE_BIN cycles from begin, the last one cut at end."""
+    bins = []
+    for first in range(begin, end, RATE_BIN):
+        last = min(first + RATE_BIN, end)
+        counts = [0, 0]
+        for cycle, bank in requests:
+            if first <= cycle < last:
+                counts[bank] += 1
+        bins.append((sum(counts) / (last - first), counts[0] / (last - first), counts[1] / (last - first)))
+    return bins
+
+
+def report_bank_rates(bench, prefix, spans):
+    """The other cores' accepted rate per bank over each span, and in bins of RATE_BIN cycles."""
+    requests = [(cycle, line_bank(record.line)) for cycle, kind, core, record in bench.events
+                if kind == "req" and core != MOVING]
+    for phase, (begin, end) in spans.items():
+        for bank in (0, 1):
+            count = sum(1 for cycle, other in requests if other == bank and begin <= cycle < end)
+            bench.metric(f"{prefix}_{phase}_requests_per_cycle_bank{bank}", f"{count / (end - begin):.3f}", " none")
+    for phase, (begin, end) in spans.items():
+        for index, (total, bank0, bank1) in enumerate(rate_bins(requests, begin, end)):
+            name = f"{prefix}_{phase}_bin{index:02d}"
+            bench.metric(f"{name}_requests_per_cycle", f"{total:.3f}", " none")
+            bench.metric(f"{name}_requests_per_cycle_bank0", f"{bank0:.3f}", " none")
+            bench.metric(f"{name}_requests_per_cycle_bank1", f"{bank1:.3f}", " none")
+
+
+async def measure_mixed_move(bench, firmware, prefix, bins=False):
+    """Takes the baseline over MIXED_WINDOW cycles, then MOVEs the filled core under the same traffic and checks
+    both targets. With bins, the rate is also reported per bank in bins before, during and after the MOVE."""
+    base_start = bench.cycle
+    await bench.cycles(MIXED_WINDOW)
+    base = accepted(bench, base_start, base_start + MIXED_WINDOW) / MIXED_WINDOW
+
+    # MOVE of the filled core under the same traffic
+    written, done = await move_filled_core(bench, firmware)
+    duration = done - written
+    moved = accepted(bench, written, done) / duration
+    ratio = moved / base if base else 0.0
+    phases = phase_counters(bench)
+    bench.metric(f"{prefix}_move_cycles", duration, f"<={MOVE_CYCLES_TARGET}")
+    bench.metric(f"{prefix}_move_other_cores_rate_ratio", f"{ratio:.3f}", f">={RATE_RATIO_TARGET}")
+    bench.metric(f"{prefix}_move_other_cores_requests_per_cycle", f"{moved:.3f}", " none")
+    bench.metric(f"{prefix}_baseline_other_cores_requests_per_cycle", f"{base:.3f}", " none")
+    for name in ("drain", "sweep", "settle"):
+        bench.metric(f"{prefix}_move_phase_{name}_cycles", phases[name], " none")
+    bench.metric(f"{prefix}_move_sweep_first_passes", phases["passes"] - phases["revisits"], " none")
+    bench.metric(f"{prefix}_move_sweep_revisit_passes", phases["revisits"], " none")
+    for bank in (0, 1):
+        bench.metric(f"{prefix}_move_sweep_bi_full_cycles_bank{bank}", phases[f"full{bank}"], " none")
+        bench.metric(f"{prefix}_move_sweep_kept_wait_cycles_bank{bank}", phases[f"kept_wait{bank}"], " none")
+
+    # rate per bank around the MOVE
+    if bins:
+        after = done + RATE_BINS_AFTER * RATE_BIN
+        await bench.cycles(max(0, after - bench.cycle))
+        report_bank_rates(bench, prefix, {"baseline": (base_start, base_start + MIXED_WINDOW),
+                                          "move": (written, done), "after": (done, after)})
+
+    for memory in bench.mems:
+        for channel in memory.channels():
+            unpause(channel)
+    await bench.finish(60000)
+    expect(duration <= MOVE_CYCLES_TARGET, f"MOVE took {duration} cycles, target {MOVE_CYCLES_TARGET}")
+    expect(ratio >= RATE_RATIO_TARGET, f"other cores accepted {moved:.3f} requests per cycle during the MOVE, "
+                                       f"{ratio:.3f} of the {base:.3f} before it, target {RATE_RATIO_TARGET}")
 
 
 @cocotb.test()
@@ -188,53 +289,24 @@ async def test_rcfg_move_target_mixed(dut):
     while len(traffic_lines) < MIXED_FOOTPRINT:
         traffic_lines.add(make_line(rng.randrange(2), rng.randrange(1024), rng.randrange(1, 0x3000)))
     traffic_lines = sorted(traffic_lines)
-    config = L1Config(p_request=0.0, mix=MIXED_MIX, p_release=0.0, p_store=0.0, capacity=64,
-                      snp_ready=0.9, rsp_ready=0.9)
-    bench, firmware = await start_with_firmware(dut, lines=traffic_lines, config=config)
-    for bank, memory in enumerate(bench.mems):
-        memory.random_latency(4, 30, seed() * 2 + bank, in_order=False)
-        memory.backpressure(0.2, seed() * 2 + bank, readies_only=True)
+    moving_lines = [make_line(index & 1, index >> 1, 0x3000) for index in range(MOVING_LINES)]
+    bench, firmware = await start_mixed(dut, traffic_lines)
+    await fill_under_mixed_traffic(bench, moving_lines, traffic_lines)
+    await measure_mixed_move(bench, firmware, "mixed")
 
-    # fill, then traffic on the other 15 cores
-    for l1 in bench.l1:
-        l1.random = random.Random(bench.seed * 7919 + l1.core)
-    moving = bench.l1[MOVING]
-    moving.config.capacity = MOVING_LINES
-    moving.config.lines = []
-    await bench.cycles(INIT_WALK_CYCLES + 20)
-    await fill_moving_core_unique(bench)
-    for l1 in bench.l1:
-        if l1.core != MOVING:
-            l1.config.p_request = 0.5
-            l1.config.p_release = 0.03
-            l1.config.p_store = 0.1
-            l1.config.lines = traffic_lines
-    await bench.cycles(MIXED_WARM_UP)
-    base_start = bench.cycle
-    await bench.cycles(MIXED_WINDOW)
-    base = accepted(bench, base_start, base_start + MIXED_WINDOW) / MIXED_WINDOW
 
-    # MOVE of the filled core under the same traffic
-    written, done = await move_filled_core(bench, firmware)
-    duration = done - written
-    moved = accepted(bench, written, done) / duration
-    ratio = moved / base if base else 0.0
-    phases = phase_counters(bench)
-    bench.metric("mixed_move_cycles", duration, f"<={MOVE_CYCLES_TARGET}")
-    bench.metric("mixed_move_other_cores_rate_ratio", f"{ratio:.3f}", f">={RATE_RATIO_TARGET}")
-    bench.metric("mixed_move_other_cores_requests_per_cycle", f"{moved:.3f}", " none")
-    bench.metric("mixed_baseline_other_cores_requests_per_cycle", f"{base:.3f}", " none")
-    for name in ("drain", "sweep", "settle"):
-        bench.metric(f"mixed_move_phase_{name}_cycles", phases[name], " none")
-    bench.metric("mixed_move_sweep_first_passes", phases["passes"] - phases["revisits"], " none")
-    bench.metric("mixed_move_sweep_revisit_passes", phases["revisits"], " none")
-    for bank in (0, 1):
-        bench.metric(f"mixed_move_sweep_bi_full_cycles_bank{bank}", phases[f"full{bank}"], " none")
-        bench.metric(f"mixed_move_sweep_kept_wait_cycles_bank{bank}", phases[f"kept_wait{bank}"], " none")
-    for memory in bench.mems:
-        for channel in memory.channels():
-            unpause(channel)
-    await bench.finish(60000)
-    expect(duration <= MOVE_CYCLES_TARGET, f"MOVE took {duration} cycles, target {MOVE_CYCLES_TARGET}")
-    expect(ratio >= RATE_RATIO_TARGET, f"other cores accepted {moved:.3f} requests per cycle during the MOVE, "
-                                       f"{ratio:.3f} of the {base:.3f} before it, target {RATE_RATIO_TARGET}")
+@cocotb.test()
+@top_test
+@watchdog(200000)
+async def test_rcfg_move_target_mixed_one_subarray(dut):
+    """The mixed MOVE with the moving core's lines in one sub-array of each bank, the even sets of bank 0 and
+    the odd sets of bank 1 (PA[7] equal to PA[6]), and traffic on 16,384 consecutive lines, 8 in every set.
+    The rate is reported per bank in 500-cycle bins over the baseline, the MOVE and 2,000 cycles after it."""
+    moving_lines = [(ONE_SUBARRAY_MOVING_BASE >> 6) + 2 * index + index % 2 for index in range(MOVING_LINES)]
+    traffic_lines = [(ONE_SUBARRAY_FOOTPRINT_BASE >> 6) + index for index in range(MIXED_FOOTPRINT)]
+    expect(all(line_set(line) % 2 == line_bank(line) for line in moving_lines)
+           and sorted(line_set(line) for line in moving_lines) == list(range(MOVING_LINES)),
+           "moving lines do not fill the even sets of bank 0 and the odd sets of bank 1")
+    bench, firmware = await start_mixed(dut, traffic_lines)
+    await fill_under_mixed_traffic(bench, moving_lines, traffic_lines)
+    await measure_mixed_move(bench, firmware, "one_subarray", bins=True)
