@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, LLC_WAYS, OP_BYP,
                       OP_REL, OP_REQ, OP_SWP, REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE,
@@ -106,6 +106,9 @@ class Bench:
     async def start(self, during_reset=None):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        # The bound checkers arm on a falling reset, so reset must not start low.
+        dut.rst_n.value = 1
+        await Timer(1, unit="ns")
         dut.rst_n.value = 0
         for name in ("ing_pipe_req_valid", "ing_pipe_rel_valid", "trk_pipe_replay_valid",
                      "trk_pipe_credit", "trk_pipe_hazard_s3", "trk_pipe_bi_avail_s3",
