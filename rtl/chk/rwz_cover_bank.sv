@@ -65,10 +65,12 @@ module rwz_cover_bank
     input logic mem_trk_read,
     input logic mem_read_after_write, // queued read waits for B
 
-    // UNREACHABLE ARMS
+    // SWEEP PASS WAIT
     input logic [2:0] pass_wait,
-    input logic       pass_waiting,        // pass offered, none taken
-    input logic       sweep_bi_empty_pick
+    input logic       pass_waiting, // pass that may be offered, none taken
+
+    // UNREACHABLE ARMS
+    input logic sweep_bi_empty_pick
 );
 
   // ARMING AFTER A RANDOM START
@@ -343,12 +345,16 @@ module rwz_cover_bank
   cover_mem_read_waits_for_b :
   cover property (@(posedge clk) disable iff (!checks_on) mem_read_after_write);
 
-  // UNREACHABLE ARMS
-  // Both are excluded from line and branch coverage, and these assertions keep the reasons checked.
-  // A waiting pass is always taken once it has waited the limit, so the counter never holds there.
+  // SWEEP PASS WAIT
+  // Stage A's wait counter also counts the cycles in which the LLC pool holds every pass back, and
+  // it holds at the limit only then. A pass that may be offered is taken once the count is there.
   a_pass_wait_never_holds :
   assert property (@(posedge clk) disable iff (!checks_on) !(pass_waiting && (pass_wait == PASS_WAIT_MAX)));
-  // a sweep BI is born only with targets, and its targets change only at its next birth
+
+  // UNREACHABLE ARMS
+  // The free of a sweep BI picked with empty targets is excluded from line and branch coverage, and
+  // this assertion keeps the reason checked. A sweep BI is born only with targets, and its targets
+  // change only at its next birth.
   a_sweep_bi_never_empty :
   assert property (@(posedge clk) disable iff (!checks_on) !sweep_bi_empty_pick);
 

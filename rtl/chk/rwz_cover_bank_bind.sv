@@ -79,7 +79,9 @@ bind rwz_bank rwz_cover_bank u_cover (
     .mem_read_after_write(u_mem_master.u_rd_queue.enqueue && u_mem_master.u_rd_queue.arrived_dep),
     .pass_wait(u_sf_pipe.u_stage_a.pass_wait_q),
     .pass_waiting(
-      u_sf_pipe.u_stage_a.init_done && (|u_sf_pipe.u_stage_a.swp_pipe_pass_valid) &&
+      u_sf_pipe.u_stage_a.init_done &&
+      (|(u_sf_pipe.u_stage_a.swp_pipe_pass_valid &
+         (u_sf_pipe.u_stage_a.llc_pass ? u_sf_pipe.u_stage_a.llc_pipe_pool_ready : '1))) &&
       !u_sf_pipe.u_stage_a.pass_take
     ),
     .sweep_bi_empty_pick(u_trk.u_sweep_bi.pick_valid && u_trk.u_sweep_bi.pick_empty)

@@ -101,6 +101,7 @@ module rwz_sf_pipe_chk
   logic traffic_rel_a;
   logic rel_offer;
   logic traffic_offer;
+  logic [SUBARRAYS-1:0] pass_offer;
 
   assign rel_xfer = ing_pipe_rel_valid && pipe_ing_rel_ready;
   assign replay_xfer = trk_pipe_replay_valid && pipe_trk_replay_ready;
@@ -109,14 +110,16 @@ module rwz_sf_pipe_chk
   assign traffic_rel_a = lane_valid_a[TRAFFIC] && (lane_op_a[TRAFFIC].kind == OP_REL);
 
   // An op is offered once its sub-array's LLC data pool has room for what its S4 may push. The pool
-  // may hold a release back, which the specification allows, so the bounds below count from the
-  // offer. Evicts push nothing and need no room.
+  // may hold a release or an LLC maintenance pass back, which the specification allows, so the
+  // bounds below count only the cycles in which the op may be offered. Evicts and filter sweep
+  // passes push nothing and need no room.
   assign rel_offer = init_done_q && ing_pipe_rel_valid &&
                      ((ing_pipe_rel.opcode == REL_EVICT) || llc_pipe_pool_ready[ing_pipe_rel.line[LINE_SET_LSB]]);
   assign traffic_offer = init_done_q &&
       (trk_pipe_replay_valid ? llc_pipe_pool_ready[trk_pipe_replay.line[LINE_SET_LSB]] :
                                (ing_pipe_req_valid && trk_pipe_credit &&
                                 llc_pipe_pool_ready[ing_pipe_req.line[LINE_SET_LSB]]));
+  assign pass_offer = swp_pipe_pass_valid & (swp_pipe_scope.llc ? llc_pipe_pool_ready : '1);
 
   // WAIT COUNTERS
   logic [1:0] rel_wait_q;
@@ -134,10 +137,11 @@ module rwz_sf_pipe_chk
       end else begin
         rel_wait_q <= '0;
       end
-      if (init_done_q && (|swp_pipe_pass_valid) && !pass_xfer) begin
-        pass_wait_q <= (pass_wait_q == 3'd7) ? pass_wait_q : pass_wait_q + 1'b1;
-      end else begin
+      // a pass held back for pool room keeps its count
+      if (!init_done_q || !(|swp_pipe_pass_valid) || pass_xfer) begin
         pass_wait_q <= '0;
+      end else if ((|pass_offer) && (pass_wait_q != 3'd7)) begin
+        pass_wait_q <= pass_wait_q + 1'b1;
       end
       if (traffic_rel_a) begin
         traffic_rel_run_q <= (traffic_rel_run_q == 2'd3) ? traffic_rel_run_q : traffic_rel_run_q + 1'b1;
@@ -243,10 +247,11 @@ module rwz_sf_pipe_chk
   assert property (@(posedge clk) disable iff (!checks_on)
                    rel_offer && (rel_wait_q == 2'(REL_WAIT_MAX)) |-> pipe_ing_rel_ready);
 
-  // the walker gets a pass within seven cycles, and never two in consecutive cycles
+  // the walker gets a pass within seven cycles in which one may be offered, and never two in
+  // consecutive cycles
   a_pass_wait_bounded :
   assert property (@(posedge clk) disable iff (!checks_on)
-                   init_done_q && (|swp_pipe_pass_valid) && (pass_wait_q == 3'(PASS_WAIT_MAX)) |-> pass_xfer);
+                   init_done_q && (|pass_offer) && (pass_wait_q == 3'(PASS_WAIT_MAX)) |-> pass_xfer);
 
   a_pass_spacing :
   assert property (@(posedge clk) disable iff (!checks_on) pass_xfer |=> !pass_xfer);

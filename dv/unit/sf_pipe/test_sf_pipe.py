@@ -9,9 +9,10 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from sf_model import (ERR_ECC_CORRECTED, ERR_ECC_UNCORRECTED, ERR_PROTOCOL, LLC_WAYS, OP_BYP,
-                      OP_REL, OP_REQ, OP_SWP, REQ_CLEAN_UNIQUE, REQ_READ_SHARED, REQ_READ_UNIQUE,
-                      REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, WAYS, Config,
-                      Entry, LlcEntry, SnoopFilterModel, secded_check, secded_encode, structs)
+                      OP_REL, OP_REQ, OP_SWP, REL_EVICT, REQ_CLEAN_UNIQUE, REQ_READ_SHARED,
+                      REQ_READ_UNIQUE, REQ_RESERVED, RSP_COMP_E, RSP_DATA_E, RSP_DATA_S, WAYS,
+                      Config, Entry, LlcEntry, SnoopFilterModel, secded_check, secded_encode,
+                      structs)
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "llc_decide"))
 import llc_decide_model as llc  # noqa: E402
@@ -21,7 +22,7 @@ SEED_OFFSET = int(os.environ.get("SF_SEED_OFFSET", "0"))
 BI_RESERVED = 4
 TRAFFIC, SECOND = 0, 1
 REL_WAIT_MAX = 2    # cycles a release may wait once offered
-PASS_WAIT_MAX = 6   # cycles a sweep pass may wait once offered
+PASS_WAIT_MAX = 6   # cycles a sweep pass may wait while it may be offered
 
 REQUEST_FIELDS = ("kind", "entry", "line", "park", "park_for_bi", "core", "rsp_opcode",
                   "need_data", "mem_read_s3", "owner_snooped", "snp_targets", "bi_valid",
@@ -52,9 +53,9 @@ class Bench:
         self.parked = []
         self.free = deque(range(self.cfg.trk_entries - BI_RESERVED))
         self.release = None
-        self.release_since = 0
+        self.release_wait = 0
         self.passes = [None, None]
-        self.pass_since = None
+        self.pass_wait = 0
         self.pass_urgent = [False, False]
         self.urgent_lost = [0, 0]
         self.pass_taken_last = False
@@ -211,7 +212,7 @@ class Bench:
         if release is not None and self.release is None:
             self.release = dict(release)
             self.release.setdefault("slot", self.cycle % 64)
-            self.release_since = self.cycle
+            self.release_wait = 0
         dut.ing_pipe_rel_valid.value = int(self.release is not None)
         if self.release is not None:
             dut.ing_pipe_rel.value = st["ing_rel"].pack(**self.release)
@@ -230,13 +231,20 @@ class Bench:
         for sub in urgent:
             if self.passes[sub] is not None:
                 self.pass_urgent[sub] = True
-        if self.pass_since is None and any(row is not None for row in self.passes):
-            self.pass_since = self.cycle
         dut.swp_pipe_pass_valid.value = sum(1 << s for s in range(2) if self.passes[s] is not None)
         dut.swp_pipe_pass_force.value = sum(1 << s for s in range(2)
                                             if self.passes[s] is not None and self.pass_urgent[s])
         dut.swp_pipe_pass_row.value = sum((self.passes[s] or 0) << (s * self.cfg.row_w)
                                           for s in range(2))
+
+        # The data pool may hold back a WriteBack and an LLC maintenance pass. The wait bounds
+        # count only the cycles in which stage A may offer them, as the pipeline checker does.
+        rel_offered = self.release is not None and (
+            self.release["opcode"] == REL_EVICT
+            or bool(self.pool_ready >> subarray(self.release["line"]) & 1))
+        pass_offered = [self.passes[s] is not None
+                        and (not self.scope.get("llc") or bool(self.pool_ready >> s & 1))
+                        for s in range(2)]
 
         await ReadOnly()
         self.check_outputs()
@@ -269,8 +277,7 @@ class Bench:
 
         # A pass at its cursor's lag limit is taken in the first cycle after the walker's gap,
         # and of two such passes one is taken, so neither loses two pass cycles in a row.
-        urgent_mask = sum(1 << s for s in range(2)
-                          if self.passes[s] is not None and self.pass_urgent[s])
+        urgent_mask = sum(1 << s for s in range(2) if pass_offered[s] and self.pass_urgent[s])
         if urgent_mask and not self.pass_taken_last:
             if not ready & urgent_mask:
                 self.fail(f"urgent passes {urgent_mask:#x} not taken, ready {ready:#x}")
@@ -291,15 +298,16 @@ class Bench:
                 self.pass_urgent[sub] = False
                 self.urgent_lost[sub] = 0
                 self.counts["pass"] += 1
-                self.pass_waits.append(self.cycle - self.pass_since)
-                self.pass_since = None
-        if self.pass_since is not None and all(row is None for row in self.passes):
-            self.pass_since = None
+                self.pass_waits.append(self.pass_wait)
+        if ready or all(row is None for row in self.passes):
+            self.pass_wait = 0
+        elif any(pass_offered):
+            self.pass_wait += 1
         if self.release is not None and int(dut.pipe_ing_rel_ready.value):
             op = dict(kind=OP_REL, core=self.release["core"], id=self.release["id"],
                       line=self.release["line"], opcode=self.release["opcode"],
                       slot=self.release["slot"])
-            self.rel_waits.append(self.cycle - self.release_since)
+            self.rel_waits.append(self.release_wait)
             self.release = None
             self.counts["rel"] += 1
             # the release takes the lane that the other ops of this cycle leave free
@@ -310,6 +318,8 @@ class Bench:
                 traffic = op
             else:
                 self.fail("release taken with both lanes busy")
+        if self.release is not None:
+            self.release_wait = self.release_wait + 1 if rel_offered else 0
         if traffic is not None and second is not None:
             self.lane_pairs += 1
             if subarray(traffic["line"]) == subarray(second["line"]):
@@ -1817,3 +1827,87 @@ async def test_llc_pool_admission(dut):
     assert [op["kind"] for _, op in taken] == [OP_SWP], taken
     await bench.drain()
     assert not bench.errors, bench.errors[:3]
+
+
+@cocotb.test()
+async def test_llc_pass_waits_for_pool(dut):
+    """An LLC maintenance pass held behind requests on its own sub-array reaches the wait limit in
+    the cycle that the sub-array's data pool fills. It waits while the pool has no room and is taken
+    in the first cycle with room, ahead of the request there. Then requests held on the even
+    sub-array, releases and LLC passes, some urgent, with each pool stalling at random."""
+    bench = Bench(dut, seed=53)
+    bench.hazard_rate = 0.0
+    bench.bi_rate = 1.0
+    bench.llc_on = True
+    bench.wb_free_rate = 0.7
+    await bench.start()
+    cfg = bench.cfg
+    sets = pick_sets(cfg, 8)
+    tags = list(range(12))
+    bench.set_scope(llc=1, by_range=1, base=0, limit=(1 << 28) - 1)
+
+    def on_subarray(sub):
+        return [s for s in sets if s & 1 == sub]
+
+    def request(sub):
+        return dict(core=bench.rng.randrange(cfg.cores), opcode=REQ_READ_SHARED,
+                    id=bench.rng.randrange(16),
+                    line=cfg.line(bench.rng.choice(tags), bench.rng.choice(on_subarray(sub))))
+
+    # the pool fills as the pass reaches the limit
+    for sub in range(2):
+        for stall in (1, 2, 5):
+            first = len(bench.pass_waits)
+            row = bench.rng.choice(on_subarray(sub)) >> 1
+            for n in range(PASS_WAIT_MAX):
+                await bench.tick(request=request(sub), passes={sub: row} if n == 0 else None)
+                assert bench.passes[sub] is not None, f"pass taken beside traffic on sub-array {sub}"
+            bench.pool_ready = 0b11 & ~(1 << sub)
+            for _ in range(stall):
+                await bench.tick(request=request(sub))
+                taken = bench.accepted.get(bench.cycle - 1, [])
+                assert not taken and bench.passes[sub] is not None, (stall, taken)
+            bench.pool_ready = 0b11
+            await bench.tick(request=request(sub))
+            lanes = dict(bench.accepted.get(bench.cycle - 1, []))
+            assert list(lanes) == [SECOND] and lanes[SECOND]["kind"] == OP_SWP, (stall, lanes)
+            assert subarray(lanes[SECOND]["line"]) == sub, (stall, lanes)
+            assert bench.pass_waits[first:] == [PASS_WAIT_MAX], (stall, bench.pass_waits[first:])
+            await bench.drain()
+
+    # random pool stalls
+    bench.hazard_rate = 0.05
+    stalls = [0, 0]
+    withheld = 0
+    since = None
+    held_long = 0  # passes that waited past the limit in all, the pool holding them back
+    for n in range(3000):
+        for sub in range(2):
+            if stalls[sub]:
+                stalls[sub] -= 1
+            elif bench.rng.random() < (0.12, 0.05)[sub]:
+                stalls[sub] = bench.rng.randrange(1, 10)
+        bench.pool_ready = sum(1 << sub for sub in range(2) if not stalls[sub])
+        withheld += any(bench.passes[sub] is not None and stalls[sub] for sub in range(2))
+        replay = None
+        if bench.parked and bench.rng.random() < 0.4:
+            replay = bench.rng.choice(bench.parked)
+        passes = {sub: bench.rng.choice(on_subarray(sub)) >> 1 for sub in range(2)
+                  if bench.rng.random() < (0.5, 0.2)[sub]}
+        if since is None and (passes or any(row is not None for row in bench.passes)):
+            since = bench.cycle
+        taken = len(bench.pass_waits)
+        await bench.tick(request=request(0) if bench.rng.random() < 0.9 else None,
+                         release=bench.random_release(sets, tags) if bench.rng.random() < 0.3 else None,
+                         replay=replay, passes=passes,
+                         urgent=[sub for sub in range(2) if bench.rng.random() < 0.05])
+        if len(bench.pass_waits) > taken:
+            held_long += bench.cycle - 1 - since > PASS_WAIT_MAX
+            since = None
+    bench.pool_ready = 0b11
+    await bench.quiet_sweep()
+    dut._log.info(f"{withheld} cycles with a pass withheld, {held_long} passes held past the limit, "
+                  f"pass waits {sorted(set(bench.pass_waits))}, LLC {bench.llc_counts}")
+    assert withheld > 300 and held_long > 20, (withheld, held_long)
+    assert bench.counts["rel"] > 500 and bench.counts["park"] > 20, bench.counts
+    bench.finish()
