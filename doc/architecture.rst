@@ -203,14 +203,24 @@ sub-array instead:
 
 The request or replay for that sub-array then waits, and the traffic lane
 carries only a release on the other sub-array, still at most two in a row.
-The pipeline checker asserts that a release offered is taken within 3 cycles
-and a pass within 7, whatever the traffic. A release, request or replay is
-offered once its sub-array's LLC data pool has room for it (an Evict needs
-none), so the time that the pool holds an op back is not counted. This bound (DR18) matters because
-entries waiting on a release's notification, and the BIs behind them, would
-otherwise hang while requests keep the traffic lane on one sub-array. An
-urgent pass delays a release of its sub-array by one cycle, and the cycle
-after a pass has none, so the bound is unchanged.
+The pipeline checker asserts that a release offered is taken within 3 cycles,
+whatever the traffic. This bound (DR18) matters because entries waiting on a
+release's notification, and the BIs behind them, would otherwise hang while
+requests keep the traffic lane on one sub-array. An urgent pass delays a
+release of its sub-array by one cycle, and the cycle after a pass has none, so
+the bound is unchanged. The checker also asserts that the walker gets a pass
+within 7 cycles in which one may be offered.
+
+A release, request or replay is offered once its sub-array's LLC data pool has
+room for it (an Evict needs none). A pass of an LLC MAINT also waits for room,
+while a filter sweep pass needs none. The checker's release bound counts from
+the offer, and its pass bound counts only the cycles in which a pass may be
+offered, so neither counts the time that the pool holds an op back. Stage A's
+own count of 6 includes those cycles and is never below the checker's count.
+A pass that reaches 6 while its pool has no room is taken in the first cycle
+with room, so stage A forces a pass no later than the checker requires. The
+count holds at 6 only while the pool holds every waiting pass back, which the
+bank cover module asserts (``a_pass_wait_never_holds``).
 
 The LLC port checker bounds the time that the pool holds an op back. While an
 op waits, its sub-array's pool stays without room for at most 325 cycles. That

@@ -1867,28 +1867,22 @@ is now, so an edit above the range cannot move the exclusion onto other code.
 
 Eight ranges of shipped RTL are excluded as unreachable:
 
-- the two constant functions of the SECDED encoder and decoder, which run
-  only at elaboration,
+- the three constant functions of the SECDED encoder, the SECDED decoder and
+  the register block's command field mask, which run only at elaboration,
 - the default arm of the tracker's entry state case,
 - an empty default of the shadow window field decode, which an unmapped
   address never reaches,
-- the hold of stage A's sweep pass wait counter at its maximum of 6,
 - the free of a sweep BI picked with empty targets,
 - the default arm of the traffic lane's LLC op class in S3,
 - the saturation of a sweep cursor's paid lag.
 
-The last two were uncovered branches, and we excluded them once we could show
-why no stimulus reaches them. The counter reaches 6 only in a cycle after one
-in which no pass was taken, so the walker's gap is open and every valid pass
-is offered. The lane choice then always takes a pass. It is forced into the
-traffic lane's sub-array when only that sub-array has one, and otherwise it
-goes to the second lane or to a free traffic lane, so the counter never holds.
-A sweep BI is born only from a second-lane pass whose BI targets are not
-empty (its ``bi_valid`` is the test that they are not), the birth writes those
-targets into the entry, and nothing else writes an entry's targets while it
-holds a sweep BI. Both arguments are also checked in every top-level run, by
-the assertions ``a_pass_wait_never_holds`` and ``a_sweep_bi_never_empty`` in
-``rtl/chk/rwz_cover_bank.sv``. Should one of them fail, the exclusion is wrong.
+The free of a sweep BI was an uncovered branch, and we excluded it once we
+could show why no stimulus reaches it. A sweep BI is born only from a
+second-lane pass whose BI targets are not empty (its ``bi_valid`` is the test
+that they are not), the birth writes those targets into the entry, and nothing
+else writes an entry's targets while it holds a sweep BI. The argument is also
+checked in every top-level run, by the assertion ``a_sweep_bi_never_empty`` in
+``rtl/chk/rwz_cover_bank.sv``. Should it fail, the exclusion is wrong.
 
 The last two came with the slice and were the only points that the first
 full run with it left uncovered. Stage A builds traffic-lane ops only as
@@ -4073,6 +4067,17 @@ Unit tests
        against the outcome tables, then an LLC clean and clean-invalidate,
        and stage A admitting an op only while its pool has room
      - Outcomes in the slice, DR20
+   * - ``test_llc_pass_waits_for_pool`` (pipeline unit)
+     - An LLC MAINT pass held behind requests on its own sub-array reaches
+       stage A's wait limit as that sub-array's pool fills. It waits while
+       the pool has no room and is taken in the first cycle with room,
+       ahead of the request there. Then 3,000 cycles of requests held on
+       the even sub-array, releases and LLC passes, some urgent, with both
+       pools stalling at random, under ``a_pass_wait_bounded``. The bench
+       counts a release's wait from its offer and a pass's wait only over
+       the cycles in which it may be offered. This test covers the hold of
+       stage A's wait counter at 6.
+     - LLC maintenance, DR18
    * - ``test_outcome_rows``, ``test_maintenance_pass``,
        ``test_random_lookups``, ``test_plru_touch_protects_way`` (LLC
        decision unit)
