@@ -3515,6 +3515,12 @@ test says so.
        them through it
      - ``test_llc_filter_clean_then_llc_clean``, ``test_llc_sweep_bi_hit``
      - make test
+   * - A due pass of an LLC MAINT also waits for room in its sub-array's data
+       pool, so the sweep's lag limit binds a filter MAINT only, and every
+       LLC MAINT still ends while traffic keeps that pool busy
+     - ``test_llc_maint_held_subarray_pool``,
+       ``test_llc_maint_crowded_window``
+     - make test
    * - The time of an LLC MAINT beside traffic
      - not measured (README, Known issues)
      -
@@ -3664,10 +3670,11 @@ All of them run under ``make test``.
        and the LLC clean and memory compare that end every test
      - ``cover_llc_maint_*``
    * - LLC maintenance: range scope only, revisits of a pinned way, CMD_DONE
-       after every write
+       after every write, passes that wait for room in the data pool
      - ``test_llc_maint_pass_outcomes``, ``test_llc_clean_with_pinned_dirty_way``,
        ``test_llc_maint_scope_refused``, ``test_llc_maint_clean_random_traffic``,
-       ``test_llc_maint_clean_inv_random_traffic``
+       ``test_llc_maint_clean_inv_random_traffic``,
+       ``test_llc_maint_held_subarray_pool``, ``test_llc_maint_crowded_window``
      - ``cover_llc_maint_*``, ``cover_llc_pinned_way_maint_pass``
    * - LLC errors: tag classes 8 and 9, data classes 10 and 11, scrub, victim
        and merge errors, the errored fill
@@ -3880,6 +3887,25 @@ Top-level tests
      - An LLC MAINT with a core or a domain scope is refused and counted as
        class 7
      - LLC maintenance
+   * - ``test_llc_maint_held_subarray_pool``
+     - Four LLC cleans or clean-invalidates of the whole address range, one
+       on each 1,500-cycle tick that finds no command running, while every
+       core offers a request in every cycle (ReadShared, ReadUnique and
+       CleanUnique 4:3:2) on 12 lines in each of eight even sets of bank 0,
+       holds 4 lines, stores with probability 0.6 and releases with
+       probability 0.2 per cycle, memory answers in 2 to 6 cycles, and DMA
+       keeps six one-line reads and writes open on 24 lines of an NC window
+       in the same sets: each MAINT reaches CMD_DONE within 12,000 cycles,
+       no checker fires, and memory equals the model and the bypass image
+       at the end
+     - LLC maintenance, Sweep rate
+   * - ``test_llc_maint_crowded_window``
+     - Four LLC cleans of a 2 MiB NC window after gaps of 200 to 800 cycles,
+       while the same request mix crowds 12 lines into each of four random
+       sets of both banks inside the window, SNP and RSP ready 90% of the
+       time, memory answers in 2 to 8 cycles, and DMA keeps six one-line
+       reads and writes open on four more lines of each set: the same checks
+     - LLC maintenance, Sweep rate
    * - ``test_llc_filter_clean_then_llc_clean``
      - A filter clean and a WINDOW leave lines kept dirty by the slice stale
        in memory, DMA reads of them get the slice's data with no AR, and an

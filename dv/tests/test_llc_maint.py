@@ -3,10 +3,12 @@ import random
 import cocotb
 
 from common import expect, seed, top_test, watchdog
+from env.bypass import LINE_BYTES
 from env.channels import REL_WRITE_BACK, REQ_READ_SHARED, REQ_READ_UNIQUE, line_bank, make_line
 from env.firmware import IRQ_CMD_DONE, RWZ_IRQ_STATUS, CommandRefused
 from env.l1_model import L1Config
-from test_llc_common import TARGET_LLC, line_range, start_slice
+from test_llc_bypass import line_burst
+from test_llc_common import ALL_BASE, ALL_LIMIT, TARGET_LLC, line_range, start_slice, start_slice_bypass
 
 
 def range_lines(base_line, count):
@@ -168,3 +170,122 @@ async def test_llc_clean_with_pinned_dirty_way(dut):
     expect(memory in (kept, newer), f"memory of line {target:#x} at CMD_DONE ({done}, command at {written}) holds "
                                     f"{'the line before its WriteBack' if memory == bench.memory_init[target] else 'unknown data'}")
     await llc.finish()
+
+
+# MAINTS BESIDE A BUSY DATA POOL
+# A due sweep pass of an LLC MAINT also waits for room in its sub-array's data pool, so these tests keep that
+# pool busy and let the passes wait. They check that every MAINT still ends, and memory at the end.
+MAINT_WATCHDOG = 12000
+WINDOW_TAG = 0x42000
+MIXED = (4, 3, 2)
+
+
+def tag_window(first_line, last_line):
+    """The 4 KiB pages from the one holding first_line to the one holding last_line, as a byte range."""
+    return first_line * LINE_BYTES & ~0xFFF, last_line * LINE_BYTES | 0xFFF
+
+
+async def line_traffic(bench, rng, lines, stop, open_at_once=6):
+    """One-line bypass reads and writes, full or strobed, at most open_at_once open and never two on a line."""
+    busy = set()
+
+    async def worker():
+        while not stop():
+            free = [line for line in lines if line not in busy]
+            if not free:
+                await bench.cycles(1)
+                continue
+            line = rng.choice(free)
+            busy.add(line)
+            await bench.run_burst(line_burst(rng, rng.random() < 0.5, line, full=rng.random() < 0.5))
+            busy.discard(line)
+
+    for task in [cocotb.start_soon(worker()) for _ in range(open_at_once)]:
+        await task
+
+
+async def maints(bench, llc, rng, count, ops, base, limit, gap):
+    """count LLC MAINTs over [base, limit], each written once gap() cycles have passed and no command runs."""
+    for index in range(count):
+        await bench.cycles(gap())
+        op = rng.choice(ops)
+        value = await llc.maint_word(op, base, limit)
+        written = await llc.fw.issue(value)
+        done = await llc.fw.wait_command(value, MAINT_WATCHDOG)
+        bench.log.info("LLC %s %d of %d from cycle %d to %d", op, index + 1, count, written, done)
+
+
+async def maints_beside_traffic(bench, llc, rng, window, count, ops, base, limit, gap):
+    stopped = []
+    bypass = cocotb.start_soon(line_traffic(bench, rng, window, lambda: stopped))
+    await maints(bench, llc, rng, count, ops, base, limit, gap)
+    stopped.append(True)
+    await bypass
+    for l1 in bench.l1:
+        l1.config.p_store = 0.0
+    await bench.wait_bypass_idle(20000)
+    expect(bench.byp_stats["writes"] > 20 and bench.byp_stats["reads"] > 20,
+           f"too little DMA traffic {bench.byp_stats}")
+    await llc.finish(timeout=30000)
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_maint_held_subarray_pool(dut):
+    """LLC clean or clean-invalidate MAINTs of the whole range on 1,500-cycle ticks while every core offers a
+    request in every cycle on 96 lines of eight even sets of bank 0, stores and releases, and DMA reads and
+    writes 24 window lines of the same sets, six open at a time."""
+    rng = random.Random(seed() * 59 + 1)
+    sets = range(0x100, 0x110, 2)
+    lines = [make_line(0, set_index, tag) for set_index in sets for tag in rng.sample(range(1, 0x1000), 12)]
+    config = L1Config(p_request=0.0, mix=MIXED, p_store=0.6, p_release=0.2, capacity=4, lines=lines)
+    bench, llc = await start_slice_bypass(dut, lines, config)
+    for bank, memory in enumerate(bench.mems):
+        memory.random_latency(2, 6, seed() * 2 + bank)
+    base, limit = tag_window(make_line(0, sets[0], WINDOW_TAG), make_line(0, sets[-1], WINDOW_TAG + 2))
+    await bench.window_set(0, base, limit, 1)
+    window = [make_line(0, set_index, WINDOW_TAG + tag) for set_index in sets for tag in range(3)]
+    for line in window:
+        bench.fill(line * LINE_BYTES, LINE_BYTES)
+    for l1 in bench.l1:
+        l1.config.p_request = 1.0
+
+    # a tick that falls while a command runs is skipped
+    begin = bench.cycle
+    ticks = iter(range(1500, 1 << 30, 1500))
+
+    def gap():
+        tick = next(ticks)
+        while begin + tick < bench.cycle:
+            tick = next(ticks)
+        return begin + tick - bench.cycle
+
+    await maints_beside_traffic(bench, llc, rng, window, 4, ("clean", "clean_inv"), ALL_BASE, ALL_LIMIT, gap)
+
+
+@cocotb.test()
+@top_test
+@watchdog(60000)
+async def test_llc_maint_crowded_window(dut):
+    """LLC cleans of an NC window after gaps of 200 to 800 cycles while mixed core traffic crowds 12 lines into
+    each of four sets of both banks inside it, and DMA reads and writes four more lines of each set."""
+    rng = random.Random(seed() * 59 + 2)
+    base, limit = tag_window(make_line(0, 0, WINDOW_TAG), make_line(1, 1023, WINDOW_TAG + 15))
+    sets = rng.sample(range(1024), 4)
+    lines = [make_line(bank, set_index, WINDOW_TAG + tag) for set_index in sets for bank in (0, 1)
+             for tag in range(12)]
+    window = [make_line(bank, set_index, WINDOW_TAG + tag) for set_index in sets for bank in (0, 1)
+              for tag in range(12, 16)]
+    config = L1Config(p_request=0.0, mix=MIXED, p_store=0.6, p_release=0.2, capacity=4, snp_ready=0.9,
+                      rsp_ready=0.9, srsp_delay=(0, 4), lines=lines)
+    bench, llc = await start_slice_bypass(dut, lines, config)
+    for bank, memory in enumerate(bench.mems):
+        memory.random_latency(2, 8, seed() * 2 + bank)
+    await bench.window_set(0, base, limit, 1)
+    for line in window:
+        bench.fill(line * LINE_BYTES, LINE_BYTES)
+    for l1 in bench.l1:
+        l1.config.p_request = 1.0
+    await maints_beside_traffic(bench, llc, rng, window, 4, ("clean",), base, limit,
+                                lambda: rng.randrange(200, 800))
