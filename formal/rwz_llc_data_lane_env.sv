@@ -206,8 +206,10 @@ module rwz_llc_data_lane_env
   logic [7:0] flight_later;
 
   always_comb begin
-    queued_pool  = 8'(u_lane.u_queue.head_valid_q && u_lane.u_queue.head_q.pool);
-    queued_later = 8'(u_lane.u_queue.head_valid_q && !u_lane.u_queue.head_q.pool);
+    queued_pool  = 8'(u_lane.u_queue.head_valid_q && u_lane.u_queue.head_q.pool)
+                   + 8'(u_lane.u_queue.next_valid_q && u_lane.u_queue.next_q.pool);
+    queued_later = 8'(u_lane.u_queue.head_valid_q && !u_lane.u_queue.head_q.pool)
+                   + 8'(u_lane.u_queue.next_valid_q && !u_lane.u_queue.next_q.pool);
     for (int slot = 0; slot < RING; slot++) begin
       if (((slot + RING - 32'(u_lane.u_queue.rd_ptr_q)) % RING) < 32'(u_lane.u_queue.ring_count_q)) begin
         queued_pool  = queued_pool + 8'(u_lane.u_queue.data_q[slot].pool);

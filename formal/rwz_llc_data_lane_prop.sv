@@ -24,6 +24,8 @@ module rwz_llc_data_lane_prop
     input logic          [           7:0] wr_ptr,
     input logic                           head_valid,
     input llc_queue_op_t                  head,
+    input logic                           next_valid,
+    input llc_queue_op_t                  next,
     input llc_queue_op_t                  ring            [LLC_QUEUE_DEPTH-1],
     input logic                           pool_ready,
     input logic                           x_valid,
@@ -31,7 +33,16 @@ module rwz_llc_data_lane_prop
     input logic                           d_valid,
     input llc_data_op_t                   d_op,
     input logic                           r_valid,
-    input logic                           r_ram_pending
+    input logic                           r_ram_pending,
+
+    // writeback-buffer lines
+    input logic                           wb_rd_req,
+    input logic                           wb_rd_grant,
+    input wb_slot_t                       wb_rd_slot,
+    input logic                           line_rd_buffer,
+    input logic                           head_line,
+    input logic                           head_wants,
+    input logic          [           3:0] line_phase       // two bits a buffer
 );
 
   // The environment writes MARK_A into the tag of one op and MARK_B into the tag of one other op.
@@ -164,6 +175,8 @@ module rwz_llc_data_lane_prop
   logic [RING-1:0] ring_b;
   logic head_a;
   logic head_b;
+  logic next_a;
+  logic next_b;
   logic x_a;
   logic x_b;
   logic d_a;
@@ -200,47 +213,110 @@ module rwz_llc_data_lane_prop
 
   assign head_a = head_valid && (head.op.tag == MARK_A);
   assign head_b = head_valid && (head.op.tag == MARK_B);
+  assign next_a = next_valid && (next.op.tag == MARK_A);
+  assign next_b = next_valid && (next.op.tag == MARK_B);
   assign x_a = x_valid && (x_op.tag == MARK_A);
   assign x_b = x_valid && (x_op.tag == MARK_B);
   assign d_a = d_valid && (d_op.tag == MARK_A);
   assign d_b = d_valid && (d_op.tag == MARK_B);
   assign r_a = r_valid && (r_op.tag == MARK_A);
   assign r_b = r_valid && (r_op.tag == MARK_B);
-  assign queued_a = head_a || (ring_a != '0);
-  assign queued_b = head_b || (ring_b != '0);
+  assign queued_a = head_a || next_a || (ring_a != '0);
+  assign queued_b = head_b || next_b || (ring_b != '0);
 
   // After an early issue the other pushes of its cycle wait a cycle in the ring with the head empty. The
-  // early read is then in X, which keeps the next push from issuing early past them.
+  // early read is then in X.
   p_inv_queue :
   assert property (@(posedge clk) !rst_n || ((32'(ring_count) <= RING) && (32'(rd_ptr) < RING)
       && (32'(wr_ptr) < RING) && (32'(wr_ptr) == ((32'(rd_ptr) + 32'(ring_count)) % RING))
-      && (head_valid || (ring_count == '0) || x_valid)));
+      && (head_valid || (ring_count == '0) || x_valid) && (head_valid || !next_valid)));
   p_inv_pool_ready :
   assert property (@(posedge clk) !rst_n || !pool_ready
       || ((9'(pool_reserved) + 9'(pool_used)) <= 9'(LLC_POOL_PLACES - LLC_POOL_OP_MAX)));
   p_inv_where_a :
-  assert property (@(posedge clk) !rst_n || (($countones({head_a, ring_a, x_a, d_a, r_a}) <= 1)
+  assert property (@(posedge clk) !rst_n || (($countones({head_a, next_a, ring_a, x_a, d_a, r_a}) <= 1)
       && (queued_a == (a_pushed_q && !a_issued_q)) && (!(x_a || d_a || r_a) || a_issued_q)
       && (!a_issued_q || a_pushed_q)
       && (!a_pushed_q || (lines_a && (!head_a || (head.op.line == a_line_q))
+      && (!next_a || (next.op.line == a_line_q))
       && (!x_a || (x_op.line == a_line_q)) && (!d_a || (d_op.line == a_line_q))
       && (!r_a || (r_op.line == a_line_q))))));
   p_inv_where_b :
-  assert property (@(posedge clk) !rst_n || (($countones({head_b, ring_b, x_b, d_b, r_b}) <= 1)
+  assert property (@(posedge clk) !rst_n || (($countones({head_b, next_b, ring_b, x_b, d_b, r_b}) <= 1)
       && (queued_b == (b_pushed_q && !b_accessed_q)) && (!(x_b || d_b || r_b) || b_accessed_q)
       && (!b_accessed_q || b_pushed_q)
       && (!b_pushed_q || (lines_b && (!head_b || (head.op.line == b_line_q))
+      && (!next_b || (next.op.line == b_line_q))
       && (!x_b || (x_op.line == b_line_q)) && (!d_b || (d_op.line == b_line_q))
       && (!r_b || (r_op.line == b_line_q))))));
   p_inv_a_ahead :
   assert property (@(posedge clk) !rst_n || !(queued_b && b_after_a_q && !a_issued_q)
-      || (a_pushed_q && (head_a || (!head_b && (rank_a < rank_b)))));
+      || (a_pushed_q && (head_a || (next_a && !head_b)
+      || (!head_b && !next_b && (rank_a < rank_b)))));
   p_inv_a_done :
   assert property (@(posedge clk) !rst_n || !(b_accessed_q && b_after_a_q && (b_line_q == a_line_q))
       || (a_issued_q && !(x_a && may_write_back(x_op.kind)) && !(d_a && may_write_back(d_op.kind))
       && !(r_a && r_ram_pending)));
   p_inv_b_after_a :
   assert property (@(posedge clk) !rst_n || !b_after_a_q || (a_pushed_q && b_pushed_q));
+
+  // WRITEBACK-BUFFER LINES
+  // A write or merge issues with the line read for its own slot, a read that the port refused stays
+  // asked for the same slot, and no line is loaded while a merge in X or D still reads its buffer. The
+  // harness keeps the slot of each buffer's last read.
+  localparam logic [1:0] LINE_IDLE = 2'd0;
+  localparam logic [1:0] LINE_WAIT = 2'd1;
+  localparam logic [1:0] LINE_HELD = 2'd2;
+
+  function automatic logic reads_slot(input llc_op_e kind);
+    reads_slot = (kind == LLC_OP_WRITE) || (kind == LLC_OP_MERGE);
+  endfunction
+
+  wb_slot_t [1:0] line_slot_q;
+  logic refused_q;
+  wb_slot_t refused_slot_q;
+  logic [1:0][1:0] phase;
+  logic merge_in_flight;
+
+  assign phase[0] = line_phase[1:0];
+  assign phase[1] = line_phase[3:2];
+  assign merge_in_flight = (x_valid && (x_op.kind == LLC_OP_MERGE))
+                           || (d_valid && (d_op.kind == LLC_OP_MERGE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_q <= 1'b0;
+    end else begin
+      refused_q <= wb_rd_req && !wb_rd_grant;
+    end
+    refused_slot_q <= wb_rd_slot;
+    if (wb_rd_req && wb_rd_grant) begin
+      line_slot_q[line_rd_buffer] <= wb_rd_slot;
+    end
+  end
+
+  p_line_own_slot :
+  assert property (@(posedge clk) !rst_n || !(issue && reads_slot(pick.op.kind))
+      || ((phase[head_line] == LINE_HELD) && (line_slot_q[head_line] == pick.op.slot)));
+  p_line_request_held :
+  assert property (@(posedge clk) !rst_n || !refused_q || (wb_rd_req && (wb_rd_slot == refused_slot_q)));
+  p_line_kept_for_merge :
+  assert property (@(posedge clk) !rst_n || !merge_in_flight
+      || ((phase[0] != LINE_WAIT) && (phase[1] != LINE_WAIT)));
+
+  // The registered choice of the head's slot is high exactly while the head waits for a read, and each
+  // buffer that is not idle holds or loads the line of the head or of the op behind it.
+  p_inv_head_wants :
+  assert property (@(posedge clk) !rst_n
+      || (head_wants == (head_valid && reads_slot(head.op.kind) && (phase[head_line] == LINE_IDLE))));
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : g_line
+    p_inv_line :
+    assert property (@(posedge clk) !rst_n || (phase[buffer] == LINE_IDLE)
+        || (((phase[buffer] == LINE_WAIT) || (phase[buffer] == LINE_HELD)) && ((head_line == 1'(buffer))
+        ? (head_valid && reads_slot(head.op.kind) && (line_slot_q[buffer] == head.op.slot))
+        : (next_valid && reads_slot(next.op.kind) && (line_slot_q[buffer] == next.op.slot)))));
+  end
 
   // COVER
   logic a_wrote_back_q;

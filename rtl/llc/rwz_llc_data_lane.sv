@@ -57,12 +57,13 @@ module rwz_llc_data_lane
   localparam int unsigned QUEUE_CNT_W = $clog2(LLC_QUEUE_DEPTH + 1);
   localparam int unsigned PUSH_CNT_W = $clog2(PUSH_PORTS + 1);
   localparam int unsigned RAM_READ_LATENCY = 2;
+  localparam int unsigned LINE_BUFFERS = 2;
 
   typedef enum logic [1:0] {
-    WB_IDLE = 2'd0,
-    WB_WAIT = 2'd1,  // read accepted, line on the port next cycle
-    WB_HELD = 2'd2
-  } wb_phase_e;
+    LINE_IDLE = 2'd0,
+    LINE_WAIT = 2'd1,  // read accepted, line on the port
+    LINE_HELD = 2'd2
+  } line_phase_e;
 
   typedef beat_t [BEATS_PER_LINE-1:0] line_t;
 
@@ -99,9 +100,26 @@ module rwz_llc_data_lane
   logic issue_read;
   logic issue_write;
   logic [QUEUE_CNT_W-1:0] queue_count;
-  wb_phase_e wb_phase_q;
-  line_t wb_data_q;
-  line_strb_t wb_strb_q;
+  logic pop;
+
+  // WRITEBACK-BUFFER LINES
+  logic next_valid;  // op behind the head
+  llc_queue_op_t next;
+  logic enter_valid;
+  llc_queue_op_t enter;
+  logic head_line_q;  // line buffer of the head, the other one is the next op's
+  logic next_line;
+  line_phase_e line_phase_q[LINE_BUFFERS];
+  line_t line_data_q[LINE_BUFFERS];
+  line_strb_t line_strb_q[LINE_BUFFERS];
+  logic head_wants_q;
+  logic head_wants_next;
+  logic next_wants;
+  logic line_grant;
+  logic merge_busy;
+  logic line_rd_buffer;
+  line_t merge_data;
+  line_strb_t merge_strb;
 
   // ARRAYS
   logic ram_en;
@@ -119,12 +137,14 @@ module rwz_llc_data_lane
   // X STAGE
   logic x_valid_q;  // read at the macros
   flight_op_t x_op_q;
+  logic x_line_buffer_q;  // of a merge
   logic hazard_x;
   logic read_free;
 
   // D STAGE
   logic d_valid_q;
   flight_op_t d_op_q;
+  logic d_line_buffer_q;
   logic d_advance;
   logic d_free;
   line_t dec_data;
@@ -175,6 +195,10 @@ module rwz_llc_data_lane
     may_write_back = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_MERGE);
   endfunction
 
+  function automatic logic reads_slot(input llc_op_e kind);
+    reads_slot = (kind == LLC_OP_WRITE) || (kind == LLC_OP_MERGE);
+  endfunction
+
   // POOL ACCOUNTING
   // Stage A reserves places for what its op's S4 may push and S4 gives the reservation back as it pushes,
   // so the places held by pushed ops and by ops between A and S4 never pass the pool.
@@ -215,15 +239,22 @@ module rwz_llc_data_lane
       .push       (push),
       .head_valid (head_valid),
       .head       (head),
-      .pop        (issue && head_valid),
+      .pop        (pop),
       .early_valid(queue_early),
       .early_pop  (early_pop),
+      .next_valid (next_valid),
+      .next       (next),
+      .enter_valid(enter_valid),
+      .enter      (enter),
       .count      (queue_count)
   );
 
-  // unused outside the checker
+  // unused outside the checker, and the fields of the next op that its slot read does not need
   logic unused_queue_count;
+  logic unused_next;
   assign unused_queue_count = ^queue_count;
+  assign unused_next = ^{next.pool, next.fill_slot, next.fill_err, enter.pool, enter.fill_slot, enter.fill_err,
+                         enter.op.line, enter.op.tag, enter.op.entry, enter.op.slot};
 
   assign head_kind = head.op.kind;
   assign head_is_read = is_read(head_kind);
@@ -239,44 +270,80 @@ module rwz_llc_data_lane
   assign pick_kind = pick.op.kind;
   assign pick_is_read = is_read(pick_kind);
   assign early_pop = issue && !head_valid;
+  assign pop = issue && head_valid;
 
-  // WRITEBACK-BUFFER LINE OF THE HEAD
-  // A write or merge reads its slot first. A merge in X or D still reads the held line, so the next read
-  // waits until it has left.
-  assign wb_rd_req = head_valid && ((head_kind == LLC_OP_WRITE) || (head_kind == LLC_OP_MERGE))
-                     && (wb_phase_q == WB_IDLE) && !(x_valid_q && (x_op_q.op.kind == LLC_OP_MERGE))
-                     && !(d_valid_q && (d_op_q.op.kind == LLC_OP_MERGE));
-  assign wb_rd_slot = head.op.slot;
+  // WRITEBACK-BUFFER LINES
+  // A write or merge reads its slot into a line buffer before it issues. The head reads into its own
+  // buffer, and once the head needs no read the op behind it reads into the other one, so writes in a
+  // row issue from registers while the next line is read. A pop hands the second buffer to the new head.
+  // A merge in X or D still reads its buffer, so no slot is read until it has left. The op behind a merge
+  // at the head waits for that too, so a read that the port refused is never withdrawn.
+  assign next_line = !head_line_q;
+  assign merge_busy = (x_valid_q && (x_op_q.op.kind == LLC_OP_MERGE))
+                      || (d_valid_q && (d_op_q.op.kind == LLC_OP_MERGE));
+  assign next_wants = next_valid && reads_slot(next.op.kind) && (line_phase_q[next_line] == LINE_IDLE)
+                      && !(head_valid && (head_kind == LLC_OP_MERGE));
+  assign wb_rd_req = !merge_busy && (head_wants_q || next_wants);
+  assign wb_rd_slot = head_wants_q ? head.op.slot : next.op.slot;
+  assign line_rd_buffer = head_wants_q ? head_line_q : next_line;
+  assign line_grant = wb_rd_req && wb_rd_grant;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_phase_q <= WB_IDLE;
+  // The head's want of a read is registered, computed from what moves into the head, so that the slot
+  // reaches the shared port through one multiplexer from flops. It is high exactly while the head is a
+  // write or merge with an idle buffer.
+  always_comb begin
+    if (pop && next_valid) begin
+      head_wants_next = reads_slot(next.op.kind) && (line_phase_q[next_line] == LINE_IDLE) && !line_grant;
+    end else if (pop || !head_valid) begin
+      head_wants_next = enter_valid && reads_slot(enter.op.kind);
     end else begin
-      unique case (wb_phase_q)
-        WB_IDLE: begin
-          if (wb_rd_req && wb_rd_grant) begin
-            wb_phase_q <= WB_WAIT;
-          end
-        end
-        WB_WAIT: begin
-          wb_phase_q <= WB_HELD;
-        end
-        WB_HELD: begin
-          if (issue) begin
-            wb_phase_q <= WB_IDLE;
-          end
-        end
-        default: begin
-          wb_phase_q <= WB_IDLE;
-        end
-      endcase
+      head_wants_next = head_wants_q && !line_grant;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (wb_phase_q == WB_WAIT) begin
-      wb_data_q <= wb_rd_data;
-      wb_strb_q <= wb_rd_strb;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_line_q  <= 1'b0;
+      head_wants_q <= 1'b0;
+    end else begin
+      head_wants_q <= head_wants_next;
+      if (pop) begin
+        head_line_q <= !head_line_q;
+      end
+    end
+  end
+
+  for (genvar buffer = 0; buffer < LINE_BUFFERS; buffer++) begin : g_line
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_phase_q[buffer] <= LINE_IDLE;
+      end else begin
+        unique case (line_phase_q[buffer])
+          LINE_IDLE: begin
+            if (line_grant && (line_rd_buffer == 1'(buffer))) begin
+              line_phase_q[buffer] <= LINE_WAIT;
+            end
+          end
+          LINE_WAIT: begin
+            line_phase_q[buffer] <= LINE_HELD;
+          end
+          LINE_HELD: begin
+            if (pop && (head_line_q == 1'(buffer))) begin
+              line_phase_q[buffer] <= LINE_IDLE;
+            end
+          end
+          default: begin
+            line_phase_q[buffer] <= LINE_IDLE;
+          end
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (line_phase_q[buffer] == LINE_WAIT) begin
+        line_data_q[buffer] <= wb_rd_data;
+        line_strb_q[buffer] <= wb_rd_strb;
+      end
     end
   end
 
@@ -285,7 +352,7 @@ module rwz_llc_data_lane
   // that may still write back is in X, D or R, so a scrub or merge never lands over a younger write.
   always_comb begin
     unique case (pick_kind)
-      LLC_OP_WRITE, LLC_OP_MERGE: pick_ready = (wb_phase_q == WB_HELD);
+      LLC_OP_WRITE, LLC_OP_MERGE: pick_ready = (line_phase_q[head_line_q] == LINE_HELD);
       default: pick_ready = 1'b1;
     endcase
   end
@@ -305,7 +372,8 @@ module rwz_llc_data_lane
   assign issue_write = issue && !pick_is_read;
 
   // ARRAYS
-  assign enc_data = r_ram_write ? r_data_q : ((head_kind == LLC_OP_FILL) ? fill_rd_data : wb_data_q);
+  assign enc_data = r_ram_write ? r_data_q
+                                : ((head_kind == LLC_OP_FILL) ? fill_rd_data : line_data_q[head_line_q]);
   assign enc_poison = r_ram_write ? r_poison_q
                                   : {LLC_WORDS{(head_kind == LLC_OP_FILL) && head.fill_err}};
 
@@ -374,6 +442,7 @@ module rwz_llc_data_lane
   always_ff @(posedge clk) begin
     if (issue_read) begin
       x_op_q <= '{op: pick.op, pool: pick.pool};
+      x_line_buffer_q <= head_line_q;
     end
   end
 
@@ -389,6 +458,7 @@ module rwz_llc_data_lane
   always_ff @(posedge clk) begin
     if (x_valid_q) begin
       d_op_q <= x_op_q;
+      d_line_buffer_q <= x_line_buffer_q;
     end
   end
 
@@ -405,14 +475,17 @@ module rwz_llc_data_lane
   assign dec_any_uncorrectable = dec_uncorrectable != '0;
 
   // strobe merge
+  assign merge_data = line_data_q[d_line_buffer_q];
+  assign merge_strb = line_strb_q[d_line_buffer_q];
+
   for (genvar byte_index = 0; byte_index < LINE_STRB_W; byte_index++) begin : g_merge
     assign merged_data[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8] =
-        wb_strb_q[byte_index] ? wb_data_q[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8]
-                              : dec_data[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8];
+        merge_strb[byte_index] ? merge_data[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8]
+                               : dec_data[byte_index/(BEAT_W/8)][(byte_index%(BEAT_W/8))*8+:8];
   end
 
   for (genvar word = 0; word < LLC_WORDS; word++) begin : g_full_word
-    assign full_words[word] = &wb_strb_q[word*(LLC_WORD_W/8)+:(LLC_WORD_W/8)];
+    assign full_words[word] = &merge_strb[word*(LLC_WORD_W/8)+:(LLC_WORD_W/8)];
   end
 
   assign d_advance = d_valid_q && (!r_valid_q || r_complete);
