@@ -45,6 +45,7 @@ bind rwz_llc_data rwz_llc_data_chk #(
     .r_op({g_lane[1].u_lane.r_op_q.op, g_lane[0].u_lane.r_op_q.op}),
     .r_ram_pending({g_lane[1].u_lane.r_ram_pending_q, g_lane[0].u_lane.r_ram_pending_q}),
     .r_ram_write({g_lane[1].u_lane.r_ram_write, g_lane[0].u_lane.r_ram_write}),
+    .wb_rd_grant(wb_rd_grant),
     .fill_busy(u_fill.busy_q),
     .fill_full(u_fill.full_q),
     .fill_freed(u_fill.freed),

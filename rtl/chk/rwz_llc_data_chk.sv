@@ -51,6 +51,7 @@ module rwz_llc_data_chk
     input llc_data_op_t  [SUBARRAYS-1:0]                 r_op,
     input logic          [SUBARRAYS-1:0]                 r_ram_pending,
     input logic          [SUBARRAYS-1:0]                 r_ram_write,
+    input logic          [SUBARRAYS-1:0]                 wb_rd_grant,
 
     // internal, fill buffer
     input logic     [LLC_FILL_SLOTS-1:0] fill_busy,
@@ -70,7 +71,7 @@ module rwz_llc_data_chk
   // Data and payloads beyond the ones checked here are the testbench's.
   logic unused_payload;
 
-  assign unused_payload = ^{llc_mem_ldb, llc_mem_wb_wr, mem_llc_r, llc_mem_wb_rd_slot, trk_llc_join.slot};
+  assign unused_payload = ^{llc_mem_ldb, llc_mem_wb_wr, mem_llc_r, trk_llc_join.slot};
 
   function automatic logic may_write_back(input llc_op_e kind);
     may_write_back = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_MERGE);
@@ -78,6 +79,10 @@ module rwz_llc_data_chk
 
   function automatic logic is_read(input llc_op_e kind);
     is_read = (kind == LLC_OP_HIT_READ) || (kind == LLC_OP_VICTIM_READ) || (kind == LLC_OP_MERGE);
+  endfunction
+
+  function automatic logic reads_slot(input llc_op_e kind);
+    reads_slot = (kind == LLC_OP_WRITE) || (kind == LLC_OP_MERGE);
   endfunction
 
   // Assertions are disabled by the asynchronous reset, which the linter reports as a synchronous use.
@@ -245,6 +250,38 @@ module rwz_llc_data_chk
         access_valid |-> access_seq >= last_seq_q[access_line]);
     a_write_back_line :
     assert property (@(posedge clk) disable iff (!checks_on) r_ram_write[sub] |-> r_op[sub].line == r_line_q);
+
+    // WRITEBACK-BUFFER LINES
+    // A lane reads the slots of its writes and merges in queue order, at most two ahead of their issue,
+    // and each issues with the line read for its own slot. No slot is read while a merge in X or D still
+    // needs its line.
+    wb_slot_t line_slots[$];
+
+    always_ff @(posedge clk) begin
+      if (!checks_on) begin
+        line_slots.delete();
+      end else begin
+        if (issue[sub] && reads_slot(head[sub].op.kind)) begin
+          line_of_own_slot :
+          assert (line_slots.size() != 0 && line_slots[0] == head[sub].op.slot)
+          else $error("sub-array %0d issued a write or merge without the line of its slot", sub);
+          if (line_slots.size() != 0) begin
+            void'(line_slots.pop_front());
+          end
+        end
+        if (wb_rd_grant[sub]) begin
+          line_slots.push_back(llc_mem_wb_rd_slot);
+        end
+        lines_ahead_bound :
+        assert (line_slots.size() <= 2)
+        else $error("sub-array %0d read more than two lines ahead", sub);
+      end
+    end
+
+    line_kept_for_merge :
+    assert property (@(posedge clk) disable iff (!checks_on)
+        wb_rd_grant[sub] |-> !(x_valid[sub] && (x_op[sub].kind == LLC_OP_MERGE))
+        && !(d_valid[sub] && (d_op[sub].kind == LLC_OP_MERGE)));
   end
 
   // ENTRY PLACES
