@@ -880,3 +880,29 @@ async def test_entry_places_with_full_pool(dut):
         env.failures.append(f"stage A refused for {refused} of 200 cycles and joins {'were' if joined else 'were not'} "
                             "all taken, expected a full pool throughout and every join taken")
     env.finish()
+
+
+@cocotb.test()
+async def test_write_rate(dut):
+    """Writes back to back on one sub-array, with their slots whole and every port ready, issue two in every
+    three cycles from the line buffers. Both sub-arrays together share the one writeback-buffer read port."""
+    env = await start(dut, 12)
+    env.slot_delay = 0
+    env.wb_rd_ready_rate = 1.0
+    env.wb_wr_ready_rate = 1.0
+    env.ldb_ready_rate = 1.0
+    writes = 120
+    rates = []
+    for subs in ([0], [1], [0, 1]):
+        for index in range(writes):
+            for sub in subs:
+                env.lookup(sub, "write", env.keys(sub)[index % len(env.keys(sub))])
+        start_cycle = env.cycle
+        await env.wait_idle()
+        # the idle wait adds four cycles at the end
+        rates.append(len(subs) * writes / (env.cycle - start_cycle - 4))
+    dut._log.info("METRIC llc_data_write_rate even %.2f odd %.2f both %.2f lines_per_cycle", *rates)
+    for sub in range(2):
+        if rates[sub] < 0.6:
+            env.failures.append(f"writes on sub-array {sub} ran at {rates[sub]:.2f} a cycle, budget two in three")
+    env.finish()
