@@ -2187,8 +2187,8 @@ which hands the line over. Writes need no further stage.
        written back, since the line leaves.
    * - write
      - write
-     - The slot is read at the head first, and the line issues two cycles
-       later from a register.
+     - The slot is read into a line buffer first (see Line buffers), and
+       the line issues from that register.
    * - fill
      - write
      - From the fill buffer. A fill from an errored R writes check bits that
@@ -2196,8 +2196,8 @@ which hands the line over. Writes need no further stage.
        kept).
    * - merge
      - read, then write
-     - The slot is read at the head first. The decode stage merges its bytes
-       by their strobes into the corrected line. A word that was
+     - The slot is read into a line buffer first. The decode stage merges
+       its bytes by their strobes into the corrected line. A word that was
        uncorrectable and is not wholly overwritten stays uncorrectable.
 
 Ops on one line reach the arrays in queue order. A head op waits while an op
@@ -2208,13 +2208,13 @@ line. An unloaded hit read issues in its S4 cycle (see below), is read by the
 macros a cycle later, is decoded in the cycle after that and offers the
 line-data write three cycles after S4.
 
-The head of the queue sits in a register. A read issues only when the array
-stage holds no read and the decode stage is empty or sure to move on in that
-cycle, judged from registers, so the array inputs never wait on a port's
-ready. The decode stage is then free when the read leaves the array stage,
-before the macros' output changes again. Back-to-back reads therefore run at
-one in two cycles per sub-array, above the budget of about 0.4 ops per cycle,
-and writes can issue in the cycles between.
+The head of the queue and the op behind it sit in registers. A read issues
+only when the array stage holds no read and the decode stage is empty or sure
+to move on in that cycle, judged from registers, so the array inputs never
+wait on a port's ready. The decode stage is then free when the read leaves the
+array stage, before the macros' output changes again. Back-to-back reads
+therefore run at one in two cycles per sub-array, above the budget of about
+0.4 ops per cycle, and writes can issue in the cycles between.
 
 With the queue empty, the first op that S4 pushes can issue in its push
 cycle when it is a hit or victim read, under the same checks as the head.
@@ -2222,12 +2222,44 @@ Without this the head register would hold it for a cycle. Ops that read a
 writeback slot first, joins and fills always issue from the head. A tracker join is registered
 before it is pushed, which keeps it behind the S4 pushes it must follow.
 
-Every push of a cycle is written into the ring behind the head, even when an
-empty queue's head takes the first of them at once, and the ring then skips
+Every push of a cycle is written into the ring behind these two registers,
+even when one of them takes the first push at once, and the ring then skips
 that copy. The ring's write enables therefore depend only on the push valids
-and its own pointers, never on the issue. A push that issues in its own cycle
-is skipped in the same way, and the head stays empty, so the other pushes of
-that cycle reach the head from the ring a cycle later.
+and its own pointers, never on the issue. On a pop the op behind the head
+moves into the head. One op a cycle then moves into a free head or next
+register: the oldest op of the ring, or with the ring empty the first push of
+the cycle. A push that issues in its own cycle is skipped in the same way, and
+the head stays empty, so the other pushes of that cycle reach the head from
+the ring a cycle later.
+
+Line buffers
+~~~~~~~~~~~~
+
+A write or merge takes the line of its writeback slot from one of the lane's
+two line buffers, registers of 512 data and 64 strobe bits. One buffer belongs
+to the head and the other to the op behind it, and a pop hands the second one
+to the new head. The head reads its slot first. Once the head needs no read
+(it reads the arrays, fills, or has its line asked for or held), the op
+behind it reads its slot into the other buffer while the head waits or
+issues. A read goes over the shared writeback-buffer read port, its line is
+on the port one cycle after the grant, and the buffer registers it at the end
+of that cycle, so a write issues two cycles after its grant at the earliest,
+from a register. Writes in a row then issue two in every three cycles per
+sub-array when the port grants at once. Whether the head waits for its line is
+kept in a register, set from the op that moves into the head, so the slot
+reaches the shared port through one multiplexer from flops.
+
+* Slots are read in queue order, each once, and never more than two ahead of
+  the issue.
+* A buffer is written only in the cycle after its grant and frees when its op
+  leaves the head.
+* A merge reads its buffer again in the decode stage, so no slot is read while
+  a merge is in the array or decode stage. The op behind a merge at the head
+  waits with its read as well, so a read that the port has refused is always
+  asked again for the same slot.
+
+A line buffer only decides when a write or merge is ready to issue, so the
+order of array accesses stays as above.
 
 Fill buffer
 ~~~~~~~~~~~
@@ -2279,6 +2311,18 @@ memory master and the sweep walker), as a run of the same script on the
 revision before this change did (worst -589.2 ps). The data unit's decode
 into the result-stage flags, which this change leaves alone, came out at
 -132.6 ps in that run and +102.8 ps in the earlier one.
+
+The line buffers were timed in the bank synthesis of ``make pnr`` for bank 0
+of the layout build (slow corner, 2,777 ps, medium effort). Its layout
+estimate met the clock with 11 ps to spare, against 10 ps for the revision
+before the line buffers, and in both runs the latest path lies in the
+pipeline's S2 to S3. Before repair, a write's data from a line buffer through
+the encoder to the array input registers kept +1,294.1 ps. The worst path out
+of a lane, from the head's valid through the writeback-buffer read request,
+the shared port's choice and the buffer's slot checks to the read address of
+its beat RAMs, kept +11.1 ps, where the earlier revision kept +317.2 ps on
+these ends and had its worst lane path at -7.1 ps, from the result stage into
+the check array's input registers.
 
 Ports
 ~~~~~
@@ -2381,3 +2425,6 @@ checks every line handed over, every done and every error event.
 * The unloaded hit read (line-data write offered 3 cycles after S4) and hit
   reads back to back on both sub-arrays (0.6 lines a cycle or more through
   the one line-data port).
+* Writes back to back on one sub-array with whole slots and ready ports (0.6
+  a cycle or more, from the line buffers), and on both sub-arrays through the
+  one writeback-buffer read port.

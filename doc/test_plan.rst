@@ -1812,8 +1812,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        W ready in 80% of cycles. The rate counts REQ transfers over the
        4,000 cycles before the command, after 2,000 cycles of warm-up.
      - at most 6,000 cycles, a ratio of at least 0.85
-     - 4,401 to 4,509 cycles, a ratio of 0.886 to 0.942 over seeds 1 to 4
-     - passes (make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4)
+     - 4,336 to 4,398 cycles, a ratio of 0.986 to 1.025 over seeds 1 to 4
+     - passes on seeds 1 to 4 (dv/tests/run.py --seed N)
    * - ``test_rcfg_move_target_mixed_one_subarray``
      - The mixed MOVE with the moving core's lines in one sub-array of each
        bank, the even sets of bank 0 and the odd sets of bank 1 (PA[7]
@@ -1822,8 +1822,8 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        over the whole spans and in 500-cycle bins over the baseline, the
        MOVE and the 2,000 cycles after it.
      - at most 6,000 cycles, a ratio of at least 0.85
-     - 3,775 to 3,918 cycles, a ratio of 0.736 to 0.812 over seeds 1 to 4
-     - fails on seeds 1 to 4 (dv/tests/run.py --seed N)
+     - 3,313 to 3,368 cycles, a ratio of 0.914 to 0.925 over seeds 1 to 4
+     - passes on seeds 1 to 4 (dv/tests/run.py --seed N)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
        snoop other holders
@@ -2590,11 +2590,21 @@ its longest task (``snp:prove``, 244 s).
        Each access is on the line that its op was pushed with.
      - k-induction, depth 3, smtbmc with yices, one sub-array, 2 tracker
        entries and 3 pool places
-     - 24 s, all of ``llc_data:lane``
+     - 4 s, all of ``llc_data:lane``, in a run of the four ``llc_data``
+       tasks alone
      - proved
    * - ``p_pool_bound``, ``p_queue_bound`` (``llc_data:lane``)
      - The places reserved by stage A and used by pushed ops never pass the
        pool, and the queue never holds more than ``LLC_QUEUE_DEPTH`` ops.
+     - (same run)
+     - (same run)
+     - proved
+   * - ``p_line_own_slot``, ``p_line_request_held``,
+       ``p_line_kept_for_merge`` (``llc_data:lane``)
+     - A write or merge issues from a line buffer that holds the line read for
+       its own slot. A writeback-buffer read that the port refused is asked
+       again in the next cycle for the same slot. No line buffer loads while a
+       merge in the array or decode stage still reads its buffer.
      - (same run)
      - (same run)
      - proved
@@ -2714,9 +2724,11 @@ follow the order of the accesses, not the data. The harnesses follow two ops
 by writing markers into the tag field, which the data unit carries only for
 its error reports. ``llc_data:lane`` proves one sub-array (``rwz_llc_data_lane``)
 by k-induction, with strengthening invariants on the ring pointers, the place
-of each marked op in the queue and read stages, the pool counters and the later
-ops in flight (``p_inv_*`` in ``rwz_llc_data_lane_prop`` and
-``rwz_llc_data_lane_env``). Only ``p_inv_pool_ready`` has a twin
+of each marked op in the head, next and ring places and the read stages, the
+pool counters, the later ops in flight, the op whose slot each busy line
+buffer holds and the registered choice of the head's read (``p_inv_*`` in ``rwz_llc_data_lane_prop`` and
+``rwz_llc_data_lane_env``; the harness keeps the slot of each buffer's last
+read). Only ``p_inv_pool_ready`` has a twin
 (``pool_ready_room``). The others follow the harness's markers and counters, or
 the ring pointers, which ``queue_no_overflow`` and ``pop_in_push_order`` cover
 in simulation. ``llc_data:places`` proves the whole unit with every
@@ -3017,6 +3029,17 @@ without the result stage's hazard still passed, because a write-back always
 takes the array port in its first result cycle and blocks every issue then,
 and a skipped scrub writes nothing.
 
+In bounded runs of ``llc_data:lane`` to depth 14, a copy whose op behind the
+head reads into the head's buffer failed ``p_line_own_slot`` at step 5, one
+that shows the slot of the op behind the head whenever that op wants its line
+failed ``p_line_request_held`` at step 4, one that lets the op behind a merge
+read its slot failed ``p_line_request_held`` at step 6, one that reads slots
+while a merge is in the array or decode stage failed ``p_line_kept_for_merge``
+at step 7, one whose queue moves an empty next place into the head on a pop
+failed ``p_inv_head_wants`` at step 4, and one that keeps the head's want of a
+read after the op behind it, which moves up, was granted its read failed
+``p_inv_head_wants`` at step 6.
+
 The twins are ``rwz_trk_prop_chk``, ``rwz_snp_prop_chk``,
 ``rwz_sf_prop_chk``, ``rwz_llc_decide_chk`` and ``rwz_llc_data_chk``. In the
 data checker, ``a_way_order`` numbers each op by its pop, which
@@ -3024,7 +3047,10 @@ data checker, ``a_way_order`` numbers each op by its pop, which
 to carry a number no lower than the last one. ``a_write_back_line``,
 ``pool_no_overflow``, ``queue_no_overflow``, ``later_at_place`` and
 ``place_joined_when_held`` stand for ``p_access_line``, the two bounds and the
-two place properties. The environment's assumptions on the pool, places and
+two place properties. ``line_of_own_slot``, which follows the grants of each
+lane's writeback-buffer reads in order and also bounds them to two ahead of
+the issue (``lines_ahead_bound``), ``wb_rd_held`` at the unit's port and
+``line_kept_for_merge`` stand for the three line buffer properties. The environment's assumptions on the pool, places and
 fill beats are asserted there too (``pool_take_with_room``,
 ``pool_give_taken``, ``pool_push_reserved``, ``place_taken_once``,
 ``fill_first_beat_once``, ``fill_last_after_first``,
@@ -3192,7 +3218,7 @@ this revision.
      - free fill slot default set
      - killed by ``test_random_streams`` (hit reads return other lines)
    * - ``llc_data-02``
-     - ``rwz_llc_data_lane.sv`` 452
+     - ``rwz_llc_data_lane.sv`` 525
      - poison select inverted
      - killed by ``test_random_streams`` (errored victim reads and merges)
    * - ``llc_decide-01``
@@ -4179,6 +4205,12 @@ Unit tests
    * - ``test_hit_read_rate`` (data unit)
      - An unloaded hit read offers its line four cycles after S4, and back
        to back hit reads pass 0.6 lines a cycle
+     - Performance targets
+   * - ``test_write_rate`` (data unit)
+     - Writes back to back on one sub-array, with whole slots and every port
+       ready, issue at 0.6 a cycle or more (two in three from the line
+       buffers), first on the even sub-array, then on the odd one. The rate
+       of both together is printed only.
      - Performance targets
    * - ``llc_slot_joins_at_s3``, ``snapshot_waits_for_b`` (memory master
        unit)

@@ -154,8 +154,8 @@ requirements'. The figures of `make test`, `make test-alt`, `make coverage`, `ma
 `make mutants`, `make synth`, `make pnr` and `make netlist-sim` come from runs of this revision. The
 rows of `make model`, `make formal-quiesce` and `make mutants-equiv`, and the seed sweep of the
 sweep-rate rows, come from release 1.1 and were not run again, and rows marked "(before the slice)"
-are older. The mixed MOVE rows ran with `make seeds` before the sweep cursor's last change, and seed
-1 gave the same figures in `make test` after it. Most runs shared the
+are older. The mixed MOVE rows ran with `dv/tests/run.py --seed N` on seeds 1 to 4 after the data
+lane's line buffers were added. Most runs shared the
 machine with the layout and with each other, so their wall times are not those of an idle machine.
 
 | figure | target | measured | make target (test) |
@@ -170,8 +170,10 @@ machine with the layout and with each other, so their wall times are not those o
 | other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 96.2% (1.134 against 1.179 requests per cycle) | `make test` (`test_rcfg_move_target`) |
 | sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,139 revisits | `make test` (`test_rcfg_move_target`) |
 | W channel use during that MOVE (no target) | none | 0.002 and 0.001 lines per cycle (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
-| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,401 to 4,509 cycles over seeds 1 to 4 (4,456 on seed 1) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
-| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 88.6% to 94.2% over seeds 1 to 4 (seed 1: 1.005 against 1.124 requests per cycle, 89.4%) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
+| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,336 to 4,398 cycles over seeds 1 to 4 (4,347 on seed 1) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed`) |
+| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 98.6% to 102.5% over seeds 1 to 4 (seed 1: 1.196 against 1.167 requests per cycle, 102.5%) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed`) |
+| the same MOVE with the moving core's lines in one sub-array of each bank (all 512 dirty lines of bank 0 in its even sub-array) | 6,000 cycles or fewer | 3,313 to 3,368 cycles over seeds 1 to 4 (3,368 on seed 1) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed_one_subarray`) |
+| other cores' accepted-request rate during that MOVE | 85% or more | 91.4% to 92.5% over seeds 1 to 4 (seed 1: 1.076 against 1.177 requests per cycle, 91.4%) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed_one_subarray`) |
 | MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 138 | `make test` (`test_dr10_move_drain`) |
 | the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.009, 0.010, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
@@ -293,8 +295,9 @@ corruption or a hang.
   release bounds (a release waits at most three cycles, at most two releases in a row) count from the
   cycle the pool has room, and the pool's own wait is bounded by an assertion at 325 cycles
   (`a_pool_hold_bounded`), a bound derived from the design, not proved. The largest wait seen in the
-  random tests was 18 cycles (`test_random_seed_2`). A write from the writeback buffer holds the head
-  of its data queue for about three cycles, which is what fills the pool under load.
+  random tests was 18 cycles (`test_random_seed_2`). Writes from the writeback buffer issue at most
+  two in three cycles per sub-array, from line buffers read ahead of the issue (0.64 a cycle on each
+  sub-array and 0.97 on both, `test_write_rate` on the formal geometry).
 - LLC MAINT rate: a due pass of an LLC MAINT also waits for pool room, so the walker's lag limit and
   its checks hold for filter sweeps only. The sweep time of an LLC MAINT beside traffic is not
   measured.
