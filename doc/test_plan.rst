@@ -2590,8 +2590,8 @@ its longest task (``snp:prove``, 244 s).
        Each access is on the line that its op was pushed with.
      - k-induction, depth 3, smtbmc with yices, one sub-array, 2 tracker
        entries and 3 pool places
-     - 4 s, all of ``llc_data:lane``, in a run of the four ``llc_data``
-       tasks alone
+     - 4 s, all of ``llc_data:lane``, in a run of the ``llc_data`` tasks
+       alone
      - proved
    * - ``p_pool_bound``, ``p_queue_bound`` (``llc_data:lane``)
      - The places reserved by stage A and used by pushed ops never pass the
@@ -2615,14 +2615,16 @@ its longest task (``snp:prove``, 244 s).
      - unbounded, abc pdr, the whole data unit with 2 tracker entries
      - 31 s
      - proved
-   * - ``c_way_order``, ``c_way_after_write_back`` (``llc_data:lane_cover``),
-       ``c_later_join``, ``c_later_fill`` (``llc_data:places_cover``)
+   * - ``c_way_order``, ``c_way_after_write_back``, ``c_write_read_ahead``
+       (``llc_data:lane_cover``), ``c_later_join``, ``c_later_fill``
+       (``llc_data:places_cover``)
      - Cover points that keep the two proofs from passing vacuously: an
-       access behind an op of its way, one behind that op's write-back, and a
-       later op from a join and from a fill.
+       access behind an op of its way, one behind that op's write-back, a
+       write issued in the cycle after another from a line read while it
+       waited behind the head, and a later op from a join and from a fill.
      - cover, depth 16, smtbmc with yices
-     - 19 s and 27 s
-     - reached in steps 4, 7, 4 and 6
+     - 3 s and 5 s, in the run of the four ``llc_data`` tasks alone
+     - reached in steps 4, 7, 6, 4 and 6
    * - ``p_send_once``, ``p_count_once``, ``p_done_after_all``
        (``snp:prove``)
      - Each target of a started snoop is sent once, each answer is counted

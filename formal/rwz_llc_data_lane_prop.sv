@@ -336,4 +336,23 @@ module rwz_llc_data_lane_prop
   cover property (@(posedge clk) rst_n && access_b && b_after_a_q && (b_line_q == a_line_q)
       && a_wrote_back_q);
 
+  // a write issued in the cycle after another, from a line read while it waited behind the head
+  logic [1:0] read_ahead_q;
+  logic write_issued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_issued_q <= 1'b0;
+    end else begin
+      write_issued_q <= issue && (pick.op.kind == LLC_OP_WRITE);
+    end
+    if (wb_rd_req && wb_rd_grant) begin
+      read_ahead_q[line_rd_buffer] <= (line_rd_buffer != head_line);
+    end
+  end
+
+  c_write_read_ahead :
+  cover property (@(posedge clk) rst_n && issue && (pick.op.kind == LLC_OP_WRITE) && read_ahead_q[head_line]
+      && write_issued_q);
+
 endmodule
