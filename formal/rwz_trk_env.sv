@@ -137,6 +137,7 @@ module rwz_trk_env
       .rtr_trk_done_valid       (rsp_done_valid),
       .rtr_trk_done_entry       (rsp_done_entry),
       .swp_trk_sweep_active     (sweep_active),
+      .trk_swp_bi_free          (),
       .rcfg_trk_range           ('0),
       .trk_rcfg_range_busy      (trk_rcfg_range_busy),
       .trk_rcfg_req_cores       (trk_rcfg_req_cores),

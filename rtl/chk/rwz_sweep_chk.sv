@@ -13,6 +13,7 @@ module rwz_sweep_chk
     input swp_scope_t                                    swp_pipe_scope,
     input logic           [NUM_BANKS-1:0]                pipe_swp_done_valid_s4,
     input swp_pass_done_t [NUM_BANKS-1:0]                pipe_swp_done_s4,
+    input logic           [NUM_BANKS-1:0]                trk_swp_bi_free,
     input logic                                          rcfg_swp_start,
     input logic                                          swp_rcfg_done,
     input logic                                          swp_trk_sweep_active
@@ -174,6 +175,26 @@ module rwz_sweep_chk
       end
     end
   end
+
+  // A set taken again in the same sweep is a revisit. In a filter sweep it waits for room for a
+  // sweep BI in its bank.
+  logic [NUM_BANKS-1:0] revisit_closed;
+
+  always_comb begin
+    revisit_closed = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int sub = 0; sub < SUBARRAYS; sub++) begin
+        if (taken[bank][sub] && seen_q[bank][{swp_pipe_pass_row[bank][sub], sub[0]}]
+            && !trk_swp_bi_free[bank]) begin
+          revisit_closed[bank] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_filter_revisit_with_room :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      sweeping_q && !swp_pipe_scope.llc |-> revisit_closed == '0);
 
   a_pass_only_while_sweeping :
   assert property (@(posedge clk) disable iff (!checks_on) |swp_pipe_pass_valid |-> sweeping_q);

@@ -11,6 +11,9 @@ module rwz_sweep_cursor_chk #(
     input logic               offer_taken,
     input logic               pass_done_valid,
     input logic               pass_done_revisit,
+    input logic               revisit_open,
+    input logic               retry_valid,
+    input logic               retry_pop,
     input logic [COUNT_W-1:0] flight_q,
     input logic [COUNT_W-1:0] queued,
     input logic [    LAG_W:0] paid_sum
@@ -38,6 +41,12 @@ module rwz_sweep_cursor_chk #(
   a_slots_held :
   assert property (@(posedge clk) disable iff (!checks_on)
       (COUNT_W + 1)'(flight_q) + (COUNT_W + 1)'(queued) <= (COUNT_W + 1)'(QUEUE_DEPTH));
+
+  a_revisit_only_when_open :
+  assert property (@(posedge clk) disable iff (!checks_on) retry_pop |-> revisit_open);
+
+  a_open_revisit_offered :
+  assert property (@(posedge clk) disable iff (!checks_on) retry_valid && revisit_open |-> offer_valid);
 
   // The paid lag is at least one pass below the largest count and a step adds at most two, so the
   // saturation arm is never taken. Coverage excludes that arm, and this keeps the reason checked.

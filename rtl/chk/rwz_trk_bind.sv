@@ -19,6 +19,7 @@ bind rwz_trk rwz_trk_chk u_chk (
     .pipe_trk_update2_s4      (pipe_trk_update2_s4),
     .trk_pipe_swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3),
     .swp_trk_sweep_active     (swp_trk_sweep_active),
+    .trk_swp_bi_free          (trk_swp_bi_free),
     .trk_snp_alloc_valid      (trk_snp_alloc_valid),
     .trk_snp_alloc_entry      (trk_snp_alloc_entry),
     .trk_snp_start_valid      (trk_snp_start_valid),

@@ -25,6 +25,7 @@ module rwz_trk_chk
     input trk_update_t          pipe_trk_update2_s4,
     input logic                 trk_pipe_swp_bi_avail_s3,
     input logic                 swp_trk_sweep_active,
+    input logic                 trk_swp_bi_free,
     input logic                 trk_snp_alloc_valid,
     input trk_idx_t             trk_snp_alloc_entry,
     input logic                 trk_snp_start_valid,
@@ -272,6 +273,26 @@ module rwz_trk_chk
   kept_entry_returned_after_sweep :
   assert property (@(posedge clk) disable iff (checks_off)
     !swp_trk_sweep_active |=> kept_entries == '0);
+
+  // The room flag of the walker, against the checker's own history of sweep passes in S1: low in the
+  // cycle after one, and otherwise high while the sweep BIs and the two passes before it leave room.
+  logic [2:0] pass_s1_history_q;  // bit 0 from the last cycle
+  logic pass_s1;
+
+  assign pass_s1 = pipe_trk_search2_valid_s1 && (pipe_trk_search2_s1.kind == OP_SWP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_s1_history_q <= '0;
+    end else begin
+      pass_s1_history_q <= {pass_s1_history_q[1:0], pass_s1};
+    end
+  end
+
+  sweep_bi_free_flag :
+  assert property (@(posedge clk) disable iff (checks_off)
+    trk_swp_bi_free == (!pass_s1_history_q[0] && ($countones(sweep_bi_entries)
+        + int'(pass_s1_history_q[1]) + int'(pass_s1_history_q[2]) < TRK_SWEEP_BI_MAX)));
 
   kept_entry_plus_sweep_bis_bounded :
   assert property (@(posedge clk) disable iff (checks_off) $countones(

@@ -18,6 +18,7 @@ module rwz_sweep
     output swp_scope_t                                    swp_pipe_scope,
     input  logic           [NUM_BANKS-1:0]                pipe_swp_done_valid_s4,
     input  swp_pass_done_t [NUM_BANKS-1:0]                pipe_swp_done_s4,
+    input  logic           [NUM_BANKS-1:0]                trk_swp_bi_free,
 
     // CONTROL
     input  logic       rcfg_swp_start,
@@ -47,6 +48,7 @@ module rwz_sweep
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] cursor_idle;
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] cursor_done;
   logic       [NUM_BANKS-1:0][SUBARRAYS-1:0] offer_urgent;
+  logic       [NUM_BANKS-1:0]                revisit_open;
 
   assign last_row = (row_q == row_idx_t'(ROWS_PER_SUBARRAY - 1));
 
@@ -107,6 +109,10 @@ module rwz_sweep
 
   // CURSORS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    // A filter revisit waits for room for a sweep BI, since without it the pass would only come back
+    // again. An LLC MAINT makes no BI and revisits for writeback slots and pins.
+    assign revisit_open[bank] = scope_q.llc || trk_swp_bi_free[bank];
+
     for (genvar sub = 0; sub < SUBARRAYS; sub++) begin : g_sub
       assign pass_done_valid[bank][sub] = pipe_swp_done_valid_s4[bank] &&
           (pipe_swp_done_s4[bank].set[0] == sub[0]);
@@ -124,6 +130,7 @@ module rwz_sweep
           .pass_done_valid  (pass_done_valid[bank][sub]),
           .pass_done_revisit(pipe_swp_done_s4[bank].revisit),
           .pass_done_row    (pipe_swp_done_s4[bank].set[SET_W-1:1]),
+          .revisit_open     (revisit_open[bank]),
           .partner_done     (cursor_done[bank][SUBARRAYS-1-sub]),
           .offer_urgent     (offer_urgent[bank][sub]),
           .cursor_done      (cursor_done[bank][sub]),

@@ -14,6 +14,7 @@ module rwz_sweep_cursor
     input  logic     pass_done_valid,    // pass left S4
     input  logic     pass_done_revisit,
     input  row_idx_t pass_done_row,
+    input  logic     revisit_open,       // a queued revisit may be offered
     input  logic     partner_done,       // other cursor has no row or revisit left
     output logic     offer_urgent,       // lag at its limit
     output logic     cursor_done,        // no row or revisit left to offer
@@ -34,6 +35,7 @@ module rwz_sweep_cursor
   logic                   retry_valid;
   row_idx_t               retry_row;
   logic                   retry_pop;
+  logic                   retry_offer;
   logic                   reserve_free;
   logic                   cursor_ready;
   logic                   use_retry;
@@ -68,11 +70,13 @@ module rwz_sweep_cursor
 
   // OFFER
   // New rows go first, so a row that waits for a sweep BI entry is retried only once the cursor is
-  // blocked or finished, which gives the entries time to free.
+  // blocked or finished, which gives the entries time to free. A queued revisit is offered only while
+  // the walker lets it, and a cursor held that way still has work left.
   assign reserve_free = (COUNT_W'(flight_q + queued) < COUNT_W'(QUEUE_DEPTH));
   assign cursor_ready = walking_q && reserve_free;
-  assign use_retry = retry_valid && !cursor_ready;
-  assign offer_valid = cursor_ready || retry_valid;
+  assign retry_offer = retry_valid && revisit_open;
+  assign use_retry = retry_offer && !cursor_ready;
+  assign offer_valid = cursor_ready || retry_offer;
   assign offer_row = use_retry ? retry_row : row_q;
   assign retry_pop = offer_taken && use_retry;
   assign cursor_done = !walking_q && !retry_valid;
@@ -108,9 +112,10 @@ module rwz_sweep_cursor
 
   // LAG
   // A cursor with nothing to offer drops its lag, so a cursor whose revisit slots are all held by
-  // passes in flight, or whose revisits are still in the pipeline, comes back not urgent. A lag kept
-  // over that gap would make the revisit urgent, taking the sub-array from traffic and the turn from
-  // the partner without being owed. A cursor ahead of its share banks nothing.
+  // passes in flight, whose revisits are still in the pipeline, or whose revisits wait for room for a
+  // sweep BI, comes back not urgent. A lag kept over that gap would make the revisit urgent, taking
+  // the sub-array from traffic and the turn from the partner without being owed. A cursor ahead of
+  // its share banks nothing.
   // Both outcomes are formed from the flops, and the take, which comes late through stage A, only
   // selects between them.
   assign lag_paid = (lag_q >= LAG_W'(PASS_COST)) ? lag_q - LAG_W'(PASS_COST) : '0;

@@ -37,6 +37,7 @@ module rwz_bank
     output logic                           pipe_swp_done_valid_s4,
     output swp_pass_done_t                 pipe_swp_done_s4,
     input  logic                           swp_trk_sweep_active,
+    output logic                           trk_swp_bi_free,
 
     // RECONFIGURATION STATUS
     input  page_range_t [1:0] rcfg_trk_range,
@@ -346,6 +347,7 @@ module rwz_bank
       .mem_trk_byp_wr_done_valid(mem_trk_byp_wr_done_valid),
       .mem_trk_byp_wr_done_entry(mem_trk_byp_wr_done_entry),
       .swp_trk_sweep_active    (swp_trk_sweep_active),
+      .trk_swp_bi_free         (trk_swp_bi_free),
       .rcfg_trk_range          (rcfg_trk_range),
       .trk_rcfg_range_busy     (trk_rcfg_range_busy),
       .trk_rcfg_req_cores      (trk_rcfg_req_cores),

@@ -149,6 +149,7 @@ module rwz_top
   swp_scope_t                                     swp_pipe_scope;
   logic         [  NUM_BANKS-1:0]                 pipe_swp_done_valid_s4;
   swp_pass_done_t [NUM_BANKS-1:0]                 pipe_swp_done_s4;
+  logic         [  NUM_BANKS-1:0]                 trk_swp_bi_free;
 
   // REGISTERS, DOMAIN POLICY AND RECONFIGURATION
   core_vec_t    [NUM_DOMAINS-1:0]                 reg_dec_shadow_dmask;
@@ -424,6 +425,7 @@ module rwz_top
       .swp_pipe_scope        (swp_pipe_scope),
       .pipe_swp_done_valid_s4(pipe_swp_done_valid_s4),
       .pipe_swp_done_s4      (pipe_swp_done_s4),
+      .trk_swp_bi_free       (trk_swp_bi_free),
       .rcfg_swp_start        (rcfg_swp_start),
       .rcfg_swp_scope        (rcfg_swp_scope),
       .swp_rcfg_done         (swp_rcfg_done),
@@ -556,6 +558,7 @@ module rwz_top
         .pipe_swp_done_valid_s4   (pipe_swp_done_valid_s4[bank]),
         .pipe_swp_done_s4         (pipe_swp_done_s4[bank]),
         .swp_trk_sweep_active     (swp_trk_sweep_active),
+        .trk_swp_bi_free          (trk_swp_bi_free[bank]),
         .rcfg_trk_range           (rcfg_trk_range),
         .trk_rcfg_range_busy      (trk_rcfg_range_busy[bank]),
         .trk_rcfg_req_cores       (trk_rcfg_req_cores[bank]),

@@ -82,6 +82,7 @@ module rwz_trk
 
     // RECONFIGURATION
     input  logic              swp_trk_sweep_active,
+    output logic              trk_swp_bi_free,       // room for a sweep BI, for the walker's revisits
     input  page_range_t [1:0] rcfg_trk_range,
     output logic              trk_rcfg_range_busy,
     output core_vec_t         trk_rcfg_req_cores,
@@ -453,13 +454,15 @@ module rwz_trk
       .sweep_active    (swp_trk_sweep_active),
       .sweep_birth     (sweep_birth),
       .clean_port_idle (!request_activate && !bi_clean_valid),
+      .sweep_pass_s1   (pipe_trk_search2_valid_s1 && (pipe_trk_search2_s1.kind == OP_SWP)),
       .kept_want       (kept_want),
       .kept_pick       (kept_pick),
       .kept_release    (kept_release),
       .kept_clean      (kept_clean),
       .kept_entry      (kept_entry),
       .kept_ready      (kept_ready),
-      .swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3)
+      .swp_bi_avail_s3 (trk_pipe_swp_bi_avail_s3),
+      .swp_bi_free     (trk_swp_bi_free)
   );
 
   // CAM

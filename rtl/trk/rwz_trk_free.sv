@@ -21,13 +21,15 @@ module rwz_trk_free
     input logic sweep_active,  // the walker runs a sweep
     input logic sweep_birth,  // kept entry becomes sweep BI
     input logic clean_port_idle,  // snoop alloc port free
+    input logic sweep_pass_s1,  // a sweep pass in S1
     output logic kept_want,  // entry wanted for sweep
     output logic [TRK_GENERAL-1:0] kept_pick,  // becomes the kept entry
     output logic kept_release,  // kept entry back to credits
     output logic kept_clean,  // kept entry cleared in engine
     output trk_idx_t kept_entry,
     output logic kept_ready,  // kept and cleared
-    output logic swp_bi_avail_s3
+    output logic swp_bi_avail_s3,
+    output logic swp_bi_free  // room for a pass taken now, from a flop
 );
 
   localparam int unsigned GENERAL = TRK_GENERAL;
@@ -44,6 +46,9 @@ module rwz_trk_free
   logic [SWEEP_COUNT_W-1:0] sweep_count_d;
   logic sweep_free;
   logic kept_clean_q;
+  logic pass_s2_q;
+  logic pass_s3_q;
+  logic bi_free_q;
 
   // Bit i of the suffix is the OR of bits i and up, built as a tree of log depth.
   function automatic gen_vec_t highest(input gen_vec_t bits);
@@ -133,5 +138,26 @@ module rwz_trk_free
   // A sweep pass in S3 gets a BI if the kept entry is ready and this cycle's birth did not take it.
   assign swp_bi_avail_s3 = kept_ready && !sweep_birth && sweep_active
                         && (sweep_count_q < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
+
+  // ROOM FOR THE WALKER
+  // The walker offers a revisit only while this flag is high. Each pass in S1 to S3 may still take
+  // an entry ahead of a pass taken in the next cycle, so all of them are counted against the room.
+  // A pass two cycles behind a birth finds the next kept entry not yet cleared, so the flag is also
+  // low in the cycle after a pass was in S1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_s2_q <= 1'b0;
+      pass_s3_q <= 1'b0;
+      bi_free_q <= 1'b1;
+    end else begin
+      pass_s2_q <= sweep_pass_s1;
+      pass_s3_q <= pass_s2_q;
+      bi_free_q <= !sweep_pass_s1
+                && ((sweep_count_d + SWEEP_COUNT_W'(pass_s2_q) + SWEEP_COUNT_W'(pass_s3_q))
+                    < SWEEP_COUNT_W'(TRK_SWEEP_BI_MAX));
+    end
+  end
+
+  assign swp_bi_free = bi_free_q;
 
 endmodule
