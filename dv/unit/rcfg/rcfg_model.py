@@ -11,6 +11,7 @@ NUM_WINDOWS = 8
 EPOCH_MASK = 0xFFFF
 SWEEP_BI_MAX = 8  # sweep BIs per bank, as the tracker caps them
 PIPE_LATENCY = 4  # stage A to S4
+KEPT_CYCLES = 3  # a pass reaching S4 this soon after a birth finds the next kept entry not yet cleared
 
 CMD_NONE, CMD_MOVE, CMD_WINDOW, CMD_MAINT = 0, 1, 2, 3
 SCOPE_RANGE, SCOPE_CORE, SCOPE_DOMAIN, SCOPE_RESERVED = 0, 1, 2, 3
@@ -141,8 +142,9 @@ class Lagged:
 class BankModel:
     """Pass-done behaviour of one bank: stage A takes at most one offered pass on a sub-array that the
     traffic lane leaves idle, and S4 reports it PIPE_LATENCY cycles later. Each set holds some lines in
-    scope, a pass removes one of them when a sweep BI entry is free, and reports revisit while any is
-    left or when it found no free entry."""
+    scope, a pass removes one of them when a sweep BI entry is free and the kept entry is ready, and
+    reports revisit while any is left or when it found no entry. The tracker's room flag for the
+    walker is made as the tracker makes it, from the BIs and the passes in S1 to S3."""
 
     def __init__(self, cfg, rng, bank):
         self.cfg = cfg
@@ -169,15 +171,23 @@ class BankModel:
         self.traffic_stay = 0.0  # chance that the traffic lane keeps last cycle's sub-array
         self.traffic_sub = 0
         self.dense_rows = None  # lines only in this many last rows of each sub-array
+        self.last_birth = -KEPT_CYCLES
+        self.no_room = 0  # passes that found no sweep BI entry
+        self.forced = 0  # urgent passes taken
+        self.room_held = None  # 0 or 1 holds the room flag there instead of modelling it
+        self.lines_sub = None  # lines only in sets of this sub-array
 
     def start_sweep(self, density):
         first = self.cfg.rows - self.dense_rows if self.dense_rows else 0
-        self.lines = [self.draw_lines(density) if (set_idx >> 1) >= first else 0
+        self.lines = [self.draw_lines(density)
+                      if (set_idx >> 1) >= first and self.lines_sub in (None, set_idx & 1) else 0
                       for set_idx in range(self.cfg.sets)]
         self.passes = [0] * self.cfg.sets
         self.clean = [False] * self.cfg.sets
         self.bi_made = 0
         self.revisits = 0
+        self.no_room = 0
+        self.forced = 0
 
     def draw_lines(self, density):
         count = 0
@@ -239,16 +249,31 @@ class BankModel:
             if self.lines[set_idx] > 0 and self.rng.random() < self.slot_free:
                 self.lines[set_idx] -= 1
                 self.memory.write(sweep=True)
-        elif self.lines[set_idx] > 0 and len(self.bi) < SWEEP_BI_MAX:
-            self.lines[set_idx] -= 1
-            self.bi.append([self.rng.randint(*self.bi_life), self.bi_targets])
-            self.bi_made += 1
+        elif self.lines[set_idx] > 0:
+            if len(self.bi) < SWEEP_BI_MAX and cycle - self.last_birth >= KEPT_CYCLES:
+                self.lines[set_idx] -= 1
+                self.bi.append([self.rng.randint(*self.bi_life), self.bi_targets])
+                self.bi_made += 1
+                self.last_birth = cycle
+            else:
+                self.no_room += 1
         revisit = self.lines[set_idx] > 0
         if revisit:
             self.revisits += 1
         else:
             self.clean[set_idx] = True
         return set_idx, revisit
+
+    def room_next(self, cycle):
+        """The room flag for the next cycle, after this cycle's births and frees: low after a pass in
+        S1, and otherwise high while the BIs and the passes in S2 and S3 leave an entry."""
+        if self.room_held is not None:
+            return self.room_held
+        at_s4 = [due for due, _ in self.pipe]
+        if cycle + 3 in at_s4:
+            return 0
+        ahead = sum(1 for due in at_s4 if due in (cycle + 1, cycle + 2))
+        return int(len(self.bi) + ahead < SWEEP_BI_MAX)
 
     def tick(self):
         for entry in self.bi:

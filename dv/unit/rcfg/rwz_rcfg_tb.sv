@@ -47,6 +47,7 @@ module rwz_rcfg_tb
     output swp_scope_t                                    swp_pipe_scope,
     input  logic           [NUM_BANKS-1:0]                pipe_swp_done_valid_s4,
     input  swp_pass_done_t [NUM_BANKS-1:0]                pipe_swp_done_s4,
+    input  logic           [NUM_BANKS-1:0]                trk_swp_bi_free_next,  // room in the next cycle
 
     // BETWEEN THE TWO UNITS, watched by the bench
     output logic       rcfg_swp_start,
@@ -54,6 +55,17 @@ module rwz_rcfg_tb
     output logic       swp_rcfg_done,
     output logic       swp_trk_sweep_active
 );
+
+  // The trackers' room flags come from flops, so the bench gives each cycle's value a cycle ahead.
+  logic [NUM_BANKS-1:0] trk_swp_bi_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_swp_bi_free <= '1;
+    end else begin
+      trk_swp_bi_free <= trk_swp_bi_free_next;
+    end
+  end
 
   rwz_sweep u_sweep (
       .clk                   (clk),
@@ -68,6 +80,7 @@ module rwz_rcfg_tb
       .swp_pipe_scope        (swp_pipe_scope),
       .pipe_swp_done_valid_s4(pipe_swp_done_valid_s4),
       .pipe_swp_done_s4      (pipe_swp_done_s4),
+      .trk_swp_bi_free       (trk_swp_bi_free),
       .rcfg_swp_start        (rcfg_swp_start),
       .rcfg_swp_scope        (rcfg_swp_scope),
       .swp_rcfg_done         (swp_rcfg_done),

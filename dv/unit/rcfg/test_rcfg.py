@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 from rcfg_model import (
     CMD_MAINT, CMD_MOVE, CMD_WINDOW, EPOCH_MASK, ERR_COMMAND, NUM_BANKS, NUM_DOMAINS, NUM_WINDOWS,
-    PAGE_W, SCOPE_CORE, SCOPE_DOMAIN, SCOPE_RANGE, SCOPE_RESERVED, SUBARRAYS, BankModel,
+    PAGE_W, SCOPE_CORE, SCOPE_DOMAIN, SCOPE_RANGE, SCOPE_RESERVED, SUBARRAYS, SWEEP_BI_MAX, BankModel,
     BypassModel, Lagged, MemoryModel, TrafficModel, current_config, layouts, masks_valid, moving_cores, pack,
     pack_array, unpack, unpack_array, width,
 )
@@ -86,6 +86,8 @@ class Bench:
                      "byp_rcfg_win_busy", "pipe_swp_pass_ready", "pipe_swp_done_valid_s4",
                      "pipe_swp_done_s4", "mem_rcfg_wb_snap_busy"]:
             self.put(name, 0)
+        self.put("trk_swp_bi_free_next", (1 << NUM_BANKS) - 1)
+        self.room = [1] * NUM_BANKS
         self.drive_registers()
 
     def drive_registers(self):
@@ -163,7 +165,11 @@ class Bench:
                               if done else 0)
             for s in range(SUBARRAYS):
                 if offered[s] and ready[s]:
-                    bank.take(self.cycle, s, rows[b * SUBARRAYS + s])
+                    row = rows[b * SUBARRAYS + s]
+                    if bank.passes[(row << 1) | s] and not bank.llc:
+                        self.check(self.room[b], f"bank {b}: filter revisit taken with no room for a BI")
+                    bank.forced += forced[s]
+                    bank.take(self.cycle, s, row)
                     self.check(out["swp_pipe_scope"] == self.sweep_scope,
                                "pass taken with a scope other than the one given at start")
         self.put("pipe_swp_pass_ready", pack_array(1, ready_bits))
@@ -243,6 +249,8 @@ class Bench:
         self.bypass.step(self.active_win, hold)
         for bank in self.banks:
             bank.tick()
+        self.room = [bank.room_next(self.cycle) for bank in self.banks]
+        self.put("trk_swp_bi_free_next", pack_array(1, self.room))
         for memory in self.memory:
             memory.step()
         self.queued_status.push(self.traffic.queued_cores())
@@ -764,6 +772,67 @@ async def test_llc_maint(dut):
     dut._log.info("LLC MAINT steps: %s", results)
     for memory in bench.memory:
         memory.rate = 0.0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_sweep_revisits_wait_for_room(dut):
+    """Filter MAINTs whose lines lie in one sub-array of each bank (even sets of bank 0, odd sets of
+    bank 1), every set of it needing a BI and the BIs living long, beside a traffic lane busy in most
+    cycles. The sweep runs once with the trackers' room flag held high and once with it modelled,
+    each from reset on the same seed. With the flag, no filter revisit is taken without room. Where a
+    bank has more such sets than sweep BI entries, passes that find no entry are also at most a
+    quarter of those without the flag, and urgent passes half. Last, an LLC MAINT whose revisits wait
+    for writeback slots completes with the flag held low."""
+    cfg = current_config()
+    bench = Bench(dut, 13)
+    await bench.start()
+    runs = {}
+    for held in (1, None):
+        bench.rng = random.Random(13)
+        await bench.reset()  # also arms the checkers, which wait for a reset edge
+        await bench.wait_init()
+        bench.density = [1.0]
+        for bank in bench.banks:
+            bank.lines_sub = bank.bank
+            bank.bi_life = (40, 80)
+            bank.traffic_busy = 0.8
+            bank.traffic_stay = 0.5
+            bank.room_held = held
+        events = await bench.command(op=CMD_MAINT, scope=SCOPE_RANGE, maint_base=0,
+                                     maint_limit=(1 << PAGE_W) - 1, maint_clean_inv=1)
+        start = first(events, "start")
+        sweep_done = first(events, "sweep_done")
+        bench.check(start is not None and sweep_done is not None, f"room held {held}: no sweep")
+        if start is not None and sweep_done is not None:
+            runs[held] = {"cycles": sweep_done["cycle"] - start["cycle"],
+                          "bis": sum(b.bi_made for b in bench.banks),
+                          "no_room": sum(b.no_room for b in bench.banks),
+                          "forced": sum(b.forced for b in bench.banks),
+                          "passes": sum(sum(b.passes) for b in bench.banks)}
+        bench.check(all(all(b.clean) for b in bench.banks), f"room held {held}: a set missed")
+        for bank in bench.banks:
+            bench.errors += bank.errors
+            bank.errors = []
+    dut._log.info("%s build, room flag held high and modelled: %s", cfg.name, runs)
+    if 1 in runs and None in runs and cfg.rows > SWEEP_BI_MAX:
+        held_high, modelled = runs[1], runs[None]
+        bench.check(modelled["bis"] == held_high["bis"], f"BIs differ: {runs}")
+        bench.check(4 * modelled["no_room"] <= held_high["no_room"], f"passes without an entry: {runs}")
+        bench.check(2 * modelled["forced"] <= held_high["forced"], f"urgent passes: {runs}")
+
+    bench.rng = random.Random(14)
+    await bench.reset()
+    await bench.wait_init()
+    bench.density = [0.8, 0.5]
+    for bank in bench.banks:
+        bank.slot_free = 0.5
+        bank.room_held = 0
+    events = await bench.command(op=CMD_MAINT, maint_llc=1, scope=SCOPE_RANGE, maint_base=0,
+                                 maint_limit=(1 << PAGE_W) - 1, maint_clean_inv=1)
+    result = check_llc_maint(bench, events, "LLC MAINT with no room", 0, (1 << PAGE_W) - 1, 1)
+    bench.check(sum(b.revisits for b in bench.banks) > 0, "LLC MAINT made no revisit")
+    dut._log.info("LLC MAINT with the room flag low: %s", result)
     bench.finish()
 
 
