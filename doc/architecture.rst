@@ -276,7 +276,8 @@ range, one core or a domain's cores, clean or clean-invalidate). It handles
 the lowest selected way, which creates at most one BI. The pass asks for a
 revisit of the set when more selected ways remain, or when the tracker had no
 sweep BI entry for it (``trk_pipe_swp_bi_avail_s3`` low). The walker queues the
-revisit.
+revisit, and in a filter sweep it offers the revisit only while the tracker
+shows room for a sweep BI (see Sweep BIs).
 
 SECDED errors
 ~~~~~~~~~~~~~
@@ -495,6 +496,17 @@ cycle the walker reports the sweep done. Whether an entry is KEPT is also held
 in a flop of its own, loaded from the next states, so that the sweep birth and
 the want of a kept entry, which the credit depends on, do not search the
 entry states.
+
+The tracker also tells the walker whether a pass taken now would find room
+for a sweep BI (``trk_swp_bi_free``, from a flop). The flag is high when the
+sweep BIs after this cycle's births and frees, with one more for each sweep
+pass in S2 or S3, are fewer than 8, and no sweep pass is in S1. Each of those
+passes may still take an entry ahead of the pass taken next cycle. The S1
+term is there because a pass two cycles behind a birth reaches S3 before the
+next kept entry has been cleared. The flag counts every pass, since the
+tracker cannot tell before S3 whether a pass needs a BI, so it errs towards
+holding a revisit back. The tracker checker keeps its own history of sweep
+passes in S1 and checks the flag against it and the entry states.
 
 Bypass pieces
 ~~~~~~~~~~~~~
@@ -1365,7 +1377,12 @@ reset, one row per cycle (512 cycles in the full build), and only then lets
 the ports accept. For a sweep it keeps four cursors, one per bank and
 sub-array. Each cursor has a 4-row revisit queue, and every pass in flight
 holds a slot of it, so a revisit always finds room. A cursor offers new rows
-first and queued revisits when it is blocked or finished. The walker offers
+first and queued revisits when it is blocked or finished. In a filter sweep
+it offers a queued revisit only while its bank's ``trk_swp_bi_free`` is high,
+because a revisit that finds no sweep BI entry only comes back again. An LLC
+MAINT makes no BI, so its revisits, which wait for writeback slots and pins,
+are offered at once. A cursor whose revisits are held this way is not done,
+so the other cursor is still owed one pass in four. The walker offers
 both sub-arrays of a bank to stage A, which takes the one its traffic lane
 leaves free, and stays silent on that bank for the cycle after a take.
 
@@ -1374,27 +1391,35 @@ as defined under Sweep rate in the interface specification. The count rises by
 one in each cycle the cursor offers, by two when the other cursor of the bank
 has no row or revisit left, and falls by four, not below zero, for each pass
 taken. It drops to zero, with the urgent flag, in every cycle the cursor
-offers nothing. A cursor whose revisits are still in the pipeline offers
-nothing, and a lag kept over that gap would make it urgent as soon as a
-revisit came back, so that its pass would take the sub-array from traffic, and
+offers nothing. A cursor whose revisits are still in the pipeline or wait
+for room for a sweep BI offers nothing, and a lag kept over that gap would
+make it urgent as soon as a revisit was offered again, so that its pass would take the sub-array from traffic, and
 the turn from the other cursor, without being owed. Once the count reaches 12
 (a lag of 3 passes) a registered flag marks the cursor's offer urgent, and
 stage A takes it at the next pass cycle. So while traffic keeps to one
 sub-array, its cursor gets one pass in four cycles and the other cursor the
 rest, and a bank's sweep of P passes issues its last pass within 2P + 12
-cycles. The checker ``rwz_sweep_lag_chk`` keeps its own count of the lag and
+cycles, apart from cycles in which a cursor is short of revisit slots or
+waits for room for a sweep BI. The checker ``rwz_sweep_lag_chk`` keeps its own count of the lag and
 asserts that no cursor with sets left is owed 16 cycles, that a pass is urgent
 only while its cursor is owed 12 cycles or more, and that whenever an urgent
-pass is offered, one urgent pass is taken.
+pass is offered, one urgent pass is taken. The cursor checker asserts that a
+revisit is popped only while the walker lets it and that a revisit let
+through is offered, and the walker checker that no set of a filter sweep is
+taken again while its bank shows no room.
 
 The sweep is done when every cursor has passed its last row with nothing
 queued or in flight. The walker holds ``swp_trk_sweep_active`` high while a sweep runs, and
 the trackers keep their entry for sweep BIs on it.
 
-When the sweep BIs are all in use, revisit passes that cannot get a BI still
-take pass slots, and a revisit counts toward its cursor's lag like a new row.
-They cost releases some second-lane slots, and traffic a slot in four on a
-sub-array at most.
+While the sweep BIs are all in use, a cursor with only revisits left offers
+nothing, owes nothing and costs traffic no slot. New rows are still offered,
+since the walker cannot tell which rows need a BI. A row that finds no entry
+joins the revisit queue, and once the queue's four slots are held the cursor
+stops offering rows until a revisit leaves. Holding revisits back makes
+a sweep that is bound by its sweep BIs a little longer, because a revisit is
+offered only after the room shows in the flag and reaches S3 three cycles
+later, where a spinning revisit would have found the freed entry at once.
 
 Register block
 --------------
@@ -1661,6 +1686,11 @@ the signal group that shares it, such as ``trk_snp_alloc_valid`` and
      - level
      - A sweep runs, from the cycle after its start until the cycle of
        ``swp_rcfg_done``, when no pass is left in flight
+   * - ``trk_swp_bi_free``
+     - trk, sweep
+     - level, from a flop
+     - Room for one more sweep BI for a pass taken this cycle, one flag per
+       bank. A filter sweep's revisits wait for it.
    * - ``rcfg_ing_req_close``, ``rcfg_ing_drain_prio``, ``rcfg_ing_hold``
      - rcfg, ingress
      - level
@@ -1806,7 +1836,7 @@ Verilator, with the named test.
        Sweep at one set per two cycles per bank, 2 x 1,024 cycles plus about
        2 x 110 for sets that need more than one pass. Settle about 50. About
        2,500 in all.
-     - 4,262 cycles for one core with 1,024 tracked lines, half dirty,
+     - 4,400 cycles for one core with 1,024 tracked lines, half dirty,
        while 15 cores run random traffic (``test_rcfg_move_target``),
        broken down below. 2,234 cycles with a set full
        (``test_dr8_set_full_during_move``).
@@ -1860,25 +1890,25 @@ test``).
      - Engine in DRAIN. The moving core has nothing in flight in this test,
        so only the 6 quiet cycles of the status check remain.
    * - Sweep
-     - 4,232
+     - 4,359
      - Engine in SWEEP, from the walker's start to its done
    * - Settle
-     - 19
+     - 30
      - Engine in SETTLE
    * - Check, swap, interrupt and the register access
      - 5
      - The rest, from the command write to the interrupt
    * - Total
-     - 4,262
+     - 4,400
      -
 
-The sweep made 4,184 passes in both banks, 2,048 first passes (one per set)
-and 2,136 revisits. A bank takes at most one pass every two cycles, so the
-first passes account for about 2,048 cycles of the sweep and the revisits for
-about 2,136. The revisits are spread over the whole sweep, because a cursor
-takes new rows ahead of its revisit queue until the queue fills. Every set had
-had its first pass 4,223 cycles after the start, and 8 cycles of revisits
-followed.
+The sweep made 2,951 passes in both banks, 2,048 first passes (one per set)
+and 903 revisits. At one pass every two cycles per bank they fill about 2,950
+of the sweep's 4,359 cycles. In the other cycles a cursor had only revisits
+left that waited for room for a sweep BI, and offered nothing. The revisits
+are spread over the whole sweep, because a cursor takes new rows ahead of its
+revisit queue until the queue fills. Every set had had its first pass 4,344
+cycles after the start, and 14 cycles of revisits followed.
 
 The revisits come from the sweep BI entries. The moving core's lines lie one
 per set in sets 0 to 511 of each bank, so 1,024 sets each need a sweep BI. A
@@ -1888,9 +1918,9 @@ tracker counters show two causes.
 * The KEPT entry is not ready. A new one is picked from the free entries and
   cleared in the snoop engine only after the previous one became a BI, which
   takes at least two cycles, so the pass right behind a birth finds none. This
-  held for 1,307 cycles of the sweep in bank 0 and 1,336 in bank 1.
+  held for 1,290 cycles of the sweep in bank 0 and 1,292 in bank 1.
 * All 8 sweep BIs are in use, each waiting for its snoop answer and, for a
-  dirty line, the writeback. This held for 590 cycles in bank 0 and 560 in
+  dirty line, the writeback. This held for 389 cycles in bank 0 and 317 in
   bank 1.
 
 The budget above assumed about 110 revisits per bank, which holds only when a
@@ -1902,15 +1932,17 @@ shorten this MOVE, which took 4,207 cycles on the previous revision with the
 64-cycle timer.
 
 We tried a second KEPT entry on a working copy, picked and cleared while the
-first waits for its pass, and ran ``test_rcfg_move_target`` on it. The change
-was not kept, because the sweep did not get shorter:
+first waits for its pass, and ran ``test_rcfg_move_target`` on it. That was
+before revisits waited for room for a sweep BI, and the table compares it
+with the walker of that time. The change was not kept, because the sweep did
+not get shorter:
 
 .. list-table::
    :header-rows: 1
    :widths: 46 18 18 18
 
    * - Figure of ``test_rcfg_move_target``
-     - This revision
+     - One KEPT
      - Two KEPT within the 8
      - Two KEPT beside the 8
    * - MOVE, cycles
@@ -1941,6 +1973,61 @@ answer and write back its dirty line. The revisits of the first kind in the
 breakdown above are a symptom of that bound, not its cause. Fewer revisits need more sweep BI entries or shorter BIs, and either
 holds more general entries out of the credits, so the 85% target must then be
 measured again.
+
+MOVE with the lines in one sub-array
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the moving core's lines in the even sets of bank 0 and the odd sets of
+bank 1, and the mixed MOVE's traffic on 16,384 consecutive lines, the other
+cores keep only 70.5% to 80.0% of their rate over seeds 1 to 4 (MOVE 4,021 to
+4,086 cycles), below the 85% target. Revisits that wait for room have taken
+away the urgent passes of the walker's tail, so the walker is not what costs
+the rate. The loss comes from bank 0's even LLC data sub-array. Every dirty
+line of bank 0 hits in the slice (no AW leaves bank 0 during the MOVE), so
+each of its sweep BIs writes that one sub-array from the writeback buffer.
+Such a write holds the queue head for three cycles (slot read, line on the
+port, array write), and the sub-array already spends most of its cycles on
+the WriteBacks, fills and hit reads of traffic. Its queue then grows, fills wait in the 4-slot fill buffer, R is
+held back for the whole bank, reads stay in the tracker longer and bank 0
+runs out of credits. The cores' 16 outstanding requests fill up with bank 0's,
+so bank 1 gets fewer requests as well. Figures per 500 cycles, seed 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Bank 0, even sub-array
+     - Before the MOVE
+     - During it
+     - Consecutive lines, during it
+   * - Writes from the writeback buffer
+     - 75
+     - 120 to 138
+     - 105 to 123
+   * - Ops in the data queue, mean
+     - 1.6
+     - 7.6 to 12.5
+     - 2.6 to 8.7
+   * - Cycles with the queue head held
+     - 158
+     - 254 to 295
+     - 227 to 273
+   * - Cycles with R held back (bank 0)
+     - 76
+     - 212 to 287
+     - 169 to 275
+   * - Cycles with a bank 0 request waiting for a credit
+     - 125
+     - 152 to 261
+     - 105 to 180
+
+With the consecutive lines each bank's dirty sweep data is spread over both
+sub-arrays, which keeps the rate above the target. On a working copy with 8
+fill-buffer slots instead of 4, seed 1 kept 79.9% with the lines in one
+sub-array (MOVE 5,127 cycles) and 98.3% with consecutive lines (MOVE 4,869),
+so a larger fill buffer alone does not reach the target. Cheaper writes from
+the writeback buffer, or sweep data that bypasses the slice, would need a
+change of the data unit or of the slice's outcome for a sweep BI.
 
 One-port RAM wrapper
 ~~~~~~~~~~~~~~~~~~~~

@@ -1066,9 +1066,19 @@ owed, four to a pass:
   share banks nothing.
 - A cursor that has nothing to offer is owed nothing, and the lag it had is
   dropped, so it offers again from zero. This is the case while every slot of
-  its revisit reserve is held by a pass in flight, and while its only work
-  left is revisits still in the pipeline, which includes a cursor whose
-  revisits wait for sweep BI entries.
+  its revisit reserve is held by a pass in flight, while its only work left
+  is revisits still in the pipeline, and while its only work left is
+  revisits that wait for room for a sweep BI (below).
+
+In a filter sweep a set that found no sweep BI entry would only come back
+again, so a cursor offers a queued revisit only while its bank has room for
+one more sweep BI. Room means fewer than 8 sweep BIs in the bank, counting
+one more for each of the bank's passes that could still make one ahead of a
+pass taken now, and no pass of the bank taken two cycles before, because the
+entry after a BI's birth is not ready for a pass that close behind it. New
+rows are offered whatever the room, since a row may need no BI, and a row
+that finds no entry joins the revisit queue. A cursor whose revisits wait
+for room still has sets left.
 
 The lag limit is 3 passes (12 cycles owed). A cursor whose lag has reached the
 limit is marked urgent, and a cursor owed less is never urgent. Passes take
@@ -1094,6 +1104,7 @@ lane while a request or replay waits.
    * - Lag of a cursor with sets left
      - at most 3 passes (under 16 cycles owed)
    * - Sweep of P passes in one bank, neither cursor short of revisit slots
+       nor waiting for room for a sweep BI
      - last pass issued within 2P + 12 cycles of the start
    * - Full build, no revisits
      - CMD_DONE within 2,112 cycles of the start
@@ -2459,7 +2470,8 @@ The sweep walker passes every set of both banks at least once, at most one
 set per two cycles per bank, so an LLC MAINT also takes at least 2,048 cycles
 in the full build. A pass that is due also waits for room in its sub-array's
 LLC data pool, so the lag limit of `Sweep rate`_ holds for a filter MAINT
-only. A pass writes at most one dirty line. It revisits the set
+only. An LLC MAINT makes no BI, so its revisits never wait for room for a
+sweep BI. A pass writes at most one dirty line. It revisits the set
 when more lines of the range remain to be written, when the writeback buffer
 has no free slot, and when it finds a pinned way in the range that it must
 handle: dirty for clean, dirty or clean for clean-invalidate. Every pin ends

@@ -305,6 +305,22 @@ Units
        ``a_urgent_only_when_owed``. The largest lag seen is 14 cycles on the
        layout and formal geometries.
      - make unit-rcfg
+   * - A filter sweep's cursor offers a queued revisit only while its
+       bank's tracker shows room for a sweep BI, and an LLC MAINT's
+       revisits are never held for it
+     - ``test_sweep_revisits_wait_for_room`` (reconfiguration unit): a
+       filter MAINT with lines in one sub-array of each bank, every set of
+       it needing a BI and long BIs, run with the room flag modelled as the
+       tracker makes it and again with it held high. With the flag no
+       filter revisit is taken without room, and on the layout geometry the
+       passes that found no entry fall to at most a quarter (110 against
+       472) and urgent passes to at most half (39 against 596). An LLC
+       MAINT with the flag held low still completes with revisits. At the
+       top level ``a_filter_revisit_with_room`` (walker checker),
+       ``a_revisit_only_when_open`` (cursor checker) and
+       ``sweep_bi_free_flag`` (tracker checker, against its own history of
+       passes in S1) run in every sweep.
+     - make unit-rcfg, make test
    * - A MOVE's new masks, epoch and BUSY clear are seen together at APB,
        and the moving core's REQ ready stays low from the close until it
        rises with ``node_irq``
@@ -1795,7 +1811,7 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        the same run from the same seed without the MOVE. The W channel's
        lines per cycle are printed.
      - at most 6,000 cycles, a ratio of at least 0.85
-     - 4,262 cycles, a ratio of 0.970
+     - 4,400 cycles, a ratio of 0.977
      - passes (make test)
    * - ``test_rcfg_move_target_mixed``
      - The same MOVE while the other 15 cores each offer a request with
@@ -1810,7 +1826,7 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        W ready in 80% of cycles. The rate counts REQ transfers over the
        4,000 cycles before the command, after 2,000 cycles of warm-up.
      - at most 6,000 cycles, a ratio of at least 0.85
-     - 4,401 to 4,509 cycles, a ratio of 0.886 to 0.942 over seeds 1 to 4
+     - 4,552 to 4,621 cycles, a ratio of 0.923 to 0.955 over seeds 1 to 4
      - passes (make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests

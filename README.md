@@ -154,8 +154,8 @@ requirements'. The figures of `make test`, `make test-alt`, `make coverage`, `ma
 `make mutants`, `make synth`, `make pnr` and `make netlist-sim` come from runs of this revision. The
 rows of `make model`, `make formal-quiesce` and `make mutants-equiv`, and the seed sweep of the
 sweep-rate rows, come from release 1.1 and were not run again, and rows marked "(before the slice)"
-are older. The mixed MOVE rows ran with `make seeds` before the sweep cursor's last change, and seed
-1 gave the same figures in `make test` after it. Most runs shared the
+are older. The MOVE rows come from runs after revisits began to wait for room for a sweep BI, the
+mixed MOVE's seeds 1 to 4 one at a time with `dv/tests/run.py`. Most runs shared the
 machine with the layout and with each other, so their wall times are not those of an idle machine.
 
 | figure | target | measured | make target (test) |
@@ -166,12 +166,12 @@ machine with the layout and with each other, so their wall times are not those o
 | random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank, slice allocation off | 0.45 or more | 0.471 (bank 0), 0.473 (bank 1) | `make test` (`test_throughput`) |
 | the same traffic with the slice allocating, on 131,072 lines (8 times the slice) | 0.45 or more | 0.491 (bank 0), 0.490 (bank 1) | `make test` (`test_llc_memory_port_throughput`) |
 | unloaded read that misses the slice, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_llc_read_miss_latency`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,283 cycles (drain 6, sweep 4,244, settle 28, swap 5) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 96.2% (1.134 against 1.179 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,139 revisits | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.002 and 0.001 lines per cycle (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
-| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,401 to 4,509 cycles over seeds 1 to 4 (4,456 on seed 1) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
-| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 88.6% to 94.2% over seeds 1 to 4 (seed 1: 1.005 against 1.124 requests per cycle, 89.4%) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,400 cycles (drain 6, sweep 4,359, settle 30, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 97.7% (1.154 against 1.181 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 903 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.001 and 0.002 lines per cycle (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
+| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,552 to 4,621 cycles over seeds 1 to 4 (4,552 on seed 1) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
+| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 92.3% to 95.5% over seeds 1 to 4 (seed 1: 1.050 against 1.124 requests per cycle, 93.4%) | `make seeds SEED_TESTS=test_rcfg_move_target_mixed SEEDS=4` (`test_rcfg_move_target_mixed`) |
 | MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 138 | `make test` (`test_dr10_move_drain`) |
 | the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.009, 0.010, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
@@ -327,7 +327,11 @@ corruption or a hang.
 
 - Sweep walker: the specification's sweep time of two cycles a pass plus the lag limit is measured
   only on sweeps without revisits (2,064 to 2,066 cycles for 1,024 passes per bank); with revisits it
-  is seen only in the MOVE figures (4,219 sweep cycles for 4,210 passes), and no assertion bounds it.
+  is seen only in the MOVE figures (4,359 sweep cycles for 2,951 passes, where the sweep BIs bound
+  the sweep), and no assertion bounds it. A filter revisit waits for the tracker's room flag, which
+  counts every pass between S1 and S3 as taking a sweep BI, so a sweep bound by its sweep BIs runs a
+  little longer than one whose revisits spin (4,552 to 4,621 cycles for the mixed MOVE against
+  4,401 to 4,509 before the hold).
   While one cursor is blocked but not done, the other is still owed only one pass in four, and once
   one cursor is done, traffic held on the other sub-array loses one slot in two for the passes still
   owed. The even and odd sweep tests use the same draws apart from parity, so they add only a check of
@@ -432,11 +436,16 @@ corruption or a hang.
   holds by construction, and no checker asserts it.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit, about half of the passes in `test_rcfg_move_target`. A second kept
+  ready comes back as a revisit, 903 of the 2,951 passes in `test_rcfg_move_target`. A second kept
   entry, tried on a working copy and not kept, left the MOVE at 4,299 cycles, so the sweep is bound by
   its 8 sweep BIs and how long each lives (the architecture notes give the run). The settle step waits
   for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles after each
   range change.
+- With the moving core's lines in one sub-array of each bank (even sets of bank 0, odd sets of
+  bank 1) and the mixed MOVE's traffic on 16,384 consecutive lines, the other cores keep only 70.5%
+  to 80.0% of their rate over seeds 1 to 4, against the 85% target (MOVE 4,021 to 4,086 cycles).
+  The architecture notes give the cause, the LLC data sub-array that takes all of a bank's dirty
+  sweep data.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it.
 - `test_rcfg_move_target_mixed` compares the rate during the MOVE with the 4,000 cycles before the
