@@ -330,7 +330,11 @@ corruption or a hang.
 
 - Sweep walker: the specification's sweep time of two cycles a pass plus the lag limit is measured
   only on sweeps without revisits (2,064 to 2,066 cycles for 1,024 passes per bank); with revisits it
-  is seen only in the MOVE figures (4,219 sweep cycles for 4,210 passes), and no assertion bounds it.
+  is seen only in the MOVE figures (4,359 sweep cycles for 2,951 passes, where the sweep BIs bound
+  the sweep), and no assertion bounds it. A filter revisit waits for the tracker's room flag, which
+  counts every pass between S1 and S3 as taking a sweep BI, so a sweep bound by its sweep BIs runs a
+  little longer than one whose revisits spin (4,552 to 4,621 cycles for the mixed MOVE against
+  4,401 to 4,509 before the hold).
   While one cursor is blocked but not done, the other is still owed only one pass in four, and once
   one cursor is done, traffic held on the other sub-array loses one slot in two for the passes still
   owed. The even and odd sweep tests use the same draws apart from parity, so they add only a check of
@@ -435,11 +439,16 @@ corruption or a hang.
   holds by construction, and no checker asserts it.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit, about half of the passes in `test_rcfg_move_target`. A second kept
+  ready comes back as a revisit, 903 of the 2,951 passes in `test_rcfg_move_target`. A second kept
   entry, tried on a working copy and not kept, left the MOVE at 4,299 cycles, so the sweep is bound by
   its 8 sweep BIs and how long each lives (the architecture notes give the run). The settle step waits
   for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles after each
   range change.
+- With the moving core's lines in one sub-array of each bank (even sets of bank 0, odd sets of
+  bank 1) and the mixed MOVE's traffic on 16,384 consecutive lines, the other cores keep only 70.5%
+  to 80.0% of their rate over seeds 1 to 4, against the 85% target (MOVE 4,021 to 4,086 cycles).
+  The architecture notes give the cause, the LLC data sub-array that takes all of a bank's dirty
+  sweep data.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it.
 - `test_rcfg_move_target_mixed` compares the rate during the MOVE with the 4,000 cycles before the
