@@ -1826,9 +1826,15 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        moving core's lines are one 64 KiB block. Memory answers each read
        in its own 4 to 30 cycles, out of order across IDs, with AR, AW and
        W ready in 80% of cycles. The rate counts REQ transfers over the
-       4,000 cycles before the command, after 2,000 cycles of warm-up.
-     - at most 6,000 cycles, a ratio of at least 0.85
-     - 4,336 to 4,398 cycles, a ratio of 0.986 to 1.025 over seeds 1 to 4
+       4,000 cycles before the command, after 2,000 cycles of warm-up, and
+       over the same cycles of a first run from reset without the MOVE,
+       with the shadow masks staged as for it. The REQ transfers of both
+       runs, from the start of the 4,000 cycles to the command, must be the
+       same.
+     - at most 6,000 cycles, both ratios at least 0.85
+     - 4,479 to 4,532 cycles, a ratio of 1.048 to 1.061 against the cycles
+       before and 0.941 to 0.965 against the run without the MOVE over
+       seeds 1 to 4
      - passes on seeds 1 to 4 (dv/tests/run.py --seed N)
    * - ``test_rcfg_move_target_mixed_one_subarray``
      - The mixed MOVE with the moving core's lines in one sub-array of each
@@ -1836,9 +1842,11 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        equal to PA[6]), and the traffic on the 16,384 consecutive lines from
        0x4_0000_0000, 8 in every set. The rate is also printed per bank,
        over the whole spans and in 500-cycle bins over the baseline, the
-       MOVE and the 2,000 cycles after it.
-     - at most 6,000 cycles, a ratio of at least 0.85
-     - 3,313 to 3,368 cycles, a ratio of 0.914 to 0.925 over seeds 1 to 4
+       MOVE and the 2,000 cycles after it, for both runs.
+     - at most 6,000 cycles, both ratios at least 0.85
+     - 3,685 to 3,741 cycles, a ratio of 1.059 to 1.075 against the cycles
+       before and 0.963 to 0.995 against the run without the MOVE over
+       seeds 1 to 4
      - passes on seeds 1 to 4 (dv/tests/run.py --seed N)
    * - ``test_dr9_throughput_with_snoops``
      - As for throughput, with lines from a pool of 1,024 so that requests
