@@ -137,8 +137,9 @@ them. The script therefore traces each port through the top's own cells to the
 unit on the far side, and the SDC groups ports by the name that our naming
 convention gives that unit. Each group takes the lowest figure of the runs
 below, rounded toward the stricter side. The figures are from ``make
-port-delays`` on the netlist of ``make synth`` of release 1.1, and of this
-revision at the medium and at the high effort, both banks together. A bit
+port-delays`` on the netlist of ``make synth`` of release 1.1, of the 360 MHz
+revision at the medium and at the high effort, and of this revision at the
+high effort, both banks together. A bit
 traced to several units counts in each, and the bit counts are those of
 release 1.1.
 
@@ -148,57 +149,57 @@ release 1.1.
    * - Ports
      - Far side
      - Bits
-     - Earliest arrival, release 1.1 / medium / high, ps
+     - Earliest arrival, release 1.1 / 360 MHz medium / high / this revision, ps
      - Minimum input delay, ps
    * - ``ing_*``
      - ingress
      - 5,055
-     - 31.2 / 31.1 / 30.8
+     - 31.2 / 31.1 / 30.8 / 30.8
      - 30
    * - ``dec_*``
      - decode
      - 515
-     - 36.0 / 39.0 / 35.9
+     - 36.0 / 39.0 / 35.9 / 35.9
      - 35
    * - ``swp_*``
      - sweep walker
      - 329
-     - 31.6 / 31.6 / 31.6
+     - 31.6 / 31.6 / 31.6 / 31.6
      - 31
    * - ``rcfg_*``
      - reconfiguration engine
      - 228
-     - 50.6 / 61.4 / 60.2
+     - 50.6 / 61.4 / 60.2 / 66.7
      - 50
    * - ``reg_*``
      - registers
      - 98
-     - 44.8 / 37.7 / 39.9
+     - 44.8 / 37.7 / 39.9 / 41.2
      - 37
    * - ``byp_*``
      - bypass
      - 1,686
-     - 31.6 / 32.1 / 32.9
+     - 31.6 / 32.1 / 32.9 / 31.6
      - 31
    * - ``rtr_*``
      - response router
      - 353
-     - 33.2 / 31.2 / 25.6
-     - 25
+     - 33.2 / 31.2 / 25.6 / 24.7
+     - 24
    * - ``rtr_snp_snp_ready``
      - core SNP ready port, one gate of the router
      - 58
-     - 20.0 / 20.0 / 20.0
+     - 20.0 / 20.0 / 20.0 / 20.0
      - 20
    * - ``rst_n``
      - reset synchronizer
      - 2
-     - 40,025.2 / 44,769.1 / 44,769.1
-     - 25
+     - 40,025.2 / 44,769.1 / 44,769.1 / 44,809.8
+     - 24
    * - ``m_axi_*``
      - AXI peer
      - 556
-     - 20.0 / 20.0 / 20.0
+     - 20.0 / 20.0 / 20.0 / 20.0
      - 20
 
 .. list-table::
@@ -207,42 +208,42 @@ release 1.1.
    * - Ports
      - Far side
      - Bits
-     - Latest hold requirement, release 1.1 / medium / high, ps
+     - Latest hold requirement, release 1.1 / 360 MHz medium / high / this revision, ps
      - Minimum output delay, ps
    * - ``*_byp_*``
      - bypass (write port of its RAM macro)
      - 580
-     - +32.7 / +32.3 / +32.6
+     - +32.7 / +32.3 / +32.6 / +32.6
      - -33
    * - ``*_ing_*``
      - ingress
      - 23
-     - -13.8 / -15.3 / -13.6
+     - -13.8 / -15.3 / -13.6 / -12.9
      - 5
    * - ``*_swp_*``
      - sweep walker
      - 41
-     - -13.8 / -7.7 / -7.3
+     - -13.8 / -7.7 / -7.3 / -7.7
      - 5
    * - ``*_rcfg_*``
      - reconfiguration engine
      - 67
-     - -13.8 / -15.7 / -13.6
+     - -13.8 / -15.7 / -13.6 / -12.9
      - 5
    * - ``*_reg_*``, ``bank_err*``
      - registers
      - 653
-     - -9.6 / +1.6 / +1.6
+     - -9.6 / +1.6 / +1.6 / +1.6
      - -2
    * - ``*_rtr_*``
      - response router, and the core SNP ports through it
      - 1,127 and 1,376
-     - -7.1 and -25.8 / -6.1 and -20.6 / -6.7 and -12.7
+     - -7.1 and -25.8 / -6.1 and -20.6 / -6.7 and -12.7 / -6.7 and -15.8
      - 5
    * - not traced to a unit
      - logic of the top more than 8 cells deep
      - 2,071
-     - -9.4 / -6.1 / -7.1
+     - -9.4 / -6.1 / -7.1 / -12.9
      - 5
    * - ``m_axi_*``
      - AXI peer
@@ -259,13 +260,15 @@ Notes on the figures:
   registers takes the router's 5 ps. Some outputs into the register block
   reach its registers through a short path on this revision, so that group
   takes -2 ps. The input bits that it did not follow (300 bits, earliest
-  50.0 ps, from ingress registers) are later than every group but the
+  50.0 ps, on the 360 MHz revision, and 186 bits at 51.2 ps on this one, from
+  ingress registers) are later than every group but the
   reconfiguration engine's, which takes 50 ps.
 - 1,639 input bits have no path from a shared register at all. They are the
   top's buffer trees on nets of the banks' own registers, and router inputs
   that follow the bank's own outputs (``rtr_mem_ldb_rd_entry`` is
-  ``trk_rtr_rsp`` passed through). The router group and the reset take 25 ps,
-  the earliest register output of any group, to cover them.
+  ``trk_rtr_rsp`` passed through). The router group and the reset take 24 ps,
+  below the earliest register output of any group (24.7 ps, the router's), to
+  cover them.
 - The reset net is one unbuffered net in the full build, hence its arrival of
   about 40 ns there.
 - Outputs into the bypass unit reach the write port of its RAM macro, whose

@@ -30,7 +30,7 @@ set_input_delay -clock core_clk -reference_pin $reference_pin -min 20 $bank_inpu
 set_output_delay -clock core_clk -reference_pin $reference_pin -min -33 [all_outputs]
 
 # Some router inputs follow the bank's own outputs (the line-data read entry), and the reset net is not
-# buffered in the full build, so these take the earliest register output of any group.
+# buffered in the full build, so these take the earliest register output of any group or less.
 foreach {ports delay} {
   ing_*   30
   dec_*   35
@@ -38,8 +38,8 @@ foreach {ports delay} {
   rcfg_*  50
   reg_*   37
   byp_*   31
-  rtr_*   25
-  rst_n   25
+  rtr_*   24
+  rst_n   24
 } {
   set_input_delay -clock core_clk -reference_pin $reference_pin -min $delay [get_ports -quiet $ports]
 }
