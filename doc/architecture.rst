@@ -1846,7 +1846,7 @@ Verilator, with the named test.
        Sweep at one set per two cycles per bank, 2 x 1,024 cycles plus about
        2 x 110 for sets that need more than one pass. Settle about 50. About
        2,500 in all.
-     - 4,400 cycles for one core with 1,024 tracked lines, half dirty,
+     - 4,410 cycles for one core with 1,024 tracked lines, half dirty,
        while 15 cores run random traffic (``test_rcfg_move_target``),
        broken down below. 2,234 cycles with a set full
        (``test_dr8_set_full_during_move``).
@@ -1855,9 +1855,13 @@ Verilator, with the named test.
        free, so it takes few lookup slots. Sweep BIs hold at most 8 general
        entries, leaving 52 against the 43 needed. W carries about 0.23 lines
        per cycle of traffic and 0.13 of moved dirty data, under its 0.5.
-     - Ratio 0.970 (1.039 against 1.071 accepted requests per cycle). W at
-       0.202 lines per cycle in each bank, against 0.133 and 0.130 without
-       the MOVE (``test_rcfg_move_target``).
+     - Ratio 1.019 (1.168 against 1.146 accepted requests per cycle). W at
+       0.002 and 0.000 lines per cycle in the two banks, against 0.000
+       without the MOVE, since the moved dirty lines go into the slice
+       (``test_rcfg_move_target``). With mixed traffic, 94.1% to 96.5% of the
+       same run without the MOVE, and 96.3% to 99.5% with the moving lines in
+       one sub-array of each bank (``test_rcfg_move_target_mixed``,
+       ``test_rcfg_move_target_mixed_one_subarray``, seeds 1 to 4).
 
 Figures with no target, from the same run:
 
@@ -1900,25 +1904,25 @@ test``).
      - Engine in DRAIN. The moving core has nothing in flight in this test,
        so only the 6 quiet cycles of the status check remain.
    * - Sweep
-     - 4,359
+     - 4,370
      - Engine in SWEEP, from the walker's start to its done
    * - Settle
-     - 30
+     - 29
      - Engine in SETTLE
    * - Check, swap, interrupt and the register access
      - 5
      - The rest, from the command write to the interrupt
    * - Total
-     - 4,400
+     - 4,410
      -
 
-The sweep made 2,951 passes in both banks, 2,048 first passes (one per set)
-and 903 revisits. At one pass every two cycles per bank they fill about 2,950
-of the sweep's 4,359 cycles. In the other cycles a cursor had only revisits
+The sweep made 3,031 passes in both banks, 2,048 first passes (one per set)
+and 983 revisits. At one pass every two cycles per bank they fill about 3,030
+of the sweep's 4,370 cycles. In the other cycles a cursor had only revisits
 left that waited for room for a sweep BI, and offered nothing. The revisits
 are spread over the whole sweep, because a cursor takes new rows ahead of its
-revisit queue until the queue fills. Every set had had its first pass 4,344
-cycles after the start, and 14 cycles of revisits followed.
+revisit queue until the queue fills. Every set had had its first pass 4,348
+cycles after the start, and 21 cycles of revisits followed.
 
 The revisits come from the sweep BI entries. The moving core's lines lie one
 per set in sets 0 to 511 of each bank, so 1,024 sets each need a sweep BI. A
@@ -1928,9 +1932,9 @@ tracker counters show two causes.
 * The KEPT entry is not ready. A new one is picked from the free entries and
   cleared in the snoop engine only after the previous one became a BI, which
   takes at least two cycles, so the pass right behind a birth finds none. This
-  held for 1,290 cycles of the sweep in bank 0 and 1,292 in bank 1.
+  held for 1,339 cycles of the sweep in bank 0 and 1,325 in bank 1.
 * All 8 sweep BIs are in use, each waiting for its snoop answer and, for a
-  dirty line, the writeback. This held for 389 cycles in bank 0 and 317 in
+  dirty line, the writeback. This held for 318 cycles in bank 0 and 372 in
   bank 1.
 
 The budget above assumed about 110 revisits per bank, which holds only when a
@@ -1987,57 +1991,51 @@ measured again.
 MOVE with the lines in one sub-array
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the moving core's lines in the even sets of bank 0 and the odd sets of
-bank 1, and the mixed MOVE's traffic on 16,384 consecutive lines, the other
-cores keep only 70.5% to 80.0% of their rate over seeds 1 to 4 (MOVE 4,021 to
-4,086 cycles), below the 85% target. Revisits that wait for room have taken
-away the urgent passes of the walker's tail, so the walker is not what costs
-the rate. The loss comes from bank 0's even LLC data sub-array. Every dirty
-line of bank 0 hits in the slice (no AW leaves bank 0 during the MOVE), so
-each of its sweep BIs writes that one sub-array from the writeback buffer.
-Such a write holds the queue head for three cycles (slot read, line on the
-port, array write), and the sub-array already spends most of its cycles on
-the WriteBacks, fills and hit reads of traffic. Its queue then grows, fills wait in the 4-slot fill buffer, R is
-held back for the whole bank, reads stay in the tracker longer and bank 0
-runs out of credits. The cores' 16 outstanding requests fill up with bank 0's,
-so bank 1 gets fewer requests as well. Figures per 500 cycles, seed 1:
+``test_rcfg_move_target_mixed_one_subarray`` puts the moving core's lines in
+the even sets of bank 0 and the odd sets of bank 1, and the mixed MOVE's
+traffic on 16,384 consecutive lines. The moving core stores to every other
+line, so all 512 dirty lines are in bank 0, and each hits in the slice. Every
+dirty sweep BI of bank 0 then writes its line into the same data sub-array
+from the writeback buffer, beside that sub-array's own traffic of WriteBacks,
+fills and hit reads. Two parts of the design keep the other cores' rate:
+
+* The line buffers of the data lane (see Line buffers) let writes in a row
+  issue two in three cycles. A write that read its slot only at the head took
+  about three lane cycles, and the sub-array's queue then grew, fills waited
+  in the fill buffer and held R back for the whole bank, reads stayed in the
+  tracker longer, and bank 0 ran out of credits. The cores' 16 outstanding
+  requests then filled with bank 0's, so bank 1 got fewer requests as well.
+* A filter sweep's revisits wait for room for a sweep BI (see Sweep BIs and
+  the walker). Otherwise the cursor that holds the moving lines offers
+  revisits that find no entry, and once the other cursor of its bank is done
+  every such pass is owed and urgent, and takes the traffic lane's
+  sub-array in one cycle of two.
+
+With both, the MOVE takes 3,685 to 3,741 cycles over seeds 1 to 4, and the
+other cores keep 96.3% to 99.5% of the rate of the same run without the MOVE
+over the same cycles. Each part alone left the target missed on a working
+copy of the design (seed 1 of the same test).
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 40 20 20 20
 
-   * - Bank 0, even sub-array
-     - Before the MOVE
-     - During it
-     - Consecutive lines, during it
-   * - Writes from the writeback buffer
-     - 75
-     - 120 to 138
-     - 105 to 123
-   * - Ops in the data queue, mean
-     - 1.6
-     - 7.6 to 12.5
-     - 2.6 to 8.7
-   * - Cycles with the queue head held
-     - 158
-     - 254 to 295
-     - 227 to 273
-   * - Cycles with R held back (bank 0)
-     - 76
-     - 212 to 287
-     - 169 to 275
-   * - Cycles with a bank 0 request waiting for a credit
-     - 125
-     - 152 to 261
-     - 105 to 180
-
-With the consecutive lines each bank's dirty sweep data is spread over both
-sub-arrays, which keeps the rate above the target. On a working copy with 8
-fill-buffer slots instead of 4, seed 1 kept 79.9% with the lines in one
-sub-array (MOVE 5,127 cycles) and 98.3% with consecutive lines (MOVE 4,869),
-so a larger fill buffer alone does not reach the target. Cheaper writes from
-the writeback buffer, or sweep data that bypasses the slice, would need a
-change of the data unit or of the slice's outcome for a sweep BI.
+   * - Design, seed 1
+     - MOVE, cycles
+     - Against the same cycles without the MOVE
+     - Against the 4,000 cycles before
+   * - Revisit hold, no line buffers
+     - 4,086
+     - not measured
+     - 75.6%
+   * - Line buffers, no revisit hold
+     - 3,368
+     - 83.0%
+     - 91.4%
+   * - Both
+     - 3,741
+     - 97.0%
+     - 107.5%
 
 One-port RAM wrapper
 ~~~~~~~~~~~~~~~~~~~~

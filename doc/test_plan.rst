@@ -1813,7 +1813,7 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
        the same run from the same seed without the MOVE. The W channel's
        lines per cycle are printed.
      - at most 6,000 cycles, a ratio of at least 0.85
-     - 4,400 cycles, a ratio of 0.977
+     - 4,410 cycles, a ratio of 1.019
      - passes (make test)
    * - ``test_rcfg_move_target_mixed``
      - The same MOVE while the other 15 cores each offer a request with
@@ -1865,8 +1865,9 @@ METRIC line. The targets are the requirement's, and a miss fails the test.
      - passes (make test)
 
 The second lookup lane of the design review's DR16 fix brought both banks above
-the throughput target. In the MOVE target run the W channel carried 0.202 lines
-per cycle in each bank during the MOVE, against 0.133 and 0.130 without it.
+the throughput target. In the MOVE target run the W channel carried 0.002 and
+0.000 lines per cycle in the two banks during the MOVE, against 0.000 without
+it, because the moved dirty lines go into the slice.
 ``test_dr10_move_drain`` measured a MOVE of 2,306 cycles with a drain of 148
 while all 16 cores kept their queues full.
 

@@ -154,8 +154,8 @@ requirements'. The figures of `make test`, `make test-alt`, `make coverage`, `ma
 `make mutants`, `make synth`, `make pnr` and `make netlist-sim` come from runs of this revision. The
 rows of `make model`, `make formal-quiesce` and `make mutants-equiv`, and the seed sweep of the
 sweep-rate rows, come from release 1.1 and were not run again, and rows marked "(before the slice)"
-are older. The mixed MOVE rows ran with `dv/tests/run.py --seed N` on seeds 1 to 4 after the data
-lane's line buffers were added. Most runs shared the
+are older. The `test_rcfg_move_target` rows come from a run of that test by name, and the mixed MOVE
+rows from `dv/tests/run.py --seed N` on seeds 1 to 4. Most runs shared the
 machine with the layout and with each other, so their wall times are not those of an idle machine.
 
 | figure | target | measured | make target (test) |
@@ -166,14 +166,14 @@ machine with the layout and with each other, so their wall times are not those o
 | random ReadShared/ReadUnique from 16 cores, 80-cycle memory, AR lines per cycle per bank, slice allocation off | 0.45 or more | 0.471 (bank 0), 0.473 (bank 1) | `make test` (`test_throughput`) |
 | the same traffic with the slice allocating, on 131,072 lines (8 times the slice) | 0.45 or more | 0.491 (bank 0), 0.490 (bank 1) | `make test` (`test_llc_memory_port_throughput`) |
 | unloaded read that misses the slice, REQ transfer to ARVALID | 5 cycles or fewer | 5 cycles | `make test` (`test_llc_read_miss_latency`) |
-| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,283 cycles (drain 6, sweep 4,244, settle 28, swap 5) | `make test` (`test_rcfg_move_target`) |
-| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 96.2% (1.134 against 1.179 requests per cycle) | `make test` (`test_rcfg_move_target`) |
-| sweep passes of that MOVE (no target) | none | 2,048 first passes and 2,139 revisits | `make test` (`test_rcfg_move_target`) |
-| W channel use during that MOVE (no target) | none | 0.002 and 0.001 lines per cycle (0.000 and 0.001 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
-| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,336 to 4,398 cycles over seeds 1 to 4 (4,347 on seed 1) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed`) |
-| other cores' accepted-request rate during that MOVE, against the 4,000 cycles before it | 85% or more | 98.6% to 102.5% over seeds 1 to 4 (seed 1: 1.196 against 1.167 requests per cycle, 102.5%) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed`) |
-| the same MOVE with the moving core's lines in one sub-array of each bank (all 512 dirty lines of bank 0 in its even sub-array) | 6,000 cycles or fewer | 3,313 to 3,368 cycles over seeds 1 to 4 (3,368 on seed 1) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed_one_subarray`) |
-| other cores' accepted-request rate during that MOVE | 85% or more | 91.4% to 92.5% over seeds 1 to 4 (seed 1: 1.076 against 1.177 requests per cycle, 91.4%) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed_one_subarray`) |
+| MOVE of one core with 1,024 tracked lines, half dirty, 15 cores on random traffic | 6,000 cycles or fewer | 4,410 cycles (drain 6, sweep 4,370, settle 29, swap 5) | `make test` (`test_rcfg_move_target`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it | 85% or more | 101.9% (1.168 against 1.146 requests per cycle) | `make test` (`test_rcfg_move_target`) |
+| sweep passes of that MOVE (no target) | none | 2,048 first passes and 983 revisits | `make test` (`test_rcfg_move_target`) |
+| W channel use during that MOVE (no target) | none | 0.002 and 0.000 lines per cycle (0.000 and 0.000 without the MOVE), since the dirty lines go into the slice | `make test` (`test_rcfg_move_target`) |
+| MOVE of that core while the 15 cores offer ReadShared, ReadUnique and CleanUnique (4:3:2) with probability 0.5 per cycle, with stores, releases and 4 to 30-cycle memory | 6,000 cycles or fewer | 4,479 to 4,532 cycles over seeds 1 to 4 (4,479 on seed 1) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it over the same cycles, and against the 4,000 cycles before the command | 85% or more | 94.1% to 96.5%, and 104.8% to 106.1%, over seeds 1 to 4 (seed 1: 1.227 against 1.288 requests per cycle, 95.3%) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed`) |
+| the same MOVE with the moving core's lines in one sub-array of each bank (all 512 dirty lines of bank 0 in its even sub-array) | 6,000 cycles or fewer | 3,685 to 3,741 cycles over seeds 1 to 4 (3,741 on seed 1) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed_one_subarray`) |
+| other cores' accepted-request rate during that MOVE, against the same traffic without it over the same cycles, and against the 4,000 cycles before the command | 85% or more | 96.3% to 99.5%, and 105.9% to 107.5%, over seeds 1 to 4 (seed 1: 1.266 against 1.306 requests per cycle, 97.0%) | `dv/tests/run.py --seed N`, N = 1 to 4 (`test_rcfg_move_target_mixed_one_subarray`) |
 | MOVE with every core keeping its queues full (no target beyond 6,000) | 6,000 cycles or fewer | 2,252 cycles, drain 138 | `make test` (`test_dr10_move_drain`) |
 | the throughput traffic with 30% CleanUnique and shared lines, AR lines per cycle (no target) | none | 0.009, 0.010, since the slice holds its 1,024-line pool | `make test` (`test_dr9_throughput_with_snoops`) |
 | bypass bandwidth alone, and beside saturating core traffic (no target) | none | 38.5 and 3.8 bytes per cycle | `make test` (`test_bypass_bandwidth`, `test_bypass_no_starvation`) |
@@ -196,25 +196,25 @@ machine with the layout and with each other, so their wall times are not those o
 | hold buffers per bank, after the clock tree and global routing | none | 4,898 and 9,769 | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
-wires by fan-out, before any repair). The layout estimate of the same run meets 2,777 ps with 7 ps to
-spare, and its latest path runs in the LLC data unit, from a data RAM's read-done register to the
-lane's pending-read flag (`r_ram_pending_q`).
+wires by fan-out, before any repair). The layout estimate of the same run meets 2,777 ps with 21 ps
+to spare, and its latest path runs in the pipeline's lane, from an S2 op register to the S3 ECC
+register (`ecc_s3_q`).
 
 | unit | cells (bank 0 / bank 1) | worst slack, ps |
 |---|---|---|
-| pipeline `u_sf_pipe` | 110,412 / 110,852 | -206.4 / -469.1 |
-| LLC data unit `u_llc_data` | 101,880 / 101,880 | -186.7 / -189.1 |
-| memory master `u_mem_master` | 71,481 / 71,593 | -323.1 / -696.0 |
-| tracker `u_trk` | 88,617 / 88,617 | -115.1 / -115.1 |
-| snoop engine `u_snp_eng` | 64,395 / 64,197 | +381.8 / +312.8 |
-| ingress `u_ingress` | 98,350 | -11.3 |
-| response router `u_rsp_router` | 21,449 | +833.8 |
-| bypass unit `u_byp` | 28,670 | +149.7 |
-| register block `u_regs` | 8,566 | +622.8 |
-| reconfiguration engine `u_rcfg` | 1,897 | +146.6 |
-| sweep walker `u_sweep` | 1,174 | +20.2 |
-| decode `u_decode` | 3,028 | +1,532.3 |
-| outputs | | +662.9 |
+| pipeline `u_sf_pipe` | 111,299 / 110,793 | -823.4 / -332.2 |
+| LLC data unit `u_llc_data` | 105,820 / 105,820 | -205.7 / -174.1 |
+| memory master `u_mem_master` | 72,212 / 72,121 | -781.6 / -218.3 |
+| tracker `u_trk` | 88,904 / 88,904 | -45.8 / -45.8 |
+| snoop engine `u_snp_eng` | 64,404 / 64,206 | +384.9 / +423.0 |
+| ingress `u_ingress` | 97,597 | -54.7 |
+| response router `u_rsp_router` | 21,455 | +920.0 |
+| bypass unit `u_byp` | 28,640 | +75.4 |
+| register block `u_regs` | 8,509 | +424.9 |
+| reconfiguration engine `u_rcfg` | 1,895 | -108.7 |
+| sweep walker `u_sweep` | 1,187 | +54.5 |
+| decode `u_decode` | 2,994 | +1,442.9 |
+| outputs | | +701.1 |
 
 ## Physical design
 
@@ -277,15 +277,15 @@ corruption or a hang.
   killed only by a check at its unit's ports, and cannot be seen at the node's ports (the test plan
   gives the reason).
 - Timing: `make synth` of the full build has negative slack before repair at 2,777 ps (Measured
-  results), although its layout estimate meets the clock by 7 ps at the high effort. At the medium
-  effort the estimate missed by 9 ps, which is why `make synth` maps at the high one; the banks of
-  `make pnr` are mapped at medium and close timing in the layout. The worst units before repair are
-  bank 1's memory master (-696.0 ps) and pipeline (-469.1 ps). The pipeline's latest paths run in
+  results), although its layout estimate meets the clock by 21 ps at the high effort. At the medium
+  effort the estimate missed by 9 ps on an earlier revision, which is why `make synth` maps at the
+  high one; the banks of `make pnr` are mapped at medium and close timing in the layout. The worst
+  units before repair are bank 0's pipeline (-823.4 ps) and memory master (-781.6 ps). The pipeline's latest paths run in
   the traffic lane's S3, from the set state through the filter victim choice and the LLC way choice,
   to the S4 data ops, the written LLC ways, the allocated-way flags and the tracker update, and the
   same S3 decision feeds the memory master's slot reservation and write order and the data unit's
   entry places. Runs of synthesis move a unit's worst slack by up to about 300 ps with no change to
-  it (the two banks of one run differ by up to 373 ps here), so a figure is one run, not a bound.
+  it (the two banks of one run differ by up to 563 ps here), so a figure is one run, not a bound.
   Registering the writeback slot take and the data unit's joins and fills was tried on an earlier
   revision: it brought the data unit to +57.3 and -42.2 ps, but the memory master stayed late on its
   registers fed from S3 and the data unit's order proof (`llc_data:lane`) no longer closed, so it is
@@ -330,11 +330,11 @@ corruption or a hang.
 
 - Sweep walker: the specification's sweep time of two cycles a pass plus the lag limit is measured
   only on sweeps without revisits (2,064 to 2,066 cycles for 1,024 passes per bank); with revisits it
-  is seen only in the MOVE figures (4,359 sweep cycles for 2,951 passes, where the sweep BIs bound
+  is seen only in the MOVE figures (4,370 sweep cycles for 3,031 passes, where the sweep BIs bound
   the sweep), and no assertion bounds it. A filter revisit waits for the tracker's room flag, which
-  counts every pass between S1 and S3 as taking a sweep BI, so a sweep bound by its sweep BIs runs a
-  little longer than one whose revisits spin (4,552 to 4,621 cycles for the mixed MOVE against
-  4,401 to 4,509 before the hold).
+  counts every pass between S1 and S3 as taking a sweep BI, so a sweep bound by its sweep BIs runs
+  longer than one whose revisits spin would (3,685 to 3,741 cycles for the one-sub-array MOVE,
+  against 3,313 to 3,368 on a revision with the line buffers and without the hold).
   While one cursor is blocked but not done, the other is still owed only one pass in four, and once
   one cursor is done, traffic held on the other sub-array loses one slot in two for the passes still
   owed. The even and odd sweep tests use the same draws apart from parity, so they add only a check of
@@ -439,29 +439,36 @@ corruption or a hang.
   holds by construction, and no checker asserts it.
 - While a sweep runs, one general tracker entry per bank is kept out of the credits for the next sweep
   BI, from the sweep's start until the walker reports it done. A pass that finds no sweep BI entry
-  ready comes back as a revisit, 903 of the 2,951 passes in `test_rcfg_move_target`. A second kept
+  ready comes back as a revisit, 983 of the 3,031 passes in `test_rcfg_move_target`. A second kept
   entry, tried on a working copy and not kept, left the MOVE at 4,299 cycles, so the sweep is bound by
   its 8 sweep BIs and how long each lives (the architecture notes give the run). The settle step waits
   for whole snoop target vectors, and the tracker's range status stays busy for 65 cycles after each
   range change.
-- With the moving core's lines in one sub-array of each bank (even sets of bank 0, odd sets of
-  bank 1) and the mixed MOVE's traffic on 16,384 consecutive lines, the other cores keep only 70.5%
-  to 80.0% of their rate over seeds 1 to 4, against the 85% target (MOVE 4,021 to 4,086 cycles).
-  The architecture notes give the cause, the LLC data sub-array that takes all of a bank's dirty
-  sweep data.
 - The MOVE budget of the architecture notes (about 2,500 cycles) is below the measured figure, which
   the notes break down by step: the sweep takes nearly all of it.
-- `test_rcfg_move_target_mixed` compares the rate during the MOVE with the 4,000 cycles before the
-  command, and the rate has not settled by then. Counted in 500-cycle bins it dips to about 0.9 to 1.0
-  requests per cycle early in the MOVE and climbs to 1.2 to 1.35 after it, so the ratio varies with
-  the warm-up. With R and B valid also held low in 20% of cycles the ratio was 1.02 to 1.14, and with
-  the moving core's lines spread at random over the sets the MOVE took about 3,400 cycles at a ratio
-  of 0.92 to 1.03. These variants ran on working copies of the test with `make seeds` (seeds 1 to 4),
-  and none gave a ratio under 0.85.
-  A measurement of the same traffic description on another testbench gave 74.7% to 81.7% over four
-  seeds, with a base rate of 1.008 to 1.028 requests per cycle and MOVEs of about 3,600 cycles. No
-  variant of the project's test reproduced it, and the difference between the two benches was not
-  found, so the target is met in the project's test only.
+- The mixed MOVE tests run their traffic twice from reset, first without the command and then with
+  it, and check that the two runs accept the same requests up to the command. Their rate is still
+  rising when the command is written (on seed 1 of the one-sub-array test the 500-cycle bins of the
+  4,000 cycles before the command run 1.10 to 1.29 requests per cycle, and those after the MOVE 1.36
+  to 1.41). The cause was not traced; the traffic's footprint is the slice's capacity. The ratio
+  against the 4,000 cycles before the command is therefore above 100%, and the one against the same
+  cycles without the MOVE is the lower figure. Both are checked against 85%.
+- Checker arming: the bound checkers arm at the first falling edge of their reset. The unit
+  testbenches of the bypass unit, ingress, response router, snoop engine, memory master, register
+  block, tracker and LLC data unit drive reset low from time zero, so their first test, or a test run
+  alone, runs with those checkers off (the pipeline's testbench now starts reset high for 1 ns, and
+  the reconfiguration unit's already did). At the top level 42 of the 43 reset-gated checkers watch
+  the synchronized reset, which falls only if the synchronizer's flop starts at 1. Of 16 seeds run
+  with a probe that printed each checker's arming, seeds 4, 6, 9, 13, 19 and 29 left those checkers
+  off for the whole test, and `test_random_seed_1_seed4` and `test_rcfg_random_maint_seed9` passed
+  that way. The same holds for `test_rcfg_random_maint_seed4`, `_seed13`, `_seed19` and `_seed29` by
+  the same start state, which were not run with the probe. The arming was not changed here.
+- LLC clean-invalidate beside crowded traffic: with every core requesting in every cycle on 16 lines
+  in each of 8 sets, an LLC clean-invalidate took up to about 19,000 cycles, because after the walk
+  it revisits a set about once in 10 cycles until the set's pinned ways clear. The specification
+  gives no time bound for it, and its revisits end only as the traffic lets the pins end.
+  `test_llc_maint_crowded_window` therefore runs cleans only, and `test_llc_maint_held_subarray_pool`
+  mixes both on 12 lines a set.
 - Bypass unit: a write piece goes to its bank only after the burst's last W beat, the read cut and the
   R side move one beat per cycle, each burst costs a one-cycle bubble, and write data leaves through
   one RAM port for both banks. Beside saturating core traffic the bypass gets about a tenth of its
