@@ -251,7 +251,8 @@ Review of the LLC slice and the sweep rate
 One reviewer read the requirements and the plan with the LLC slice added and
 recomputed its budgets. The lookup slots, the data sub-arrays, the line-data
 buffer's write ports and the 12-cycle hit came out within budget, and DR19 to
-DR24 were found. DR25 comes from the measured sweep rate of the built node.
+DR24 were found. DR25 comes from the measured sweep rate of the built node,
+and DR26 from its measured MOVE rate with the moving lines in one sub-array.
 The plan was fixed for each of them. The table names the top-level tests
 that exercise each row, followed by the unit tests that do. We ran every
 named test by name on this revision, the top-level ones on Verilator through
@@ -377,6 +378,25 @@ gives the result.
        cycles a sweep). With the slice, ``make seeds`` ran the three
        sweep-rate tests on seed 54 only (2,064 cycles each, passing).
        ``test_rcfg_move_target`` was not run again for this table.
+   * - DR26
+     - high
+     - The moving core's 1,024 lines lie in the even sets of bank 0 and the
+       odd sets of bank 1, and all 512 dirty ones are in bank 0, under mixed
+       traffic. Every dirty sweep BI of bank 0 writes one data sub-array,
+       where a write from the writeback buffer took about three lane cycles,
+       and the cursor that holds the lines spins revisits that find no sweep
+       BI, all urgent once the other cursor is done. The other cores kept
+       73.6% to 81.2% of their rate.
+     - The data lane reads the line of the op behind the head into a second
+       line buffer, so writes issue two in three cycles, and a filter
+       sweep's revisit waits for room for a sweep BI.
+     - ``test_rcfg_move_target_mixed_one_subarray``,
+       ``test_rcfg_move_target_mixed``, ``test_rcfg_move_target``, the data
+       unit's ``test_write_rate`` and the reconfiguration unit's
+       ``test_sweep_revisits_wait_for_room``
+     - the three MOVE target tests pass (seeds 1 to 4 of the mixed ones,
+       96.3% to 99.5% and 94.1% to 96.5% of the run without the MOVE), and
+       both unit tests pass (make test)
 
 Cases of the second review
 --------------------------
