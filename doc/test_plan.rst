@@ -1955,7 +1955,7 @@ Results
 
 The last ``make coverage`` ran on this revision's RTL, in the ``.ci/run`` of
 a clean clone, beside the layout of both banks. It merged
-the data of the 234 top-level tests, which all passed, and the 11 unit
+the data of the 237 top-level tests, which all passed, and the 11 unit
 testbench files. Every unit had every line and branch covered, with every
 exclusion matched.
 
@@ -1974,9 +1974,9 @@ exclusion matched.
      - all
      - 100.0
    * - all units
-     - 2,167 of 2,167
+     - 2,179 of 2,179
      - 100.0
-     - 1,759 of 1,759
+     - 1,779 of 1,779
      - 100.0
 
 All 121 cover points were hit.

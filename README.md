@@ -131,20 +131,20 @@ last lines of any failed part's log. A failing part stops no other part, and `ma
 part fails. Tests marked as long (`test_epoch_wrap`) run only when named or with `run.py --long`.
 
 We timed `make ci` in a clean-clone `.ci/run` with an empty HOME on the 8-core development machine,
-while the layout of both banks and their equivalence checks ran beside it for its first 30 minutes.
-It passed in 1,955 s (32.6 minutes) and used 152 CPU minutes. The CPU seconds add up the processes of
+while the layout of both banks, their equivalence checks and the netlist simulation ran beside it
+for all of its 34 minutes. It passed in 2,044 s (34.1 minutes) and used 160 CPU minutes. The CPU seconds add up the processes of
 a part as the shell's timer counts them.
 
 | part of `make ci` | wall time, s | CPU time, s |
 |---|---|---|
-| `test-top-build` (Verilator coverage build of the top level) | 497 | 563 |
-| `lint` | 338 | 167 |
-| `elab` | 14 | 4 |
-| `test-unit` | 680 | 745 |
-| `formal` | 588 | 256 |
-| `test-top` | 1,450 | 3,817 |
-| `test-alt` | 1,823 | 2,451 |
-| `mutants` | 743 | 1,102 |
+| `test-top-build` (Verilator coverage build of the top level) | 541 | 651 |
+| `lint` | 375 | 196 |
+| `elab` | 17 | 4 |
+| `test-unit` | 690 | 879 |
+| `formal` | 639 | 315 |
+| `test-top` | 1,495 | 4,111 |
+| `test-alt` | 1,900 | 2,545 |
+| `mutants` | 878 | 1,282 |
 | `coverage-report` | 7 | 6 |
 
 ## Measured results
@@ -180,9 +180,9 @@ machine with the layout and with each other, so their wall times are not those o
 | MAINT sweep of both banks on an idle node, command write to CMD_DONE | one set every two cycles per bank (2,048 cycles) | 2,064 cycles | `make test` (`test_maint_scope_at_ports`) |
 | the same sweep beside random traffic, and with the traffic held on the even or the odd sub-array of both banks | 2,112 cycles or fewer (the tests' limit) | 2,064 (even, odd) and 2,065 (random) cycles on seed 1, 2,067 on seed 5; 2,064 on seed 54 of each; 2,064 to 2,066 on seeds 1 to 30 of each (before the slice) | `make test` (`test_sweep_rate_random_traffic`, `test_sweep_rate_one_subarray`, `test_sweep_rate_odd_subarray`, `test_sweep_rate_random_traffic_seed5`), `make seeds` |
 | accepted requests per cycle on a sub-array that holds all the traffic, during three back-to-back sweeps against the same traffic without them | at most one lookup slot in four lost (the specification's bound), the tests' floor 0.70 | 0.760 (bank 0) and 0.744 (bank 1) on seed 1; 0.720 to 0.804 over 100 bank figures of 50 runs, mean 0.752 (before the slice) | `make test` (`test_sweep_loss_one_subarray`, `test_sweep_loss_odd_subarray`), `make seeds` |
-| top-level suite on Verilator with assertions and coverage, random start state | all pass | 234 of 234 passed | `make test` |
+| top-level suite on Verilator with assertions and coverage, random start state | all pass | 237 of 237 passed | `make test` |
 | top-level tests on the second simulator with assertions | all pass | 112 passed (the directed modules in `ALT_TESTS`, the slice's directed modules and latency tests, and `test_random_seed_1`) | `make test-alt` |
-| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,167 of 2,167 (100.0%), branches 1,759 of 1,759 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
+| line and branch coverage of the shipped RTL, merged over unit and top-level runs | 90% each | lines 2,179 of 2,179 (100.0%), branches 1,779 of 1,779 (100.0%), with the exclusions and reasons of `dv/coverage/exclusions.txt`; per unit in `$(BUILD)/coverage` | `make coverage` |
 | cover points of the test plan | every one hit | 121 of 121 hit | `make coverage` |
 | proofs on the formal build | all pass | all pass: S3 ownership (k-induction), LLC decision keeping one way per line and leaving pinned ways alone, never a victim nor changed by a maintenance pass (k-induction), LLC data unit per-way op order and queue and pool bounds (k-induction on one sub-array, 2 tracker entries and 3 pool places) and entry places (abc pdr), snoop engine send, count and done once (abc pdr), tracker ordering, bypass piece order, one ACTIVE request per line and one response per admission (k-induction on 8 tracker entries, and no counterexample to depth 14 on the formal build's 16), tracker progress invariants (k-induction, 6 entries); each proof with a cover task passes its cover; 11 of 11 tasks pass | `make formal` |
 | quiesce progress of a closed core within a stated bound | proved | proved for a closed core's tracker entries: gone within 40 cycles when every unit answers in the next cycle (1,318 s), and within 64 when units take up to two (its induction step in the `make formal-quiesce` run, which then reached its 2,700 s limit in the base case, and the base case in a run of its own at depth 68, 2,037 s); k-induction, 6 tracker entries, 13-bit addresses; its requests still queued in ingress and the LLC slice are not covered (Known issues) | `make formal-quiesce` |
@@ -390,14 +390,14 @@ corruption or a hang.
   six leaves four cycles of margin. This was not proved.
 - Coverage: Verilator gives continuous assignments no line point, so the line figure counts procedural
   code only. Besides the checkers and the macro model, the exclusions are three functions that run only
-  at elaboration, three default arms that only keep a case full, and three unreachable branch arms.
+  at elaboration, three default arms that only keep a case full, and two unreachable branch arms.
   The unreachable arms and the default arm of the traffic lane's LLC op class each have an assertion
   that they are never taken. One LLC point, the scrub skipped for a younger write, is reached by
   `test_cover_llc_scrub_skipped_for_writeback` alone, and `cover_llc_comp_miss` only by a random test
   on its fixed seed.
-- CI time: `make ci` took 32.6 minutes in this revision's clean-clone run on a machine that also ran
+- CI time: `make ci` took 34.1 minutes in this revision's clean-clone run on a machine that also ran
   the layout of both banks, against the requirement's aim of half an hour and within its limit of an
-  hour. The second simulator's list (1,823 s) is the longest part, and no run on an idle machine was
+  hour. The second simulator's list (1,900 s) is the longest part, and no run on an idle machine was
   timed.
 - The random, target and reconfiguration modules (`test_random` but for `test_random_seed_1`,
   `test_metrics`, `test_rcfg`, `test_rcfg_random`, `test_rcfg_target`), the cover-point and close
