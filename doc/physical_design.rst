@@ -324,8 +324,8 @@ Results
 At 2,777 ps (360 MHz), with the LLC slices, a 10 ps hold repair margin and
 this revision's minimum port delays, both banks routed with no DRC violation
 and no unrouted net, met setup and hold at WC and at BC, and were proved equal
-to their RTL. A run with no hold margin left bank 1 at -2.9 ps of hold slack
-at BC. The runs with
+to their RTL (Runs of this revision). On the 360 MHz revision before it, a
+run with no hold margin left bank 1 at -2.9 ps of hold slack at BC. The runs with
 the slice at 2,780 ps met both corners, but the equivalence checker gave no
 answer there, and an earlier attempt with the slice, on the RTL before the
 pipeline's timing changes, was stopped in global routing.
@@ -336,24 +336,84 @@ was made on the released RTL with the earlier constraints. The two runs after
 it were made on the RTL before the last read-through and the tracker's
 free-pick change, and show what the hold margin changed.
 
+Runs of this revision
+~~~~~~~~~~~~~~~~~~~~~
+
+This revision adds the LLC data lane's line buffers, the walker's revisit
+hold with its tracker output ``trk_swp_bi_free`` (in the ``*_swp_*`` output
+group of ``syn/rwz_bank.sdc``), and 24 ps minimum input delays for the router
+group and the reset. We ran ``make -j2 pnr PNR_CORES=4 SYNTH_THREADS=4`` three
+times at 2,777 ps with the 10 ps hold margin, beside CI runs and other builds.
+
+- On the RTL with the line buffers alone, both banks passed: setup +347.9 /
+  +694.3 ps (bank 0, WC / BC) and +435.0 / +725.8 ps (bank 1), hold +19.8 /
+  +11.1 and +19.2 / +10.2 ps, no DRC violation, both equivalent.
+- With the revisit hold as well and the earlier minimum port delays, both
+  passed: setup +265.3 / +672.8 and +277.7 / +679.8 ps, hold +40.4 / +10.4
+  and +23.2 / +10.3 ps, no DRC violation, both equivalent (220 and 207 s).
+- ``make port-delays`` on the synthesis of this RTL then gave the router
+  group's earliest arrival at 24.7 ps (see Port constraints), so the third
+  run took the new constraints. Bank 0 passed. The kernel stopped bank 1's
+  router for memory in detailed routing, when the CI run, the netlist
+  simulation and bank 0 ran beside it, so ``make pnr-bank1 PNR_CORES=8
+  SYNTH_THREADS=8`` ran it again on its own in 12 minutes, and it passed. The
+  figures of the third run are those of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, third run
+     - Bank 0
+     - Bank 1
+   * - Cells, registers and area of the bank's synthesis, macros included
+     - 446,753, 65,115, 127,311.9 um2
+     - 446,296, 65,117, 127,299.7 um2
+   * - Layout estimate of synthesis
+     - met, +15 ps
+     - met, +2 ps
+   * - Clock tree latency and skew
+     - 590.2 to 610.5 ps, 20.3 ps
+     - 475.9 to 514.0 ps, 38.2 ps
+   * - Hold buffers after the clock tree, after global routing
+     - 2,086, 4,729
+     - 2,673, 5,561
+   * - Routed cells, macros, core utilisation
+     - 546,503, 90, 53.2%
+     - 542,456, 90, 53.1%
+   * - Cell and macro area, die area
+     - 69,860.1 um2, 66,597.9 um2, 260,849.2 um2
+     - 69,700.0 um2, 66,597.9 um2, 260,824.7 um2
+   * - DRC violations after routing, unrouted nets
+     - 0, 0
+     - 0, 0
+   * - Routed setup slack, WC / BC
+     - +297.5 / +676.4 ps
+     - +392.0 / +734.8 ps
+   * - Routed hold slack, WC / BC
+     - +32.1 / +10.4 ps
+     - +24.5 / +3.0 ps
+   * - Routed netlist against its RTL
+     - equivalent in 247 s, at most 12.1 GB
+     - equivalent in 158 s, at most 13.8 GB
+
 Run at 2,777 ps
 ~~~~~~~~~~~~~~~
 
 The clock of ``syn/rwz_bank.sdc`` is 2,777 ps, within 360 MHz. The runs with
 the slice below this one were timed at 2,780 ps. We ran ``make -j2 pnr
-PNR_CORES=4 SYNTH_THREADS=4`` three times on this revision's RTL, both banks
+PNR_CORES=4 SYNTH_THREADS=4`` three times on the RTL of that revision, both banks
 side by side, at normal priority beside the CI run and other builds.
 
 - The first run had no hold repair margin. Its bank 1 ended at -2.9 ps of
   hold slack at BC, so ``make pnr`` failed there.
 - The second run set ``HOLD_SLACK_MARGIN = 10`` in ``flow/config.mk`` and
   passed on both banks.
-- ``make port-delays`` on this revision's synthesis of the full build then
+- ``make port-delays`` on that revision's synthesis of the full build then
   gave earlier arrivals and a later hold requirement at some port groups than
   the constraints held (see Port constraints), so the third run took the new
   minimum port delays. It passed on both banks: every net routed, no DRC
   violation, no negative slack at WC or BC, and both routed netlists proved
-  equal to their RTL. Its figures are those of the README.
+  equal to their RTL.
 
 Synthesis gave the same netlists in all three runs. Each flow took 16 to 23
 minutes from the synthesized netlist to the final report, and the figures
@@ -1194,9 +1254,9 @@ layout build's init walk takes 128 cycles instead of 512
   release, which covers the init walk.
 
 On this revision both checks passed. Synthesis of the layout build's top gave
-1,101,178 cells (174,380 registers) and 287,465.1 um2. The directed test ran
-to its end in 4.4 minutes, and the reset check in under a minute, beside the
-layout of both banks. On release 1.1 the directed test was stopped unfinished
+1,108,289 cells (176,934 registers) and 288,808.6 um2. The directed test ran
+to its end in 5.3 minutes, and the reset check in under a minute, beside the
+layout of both banks and the CI run. On release 1.1 the directed test was stopped unfinished
 after 42 minutes behind a layout run, where the simulator held 7.5 GB.
 
 .. list-table::
@@ -1205,9 +1265,9 @@ after 42 minutes behind a layout run, where the simulator held 7.5 GB.
    * - Check
      - Result
      - Time
-   * - ``make netlist-test`` on this revision (1,101,178 cells)
+   * - ``make netlist-test`` on this revision (1,108,289 cells)
      - pass
-     - 4.4 min simulation
+     - 5.3 min simulation
    * - ``make netlist-reset`` on this revision: control outputs known from X,
        reset 16 cycles, 600 cycles after release
      - pass, outputs known from cycle 1 to 615

@@ -190,10 +190,10 @@ machine with the layout and with each other, so their wall times are not those o
 | the four surviving mutants | shown equivalent | `trk-04` and `trk-07` equivalent by the equivalence check, `rcfg-03` and `trk-06` proved by SymbiYosys miters (abc pdr) | `make mutants-equiv` |
 | Murphi message model, runs messages, window, window_queued, window_open, llc_hit, llc_miss | no error within five minutes each | 519,768, 424,725, 262,045, 359,174, 362,849 and 208,134 states, no error (128, 160, 111, 103, 66 and 92 s, two runs at a time with two threads each, load average 12 to 14) | `make model` |
 | Murphi pipeline model, runs pipeline, pipeline_one_way, pipeline_sweep | no error within five minutes each | 324,169, 274,836 and 440,338 states, no error (50, 56 and 52 s in the same run) | `make model` |
-| synthesis of the full build, slow corner | 2,777 ps (360 MHz) | 1,093,866 cells (177,074 registers), 637,844.8 um2; met by the layout estimate (+7 ps) at the high effort that `make synth` uses (missed by 9 ps at medium); before repair the pipeline, data unit, memory master, tracker and ingress have negative slack, the worst -696.0 ps in bank 1's memory master (below, and Known issues) | `make synth` |
-| layout of each bank at 256 sets with its slice, both corners, 2,777 ps | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +252.2 ps (bank 1, WC) and hold slack +5.1 ps (bank 1, BC) | `make pnr` |
-| routed netlist of each bank against its RTL | proved equal | both banks proved equal (244 and 235 s) | `make pnr` |
-| hold buffers per bank, after the clock tree and global routing | none | 4,898 and 9,769 | `make pnr` |
+| synthesis of the full build, slow corner | 2,777 ps (360 MHz) | 1,103,706 cells (179,628 registers), 639,090.8 um2; met by the layout estimate (+21 ps) at the high effort that `make synth` uses (missed by 9 ps at medium on an earlier revision); before repair the pipeline, data unit, memory master, tracker, ingress and reconfiguration engine have negative slack, the worst -823.4 ps in bank 0's pipeline (below, and Known issues) | `make synth` |
+| layout of each bank at 256 sets with its slice, both corners, 2,777 ps | every net routed, no DRC violation, no negative slack | both banks: every net routed, no DRC violation, worst routed setup slack +297.5 ps (bank 0, WC) and hold slack +3.0 ps (bank 1, BC) | `make pnr` |
+| routed netlist of each bank against its RTL | proved equal | both banks proved equal (247 and 158 s) | `make pnr` |
+| hold buffers per bank, after the clock tree and global routing | none | 6,815 and 8,234 | `make pnr` |
 
 Worst setup slack per unit from the synthesis report of `make synth` on this revision (ideal clocks,
 wires by fan-out, before any repair). The layout estimate of the same run meets 2,777 ps with 21 ps
@@ -229,28 +229,29 @@ equivalence runs are in `doc/physical_design.rst`.
 
 The LLC data macros stand in two facing columns per lane, with nothing in front of their pins for
 15 um or more (`flow/macro_columns.tcl`), and the flow's macro placer places the other macros around
-them. `make -j2 pnr PNR_CORES=4 SYNTH_THREADS=4` passed on both banks side by side, each flow in 16
-to 18 minutes from the synthesized netlist to the final report, beside the CI run: every net routed,
-no DRC violation, no negative setup or hold slack at WC and BC at 2,777 ps, and both routed netlists
-proved equal to their RTL. Routed figures come from the flow's final reports through
+them. `make -j2 pnr PNR_CORES=4 SYNTH_THREADS=4` passed on bank 0 beside the CI run, and bank 1,
+whose router the kernel stopped for memory in that run, passed in `make pnr-bank1 PNR_CORES=8` on
+its own: every net routed, no DRC violation, no negative setup or hold slack at WC and BC at 2,777 ps,
+and both routed netlists proved equal to their RTL. Routed figures come from the flow's final reports through
 `flow/check_reports.py`. The minimum port delays of `syn/rwz_bank.sdc` come from the full build as
 synthesized (`make port-delays`, rerun on this revision), hold has its own 20 ps uncertainty, and
 hold is repaired with a 10 ps margin. Of the three runs on this revision, the first, with no hold
-margin, left bank 1 at -2.9 ps of hold slack at BC (Physical design notes).
+margin, left bank 1 at -2.9 ps of hold slack at BC, and the layout runs of this revision are in the
+Physical design notes.
 
 | figure | bank 0 | bank 1 | make target |
 |---|---|---|---|
-| cells, registers, area of the bank's synthesis, macros included | 443,680, 63,837, 126,730.3 um2 | 442,716, 63,839, 126,621.6 um2 | `make pnr` |
-| layout estimate of synthesis | met, +10 ps | missed by 14 ps | `make pnr` |
-| macros, die | 90, 509.6 um square | 90, 509.4 um square | `make pnr` |
-| clock tree latency and skew | 591.6 to 621.4 ps, 29.7 ps | 567.6 to 588.3 ps, 20.7 ps | `make pnr` |
-| hold buffers after the clock tree, after global routing | 2,439, 2,459 | 3,039, 6,730 | `make pnr` |
-| routed cells, macros, core utilisation | 523,398, 90, 52.5% | 530,947, 90, 52.8% | `make pnr` |
+| cells, registers, area of the bank's synthesis, macros included | 446,753, 65,115, 127,311.9 um2 | 446,296, 65,117, 127,299.7 um2 | `make pnr` |
+| layout estimate of synthesis | met, +15 ps | met, +2 ps | `make pnr` |
+| macros, die | 90, 510.7 um square | 90, 510.7 um square | `make pnr` |
+| clock tree latency and skew | 590.2 to 610.5 ps, 20.3 ps | 475.9 to 514.0 ps, 38.2 ps | `make pnr` |
+| hold buffers after the clock tree, after global routing | 2,086, 4,729 | 2,673, 5,561 | `make pnr` |
+| routed cells, macros, core utilisation | 546,503, 90, 53.2% | 542,456, 90, 53.1% | `make pnr` |
 | DRC violations after routing, unrouted nets | 0, 0 | 0, 0 | `make pnr` |
-| routed setup slack, WC / BC | +414.4 / +719.9 ps | +252.2 / +685.2 ps | `make pnr` |
-| routed hold slack, WC / BC | +10.0 / +8.2 ps | +12.5 / +5.1 ps | `make pnr` |
-| routed netlist against its RTL | equivalent, 244 s | equivalent, 235 s | `make pnr` |
-| directed test on the layout build's synthesized top (1,101,178 cells) | pass (`test_table_read_shared_owned`, 4.4 minutes) | | `make netlist-test` |
+| routed setup slack, WC / BC | +297.5 / +676.4 ps | +392.0 / +734.8 ps | `make pnr` |
+| routed hold slack, WC / BC | +32.1 / +10.4 ps | +24.5 / +3.0 ps | `make pnr` |
+| routed netlist against its RTL | equivalent, 247 s | equivalent, 158 s | `make pnr` |
+| directed test on the layout build's synthesized top (1,108,289 cells) | pass (`test_table_read_shared_owned`, 5.3 minutes) | | `make netlist-test` |
 | control outputs known from X after reset | pass, from cycle 1 to 615 | | `make netlist-reset` |
 
 ## Known issues
@@ -265,10 +266,12 @@ corruption or a hang.
   and four mutants are waived against a limit of two.
 - Layout of bank 1: its macro placer tried one arrangement at the default effort on release 1.1, and
   its global routing left 14,867 tracks of overflow, so the effort is raised to 3 for bank 1 alone
-  (`tools/`). Bank 1 keeps the smaller routed setup slack (+252.2 ps at WC against +414.4 ps) and
-  twice the hold buffers of bank 0, and its synthesis misses the layout estimate by 14 ps, which the
-  layout closes. With no hold repair margin its hold slack at BC ended at -2.9 ps, so the flow now
-  repairs hold with a 10 ps margin (Physical design).
+  (`tools/`). With no hold repair margin its hold slack at BC ended at -2.9 ps on an earlier
+  revision, so the flow repairs hold with a 10 ps margin (Physical design). On this revision bank 1
+  ends at +3.0 ps of hold slack at BC, inside that margin though not negative, and its synthesis
+  meets the layout estimate by 2 ps. In the `make pnr` run beside CI and the netlist simulation the
+  kernel stopped bank 1's router for memory (8.8 GB at its peak, on a 23 GB machine), so bank 1 was
+  laid out again on its own; the equivalence check of a bank takes 12 to 14 GB.
 - Mutants: four survivors are waived, two over the limit of two waivers. `trk-06` and `trk-07`,
   drawn in the tracker's pin logic, survive their unit testbench, and `make mutants-equiv` proves both
   equivalent where the node reads the changed registers, as it does for `trk-04` and `rcfg-03`. No
