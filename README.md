@@ -337,7 +337,11 @@ corruption or a hang.
   the sweep), and no assertion bounds it. A filter revisit waits for the tracker's room flag, which
   counts every pass between S1 and S3 as taking a sweep BI, so a sweep bound by its sweep BIs runs
   longer than one whose revisits spin would (3,685 to 3,741 cycles for the one-sub-array MOVE,
-  against 3,313 to 3,368 on a revision with the line buffers and without the hold).
+  against 3,313 to 3,368 on a revision with the line buffers and without the hold). The flag is also
+  low in the cycle after a sweep pass was in S1, which is the bank's next pass cycle, so while the
+  other cursor takes a pass in every pass cycle, a cursor with only revisits left waits until that
+  cursor pauses or finishes its rows. This was found by reading; no test measures how long such a
+  wait lasts.
   While one cursor is blocked but not done, the other is still owed only one pass in four, and once
   one cursor is done, traffic held on the other sub-array loses one slot in two for the passes still
   owed. The even and odd sweep tests use the same draws apart from parity, so they add only a check of
