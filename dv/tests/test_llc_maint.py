@@ -209,9 +209,7 @@ async def maints(bench, llc, rng, count, ops, base, limit, gap):
     for index in range(count):
         await bench.cycles(gap())
         op = rng.choice(ops)
-        value = await llc.maint_word(op, base, limit)
-        written = await llc.fw.issue(value)
-        done = await llc.fw.wait_command(value, MAINT_WATCHDOG)
+        written, done = await llc.clean(op, base, limit, timeout=MAINT_WATCHDOG)
         bench.log.info("LLC %s %d of %d from cycle %d to %d", op, index + 1, count, written, done)
 
 
